@@ -1,0 +1,658 @@
+Interface specification
+=======================
+
+Pronghorn-LDPC is the read side of a flash controller. It fetches read descriptors
+from rings in system memory, reads codewords from eight NAND channels, decodes them
+with four LDPC engines and two BCH decoders, and writes corrected 2 KiB sectors and
+completion records back to memory. This chapter describes everything you can see at
+its ports and registers. The decoding rules are given in the chapter "LDPC code and
+decoder", and the matcher rules in the chapter "Engine scheduling".
+
+The block runs on one clock (``clk_i``, 64 MHz) and has one active-low asynchronous
+reset (``rst_ni``), which is synchronized inside the block before it releases any
+logic.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``clk_i``
+     - in
+     - 1
+     - Core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - Register byte address
+   * - ``apb_pwdata_i``, ``apb_prdata_o``
+     - in, out
+     - 32
+     - Register data
+   * - ``apb_pstrb_i``, ``apb_pprot_i``
+     - in
+     - 4, 3
+     - Byte strobes (must be all ones for a write), protection (ignored)
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - out
+     - 1
+     - Transfer done, error response
+   * - ``axi_aw*``, ``axi_w*``, ``axi_b*``
+     - mixed
+     - see below
+     - AXI4 manager write channels
+   * - ``axi_ar*``, ``axi_r*``
+     - mixed
+     - see below
+     - AXI4 manager read channels
+   * - ``chan_req_valid_o``, ``chan_req_ready_i``
+     - out, in
+     - 8
+     - Channel request handshake, one bit per channel
+   * - ``chan_req_o``
+     - out
+     - 8 x 34
+     - Channel request (``nand_request_t``)
+   * - ``chan_data_valid_i``, ``chan_data_ready_o``
+     - in, out
+     - 8
+     - Channel data handshake
+   * - ``chan_data_i``
+     - in
+     - 8 x 16
+     - Channel data beat
+   * - ``chan_data_last_i``, ``chan_data_error_i``
+     - in
+     - 8
+     - Last beat of a transfer, sequencer error flag
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+
+The AXI4 ports carry the usual signal names with an ``axi_`` prefix: address 32 bits,
+data 128 bits, ID 4 bits, ``AxLEN`` 8 bits, ``AxSIZE``, ``AxBURST``, ``WSTRB``,
+``WLAST``, ``BRESP``, ``RRESP`` and ``RLAST``. ``AxCACHE``, ``AxPROT``, ``AxLOCK``,
+``AxQOS`` and user signals are not present and should be tied to zero at the
+interconnect.
+
+Operation
+---------
+
+You bring the block up as follows.
+
+1. Release reset and wait until ``STATUS.init_done`` is set. The block clears every
+   long-lived RAM after reset and accepts no work before that.
+2. Load the code table: write ``TABLE_INDEX`` with 0, then the 304 table words to
+   ``TABLE_DATA`` in order, then write 1 to ``TABLE_CONTROL.commit``. The block sets
+   ``STATUS.table_loaded``.
+3. For every partition you use, program the descriptor ring, the completion ring and
+   the shadow settings, write 1 to ``PART_CONTROL.apply``, wait until
+   ``PART_STATUS.apply_pending`` is clear and check that ``PART_STATUS.apply_refused``
+   is clear. Then write 1 to ``PART_CONTROL.enable``.
+4. Write descriptors into the ring and advance ``RING_PRODUCER``. Each descriptor
+   yields exactly one completion record in the partition's completion ring, in
+   descriptor order. Consume records and advance ``CPL_CONSUMER``.
+
+Descriptor ring
+~~~~~~~~~~~~~~~
+
+A partition's descriptor ring holds 2\ :sup:`RING_SIZE` descriptors of 32 bytes at
+``RING_BASE``. Ring indices are free-running 16-bit counters. The descriptor with
+index ``i`` is at ``RING_BASE + 32 * (i mod 2^RING_SIZE)``. You write
+``RING_PRODUCER`` to publish descriptors up to, but not including, that index, and
+you must keep ``RING_PRODUCER - RING_CONSUMER`` at or below the ring size. The block
+fetches each descriptor with one AXI read burst of two beats and keeps up to four
+fetched descriptors per partition. ``RING_CONSUMER`` counts descriptors fetched, so a
+ring entry can be rewritten once ``RING_CONSUMER`` has passed it.
+
+.. list-table:: Descriptor (little-endian dwords)
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Dword
+     - Bits
+     - Field
+   * - 0
+     - 31:0
+     - Destination address of the sector, 16-byte aligned
+   * - 1
+     - 15:0
+     - Tag, returned in the completion record
+   * - 1
+     - 19:16
+     - Channel, 0 to 7
+   * - 1
+     - 23:20
+     - Codeword index within the page, 0 to 7
+   * - 1
+     - 26:24
+     - Die
+   * - 2
+     - 11:0
+     - Block
+   * - 2
+     - 25:16
+     - Page
+   * - 3 to 7
+     - all
+     - Reserved, ignored
+
+A descriptor whose channel or codeword index is 8 or more, or whose destination
+address is not 16-byte aligned, is malformed. It is not read and completes in order
+with status descriptor error.
+
+Sector
+~~~~~~
+
+A successful read writes 2,064 bytes to the destination address: the 2,048 data
+bytes followed by the 16 metadata bytes of the codeword. The sector is written with
+128-bit INCR bursts of at most 16 beats that never cross a 256-byte boundary, so no
+burst crosses a 4 KiB boundary, with every strobe set. An erased page writes 0xFF to
+all 2,064 bytes. An uncorrectable codeword (ladder step 9) writes the raw hard-read
+bytes, whatever their errors. A descriptor error, channel error or memory error
+writes no sector.
+
+Completion ring
+~~~~~~~~~~~~~~~
+
+The completion ring holds 2\ :sup:`CPL_SIZE` records of 16 bytes at ``CPL_BASE``.
+The block writes record ``i`` at ``CPL_BASE + 16 * (i mod 2^CPL_SIZE)`` and then
+advances ``CPL_PRODUCER``. It writes a record only after every write response of
+its sector has returned, so a record you see always describes data that is in
+memory. When ``CPL_PRODUCER - CPL_CONSUMER`` equals the ring size the ring is full
+and retirement for that partition stops until you advance ``CPL_CONSUMER``. Other
+partitions are not affected.
+
+.. list-table:: Completion record (little-endian dwords)
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Dword
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - Tag of the descriptor
+   * - 0
+     - 19:16
+     - Status (table below)
+   * - 0
+     - 23:20
+     - Ladder step that finished the read, 0 to 9
+   * - 0
+     - 29:24
+     - Iterations of the final decode, 0 when there was none
+   * - 0
+     - 30
+     - Refresh flag, the read crossed a refresh threshold
+   * - 0
+     - 31
+     - Phase, 1 on the first pass over the ring and inverted on every wrap
+   * - 1
+     - 14:0
+     - Bits corrected by the LDPC decoder in the information part
+   * - 1
+     - 19:16
+     - Bits corrected by the BCH decoder, 0 to 8
+   * - 2
+     - 31:0
+     - Destination address of the descriptor
+   * - 3
+     - 31:0
+     - Zero
+
+.. list-table:: Completion status
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Value
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Sector corrected and written (step 0 to 8)
+   * - 1
+     - Erased
+     - The page is erased, 0xFF written
+   * - 2
+     - Uncorrectable
+     - Every step failed, the raw hard read was written (step 9)
+   * - 3
+     - Descriptor error
+     - Malformed descriptor, nothing read or written
+   * - 4
+     - Channel error
+     - Sequencer error flag or wrong transfer length, no sector written
+   * - 5
+     - Bus error
+     - A write response of the sector carried an error
+   * - 6
+     - Memory error
+     - Uncorrectable ECC error in a RAM that held the codeword
+
+Recovery ladder
+~~~~~~~~~~~~~~~
+
+Every codeword climbs the ladder until a step succeeds. A step succeeds when the
+LDPC decoder stopped on a codeword and the BCH decoder found at most eight errors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 24 24
+
+   * - Step
+     - Read
+     - Iteration limit
+     - Next on failure
+   * - 0
+     - Hard read at the base offset
+     - Hard limit
+     - 1, or 8, or 9
+   * - 1 to 7
+     - Hard read at retry offset ``step - 1``
+     - Hard limit
+     - Next retry, or 8, or 9
+   * - 8
+     - Soft sense around the soft offset
+     - Soft limit
+     - 9
+   * - 9
+     - Hard read at the base offset
+     - None, raw data
+     - Not applicable
+
+Steps 1 to ``retry_count`` are used, and step 8 only when ``soft_enable`` is set.
+Before any decode, a step-0 read whose number of zero bits is at or below
+``erased_threshold`` completes as erased. A channel error or memory error completes
+the read at once with that status. A finished read posts a refresh request when
+``refresh_step`` is not zero and the step is at or above it, or when
+``refresh_corrected`` is not zero and the LDPC corrected count is at or above it.
+
+Channel ports
+-------------
+
+Each channel port connects to one ONFI channel sequencer. The block sends a request
+and the sequencer returns the page data of one codeword.
+
+.. list-table:: Channel request (``nand_request_t``, most significant field first)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - die
+     - 3
+     - Die on the channel
+   * - block
+     - 12
+     - Block
+   * - page
+     - 10
+     - Page
+   * - codeword
+     - 3
+     - Codeword index within the page
+   * - kind
+     - 1
+     - 0 hard read, 1 soft sense
+   * - offset
+     - 5
+     - Threshold-offset index, interpreted by the sequencer's vendor table
+
+A hard request returns one transfer of 1,184 beats. A soft request returns three
+transfers in the order center, low and high, each of 1,184 beats. Every transfer
+ends with ``chan_data_last_i`` on its last beat. Beat ``k`` carries codeword bits
+``16k`` to ``16k + 15``, with bit ``j`` of the beat holding codeword bit ``16k + j``.
+Transfers return in request order. The block keeps at most two requests outstanding
+per channel, so the sequencer can sense the next page while the current one is
+transferred.
+
+A transfer with ``chan_data_error_i`` on any beat, a last before beat 1,184 or no
+last on beat 1,184 fails the read with status channel error. After a missing last the
+block drops beats up to and including the next last. Data of a failed transfer is
+never written into another read's buffer, and the next transfer is received normally.
+
+Codeword layout
+~~~~~~~~~~~~~~~
+
+A codeword has 18,944 bits in 148 columns of 128 bits. Codeword bit ``i`` is in column
+``i / 128``. Bits 0 to 16,383 are the 2,048 data bytes (byte ``b`` bit ``k`` is bit
+``8b + k``), bits 16,384 to 16,511 the 16 metadata bytes in the same order, bits
+16,512 to 16,631 the BCH parity, bits 16,632 to 16,639 a zero pad, and columns 130 to
+147 the LDPC parity. An erased page reads as all ones.
+
+AXI4 manager
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Transfer
+     - Rule
+   * - Descriptor fetch
+     - ``ARID`` is the partition, ``ARLEN`` 1, ``ARSIZE`` 4, INCR. Fetches of one
+       partition are in ring order. Read data may interleave across IDs.
+   * - Sector write
+     - ``AWID`` 0, ``AWSIZE`` 4, INCR, at most 16 beats, never across a 256-byte
+       boundary, all strobes set.
+   * - Completion record
+     - ``AWID`` 0, one beat, all strobes set, issued only after every ``B`` response
+       of its sector.
+
+Because every write uses one ID, write responses return in order. A non-OKAY
+response on a sector write completes the descriptor with status bus error. A
+non-OKAY response on a descriptor fetch or a completion record write puts the
+partition into its error state: it stops fetching and retiring, sets
+``PART_STATUS.error`` and raises the partition's error interrupt. Other partitions
+go on.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned addresses. An access to an unmapped
+address or a write with ``apb_pstrb_i`` not all ones completes with ``PSLVERR`` and
+has no effect. Reserved bits read as zero. The global registers are at 0x000 and
+partition ``p`` has its registers at ``0x100 + 0x80 * p``. The C header
+``sw/pgh_regs.h`` gives every offset and field.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x50474831
+   * - 0x004
+     - ``CONTROL``
+     - RW
+     - [0] quiesce, [1] SRAM scrub enable
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - [0] idle, [1] table_loaded, [2] table_fault, [3] init_done
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - [7:0] record written for partition p, [15:8] error of partition p,
+       [16] refresh request queued, [17] ECC corrected, [18] ECC uncorrectable,
+       [19] TMR mismatch, [20] table fault, [21] apply finished
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``IRQ_STATUS``
+   * - 0x014
+     - ``TABLE_INDEX``
+     - RW
+     - [8:0] word index of the next ``TABLE_DATA`` write
+   * - 0x018
+     - ``TABLE_DATA``
+     - WO
+     - [30:0] table word, written to every engine, then ``TABLE_INDEX`` increments
+   * - 0x01C
+     - ``TABLE_CONTROL``
+     - WO
+     - [0] commit, sets ``table_loaded``; [1] unload, clears it
+   * - 0x020
+     - ``TMR_COUNT``
+     - RC
+     - [15:0] TMR mismatches, saturating, any write clears
+   * - 0x024
+     - ``ECC_CORRECTED``
+     - RC
+     - [15:0] corrected ECC events, saturating, any write clears
+   * - 0x028
+     - ``ECC_UNCORRECTABLE``
+     - RC
+     - [15:0] uncorrectable ECC events, saturating, any write clears
+   * - 0x030
+     - ``REFRESH_COUNT``
+     - RO
+     - [4:0] requests queued (0 to 16)
+   * - 0x034
+     - ``REFRESH_HEAD0``
+     - RO
+     - Oldest request: [2:0] partition, [6:4] channel, [10:8] die, [16] reason step,
+       [17] reason corrected
+   * - 0x038
+     - ``REFRESH_HEAD1``
+     - RO
+     - Oldest request: [11:0] block, [25:16] page, [30:28] codeword
+   * - 0x03C
+     - ``REFRESH_POP``
+     - WO
+     - Any write removes the oldest request
+   * - 0x040 + 4p
+     - ``ENGINE_CYCLES[p]``
+     - RO
+     - Engine cycles spent on partition p, 32 bits, wrapping
+
+.. list-table:: Partition registers (offset from ``0x100 + 0x80 * p``)
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``RING_BASE``
+     - RW
+     - Descriptor ring base, 32-byte aligned
+   * - 0x04
+     - ``RING_SIZE``
+     - RW
+     - [3:0] log2 of the number of entries, 0 to 12
+   * - 0x08
+     - ``RING_PRODUCER``
+     - RW
+     - [15:0] index after the last published descriptor
+   * - 0x0C
+     - ``RING_CONSUMER``
+     - RO
+     - [15:0] index of the next descriptor to fetch
+   * - 0x10
+     - ``CPL_BASE``
+     - RW
+     - Completion ring base, 16-byte aligned
+   * - 0x14
+     - ``CPL_SIZE``
+     - RW
+     - [3:0] log2 of the number of records, 0 to 12
+   * - 0x18
+     - ``CPL_CONSUMER``
+     - RW
+     - [15:0] index after the last record you have consumed
+   * - 0x1C
+     - ``CPL_PRODUCER``
+     - RO
+     - [15:0] index after the last record written
+   * - 0x20
+     - ``PART_CONTROL``
+     - RW
+     - [0] enable; [1] apply, write 1 to request; [2] clear error, write 1
+   * - 0x24
+     - ``PART_STATUS``
+     - RO
+     - [0] enabled, [1] apply_pending, [2] apply_refused, [3] error,
+       [4] contexts in flight
+   * - 0x28
+     - ``REGION``
+     - RW, shadow
+     - [6:0] first host context, [14:8] number of host contexts (0 to 120)
+   * - 0x2C
+     - ``SCHEDULE``
+     - RW, shadow
+     - [3:0] engine mask, [11:8] weight (1 to 15), [20:16] buffer quota,
+       [28:24] buffer reserve
+   * - 0x30
+     - ``LIMITS``
+     - RW, shadow
+     - [5:0] hard iteration limit, [13:8] soft iteration limit,
+       [30:16] erased threshold (zero bits)
+   * - 0x34
+     - ``OFFSETS``
+     - RW, shadow
+     - [4:0] base offset, [12:8] soft offset, [16] soft enable, [26:24] retry count
+   * - 0x38
+     - ``RETRY_A``
+     - RW, shadow
+     - Retry offsets 0 to 3 in [4:0], [12:8], [20:16], [28:24]
+   * - 0x3C
+     - ``RETRY_B``
+     - RW, shadow
+     - Retry offsets 4 to 6 in [4:0], [12:8], [20:16]
+   * - 0x40
+     - ``REFRESH``
+     - RW, shadow
+     - [3:0] step threshold, [30:16] LDPC corrected threshold (0 disables either)
+   * - 0x44 + 4k
+     - ``LUT[k]``, k = 0 to 4
+     - RW, shadow
+     - Step ``2k`` in [15:0], step ``2k + 1`` in [31:16]
+   * - 0x58
+     - ``SCRUB_RANGE``
+     - RW, shadow
+     - [11:0] first block, [27:16] last block
+   * - 0x5C
+     - ``SCRUB_TARGET``
+     - RW, shadow
+     - [2:0] channel, [6:4] die, [31:16] interval between patrol reads in units of
+       256 cycles (0 disables patrol reads)
+   * - 0x60
+     - ``SCRUB_BUDGET``
+     - RW, shadow
+     - [19:0] engine cycles per budget window of 65,536 cycles
+   * - 0x64
+     - ``RANK``
+     - RO
+     - Scheduling rank of the partition (deficit minus bookings), signed
+
+The LUT of one step has four 4-bit two's complement LLR entries. Entry ``n`` is at
+bits ``[4n+3:4n]`` of the step's 16 bits, where ``n = 2 * strong + center``. Hard
+steps use entries 0 and 1. After reset every hard step holds +4, -4, +7, -7 and the
+soft step holds +2, -2, +7, -7. All other shadow fields reset to zero.
+
+Shadow settings and apply
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writes to shadow registers change only the shadow copy. Writing 1 to
+``PART_CONTROL.apply`` sets ``apply_pending``, pauses the partition's admission and
+waits until it has no context in flight. The block then checks the new settings
+against the active settings of every other partition and either copies all shadow
+registers to the active settings in one cycle or refuses. Either way
+``apply_pending`` clears, ``apply_refused`` shows the outcome, ``IRQ_STATUS[21]`` is
+set and admission resumes. The apply is refused when any of the following holds.
+
+* The reserves of all partitions would add up to more than 16, or the reserve
+  exceeds the quota.
+* The host context region extends past context 119 or overlaps the region of another
+  enabled partition.
+* The engine mask, the weight or the hard iteration limit is zero, or the soft
+  iteration limit is zero while the soft step is enabled.
+* The scrub budget is not zero and is smaller than the booked cost of the most
+  expensive enabled step, ``(limit + 1) * 320 + 64`` engine cycles.
+
+``PART_CONTROL.enable`` can be set only while the table is loaded and the partition
+has applied settings without refusal since reset. Otherwise the write is ignored
+and ``apply_refused`` is set. Clearing ``enable`` stops admission. Contexts already
+admitted finish normally. ``RING_BASE``, ``RING_SIZE``, ``CPL_BASE`` and ``CPL_SIZE``
+can be written only while the partition is disabled. Writes at other times are
+ignored.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. Status bits
+are set by their event and cleared by writing 1. An event in the same cycle as the
+clearing write leaves the bit set.
+
+Safety
+~~~~~~
+
+Control state is held in triplicated registers that are voted and rewritten every
+cycle, so a single upset is corrected in the next cycle and counted in
+``TMR_COUNT``. Every RAM carries SECDED. A corrected error is counted and the data
+is used. An uncorrectable error in a RAM that holds a codeword fails that codeword
+with status memory error. An uncorrectable error in the code table sets
+``STATUS.table_fault`` and clears ``table_loaded``, so no new decode starts until you
+load the table again. With ``CONTROL.scrub`` set, idle RAM cycles are used to read,
+correct and write back the long-lived RAMs.
+
+Concurrent requests
+-------------------
+
+The cases below are the ones where two requests can meet on one address or resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Two descriptors with overlapping destinations
+     - Sector writes are not ordered, even within a partition, so the memory
+       contents are undefined. Only completion records are ordered.
+   * - ``RING_PRODUCER`` written while a fetch is in flight
+     - The fetch engine compares indices before each fetch. The new descriptors are
+       fetched after the current one. None is lost or fetched twice.
+   * - ``CPL_CONSUMER`` written while a record is pending for a full ring
+     - The new index is used from the next cycle, and the record is then written.
+   * - Shadow register written while an apply is pending
+     - The copy takes the shadow contents present in its cycle, so the outcome
+       depends on timing. Do not write shadow registers of a partition while its
+       apply is pending.
+   * - ``TABLE_DATA`` written while ``table_loaded`` is set
+     - Ignored. Unload the table first, which is accepted only while
+       ``STATUS.idle`` is set.
+   * - Register read in the cycle a counter or status changes
+     - The read returns the value before the change.
+   * - Status event in the cycle of a clearing write
+     - The bit stays set.
+   * - ``REFRESH_POP`` while a request is queued in the same cycle
+     - The oldest request is removed and the new one is appended. A full queue
+       makes the ladder wait, so no request is dropped.
+   * - Apply while another partition's apply is pending
+     - Applies are checked and copied one at a time, in partition order, so each
+       check sees the settings of every earlier apply.
+   * - Doorbell of a disabled or failed partition
+     - The index is recorded. Nothing is fetched until the partition is enabled and
+       not in its error state.
+
+Reset and quiesce
+-----------------
+
+Reset clears all control state, every ring index, the active and shadow settings
+and ``table_loaded``. No port accepts a transfer while the logic behind it is in
+reset, and during the RAM clearing sweep after reset the block issues no channel
+request and no AXI transfer.
+
+An asynchronous reset cannot finish an AXI burst or a channel transfer. You must
+therefore reset the AXI interconnect and the channel sequencers together with the
+block. To reset the block alone, set ``CONTROL.quiesce`` first. Quiesce stops
+admission, descriptor fetches and new channel requests. Transfers already started
+finish, decodes and sector writes finish, and ``STATUS.idle`` is set once no AXI
+transaction, channel transfer, decode or write is outstanding. Contexts that were
+waiting for a read stay parked and are lost by the reset, so re-post their
+descriptors afterwards.

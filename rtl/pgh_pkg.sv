@@ -1,0 +1,364 @@
+// Pronghorn-LDPC shared definitions
+
+package pgh_pkg;
+
+  // Block sizes
+  localparam int unsigned NumChannels = 8;
+  localparam int unsigned NumEngines = 4;
+  localparam int unsigned NumPartitions = 8;
+  localparam int unsigned NumBch = 2;
+  localparam int unsigned NumBuffers = 16;
+  localparam int unsigned NumContexts = 128;
+  localparam int unsigned NumHostContexts = 120;
+  localparam int unsigned NumSteps = 10;
+  localparam int unsigned NumRetries = 7;
+  localparam int unsigned PrefetchDepth = 4;
+  localparam int unsigned RefreshDepth = 16;
+  localparam int unsigned MaxOutstandingReads = 2;
+
+  localparam int unsigned ChannelWidth = $clog2(NumChannels);
+  localparam int unsigned EngineWidth = $clog2(NumEngines);
+  localparam int unsigned PartitionWidth = $clog2(NumPartitions);
+  localparam int unsigned BufferWidth = $clog2(NumBuffers);
+  localparam int unsigned ContextWidth = $clog2(NumContexts);
+  localparam int unsigned StepWidth = 4;
+  localparam int unsigned QuotaWidth = BufferWidth + 1;
+
+  // Code geometry
+  localparam int unsigned Circulant = 128;
+  localparam int unsigned NumLayers = 18;
+  localparam int unsigned NumColumns = 148;
+  localparam int unsigned InfoColumns = 130;
+  localparam int unsigned TableWords = 304;
+  localparam int unsigned CodeBits = NumColumns * Circulant;
+  localparam int unsigned InfoBits = InfoColumns * Circulant;
+  localparam int unsigned ColumnWidth = 8;
+  localparam int unsigned ShiftWidth = $clog2(Circulant);
+  localparam int unsigned TableAddrWidth = $clog2(TableWords);
+  localparam logic [ColumnWidth-1:0] EmptyColumn = '1;
+
+  // Fixed-point formats
+  localparam int unsigned LlrWidth = 4;
+  localparam int unsigned MessageWidth = 6;
+  localparam int unsigned AppWidth = 8;
+  localparam int unsigned MinSumOffset = 1;
+
+  // Decode limits and cost
+  localparam int unsigned IterationWidth = 6;
+  localparam int unsigned LayerCountWidth = 11;
+  localparam int unsigned CycleCountWidth = 16;
+  localparam int unsigned CorrectedWidth = 15;
+  localparam int unsigned CostPerIteration = 320;
+  localparam int unsigned CostFill = 64;
+  localparam int unsigned CleanLayersToStop = NumLayers;
+
+  // Word k of a layer is written back WritebackLatency + k cycles after the
+  // read of the layer's last word, and can be read again from the next cycle
+  localparam int unsigned WritebackLatency = 10;
+
+  // BCH outer code
+  localparam int unsigned GfWidth = 15;
+  localparam int unsigned BchT = 8;
+  localparam int unsigned BchParityBits = 120;
+  localparam int unsigned BchDataBits = 16512;
+  localparam int unsigned BchBits = BchDataBits + BchParityBits;
+  localparam int unsigned BchCountWidth = 4;
+  localparam logic [GfWidth:0] GfPolynomial = 16'h8003;
+
+  // Sector and data streams
+  localparam int unsigned SectorDataBytes = 2048;
+  localparam int unsigned SectorMetaBytes = 16;
+  localparam int unsigned SectorBytes = SectorDataBytes + SectorMetaBytes;
+  localparam int unsigned ChannelBeatWidth = 16;
+  localparam int unsigned BeatsPerColumn = Circulant / ChannelBeatWidth;
+  localparam int unsigned BeatsPerCodeword = CodeBits / ChannelBeatWidth;
+  localparam int unsigned UnloadWidth = 64;
+  localparam int unsigned UnloadBeats = InfoBits / UnloadWidth;
+  localparam int unsigned ZeroCountWidth = 15;
+
+  // AXI4 manager
+  localparam int unsigned AxiAddrWidth = 32;
+  localparam int unsigned AxiDataWidth = 128;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned AxiLenWidth = 8;
+  localparam int unsigned SectorBeats = SectorBytes / AxiStrbWidth;
+  localparam int unsigned DescriptorBytes = 32;
+  localparam int unsigned CompletionBytes = 16;
+
+  // APB4
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+
+  // Deficit scheduling
+  localparam int unsigned DeficitWidth = 20;
+  localparam int unsigned BookingWidth = 18;
+  localparam int unsigned Quantum = 16384;
+  localparam int unsigned DecisionPeriod = 12;
+  localparam int unsigned PassSteps = 8;
+
+  // NAND address
+  localparam int unsigned DieWidth = 3;
+  localparam int unsigned BlockWidth = 12;
+  localparam int unsigned PageWidth = 10;
+  localparam int unsigned CodewordIndexWidth = 3;
+  localparam int unsigned OffsetWidth = 5;
+  localparam int unsigned TagWidth = 16;
+
+  typedef logic [ChannelWidth-1:0] channel_t;
+  typedef logic [EngineWidth-1:0] engine_t;
+  typedef logic [PartitionWidth-1:0] partition_t;
+  typedef logic [BufferWidth-1:0] buffer_t;
+  typedef logic [ContextWidth-1:0] context_t;
+  typedef logic [StepWidth-1:0] step_t;
+  typedef logic [ColumnWidth-1:0] column_t;
+  typedef logic [IterationWidth-1:0] iteration_t;
+  typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [AxiAddrWidth-1:0] address_t;
+  typedef logic signed [LlrWidth-1:0] llr_t;
+  typedef logic signed [MessageWidth-1:0] message_t;
+  typedef logic signed [AppWidth-1:0] app_t;
+  typedef logic [NumEngines-1:0] engine_mask_t;
+
+  // Ladder steps
+  localparam step_t StepHard = 4'd0;
+  localparam step_t StepSoft = 4'd8;
+  localparam step_t StepRaw = 4'd9;
+
+  typedef enum logic [0:0] {
+    ReadHard = 1'b0,
+    ReadSoft = 1'b1
+  } read_kind_e;
+
+  typedef enum logic [1:0] {
+    ReadOk = 2'd0,
+    ReadChannelError = 2'd1,
+    ReadMemoryError = 2'd2
+  } read_status_e;
+
+  typedef enum logic [1:0] {
+    DecodeConverged = 2'd0,
+    DecodeFailed = 2'd1,
+    DecodeRaw = 2'd2,
+    DecodeMemoryError = 2'd3
+  } decode_status_e;
+
+  typedef enum logic [1:0] {
+    BchCorrected = 2'd0,
+    BchFailed = 2'd1,
+    BchRaw = 2'd2,
+    BchMemoryError = 2'd3
+  } bch_status_e;
+
+  // Completion status, as written into the completion record
+  typedef enum logic [3:0] {
+    StatusOk = 4'd0,
+    StatusErased = 4'd1,
+    StatusUncorrectable = 4'd2,
+    StatusDescriptorError = 4'd3,
+    StatusChannelError = 4'd4,
+    StatusBusError = 4'd5,
+    StatusMemoryError = 4'd6
+  } cpl_status_e;
+
+  // Ladder verdict on a finished read
+  typedef enum logic [0:0] {
+    VerdictRelease = 1'b0,
+    VerdictDecode = 1'b1
+  } verdict_e;
+
+  // Code table word, one pair of circulants per processing cycle
+  typedef struct packed {
+    logic layer_end;
+    column_t column_even;
+    logic [ShiftWidth-1:0] shift_even;
+    column_t column_odd;
+    logic [ShiftWidth-1:0] shift_odd;
+  } table_word_t;
+
+  localparam int unsigned TableWordWidth = $bits(table_word_t);
+
+  // Descriptor as fetched from the ring
+  typedef struct packed {
+    logic [3:0] channel;
+    logic [3:0] codeword;
+    logic [DieWidth-1:0] die;
+    logic [BlockWidth-1:0] block;
+    logic [PageWidth-1:0] page;
+    logic [TagWidth-1:0] tag;
+    address_t destination;
+  } descriptor_t;
+
+  // NAND address of one codeword
+  typedef struct packed {
+    logic [DieWidth-1:0] die;
+    logic [BlockWidth-1:0] block;
+    logic [PageWidth-1:0] page;
+    logic [CodewordIndexWidth-1:0] codeword;
+  } nand_address_t;
+
+  // Request on an external channel port
+  typedef struct packed {
+    nand_address_t address;
+    read_kind_e kind;
+    offset_t offset;
+  } nand_request_t;
+
+  // Per-partition LUT of one step, indexed by {strong, center}
+  typedef llr_t [3:0] lut_step_t;
+
+  // Active settings of one partition
+  typedef struct packed {
+    logic enable;
+    context_t region_base;
+    logic [ContextWidth:0] region_size;
+    engine_mask_t engine_mask;
+    logic [3:0] weight;
+    logic [QuotaWidth-1:0] quota;
+    logic [QuotaWidth-1:0] reserve;
+    iteration_t hard_limit;
+    iteration_t soft_limit;
+    logic [ZeroCountWidth-1:0] erased_threshold;
+    offset_t base_offset;
+    offset_t soft_offset;
+    logic soft_enable;
+    logic [2:0] retry_count;
+    offset_t [NumRetries-1:0] retry_offset;
+    step_t refresh_step;
+    logic [CorrectedWidth-1:0] refresh_corrected;
+    lut_step_t [NumSteps-1:0] lut;
+    logic [BlockWidth-1:0] scrub_first_block;
+    logic [BlockWidth-1:0] scrub_last_block;
+    logic [DieWidth-1:0] scrub_die;
+    channel_t scrub_channel;
+    logic [15:0] scrub_interval;
+    logic [CycleCountWidth+3:0] scrub_budget;
+  } partition_config_t;
+
+  // Read issued by the ladder to one channel
+  typedef struct packed {
+    context_t context_id;
+    step_t step;
+    partition_t partition;
+    buffer_t buffer;
+    nand_request_t request;
+  } read_command_t;
+
+  // Column block written by a channel into a codeword buffer
+  typedef struct packed {
+    buffer_t buffer;
+    column_t column;
+    logic plane;
+    logic [Circulant-1:0] data;
+  } buffer_write_t;
+
+  // Read completion reported by a channel to the ladder
+  typedef struct packed {
+    context_t context_id;
+    step_t step;
+    buffer_t buffer;
+    read_status_e status;
+    logic [ZeroCountWidth-1:0] zero_count;
+  } read_done_t;
+
+  // Verdict on a finished read, from the ladder
+  typedef struct packed {
+    verdict_e verdict;
+    buffer_t buffer;
+    channel_t channel;
+    partition_t partition;
+    context_t context_id;
+    step_t step;
+  } read_verdict_t;
+
+  // Decode job carried with an engine load
+  typedef struct packed {
+    context_t context_id;
+    partition_t partition;
+    step_t step;
+    iteration_t iteration_limit;
+    logic raw;
+  } decode_job_t;
+
+  // Engine grant issued by the matcher
+  typedef struct packed {
+    buffer_t buffer;
+    engine_t engine;
+    decode_job_t job;
+  } load_command_t;
+
+  // Decode result reported by an engine to the ladder
+  typedef struct packed {
+    context_t context_id;
+    step_t step;
+    decode_status_e status;
+    iteration_t iterations;
+    logic [CorrectedWidth-1:0] corrected;
+  } decode_result_t;
+
+  // Engine cycles reported to the matcher when a decode stops
+  typedef struct packed {
+    partition_t partition;
+    iteration_t iteration_limit;
+    logic [CycleCountWidth-1:0] cycles;
+  } engine_usage_t;
+
+  // Header of a hard-decision unload
+  typedef struct packed {
+    context_t context_id;
+    partition_t partition;
+    step_t step;
+    logic raw;
+  } unload_header_t;
+
+  // Outcome of one BCH decode
+  typedef struct packed {
+    context_t context_id;
+    step_t step;
+    bch_status_e status;
+    logic [BchCountWidth-1:0] corrected;
+  } bch_result_t;
+
+  // Slot opened at admission
+  typedef struct packed {
+    context_t context_id;
+    partition_t partition;
+    logic [TagWidth-1:0] tag;
+    address_t destination;
+  } slot_open_t;
+
+  // Final outcome of a context, handed to completion
+  typedef struct packed {
+    context_t context_id;
+    cpl_status_e status;
+    step_t step;
+    iteration_t iterations;
+    logic [CorrectedWidth-1:0] ldpc_corrected;
+    logic [BchCountWidth-1:0] bch_corrected;
+    logic refresh;
+    logic sector_follows;
+    logic erased_fill;
+  } slot_finish_t;
+
+  // Completion ring of one partition
+  typedef struct packed {
+    address_t base;
+    logic [3:0] size_log2;
+    logic [15:0] consumer;
+  } completion_ring_t;
+
+  // Refresh request read by software
+  typedef struct packed {
+    partition_t partition;
+    channel_t channel;
+    nand_address_t address;
+    logic reason_step;
+    logic reason_corrected;
+  } refresh_request_t;
+
+  // Maximum engine cost booked for one decode
+  function automatic logic [CycleCountWidth+1:0] max_cost(input iteration_t limit);
+    return (CycleCountWidth + 2)'((int'(limit) + 1) * CostPerIteration + CostFill);
+  endfunction
+
+endpackage

@@ -1,0 +1,188 @@
+Shared wrappers
+===============
+
+Every unit reaches storage, triplicated state, reset release and small queues through
+the same few wrappers. The RAM wrappers add SECDED, a clearing sweep after reset and an
+optional patrol scrubber around a plain storage array. The storage array sits in its own
+module (``pgh_ram_array_1p``, ``pgh_ram_array_1r1w``), so that the layout flow can swap
+it for an SG13G2 SRAM macro without touching the wrapper.
+
+RAM wrappers
+------------
+
+``pgh_ram_1p`` has one port that serves a read or a write per cycle. ``pgh_ram_1r1w``
+has a read port and a write port that work in the same cycle. A read of the address
+that is being written in the same cycle returns the old word.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+   * - ``Width``
+     - Data bits per word
+   * - ``Depth``
+     - Words, at least 2 and not necessarily a power of two
+   * - ``SegmentWidth``
+     - Data bits protected by one SECDED code (default 64)
+   * - ``Scrub``
+     - Builds the patrol scrubber when set
+
+.. list-table:: Ports of ``pgh_ram_1p``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``request_i``, ``write_i``, ``address_i``, ``write_data_i``
+     - in
+     - One access per cycle
+   * - ``read_data_o``, ``read_valid_o``
+     - out
+     - Corrected data, valid in the cycle after a read request
+   * - ``init_done_o``
+     - out
+     - Low while the array is cleared after reset
+   * - ``scrub_enable_i``
+     - in
+     - Lets the scrubber use idle cycles
+   * - ``ecc_corrected_o``, ``ecc_uncorrectable_o``
+     - out
+     - One-cycle pulse per read that found an error
+
+``pgh_ram_1r1w`` replaces the access port with ``read_request_i``, ``read_address_i``
+and ``write_request_i``, ``write_address_i``, ``write_data_i``.
+
+The ECC pulses come from the decoder in the cycle in which the read data leaves the
+wrapper. For your own reads they coincide with ``read_valid_o``, so you can fail the
+codeword that used the data with ``read_valid_o && ecc_uncorrectable_o``. Reads made by
+the scrubber pulse the same outputs while ``read_valid_o`` is low.
+
+SECDED code
+-----------
+
+Each word is cut into segments of ``SegmentWidth`` data bits, and the last segment is
+padded with zeros that are not stored. Every segment carries an extended Hamming code:
+the Hamming check bits followed by one overall parity bit. A segment of k data bits
+needs r + 1 check bits, where r is the smallest value with 2^r >= k + r + 1, so a 64-bit
+segment stores 8 check bits. The decoder corrects one flipped bit per segment, data or
+check, and flags two. A syndrome that points past the last bit of a shortened code is
+flagged as uncorrectable. A word is reported as uncorrectable if any segment is, and as
+corrected otherwise if any segment was corrected.
+
+The stored word holds the data in bits ``[Width-1:0]``, followed by the check bits of
+segment s in bits ``[Width + s*CheckWidth +: CheckWidth]``. Because an all-zero word is
+a valid codeword, the clearing sweep writes zeros.
+
+Clearing sweep
+--------------
+
+After ``rst_ni`` rises, the wrapper writes one word per cycle from address 0 to
+``Depth - 1`` and then raises ``init_done_o``, exactly ``Depth`` cycles after reset.
+You must not issue a request while ``init_done_o`` is low. Such a request is ignored
+and fails an assertion. Because ``init_done_o`` is low during reset as well, no access
+is accepted while the wrapper is in reset.
+
+Patrol scrubber
+---------------
+
+With ``Scrub`` set and ``scrub_enable_i`` high, the scrubber reads its next word in a
+cycle in which your reads leave the array idle (the whole port on ``pgh_ram_1p``, the
+read port on ``pgh_ram_1r1w``). It handles one word at a time, so a pass over the array
+takes at least ``2 * Depth`` idle cycles. A word that needed correction is held, with
+its corrected check bits, and written back in a later cycle in which your writes leave
+the array idle. A word with an uncorrectable error is reported and left as it is.
+
+The write-back must never overwrite newer data. The scrubber therefore cancels it when
+one of your writes hits the same address at any time between its read and its
+write-back, including the cycle of the read itself and the cycle in which the
+write-back would have happened. Your data then stays in the word, and the scrubber moves
+on to the next address. Writes to other addresses only delay the write-back.
+
+The sweep and scrub state is held in a ``pgh_tmr_reg``, because an upset address could
+otherwise write a valid word into the wrong place. Its mismatch has no port yet, so an
+upset there is masked but not counted.
+
+Error injection in testbenches
+------------------------------
+
+The product has no error injection switch. A testbench flips stored bits through a
+hierarchical reference into the array, for example
+``u_ram.u_array.words_q[5][3] = !u_ram.u_array.words_q[5][3]``, using a blocking
+assignment between clock edges. Flip two bits of one segment to get an uncorrectable
+error.
+
+TMR register
+------------
+
+``pgh_tmr_reg`` keeps three copies (``copy_a_q``, ``copy_b_q``, ``copy_c_q``) of a
+register of ``Width`` bits, all reset to ``ResetValue`` and all written with ``d_i`` in
+every cycle. ``q_o`` is the bitwise majority. ``mismatch_o`` is high while any copy
+differs from the vote. An upset therefore lasts until the next clock edge, so it
+changes no output and gives exactly one cycle of ``mismatch_o``.
+
+The copies and their processes carry ``keep`` attributes, and the module carries
+``keep_hierarchy``. Without them Yosys merges the three flops into one, which
+``make elab`` catches. It synthesizes two 5-bit instances fed with the same input
+(``syn/pgh_tmr_check.sv``) with ``synth -noabc``, once flattened as the layout flow
+reads the design and once with the hierarchy kept, and requires exactly 30 flip-flops.
+
+Reset synchronizer and FIFO
+---------------------------
+
+``pgh_rst_sync`` asserts ``rst_no`` at once and releases it on the second rising clock
+edge after ``rst_ni`` rises.
+
+``pgh_fifo`` is a flop FIFO of ``Depth`` entries with valid/ready on both sides and
+``count_o``. The output is registered, so a pushed entry can be popped from the next
+cycle, and a full FIFO does not take a push in the cycle of a pop. ``push_ready_o``
+stays low during reset and in the first cycle after it. Assertions check the push
+payload for stability and the count against overflow and underflow.
+
+Lint and elaboration
+--------------------
+
+``make lint`` runs ``verilator --lint-only -Wall`` and ``slang`` with warnings as errors
+on every file list in ``RTL_LISTS``, with the module of the list name as top.
+``rtl/pgh_common.f`` names its five wrappers as tops. Verilator waivers are kept in
+``syn/verilator_waivers.vlt``, each with its reason. ``make elab`` reads the same lists
+with ``read_slang``, runs ``hierarchy -check`` and ``proc``, and fails on any latch, on a
+combinational loop and on a net with no driver or with several drivers. A variable that
+is never assigned is read by ``read_slang`` as X and is not seen by ``elab``. Verilator
+reports it as ``UNDRIVEN`` during lint. To add a unit, append its list to ``RTL_LISTS``.
+
+Verification
+------------
+
+``make test-common`` builds four testbenches in ``dv/common``. Reference values come
+from a reference array, a queue and the register model in the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - What it checks
+     - Result
+   * - ``tb_pgh_ram``
+     - Four RAMs (1p 24 x 40 with 16-bit segments, 1r1w 32 x 72, 1r1w 74 x 1,024,
+       1p 148 x 256). Clearing sweep over random contents, random reads and writes
+       with same-cycle collisions, every stored bit flipped once, double flips per
+       segment, scrubbing, a scrub read of word 5 meeting a write in the cycle of the
+       read, the cycle after it and the write-back cycle, reset in mid-traffic and an
+       access in the first cycle after the sweep
+     - 44 passed, 0 failed
+   * - ``tb_pgh_tmr_reg``
+     - Each bit of each copy flipped with the input held and with it changing,
+       whole-copy upsets, reset in mid-traffic
+     - 5 passed, 0 failed
+   * - ``tb_pgh_fifo``
+     - Depths 1, 4 and 5 against a queue with random backpressure, reset in
+       mid-traffic with a push waiting in the first cycle after it
+     - 16 passed, 0 failed
+   * - ``tb_pgh_rst_sync``
+     - Assertion and release at random clock phases, a pulse shorter than a cycle
+     - 3 passed, 0 failed
+
+With the cancellation removed from the scrubber, every collision case fails except the
+one on ``pgh_ram_1p`` in the cycle of the scrub read, where the port is busy and the
+scrubber reads the word one cycle later.

@@ -1,0 +1,170 @@
+// FIFO bench
+
+module pgh_fifo_bench #(
+    parameter string Name = "fifo",
+    parameter int unsigned Width = 16,
+    parameter int unsigned Depth = 4,
+    parameter int unsigned Seed = 1
+) (
+    input  logic clk_i,
+    output logic done_o,
+    output int   passed_o,
+    output int   failed_o
+);
+
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+
+  typedef logic [Width-1:0] data_t;
+
+  logic rst_n;
+  logic push_valid;
+  logic push_ready;
+  data_t push_data;
+  logic pop_valid;
+  logic pop_ready;
+  data_t pop_data;
+  logic [CountWidth-1:0] count;
+  data_t queue[$];
+  int errors;
+  int pushed;
+  int popped;
+  int full_cycles;
+  bit last_push;
+
+  pgh_fifo #(
+      .Width(Width),
+      .Depth(Depth)
+  ) u_dut (
+      .clk_i,
+      .rst_ni      (rst_n),
+      .push_valid_i(push_valid),
+      .push_ready_o(push_ready),
+      .push_data_i (push_data),
+      .pop_valid_o (pop_valid),
+      .pop_ready_i (pop_ready),
+      .pop_data_o  (pop_data),
+      .count_o     (count)
+  );
+
+  function automatic void check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      if (errors <= 10) $display("[%s] error at %0t: %s", Name, $time, message);
+    end
+  endfunction
+
+  function automatic void finish_test(input string test);
+    if (errors == 0) begin
+      passed_o++;
+      $display("[%s] %s: pass", Name, test);
+    end else begin
+      failed_o++;
+      $display("[%s] %s: FAIL (%0d errors)", Name, test, errors);
+    end
+    errors = 0;
+  endfunction
+
+  function automatic data_t random_data();
+    logic [63:0] bits;
+    bits = {$urandom(), $urandom()};
+    return data_t'(bits);
+  endfunction
+
+  // One cycle of traffic, push and pop chances in percent
+  task automatic cycle(input int push_chance, input int pop_chance);
+    bit push;
+    bit pop;
+    @(negedge clk_i);
+    check(count == CountWidth'(queue.size()), $sformatf(
+          "count %0d, expected %0d", count, queue.size()));
+    check(pop_valid == (queue.size() != 0), "pop_valid disagrees with the queue");
+    if (!push_valid || last_push) begin
+      push_valid = ($urandom_range(99) < push_chance);
+      push_data  = random_data();
+    end
+    pop_ready = ($urandom_range(99) < pop_chance);
+    #1;
+    push = push_valid && push_ready;
+    pop = pop_valid && pop_ready;
+    last_push = push;
+    if (queue.size() == Depth) full_cycles++;
+    if (pop) begin
+      check(queue.size() != 0, "pop from an empty FIFO");
+      if (queue.size() != 0) begin
+        check(pop_data == queue[0], $sformatf("pop %h, expected %h", pop_data, queue[0]));
+        void'(queue.pop_front());
+      end
+      popped++;
+    end
+    if (push) begin
+      queue.push_back(push_data);
+      pushed++;
+    end
+    @(posedge clk_i);
+  endtask
+
+  task automatic traffic(input int cycles, input int push_chance, input int pop_chance,
+                         input string test);
+    pushed = 0;
+    popped = 0;
+    full_cycles = 0;
+    for (int n = 0; n < cycles; n++) cycle(push_chance, pop_chance);
+    $display("[%s] %s: %0d pushed, %0d popped, %0d cycles full", Name, test, pushed, popped,
+             full_cycles);
+    check(pushed > cycles / 10 && popped > cycles / 10, "too little traffic");
+  endtask
+
+  initial begin
+    done_o = 1'b0;
+    passed_o = 0;
+    failed_o = 0;
+    errors = 0;
+    rst_n = 1'b0;
+    push_valid = 1'b0;
+    push_data = '0;
+    pop_ready = 1'b0;
+    last_push = 1'b0;
+    void'($urandom(Seed));
+    repeat (2) @(posedge clk_i);
+    #1;
+    check(!push_ready && !pop_valid && count == '0, "ports open in reset");
+    @(negedge clk_i);
+    rst_n = 1'b1;
+    finish_test("closed in reset");
+
+    // Random traffic with backpressure on both sides
+    traffic(4000, 50, 50, "balanced");
+    finish_test("random push and pop, balanced");
+    traffic(4000, 80, 30, "backpressure");
+    check(full_cycles > 100, "never filled");
+    finish_test("random push and pop, consumer slow");
+    traffic(4000, 30, 80, "starved");
+    finish_test("random push and pop, producer slow");
+
+    // Reset during traffic, then push and pop from the first cycle after it
+    traffic(200, 70, 40, "before reset");
+    @(negedge clk_i);
+    rst_n = 1'b0;
+    #1;
+    check(!push_ready && !pop_valid && count == '0, "ports open in reset");
+    queue.delete();
+    last_push  = 1'b0;
+    push_valid = 1'b1;
+    push_data  = random_data();
+    @(negedge clk_i);
+    rst_n = 1'b1;
+    #1;
+    check(!push_ready, "push accepted in the first cycle after reset");
+    @(posedge clk_i);
+    traffic(2000, 60, 60, "after reset");
+    finish_test("reset in mid-traffic, push waiting in the first cycle after reset");
+
+    // Drain
+    while (queue.size() != 0) cycle(0, 100);
+    cycle(0, 100);
+    check(count == '0 && !pop_valid, "not empty after drain");
+    finish_test("drain");
+    done_o = 1'b1;
+  end
+
+endmodule

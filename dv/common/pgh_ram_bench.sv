@@ -1,0 +1,528 @@
+// RAM wrapper bench
+
+module pgh_ram_bench #(
+    parameter string Name = "ram",
+    parameter int unsigned Width = 40,
+    parameter int unsigned Depth = 24,
+    parameter int unsigned SegmentWidth = 16,
+    parameter bit TwoPort = 1'b0,
+    parameter int unsigned Operations = 2000,
+    parameter int unsigned Seed = 1
+) (
+    input  logic clk_i,
+    output logic done_o,
+    output int   passed_o,
+    output int   failed_o
+);
+
+  localparam int unsigned AddressWidth = $clog2(Depth);
+  localparam int unsigned SegmentBits = (Width < SegmentWidth) ? Width : SegmentWidth;
+  localparam int unsigned NumSegments = (Width + SegmentBits - 1) / SegmentBits;
+  localparam int unsigned CheckWidth = $clog2(SegmentBits + $clog2(SegmentBits + 1) + 1) + 1;
+  localparam int unsigned StoredWidth = Width + NumSegments * CheckWidth;
+  localparam int unsigned RandomWidth = ((StoredWidth + 31) / 32) * 32;
+  localparam int unsigned CollisionAddress = 5;
+
+  typedef logic [Width-1:0] data_t;
+  typedef logic [StoredWidth-1:0] stored_t;
+
+  logic rst_n;
+  logic read_request;
+  logic [AddressWidth-1:0] read_address;
+  logic write_request;
+  logic [AddressWidth-1:0] write_address;
+  data_t write_data;
+  data_t read_data;
+  logic read_valid;
+  logic init_done;
+  logic scrub_enable;
+  logic ecc_corrected;
+  logic ecc_uncorrectable;
+
+  // Device under test
+  if (TwoPort) begin : gen_ram
+    pgh_ram_1r1w #(
+        .Width       (Width),
+        .Depth       (Depth),
+        .SegmentWidth(SegmentWidth),
+        .Scrub       (1'b1)
+    ) u_ram (
+        .clk_i,
+        .rst_ni             (rst_n),
+        .read_request_i     (read_request),
+        .read_address_i     (read_address),
+        .read_data_o        (read_data),
+        .read_valid_o       (read_valid),
+        .write_request_i    (write_request),
+        .write_address_i    (write_address),
+        .write_data_i       (write_data),
+        .init_done_o        (init_done),
+        .scrub_enable_i     (scrub_enable),
+        .ecc_corrected_o    (ecc_corrected),
+        .ecc_uncorrectable_o(ecc_uncorrectable)
+    );
+  end else begin : gen_ram
+    pgh_ram_1p #(
+        .Width       (Width),
+        .Depth       (Depth),
+        .SegmentWidth(SegmentWidth),
+        .Scrub       (1'b1)
+    ) u_ram (
+        .clk_i,
+        .rst_ni             (rst_n),
+        .request_i          (read_request || write_request),
+        .write_i            (write_request),
+        .address_i          (write_request ? write_address : read_address),
+        .write_data_i       (write_data),
+        .read_data_o        (read_data),
+        .read_valid_o       (read_valid),
+        .init_done_o        (init_done),
+        .scrub_enable_i     (scrub_enable),
+        .ecc_corrected_o    (ecc_corrected),
+        .ecc_uncorrectable_o(ecc_uncorrectable)
+    );
+  end
+
+  // Reference contents and event counts
+  data_t expected[Depth];
+  int corrected_count;
+  int uncorrectable_count;
+  int errors;
+  logic read_pending;
+  data_t read_expected;
+
+  initial begin
+    forever begin
+      @(negedge clk_i);
+      if (ecc_corrected) corrected_count++;
+      if (ecc_uncorrectable) uncorrectable_count++;
+    end
+  end
+
+  function automatic void check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      if (errors <= 10) $display("[%s] error at %0t: %s", Name, $time, message);
+    end
+  endfunction
+
+  function automatic void finish_test(input string test);
+    if (errors == 0) begin
+      passed_o++;
+      $display("[%s] %s: pass", Name, test);
+    end else begin
+      failed_o++;
+      $display("[%s] %s: FAIL (%0d errors)", Name, test, errors);
+    end
+    errors = 0;
+  endfunction
+
+  function automatic logic [RandomWidth-1:0] random_bits();
+    logic [RandomWidth-1:0] bits;
+    for (int i = 0; i < RandomWidth; i += 32) bits[i+:32] = $urandom();
+    return bits;
+  endfunction
+
+  function automatic data_t random_data();
+    return data_t'(random_bits());
+  endfunction
+
+  // Backdoor into the storage array
+  function automatic stored_t peek(input int address);
+    return gen_ram.u_ram.u_array.words_q[address];
+  endfunction
+
+  function automatic void poke(input int address, input stored_t word);
+    gen_ram.u_ram.u_array.words_q[address] = word;
+  endfunction
+
+  function automatic void flip(input int address, input int bit_index);
+    stored_t word;
+    word = peek(address);
+    word[bit_index] = !word[bit_index];
+    poke(address, word);
+  endfunction
+
+  // Bit k of segment s, data bits first, then its check bits
+  function automatic int segment_bit(input int segment, input int k);
+    int data_bits;
+    data_bits = Width - segment * SegmentBits;
+    if (data_bits > SegmentBits) data_bits = SegmentBits;
+    if (k < data_bits) return segment * SegmentBits + k;
+    return Width + segment * CheckWidth + k - data_bits;
+  endfunction
+
+  function automatic int segment_size(input int segment);
+    int data_bits;
+    data_bits = Width - segment * SegmentBits;
+    if (data_bits > SegmentBits) data_bits = SegmentBits;
+    return data_bits + CheckWidth;
+  endfunction
+
+  // Clock one cycle and check the read issued in it
+  task automatic tick();
+    @(posedge clk_i);
+    @(negedge clk_i);
+    #1;
+    check(read_valid == read_pending, $sformatf(
+          "read_valid %0b, expected %0b", read_valid, read_pending));
+    if (read_pending && read_valid) begin
+      check(read_data == read_expected, $sformatf(
+            "read data %h, expected %h", read_data, read_expected));
+    end
+    read_pending  = 1'b0;
+    read_request  = 1'b0;
+    write_request = 1'b0;
+  endtask
+
+  function automatic void issue_read(input int address);
+    read_request  = 1'b1;
+    read_address  = AddressWidth'(address);
+    read_pending  = 1'b1;
+    read_expected = expected[address];
+  endfunction
+
+  function automatic void issue_write(input int address, input data_t data);
+    write_request = 1'b1;
+    write_address = AddressWidth'(address);
+    write_data = data;
+    expected[address] = data;
+  endfunction
+
+  task automatic read_word(input int address);
+    issue_read(address);
+    tick();
+  endtask
+
+  task automatic write_word(input int address, input data_t data);
+    issue_write(address, data);
+    tick();
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  task automatic read_all();
+    for (int a = 0; a < Depth; a++) read_word(a);
+  endtask
+
+  // Reset with garbage in the array, then count the sweep
+  task automatic reset_and_sweep();
+    int cycles;
+    rst_n = 1'b0;
+    read_pending = 1'b0;
+    idle(1);
+    check(!init_done, "init_done high in reset");
+    check(!read_valid, "read_valid high in reset");
+    for (int a = 0; a < Depth; a++) begin
+      poke(a, stored_t'(random_bits()));
+      expected[a] = '0;
+    end
+    idle(2);
+    rst_n  = 1'b1;
+    cycles = 0;
+    while (!init_done && cycles < 4 * Depth) begin
+      tick();
+      cycles++;
+    end
+    check(cycles == Depth, $sformatf("sweep took %0d cycles, expected %0d", cycles, Depth));
+    for (int a = 0; a < Depth; a++) begin
+      check(peek(a) == '0, $sformatf("word %0d not cleared", a));
+    end
+  endtask
+
+  task automatic test_init();
+    int corrected_before;
+    int uncorrectable_before;
+    reset_and_sweep();
+    corrected_before = corrected_count;
+    uncorrectable_before = uncorrectable_count;
+    read_all();
+    check(corrected_count == corrected_before && uncorrectable_count == uncorrectable_before,
+          "ECC event after the sweep");
+    finish_test("init sweep clears every word");
+  endtask
+
+  // Random reads and writes, collisions included on the two-port RAM
+  task automatic test_random(input int count);
+    int corrected_before;
+    int uncorrectable_before;
+    int kind;
+    int window;
+    corrected_before = corrected_count;
+    uncorrectable_before = uncorrectable_count;
+    scrub_enable = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      kind   = $urandom_range(9);
+      window = ($urandom_range(3) == 0) ? 4 : Depth;
+      if (kind < 4) begin
+        issue_read($urandom_range(window - 1));
+      end else if (kind < 8) begin
+        issue_write($urandom_range(window - 1), random_data());
+      end else if (kind == 8 && TwoPort) begin
+        issue_read($urandom_range(window - 1));
+        issue_write($urandom_range(window - 1), random_data());
+      end
+      tick();
+      if (n % 1000 == 999) $display("[%s] random traffic: %0d operations", Name, n + 1);
+    end
+    read_all();
+    check(corrected_count == corrected_before && uncorrectable_count == uncorrectable_before,
+          "ECC event without an injected error");
+    finish_test($sformatf("random traffic, %0d operations", count));
+  endtask
+
+  // Flip every stored bit position once
+  task automatic test_single();
+    int address;
+    int corrected_before;
+    int uncorrectable_before;
+    scrub_enable = 1'b0;
+    idle(4);
+    for (int b = 0; b < StoredWidth; b++) begin
+      address = b % Depth;
+      corrected_before = corrected_count;
+      uncorrectable_before = uncorrectable_count;
+      flip(address, b);
+      read_word(address);
+      check(corrected_count == corrected_before + 1, $sformatf(
+            "bit %0d of word %0d: %0d corrected events",
+            b,
+            address,
+            corrected_count - corrected_before
+            ));
+      check(uncorrectable_count == uncorrectable_before, $sformatf(
+            "bit %0d of word %0d flagged uncorrectable", b, address));
+      write_word(address, random_data());
+    end
+    finish_test($sformatf("single-bit errors corrected, %0d positions", StoredWidth));
+  endtask
+
+  // Two flips in one segment, then one flip in each of two segments
+  task automatic test_double();
+    int address;
+    int first;
+    int second;
+    int corrected_before;
+    int uncorrectable_before;
+    scrub_enable = 1'b0;
+    for (int s = 0; s < NumSegments; s++) begin
+      for (int n = 0; n < 24; n++) begin
+        address = $urandom_range(Depth - 1);
+        first = $urandom_range(segment_size(s) - 1);
+        second = (first + 1 + $urandom_range(segment_size(s) - 2)) % segment_size(s);
+        corrected_before = corrected_count;
+        uncorrectable_before = uncorrectable_count;
+        flip(address, segment_bit(s, first));
+        flip(address, segment_bit(s, second));
+        read_pending = 1'b0;
+        read_request = 1'b1;
+        read_address = AddressWidth'(address);
+        @(posedge clk_i);
+        @(negedge clk_i);
+        #1;
+        check(read_valid, "no read_valid");
+        read_request = 1'b0;
+        check(uncorrectable_count == uncorrectable_before + 1, $sformatf(
+              "segment %0d bits %0d and %0d not flagged", s, first, second));
+        check(corrected_count == corrected_before, "double error reported as corrected");
+        write_word(address, random_data());
+      end
+    end
+    if (NumSegments > 1) begin
+      for (int n = 0; n < 24; n++) begin
+        address = $urandom_range(Depth - 1);
+        corrected_before = corrected_count;
+        uncorrectable_before = uncorrectable_count;
+        flip(address, segment_bit(0, $urandom_range(segment_size(0) - 1)));
+        flip(address, segment_bit(NumSegments - 1, $urandom_range(segment_size(NumSegments - 1) - 1)
+             ));
+        read_word(address);
+        check(corrected_count == corrected_before + 1, "two segment errors not corrected");
+        check(uncorrectable_count == uncorrectable_before, "two segment errors flagged");
+        write_word(address, random_data());
+      end
+    end
+    finish_test("double-bit errors flagged uncorrectable");
+  endtask
+
+  // Let the scrubber find flipped words on its own
+  task automatic test_scrub();
+    stored_t clean[3];
+    int address[3];
+    int corrected_before;
+    int uncorrectable_before;
+    stored_t bad;
+    scrub_enable = 1'b0;
+    idle(4);
+    corrected_before = corrected_count;
+    uncorrectable_before = uncorrectable_count;
+    for (int n = 0; n < 3; n++) begin
+      address[n] = (n * 7 + 2) % Depth;
+      clean[n]   = peek(address[n]);
+      flip(address[n], $urandom_range(StoredWidth - 1));
+    end
+    flip(0, segment_bit(0, 0));
+    flip(0, segment_bit(0, 1));
+    bad = peek(0);
+    scrub_enable = 1'b1;
+    idle(6 * Depth + 8);
+    scrub_enable = 1'b0;
+    idle(4);
+    for (int n = 0; n < 3; n++) begin
+      check(peek(address[n]) == clean[n], $sformatf("word %0d not scrubbed", address[n]));
+    end
+    check(corrected_count == corrected_before + 3, $sformatf(
+          "%0d corrected events, expected 3", corrected_count - corrected_before));
+    check(uncorrectable_count >= uncorrectable_before + 2,
+          "double error not flagged on every pass");
+    check(peek(0) == bad, "scrubber wrote an uncorrectable word");
+    write_word(0, random_data());
+    finish_test("scrubber corrects flipped words and leaves bad ones");
+  endtask
+
+  // Scrub read of word 5 meets a functional write at a chosen point
+  task automatic test_collision(input int offset, input string label);
+    data_t old_data;
+    data_t new_data;
+    int wait_cycles;
+    int uncorrectable_before;
+    scrub_enable = 1'b0;
+    idle(2);
+    old_data = random_data();
+    new_data = ~old_data;
+    write_word(CollisionAddress, old_data);
+    flip(CollisionAddress, $urandom_range(Width - 1));
+    uncorrectable_before = uncorrectable_count;
+    scrub_enable = 1'b1;
+
+    // Wait until word 5 is the next scrub read
+    wait_cycles = 0;
+    while (!(gen_ram.u_ram.u_sweep.state_q.address == AddressWidth'(CollisionAddress) &&
+             !gen_ram.u_ram.u_sweep.state_q.scrub_read &&
+             !gen_ram.u_ram.u_sweep.state_q.writeback) && wait_cycles < 8 * Depth) begin
+      tick();
+      wait_cycles++;
+    end
+    check(wait_cycles < 8 * Depth, "scrubber never reached word 5");
+
+    if (offset == 0) begin
+      issue_write(CollisionAddress, new_data);
+      #1;
+      if (TwoPort) check(gen_ram.u_ram.u_sweep.read_o, "no scrub read in the write cycle");
+      tick();
+    end else begin
+      #1;
+      check(gen_ram.u_ram.u_sweep.read_o, "scrub read of word 5 did not start");
+      tick();
+      if (offset == 2) begin
+        #1;
+        check(gen_ram.u_ram.u_sweep.capture, "corrected word 5 not captured");
+        tick();
+        check(gen_ram.u_ram.u_sweep.state_q.writeback, "no write-back pending");
+      end
+      issue_write(CollisionAddress, new_data);
+      tick();
+    end
+
+    idle(6 * Depth);
+    scrub_enable = 1'b0;
+    idle(2);
+    check(peek(CollisionAddress) [Width-1:0] == new_data, "word 5 lost the functional write");
+    read_word(CollisionAddress);
+    check(uncorrectable_count == uncorrectable_before, "uncorrectable event");
+    finish_test({"scrub collision: write ", label});
+  endtask
+
+  // Functional traffic on another word defers the write-back
+  task automatic test_deferred();
+    stored_t clean;
+    scrub_enable = 1'b0;
+    idle(2);
+    write_word(CollisionAddress, random_data());
+    clean = peek(CollisionAddress);
+    flip(CollisionAddress, $urandom_range(StoredWidth - 1));
+    scrub_enable = 1'b1;
+    while (!(gen_ram.u_ram.u_sweep.state_q.writeback &&
+             gen_ram.u_ram.u_sweep.state_q.address == AddressWidth'(CollisionAddress))) begin
+      tick();
+    end
+    for (int n = 0; n < 5; n++) begin
+      issue_write((CollisionAddress + 1 + n) % Depth, random_data());
+      tick();
+      check(gen_ram.u_ram.u_sweep.state_q.writeback, "write-back lost under traffic");
+    end
+    idle(3);
+    check(peek(CollisionAddress) == clean, "deferred write-back did not restore word 5");
+    scrub_enable = 1'b0;
+    finish_test("write-back deferred by traffic to another word");
+  endtask
+
+  // Reset during traffic, then use the RAM in its first cycle after the sweep
+  task automatic test_reset();
+    data_t first_data;
+    scrub_enable = 1'b1;
+    for (int n = 0; n < 50; n++) begin
+      if ($urandom_range(1) == 1) issue_read($urandom_range(Depth - 1));
+      else issue_write($urandom_range(Depth - 1), random_data());
+      tick();
+    end
+    issue_read(1);
+    @(posedge clk_i);
+    #2;
+    rst_n = 1'b0;
+    #1;
+    check(!read_valid && !init_done, "outputs not cleared by reset");
+    @(negedge clk_i);
+    read_pending  = 1'b0;
+    read_request  = 1'b0;
+    write_request = 1'b0;
+    idle(2);
+    for (int a = 0; a < Depth; a++) expected[a] = '0;
+    rst_n = 1'b1;
+    while (!init_done) tick();
+    first_data = random_data();
+    if (TwoPort) issue_read(3);
+    issue_write(3, first_data);
+    tick();
+    read_word(3);
+    read_all();
+    finish_test("reset in mid-traffic, access in the first cycle after the sweep");
+  endtask
+
+  initial begin
+    done_o = 1'b0;
+    passed_o = 0;
+    failed_o = 0;
+    errors = 0;
+    corrected_count = 0;
+    uncorrectable_count = 0;
+    rst_n = 1'b0;
+    read_request = 1'b0;
+    write_request = 1'b0;
+    read_address = '0;
+    write_address = '0;
+    write_data = '0;
+    scrub_enable = 1'b0;
+    read_pending = 1'b0;
+    void'($urandom(Seed));
+    @(negedge clk_i);
+    $display("[%s] %0d x %0d bits, segments of %0d, %0d check bits each, %s", Name, Depth, Width,
+             SegmentBits, CheckWidth, TwoPort ? "1r1w" : "1p");
+    check($bits(peek(0)) == StoredWidth, "stored word width");
+    test_init();
+    test_random(Operations);
+    test_single();
+    test_double();
+    test_scrub();
+    test_collision(1, "in the cycle after the scrub read");
+    test_collision(0, "in the cycle of the scrub read");
+    test_collision(2, "in the write-back cycle");
+    test_deferred();
+    test_reset();
+    test_random(Operations / 4);
+    done_o = 1'b1;
+  end
+
+endmodule

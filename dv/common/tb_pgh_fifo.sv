@@ -1,0 +1,75 @@
+// FIFO testbench
+
+module tb_pgh_fifo;
+
+  localparam int unsigned Benches = 3;
+  localparam int unsigned WatchdogCycles = 200_000;
+
+  logic clk;
+  logic [Benches-1:0] done;
+  int passed[Benches];
+  int failed[Benches];
+  int total_passed;
+  int total_failed;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  pgh_fifo_bench #(
+      .Name ("fifo 16x4"),
+      .Width(16),
+      .Depth(4),
+      .Seed (3)
+  ) u_depth4 (
+      .clk_i   (clk),
+      .done_o  (done[0]),
+      .passed_o(passed[0]),
+      .failed_o(failed[0])
+  );
+
+  pgh_fifo_bench #(
+      .Name ("fifo 8x1"),
+      .Width(8),
+      .Depth(1),
+      .Seed (5)
+  ) u_depth1 (
+      .clk_i   (clk),
+      .done_o  (done[1]),
+      .passed_o(passed[1]),
+      .failed_o(failed[1])
+  );
+
+  pgh_fifo_bench #(
+      .Name ("fifo 33x5"),
+      .Width(33),
+      .Depth(5),
+      .Seed (7)
+  ) u_depth5 (
+      .clk_i   (clk),
+      .done_o  (done[2]),
+      .passed_o(passed[2]),
+      .failed_o(failed[2])
+  );
+
+  // Stop a hung run
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: no finish after %0d cycles", WatchdogCycles);
+  end
+
+  initial begin
+    wait (&done);
+    total_passed = 0;
+    total_failed = 0;
+    for (int b = 0; b < Benches; b++) begin
+      total_passed += passed[b];
+      total_failed += failed[b];
+    end
+    $display("%0d passed, %0d failed", total_passed, total_failed);
+    if (total_failed > 0) $fatal(1, "FIFO tests failed");
+    $finish;
+  end
+
+endmodule

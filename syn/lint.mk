@@ -1,0 +1,37 @@
+# Lint of every shipped file list
+
+SLANG ?= slang
+LINT_BUILD := $(BUILD)/lint
+
+# Add one line per unit: RTL_LISTS += rtl/pgh_<unit>.f
+RTL_LISTS += rtl/pgh_common.f
+RTL_LISTS += rtl/pgh_match.f
+RTL_LISTS += rtl/pgh_ladder.f
+
+# A list is linted with the module of its own name as top, unless it names its tops here
+LINT_TOPS_pgh_common := pgh_ram_1p pgh_ram_1r1w pgh_tmr_reg pgh_rst_sync pgh_fifo
+
+lint_tops = $(or $(LINT_TOPS_$(basename $(notdir $(1)))),$(basename $(notdir $(1))))
+lint_pairs = $(foreach list,$(RTL_LISTS),$(foreach top,$(call lint_tops,$(list)),$(list)@$(top)))
+
+.PHONY: lint
+lint:
+	@command -v $(VERILATOR) > /dev/null || { echo "lint: $(VERILATOR) not found"; exit 1; }
+	@command -v $(SLANG) > /dev/null || { echo "lint: $(SLANG) not found"; exit 1; }
+	@mkdir -p $(LINT_BUILD)
+	@failed=0; \
+	for pair in $(lint_pairs); do \
+	  list=$${pair%@*}; top=$${pair#*@}; \
+	  if $(VERILATOR) --lint-only -Wall -Irtl syn/verilator_waivers.vlt -f $$list --top-module $$top \
+	      > $(LINT_BUILD)/$$top.verilator.log 2>&1; then \
+	    echo "lint $$top ($$list): verilator clean"; \
+	  else \
+	    cat $(LINT_BUILD)/$$top.verilator.log; echo "lint $$top ($$list): verilator FAILED"; failed=1; \
+	  fi; \
+	  if $(SLANG) -q -Werror -Irtl -f $$list --top $$top > $(LINT_BUILD)/$$top.slang.log 2>&1; then \
+	    echo "lint $$top ($$list): slang clean"; \
+	  else \
+	    cat $(LINT_BUILD)/$$top.slang.log; echo "lint $$top ($$list): slang FAILED"; failed=1; \
+	  fi; \
+	done; \
+	test $$failed -eq 0

@@ -1,0 +1,7 @@
+`verilator_config
+
+// The package serves every unit, so a build of one unit leaves parts of it unused
+lint_off -rule UNUSEDPARAM -file "*rtl/pgh_pkg.sv"
+
+// The assertion macros use rst_ni in disable iff, which Verilator counts as a synchronous use
+lint_off -rule SYNCASYNCNET

@@ -1,0 +1,255 @@
+Engine scheduling
+=================
+
+The matcher (``pgh_match``) pairs codeword buffers that are ready for decoding with
+the four LDPC engines. Every 12 cycles it runs one decision slot. A slot is a single
+request-grant-accept iteration followed by up to eight steps of grant passing around
+the ring of eight channels, after the scheme in "A fast scheduling scheme for
+hundred-percent-throughput input-buffered ATM switch", section 5.1. Each partition
+carries a deficit counter and a booking counter, and their difference (the rank)
+decides which channel an engine grants and which buffer a channel sends. The buffer
+unit (``pgh_llr``) limits how many buffers each partition holds.
+
+The model in ``model/pgh_model/matcher.py`` and ``model/pgh_model/quota.py`` follows
+this chapter exactly, and the RTL must match it bit for bit.
+
+Decision slot
+-------------
+
+``start`` is a 3-bit counter that is 0 after reset and increments by one after every
+slot. A buffer is ready from the ladder's decode verdict until a slot grants it, and a
+partition has a ready buffer when any channel holds one for it. A slot runs these
+steps in order.
+
+1. Every partition without a ready buffer loses its credit: ``D = min(D, 0)``.
+2. When some partition has a ready buffer and none of those partitions has a rank
+   above zero, every partition with a ready buffer gains ``weight * 16,384``
+   (saturating).
+3. Requests and values are formed.
+4. Every engine grants one requesting channel.
+5. Surplus grants are passed for up to eight steps.
+6. Every channel holding a grant accepts one and picks the buffer to send.
+7. Accepted pairs are committed and sent to the buffer unit as ``load_command_t``.
+
+Ready verdicts and usage reports that arrive before a slot samples are part of that
+slot. Ranks used in steps 3 to 6 are those after steps 1 and 2.
+
+Requests and values
+~~~~~~~~~~~~~~~~~~~
+
+Channel ``i`` requests engine ``j`` when it holds a ready buffer whose partition has
+bit ``j`` set in its engine mask and engine ``j`` is free. An engine is free when its
+``engine_free_i`` is high and no load command for it was committed in an earlier slot
+whose load has not started. An engine granted in one slot is therefore never free in
+the next slot. The value of a request is the highest rank among the partitions of
+channel ``i``'s ready buffers that may use engine ``j``.
+
+Grant
+~~~~~
+
+Every engine with at least one requester grants the requester with the highest value.
+Ties go to the first tied channel found scanning upward from ``(start + 2j) mod 8``
+and wrapping, so the pointers of the four engines are two channels apart and all move
+with ``start``.
+
+Grant passing
+~~~~~~~~~~~~~
+
+Passing runs for steps 1 to 8. In each step every channel that holds two or more
+grants passes exactly one of them, and all passes of a step are computed from the
+state at the start of that step and move together. A channel can receive several
+grants in one step. A channel is ungranted when it holds no grant. Each grant
+remembers the channel that sent it (none after the grant phase) and the step at which
+its holder received it (0 after the grant phase).
+
+A channel ``i`` holding several grants chooses as follows.
+
+1. If a held grant has an ungranted requester, it takes the first such engine in the
+   order ``start mod 4``, ``start + 1``, and so on, and passes it to the nearest
+   ungranted requester of that engine downstream (``i + 1``, ``i + 2`` and so on,
+   wrapping).
+2. Otherwise it takes, among held grants whose engine has a requester other than
+   ``i`` and other than the grant's sender, the one it received earliest. Ties go to
+   the first in engine order from ``start mod 4``. The grant goes to the nearest such
+   requester downstream.
+3. Otherwise it passes nothing in this step.
+
+Channels that did not request an engine are passed over and never hold its grant.
+This departs from the paper, where a grant moves only to the adjacent input. That
+rule assumes every input requests every output, and with sparse requests a chain stops
+at the first channel that did not request the engine. Rule 2 moves a grant on when no
+ungranted channel wants it, so that a channel further along can free one of its own
+grants in a later step. The sender exclusion stops two channels from handing one
+grant back and forth.
+
+Accept and buffer choice
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every channel holding at least one grant accepts the engine with the highest value.
+Ties go to the first in engine order from ``start mod 4``. The channel then considers
+its ready buffers that may use the accepted engine, picks the partition with the
+highest rank among them (ties go to the first partition in order from ``start``) and
+sends that partition's oldest buffer, which is the one whose verdict arrived first.
+
+Commit
+~~~~~~
+
+For every accepted pair the partition's bookings grow by the decode's maximum cost and
+a load command is sent. The buffer leaves the ready set. Load commands of one slot
+leave in channel order.
+
+.. list-table:: Iteration limit and booked cost of a load
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Ladder step
+     - Iteration limit in the job
+     - Booked cost (engine cycles)
+   * - 0 to 7
+     - ``hard_limit``
+     - ``(limit + 1) * 320 + 64``
+   * - 8
+     - ``soft_limit``
+     - ``(limit + 1) * 320 + 64``
+   * - 9 (raw)
+     - 0
+     - 384
+
+Deficits and bookings
+---------------------
+
+.. list-table:: Per-partition counters
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Counter
+     - Format
+     - Behaviour
+   * - ``D``
+     - signed, 20 bits
+     - Reset to 0. Additions saturate at 524,287. Subtractions stop at -16,384.
+   * - ``B``
+     - unsigned, 18 bits
+     - Reset to 0. Grows at commit, shrinks at the usage report. Never below zero.
+   * - rank
+     - signed, 21 bits
+     - ``D - B``, read through the partition's ``RANK`` register
+
+An engine sends a usage report when a decode stops. It carries the partition, the
+iteration limit of the job and the engine cycles from decode start to decode end. The
+report takes the booked cost back out of ``B`` and charges the cycles actually used to
+``D``: ``D = max(D - cycles, -16,384)``. Booking the full cost at the grant matters
+because a grant fills an engine's spare input half long before the decode starts, and a
+partition must not collect further grants on credit it has already spent. The floor
+forgives debt that a partition ran up on engines that no other partition could use,
+so that it is not starved later.
+
+The engine-cycle counters (``ENGINE_CYCLES[p]``) are kept apart from the deficits.
+Every cycle, each counter adds the number of engines whose busy output names its
+partition, and it wraps at 32 bits.
+
+Buffer quotas
+-------------
+
+Each partition ``p`` has a quota (the most buffers it may hold) and a reserve (buffers
+kept free for it while it holds fewer). ``held[p]`` counts the buffers reserved by
+``p`` and not yet released. Partition ``p`` can reserve a buffer when all of the
+following hold.
+
+* ``p`` is enabled.
+* ``held[p] < quota[p]``.
+* The number of free buffers is greater than the sum, over every other partition
+  ``q``, of ``max(reserve[q] - held[q], 0)``.
+
+At most one buffer is reserved per cycle. A buffer is released exactly once, either at
+the end of its engine load (when the engine accepts the last column) or by a release
+verdict from the ladder. A release of a free buffer, a second release and a release by
+both paths are assertion failures. Because the reserves add up to at most 16, the free
+buffers always cover every outstanding reserve, so a partition below its reserve is
+refused only by its own quota.
+
+Measured matching quality
+-------------------------
+
+The matching target is a maximum-size matching in at least 98% of slots, judged
+against SciPy's ``maximum_bipartite_matching`` on random request matrices whose 32
+bits are each set with probability 1/2 and whose values are random. Half of the
+matrices draw values from the full rank range and half from -2 to 2, so that the tie
+rules are exercised. The model gives the following figures.
+
+.. list-table:: Model matching quality
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Request density
+     - 1/4
+     - 1/2
+     - 3/4
+   * - Rules of this chapter
+     - 99.897%
+     - 99.992%
+     - 100.000%
+   * - Adjacent passing only, as in the paper
+     - 66.852%
+     - 71.709%
+     - 88.089%
+
+Each figure is over 100,000 matrices (``judge_matching.py --figures 100000``). The
+vector file of the matcher unit test, with 56 directed and 100,000 random cases,
+reaches 99.984% (16 misses). As a check of the model, a single iteration with random
+grant and accept and no passing matches 0.683 of the ports at N = 4 and 0.656 at
+N = 8, against 1 - (1 - 1/N)^N = 0.684 and 0.656.
+
+Test vectors
+------------
+
+``model/write_match_vectors.py`` writes three files into ``build/match`` (``--out``
+changes the folder). ``--count`` sets the number of random decision cases (CI uses
+100,000, which takes about 10 seconds).
+
+``match_core_cases.txt`` holds one decision per line: ``start``, the request matrix as
+8 hex digits (bit ``4i + j`` is channel ``i`` requesting engine ``j``), 32 signed
+decimal values (index ``4i + j``, present even where there is no request and to be
+ignored there) and the 8 accepted engines that the model expects, -1 for none. The
+directed cases come first. They cover the review's grant ping-pong, a chain that wraps
+from channel 7 to channel 1 over a channel that never requested, a chain that needs
+rule 2, full and empty matrices with every value tied, and extreme values.
+
+``model/judge_matching.py`` reads the case file and a results file from the RTL (one
+line of 8 accepted engines per case). It fails any matching that grants an engine
+twice or grants an unrequested pair, reports mismatches against the model, prints the
+maximum-size fraction of the RTL's own results with the first 20 misses as matrices,
+and ends with ``N passed, M failed``. It exits nonzero when a check fails or the
+fraction is below 0.98. ``--model`` judges the model's column instead.
+
+``match_slot_cases.txt`` and ``match_slot_asymmetric_cases.txt`` drive the whole
+matcher slot by slot. Lines are read in this order.
+
+.. list-table:: Slot file lines
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Line
+     - Meaning
+   * - ``config <p> <mask hex> <weight> <hard_limit> <soft_limit>``
+     - Settings of partition ``p``, 8 lines before the first slot
+   * - ``slot <k> <engine_free hex>``
+     - Start of slot ``k`` and the ``engine_free_i`` value it samples
+   * - ``ready <buffer> <channel> <partition> <context> <step>``
+     - A decode verdict, delivered in file order before the slot samples
+   * - ``usage <engine> <partition> <limit> <cycles>``
+     - A usage report, applied before the slot samples
+   * - ``expect <channel> <engine> <buffer> <partition> <context> <step> <limit>``
+     - A load command committed in this slot, in channel order
+   * - ``rank <8 signed values>``
+     - Rank of every partition after the commit
+   * - ``end``
+     - End of the slot
+
+An engine granted in slot ``k`` stays low in ``engine_free`` for the 160 cycles of its
+load and while both input halves are full. The mixed run (8,000 slots) has bursty
+partitions with different masks and weights, partition 0 in soft decode through its
+middle half, idle stretches in which every engine frees up, replenishes and lost
+credit. The asymmetric run (20,000 slots) keeps partition 0 (weight 15, engine 0 only)
+and partition 1 (weight 1, all engines) backlogged, so partition 1's deficit sits on
+the floor for most of the run.

@@ -1,0 +1,302 @@
+# Engine matcher
+
+from dataclasses import dataclass, field
+
+NUM_CHANNELS = 8
+NUM_ENGINES = 4
+NUM_PARTITIONS = 8
+PASS_STEPS = 8
+DECISION_PERIOD = 12
+
+QUANTUM = 16384
+DEFICIT_MAX = (1 << 19) - 1
+DEFICIT_MIN = -QUANTUM
+BOOKING_MAX = (1 << 18) - 1
+
+COST_PER_ITERATION = 320
+COST_FILL = 64
+
+STEP_SOFT = 8
+STEP_RAW = 9
+
+
+def max_cost(limit):
+    return (limit + 1) * COST_PER_ITERATION + COST_FILL
+
+
+def grant_pointer(start, engine, channels, engines):
+    return (start + engine * (channels // engines)) % channels
+
+
+def grant(request, value, start):
+    channels = len(request)
+    engines = len(request[0])
+    holder = [-1] * engines
+    for j in range(engines):
+        pointer = grant_pointer(start, j, channels, engines)
+        for n in range(channels):
+            i = (pointer + n) % channels
+            if request[i][j] and (holder[j] < 0 or value[i][j] > value[holder[j]][j]):
+                holder[j] = i
+    return holder
+
+
+def accept(holder, value, start, channels):
+    engines = len(holder)
+    accepted = [-1] * channels
+    for n in range(engines):
+        j = (start + n) % engines
+        i = holder[j]
+        if i >= 0 and (accepted[i] < 0 or value[i][j] > value[i][accepted[i]]):
+            accepted[i] = j
+    return accepted
+
+
+def _downstream(channel, channels):
+    return [(channel + n) % channels for n in range(1, channels)]
+
+
+def _choose_pass(i, held, request, granted, sender, received, channels):
+    # Prefer a grant that can reach a channel with nothing yet
+    for j in held:
+        for k in _downstream(i, channels):
+            if request[k][j] and not granted[k]:
+                return j, k
+
+    # Otherwise move the longest-held grant away from where it came from
+    best = None
+    for j in held:
+        targets = [k for k in _downstream(i, channels) if request[k][j] and k != sender[j]]
+        if targets and (best is None or received[j] < received[best[0]]):
+            best = (j, targets[0])
+    return best
+
+
+def decide(request, value, start, passes=PASS_STEPS, trace=None):
+    """Return the accepted engine of every channel, -1 for none."""
+    channels = len(request)
+    engines = len(request[0])
+    order = [(start + n) % engines for n in range(engines)]
+
+    # Grant
+    holder = grant(request, value, start)
+    sender = [-1] * engines
+    received = [0] * engines
+
+    # Pass surplus grants
+    for step in range(1, passes + 1):
+        held = [[] for _ in range(channels)]
+        for j in order:
+            if holder[j] >= 0:
+                held[holder[j]].append(j)
+        granted = [len(h) > 0 for h in held]
+        moves = []
+        for i in range(channels):
+            if len(held[i]) >= 2:
+                move = _choose_pass(i, held[i], request, granted, sender, received, channels)
+                if move is not None:
+                    moves.append((i, move[0], move[1]))
+        if not moves:
+            break
+        for i, j, k in moves:
+            holder[j] = k
+            sender[j] = i
+            received[j] = step
+            if trace is not None:
+                trace.append((step, j, i, k))
+
+    # Accept
+    return accept(holder, value, start, channels)
+
+
+def decide_adjacent(request, value, start, passes=PASS_STEPS):
+    """Adjacent-only passing after the paper's ring counter, for comparison only."""
+    channels = len(request)
+    engines = len(request[0])
+    holder = grant(request, value, start)
+
+    # Move each engine's token one channel per step
+    for step in range(passes):
+        count = [0] * channels
+        for j in range(engines):
+            if holder[j] >= 0:
+                count[holder[j]] += 1
+        moves = []
+        for j in range(engines):
+            active = (start + step - j) % channels
+            following = (active + 1) % channels
+            if holder[j] == active and count[active] >= 2 and request[following][j]:
+                moves.append((j, following))
+        for j, k in moves:
+            holder[j] = k
+
+    return accept(holder, value, start, channels)
+
+
+def check_matching(request, accepted):
+    """Return a list of rule violations of one matching (empty when valid)."""
+    errors = []
+    used = set()
+    for i, j in enumerate(accepted):
+        if j < 0:
+            continue
+        if not request[i][j]:
+            errors.append(f"channel {i} got engine {j} without a request")
+        if j in used:
+            errors.append(f"engine {j} granted twice")
+        used.add(j)
+    return errors
+
+
+# Slot level
+
+@dataclass
+class PartitionSettings:
+    engine_mask: int
+    weight: int
+    hard_limit: int
+    soft_limit: int
+
+    def limit(self, step):
+        if step == STEP_RAW:
+            return 0
+        if step == STEP_SOFT:
+            return self.soft_limit
+        return self.hard_limit
+
+
+@dataclass
+class ReadyBuffer:
+    buffer: int
+    channel: int
+    partition: int
+    context: int
+    step: int
+    order: int = 0
+
+
+@dataclass
+class LoadCommand:
+    channel: int
+    engine: int
+    buffer: int
+    partition: int
+    context: int
+    step: int
+    limit: int
+
+
+@dataclass
+class SlotEvents:
+    replenished: bool = False
+    credit_lost: list = field(default_factory=list)
+    floored: list = field(default_factory=list)
+
+
+def _saturate_deficit(x):
+    return max(DEFICIT_MIN, min(DEFICIT_MAX, x))
+
+
+class SlotMatcher:
+    """Deficits, bookings and one decision per slot, as pgh_match keeps them."""
+
+    def __init__(self, settings, channels=NUM_CHANNELS, engines=NUM_ENGINES):
+        self.settings = list(settings)
+        self.channels = channels
+        self.engines = engines
+        self.partitions = len(self.settings)
+        self.deficit = [0] * self.partitions
+        self.booking = [0] * self.partitions
+        self.start = 0
+        self.ready = []
+        self.arrivals = 0
+        self.pending = 0
+
+    def rank(self, p):
+        return self.deficit[p] - self.booking[p]
+
+    def ranks(self):
+        return [self.rank(p) for p in range(self.partitions)]
+
+    def add_ready(self, buffer, channel, partition, context, step):
+        self.ready.append(ReadyBuffer(buffer, channel, partition, context, step, self.arrivals))
+        self.arrivals += 1
+
+    def usage(self, partition, limit, cycles):
+        cost = max_cost(limit)
+        assert self.booking[partition] >= cost, "usage report without a booking"
+        self.booking[partition] -= cost
+        floored = self.deficit[partition] - cycles < DEFICIT_MIN
+        self.deficit[partition] = max(self.deficit[partition] - cycles, DEFICIT_MIN)
+        return floored
+
+    def _eligible(self, buffer, engine):
+        return (self.settings[buffer.partition].engine_mask >> engine) & 1
+
+    def slot(self, engine_free):
+        events = SlotEvents()
+        has_ready = [False] * self.partitions
+        for b in self.ready:
+            has_ready[b.partition] = True
+
+        # Drop credit of idle partitions
+        for p in range(self.partitions):
+            if not has_ready[p] and self.deficit[p] > 0:
+                self.deficit[p] = 0
+                events.credit_lost.append(p)
+
+        # Replenish when nobody waiting has credit
+        waiting = [p for p in range(self.partitions) if has_ready[p]]
+        if waiting and all(self.rank(p) <= 0 for p in waiting):
+            events.replenished = True
+            for p in waiting:
+                self.deficit[p] = _saturate_deficit(
+                    self.deficit[p] + self.settings[p].weight * QUANTUM)
+
+        # Build requests and values
+        engine_free &= ~self.pending
+        request = [[0] * self.engines for _ in range(self.channels)]
+        value = [[0] * self.engines for _ in range(self.channels)]
+        for b in self.ready:
+            for j in range(self.engines):
+                if (engine_free >> j) & 1 and self._eligible(b, j):
+                    r = self.rank(b.partition)
+                    if not request[b.channel][j] or r > value[b.channel][j]:
+                        value[b.channel][j] = r
+                    request[b.channel][j] = 1
+
+        # Decide
+        accepted = decide(request, value, self.start)
+        assert not check_matching(request, accepted)
+
+        # Pick buffers and commit
+        commands = []
+        for i in range(self.channels):
+            j = accepted[i]
+            if j < 0:
+                continue
+            buffer = self._pick(i, j)
+            limit = self.settings[buffer.partition].limit(buffer.step)
+            commands.append(LoadCommand(i, j, buffer.buffer, buffer.partition,
+                                        buffer.context, buffer.step, limit))
+        for c in commands:
+            self.booking[c.partition] += max_cost(c.limit)
+            assert self.booking[c.partition] <= BOOKING_MAX
+            self.ready = [b for b in self.ready if b.buffer != c.buffer]
+
+        self.pending = 0
+        for c in commands:
+            self.pending |= 1 << c.engine
+        self.start = (self.start + 1) % self.channels
+        return commands, events
+
+    def _pick(self, channel, engine):
+        candidates = [b for b in self.ready if b.channel == channel and self._eligible(b, engine)]
+        best_partition = None
+        for n in range(self.partitions):
+            p = (self.start + n) % self.partitions
+            if any(b.partition == p for b in candidates):
+                if best_partition is None or self.rank(p) > self.rank(best_partition):
+                    best_partition = p
+        return min((b for b in candidates if b.partition == best_partition),
+                   key=lambda b: b.order)

@@ -1,0 +1,270 @@
+# Matcher model checks
+
+import numpy as np
+import pytest
+
+from judge_matching import maximum_sizes
+from pgh_model.matcher import (
+    DEFICIT_MIN,
+    NUM_CHANNELS,
+    NUM_ENGINES,
+    QUANTUM,
+    PartitionSettings,
+    SlotMatcher,
+    check_matching,
+    decide,
+    decide_adjacent,
+    max_cost,
+)
+
+
+def matrix(pairs, values=None):
+    request = [[0] * NUM_ENGINES for _ in range(NUM_CHANNELS)]
+    value = [[0] * NUM_ENGINES for _ in range(NUM_CHANNELS)]
+    for n, (i, j) in enumerate(pairs):
+        request[i][j] = 1
+        value[i][j] = values[n] if values else 0
+    return request, value
+
+
+def size(accepted):
+    return sum(a >= 0 for a in accepted)
+
+
+@pytest.mark.parametrize("ports", [4, 8])
+def test_single_iteration_formula(ports):
+    # With independent random values, grant and accept are uniform random choices
+    rng = np.random.default_rng(ports)
+    full = [[1] * ports for _ in range(ports)]
+    trials = 20000
+    matched = 0
+    for _ in range(trials):
+        value = rng.random((ports, ports)).tolist()
+        matched += size(decide(full, value, int(rng.integers(ports)), passes=0))
+    fraction = matched / (trials * ports)
+    formula = 1 - (1 - 1 / ports) ** ports
+    print(f"N = {ports}: single iteration matches {fraction:.4f}, formula {formula:.4f}")
+    assert abs(fraction - formula) <= 0.01 * formula
+
+
+def test_quality_sample():
+    rng = np.random.default_rng(5)
+    count = 5000
+    request = (rng.random((count, NUM_CHANNELS, NUM_ENGINES)) < 0.5).astype(int)
+    value = rng.integers(-1000, 1000, (count, NUM_CHANNELS, NUM_ENGINES)).tolist()
+    start = rng.integers(0, NUM_CHANNELS, count).tolist()
+    best = maximum_sizes(request)
+    request = request.tolist()
+
+    full_hits = adjacent_hits = 0
+    for n in range(count):
+        accepted = decide(request[n], value[n], start[n])
+        assert not check_matching(request[n], accepted)
+        if size(accepted) == best[n]:
+            full_hits += 1
+        else:
+            print(f"miss: start {start[n]}, request {request[n]}, got {accepted}")
+        adjacent = decide_adjacent(request[n], value[n], start[n])
+        assert not check_matching(request[n], adjacent)
+        adjacent_hits += size(adjacent) == best[n]
+
+    print(f"full rule {100 * full_hits / count:.2f}%, "
+          f"adjacent rule {100 * adjacent_hits / count:.2f}% maximum-size")
+    assert full_hits / count >= 0.98
+
+
+def test_valid_at_every_density():
+    rng = np.random.default_rng(6)
+    for probability in (0.1, 0.25, 0.75, 0.9):
+        for _ in range(500):
+            request = (rng.random((NUM_CHANNELS, NUM_ENGINES)) < probability).astype(int).tolist()
+            value = rng.integers(-3, 4, (NUM_CHANNELS, NUM_ENGINES)).tolist()
+            accepted = decide(request, value, int(rng.integers(NUM_CHANNELS)))
+            assert not check_matching(request, accepted)
+
+
+@pytest.mark.parametrize("start", range(NUM_CHANNELS))
+def test_tie_pointers_rotate(start):
+    request, value = matrix([(i, j) for i in range(NUM_CHANNELS) for j in range(NUM_ENGINES)])
+    accepted = decide(request, value, start)
+    expected = [-1] * NUM_CHANNELS
+    for j in range(NUM_ENGINES):
+        expected[(start + 2 * j) % NUM_CHANNELS] = j
+    assert accepted == expected
+
+
+@pytest.mark.parametrize("start", range(NUM_CHANNELS))
+def test_review_ping_pong(start):
+    request, value = matrix([(0, 0), (1, 0), (0, 1), (5, 1), (1, 2)], [9, 1, 9, 1, 9])
+    accepted = decide(request, value, start)
+    assert size(accepted) == 3
+
+
+def test_wrap_over_channel_without_request():
+    request, value = matrix([(7, 0), (7, 1), (1, 1)], [10, 10, 1])
+    trace = []
+    accepted = decide(request, value, 0, trace=trace)
+    assert trace == [(1, 1, 7, 1)]
+    assert accepted == [-1, 1, -1, -1, -1, -1, -1, 0]
+
+
+def test_longest_held_grant_moves_on():
+    # Channel 6 has no ungranted requester, so it pushes engine 0 to channel 7, which frees engine 2
+    request, value = matrix([(6, 0), (6, 1), (7, 0), (7, 2), (1, 2)], [50, 50, 3, 50, 1])
+    trace = []
+    accepted = decide(request, value, 0, trace=trace)
+    assert trace[:2] == [(1, 0, 6, 7), (2, 2, 7, 1)]
+    assert size(accepted) == 3
+
+
+def test_accept_takes_highest_value():
+    request, value = matrix([(3, 0), (3, 1), (3, 2)], [4, 9, -2])
+    assert decide(request, value, 0)[3] == 1
+
+
+# Slot level
+
+def backlog_run(settings, slots, decode, channels_of=None, seed=0):
+    """Keep every partition backlogged and return engine cycles served per partition."""
+    rng = np.random.default_rng(seed)
+    model = SlotMatcher(settings)
+    busy_until = [0] * NUM_ENGINES
+    running = [None] * NUM_ENGINES
+    served = [0] * len(settings)
+    lowest = [0] * len(settings)
+    buffer = 0
+    for k in range(slots):
+        cycle = 12 * k
+        for p in range(len(settings)):
+            while sum(b.partition == p for b in model.ready) < 2:
+                channel = channels_of[p] if channels_of else int(rng.integers(NUM_CHANNELS))
+                model.add_ready(buffer, channel, p, buffer % 128, 0)
+                buffer += 1
+        free = 0
+        for e in range(NUM_ENGINES):
+            if running[e] and busy_until[e] <= cycle:
+                p, cycles = running[e]
+                model.usage(p, settings[p].hard_limit, cycles)
+                served[p] += cycles
+                running[e] = None
+            if running[e] is None:
+                free |= 1 << e
+        commands, _ = model.slot(free)
+        for c in commands:
+            cycles = decode(rng, c.partition)
+            running[c.engine] = (c.partition, cycles)
+            busy_until[c.engine] = cycle + cycles
+        for p in range(len(settings)):
+            lowest[p] = min(lowest[p], model.deficit[p])
+            assert model.booking[p] >= 0
+    return served, lowest, model
+
+
+def test_weighted_share():
+    settings = [PartitionSettings(0xF, 3, 8, 20), PartitionSettings(0xF, 1, 8, 20)]
+    served, _, _ = backlog_run(settings, 20000, lambda rng, p: int(rng.integers(300, 1300)))
+    share = served[0] / sum(served)
+    print(f"weight 3 against 1: share {share:.3f}")
+    assert abs(share - 0.75) < 0.03
+
+
+def test_debt_floor_with_private_engines():
+    # Partition 1 alone uses engines 1 to 3, so only the floor keeps its debt bounded
+    settings = [PartitionSettings(0x1, 15, 8, 20), PartitionSettings(0xF, 1, 8, 20)]
+    served, lowest, _ = backlog_run(settings, 20000, lambda rng, p: 900, channels_of=[0, 1])
+    print(f"served {served}, lowest deficits {lowest}")
+    assert lowest[1] == DEFICIT_MIN
+    assert served[0] > 0.2 * sum(served)
+
+
+def test_credit_dropped_without_ready_buffer():
+    model = SlotMatcher([PartitionSettings(0xF, 2, 8, 20), PartitionSettings(0xF, 1, 8, 20)])
+    model.add_ready(0, 0, 0, 0, 0)
+    model.add_ready(1, 1, 1, 1, 0)
+    model.slot(0)
+    assert model.deficit == [2 * QUANTUM, QUANTUM]
+    model.slot(0x1)
+    assert model.deficit == [2 * QUANTUM, QUANTUM]
+    assert model.booking == [max_cost(8), 0]
+    model.slot(0)
+    assert model.deficit == [0, QUANTUM]
+
+
+def test_oldest_buffer_of_best_partition():
+    settings = [PartitionSettings(0xF, 1, 8, 20), PartitionSettings(0xF, 4, 8, 20)]
+    model = SlotMatcher(settings)
+    model.add_ready(5, 2, 0, 10, 0)
+    model.add_ready(6, 2, 1, 11, 0)
+    model.add_ready(7, 2, 1, 12, 8)
+    model.add_ready(8, 2, 0, 13, 0)
+    commands, events = model.slot(0x1)
+    assert events.replenished
+    assert [(c.buffer, c.partition, c.limit) for c in commands] == [(6, 1, 8)]
+    commands, _ = model.slot(0x2)
+    assert [(c.buffer, c.partition, c.limit) for c in commands] == [(7, 1, 20)]
+
+
+def test_bookings_refunded():
+    settings = [PartitionSettings(0xF, 1, 5, 20)]
+    model = SlotMatcher(settings)
+    model.add_ready(0, 0, 0, 0, 8)
+    model.add_ready(1, 1, 0, 1, 9)
+    commands, _ = model.slot(0x3)
+    assert model.booking == [max_cost(20) + max_cost(0)]
+    model.usage(0, 20, 1000)
+    model.usage(0, 0, 40)
+    assert model.booking == [0]
+    assert model.deficit == [QUANTUM - 1040]
+
+
+def test_judge_flags_bad_results(tmp_path):
+    import subprocess
+    import sys
+    from pathlib import Path
+
+    from write_match_vectors import write_core
+
+    model = Path(__file__).resolve().parent.parent
+    cases = tmp_path / "cases.txt"
+    write_core(str(cases), 200, seed=4)
+    lines = cases.read_text().splitlines()
+    expected = [line.split()[34:] for line in lines]
+
+    def judge(results):
+        path = tmp_path / "results.txt"
+        path.write_text("".join(" ".join(r) + "\n" for r in results))
+        run = subprocess.run([sys.executable, str(model / "judge_matching.py"), str(cases), str(path)],
+                             capture_output=True, text=True)
+        return run.returncode, run.stdout.splitlines()[-1]
+
+    assert judge(expected) == (0, f"{len(lines)} passed, 0 failed")
+
+    # Grant an unrequested engine, drop a grant and lose the last line
+    broken = [list(r) for r in expected]
+    empty = next(n for n, line in enumerate(lines) if line.split()[1] == "00000000")
+    broken[empty][0] = "2"
+    granted = next(n for n, r in enumerate(expected) if r.count("-1") < 8 and n != empty)
+    broken[granted] = ["-1"] * 8
+    code, summary = judge(broken[:-1])
+    assert code == 1
+    assert summary == f"{len(lines) - 3} passed, 3 failed"
+
+
+def test_refund_after_floor_gives_no_credit():
+    # Two soft decodes booked near the debt floor stop early; the refund must leave the
+    # partition charged with exactly the cycles it used, never with credit
+    settings = [PartitionSettings(0xF, 1, 8, 30), PartitionSettings(0xF, 1, 8, 30)]
+    model = SlotMatcher(settings)
+    model.deficit = [DEFICIT_MIN + 384, QUANTUM]
+    model.add_ready(0, 0, 0, 0, 8)
+    model.add_ready(1, 1, 0, 1, 8)
+    commands, events = model.slot(0x3)
+    assert events.replenished
+    assert [c.partition for c in commands] == [0, 0]
+    assert model.booking[0] == 2 * max_cost(30)
+    charged = model.deficit[0]
+    model.usage(0, 30, 1560)
+    model.usage(0, 30, 1560)
+    assert model.booking[0] == 0
+    assert model.deficit[0] == charged - 2 * 1560
+    assert model.rank(0) < 0

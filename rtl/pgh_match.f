@@ -1,0 +1,5 @@
+rtl/pgh_pkg.sv
+rtl/pgh_tmr_reg.sv
+rtl/pgh_match_argmax.sv
+rtl/pgh_match_core.sv
+rtl/pgh_match.sv

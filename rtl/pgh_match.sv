@@ -1,0 +1,617 @@
+// Engine matcher
+
+module pgh_match
+  import pgh_pkg::*;
+#(
+    parameter int unsigned Channels = NumChannels,
+    parameter int unsigned Engines  = NumEngines
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input partition_config_t [NumPartitions-1:0] config_i,
+    input logic ready_valid_i,
+    output logic ready_ready_o,
+    input read_verdict_t ready_i,
+    input logic [Engines-1:0] engine_free_i,
+    input logic [Engines-1:0] engine_load_start_i,
+    input logic [Engines-1:0] usage_valid_i,
+    input engine_usage_t [Engines-1:0] usage_i,
+    input logic [Engines-1:0] busy_i,
+    input partition_t [Engines-1:0] busy_partition_i,
+    output logic load_valid_o,
+    input logic load_ready_i,
+    output load_command_t load_o,
+    output logic [NumPartitions-1:0][31:0] engine_cycles_o,
+    output logic signed [NumPartitions-1:0][DeficitWidth:0] rank_o,
+    output logic decision_o,
+    output logic tmr_mismatch_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam int unsigned ChannelIndexWidth = (Channels > 1) ? $clog2(Channels) : 1;
+  localparam int unsigned EngineIndexWidth = (Engines > 1) ? $clog2(Engines) : 1;
+  localparam int unsigned Entries = NumBuffers;
+  localparam int unsigned EntryIndexWidth = $clog2(Entries);
+  localparam int unsigned PhaseWidth = $clog2(DecisionPeriod);
+  localparam int unsigned QueueCountWidth = $clog2(Engines + 1);
+  localparam int unsigned RankWidth = DeficitWidth + 1;
+  localparam int unsigned WideWidth = DeficitWidth + 3;
+  localparam int unsigned CostWidth = CycleCountWidth + 2;
+  localparam int unsigned SumWidth = CostWidth + $clog2(Engines + 1);
+  localparam int unsigned BookingSumWidth = CostWidth + $clog2(Channels + 1);
+  localparam int unsigned CounterWidth = 32;
+
+  localparam logic [PhaseWidth-1:0] SamplePhase = 0;
+  localparam logic [PhaseWidth-1:0] ValuePhase = 1;
+  localparam logic [PhaseWidth-1:0] GrantPhase = 2;
+  localparam logic [PhaseWidth-1:0] CommitPhase = PhaseWidth'(DecisionPeriod - 1);
+
+  localparam int DeficitMax = (1 << (DeficitWidth - 1)) - 1;
+  localparam int DeficitFloor = -int'(Quantum);
+  localparam int BookingMax = (1 << BookingWidth) - 1;
+  localparam int unsigned QuantumShift = $clog2(Quantum);
+
+  typedef logic [ChannelIndexWidth-1:0] channel_index_t;
+  typedef logic [EngineIndexWidth-1:0] engine_index_t;
+  typedef logic [EntryIndexWidth-1:0] entry_index_t;
+  typedef logic signed [DeficitWidth-1:0] deficit_t;
+  typedef logic [BookingWidth-1:0] booking_t;
+  typedef logic signed [RankWidth-1:0] rank_t;
+  typedef logic signed [WideWidth-1:0] wide_t;
+
+  typedef struct packed {
+    logic valid;
+    buffer_t buffer;
+    channel_t channel;
+    partition_t partition;
+    context_t context_id;
+    step_t step;
+  } entry_t;
+
+  typedef struct packed {
+    logic [PhaseWidth-1:0] phase;
+    logic sampled;
+    channel_index_t start;
+    logic [Engines-1:0] pending;
+    logic [QueueCountWidth-1:0] command_count;
+    load_command_t [Engines-1:0] commands;
+  } control_t;
+
+  typedef struct packed {
+    logic [Entries-1:0] in_slot;
+    logic [Engines-1:0] free;
+    logic [Channels-1:0][Engines-1:0] request;
+    partition_t [Channels-1:0][Engines-1:0] best_partition;
+    logic [Entries-1:0] oldest;
+  } decision_t;
+
+  // Leave reset in the value phase, so the first sample falls a full period later and the
+  // ladder has that period to deliver verdicts for the first slot.
+  localparam control_t ControlReset = '{
+      phase: ValuePhase,
+      sampled: 1'b0,
+      start: '0,
+      pending: '0,
+      command_count: '0,
+      commands: '0
+  };
+
+  entry_t [Entries-1:0] table_d;
+  entry_t [Entries-1:0] table_q;
+  logic [Entries-1:0][Entries-1:0] older_d;
+  logic [Entries-1:0][Entries-1:0] older_q;
+  deficit_t [NumPartitions-1:0] deficit_d;
+  deficit_t [NumPartitions-1:0] deficit_q;
+  booking_t [NumPartitions-1:0] booking_d;
+  booking_t [NumPartitions-1:0] booking_q;
+  control_t control_d;
+  control_t control_q;
+  decision_t decision_d;
+  decision_t decision_q;
+  logic [Channels-1:0][Engines-1:0] request_d;
+  partition_t [Channels-1:0][Engines-1:0] best_partition_d;
+  logic [Entries-1:0] oldest_d;
+
+  rank_t [NumPartitions-1:0] rank_snapshot_d;
+  rank_t [NumPartitions-1:0] rank_snapshot_q;
+  logic signed [Channels-1:0][Engines-1:0][RankWidth-1:0] value_d;
+  logic signed [Channels-1:0][Engines-1:0][RankWidth-1:0] value_q;
+  logic [NumPartitions-1:0][SumWidth-1:0] usage_cycles_d;
+  logic [NumPartitions-1:0][SumWidth-1:0] usage_cycles_q;
+  logic [NumPartitions-1:0][SumWidth-1:0] usage_cost_d;
+  logic [NumPartitions-1:0][SumWidth-1:0] usage_cost_q;
+  logic [NumPartitions-1:0][CounterWidth-1:0] engine_cycles_q;
+  logic alive_q;
+
+  logic sample;
+  logic value_load;
+  logic core_start;
+  logic core_done;
+  logic [Channels-1:0] accept_valid;
+  logic [Channels-1:0][EngineIndexWidth-1:0] accept_engine;
+
+  // Iteration limit booked for a ladder step
+  function automatic iteration_t step_limit(input iteration_t hard_limit,
+                                            input iteration_t soft_limit, input step_t step);
+    if (step == StepRaw) return '0;
+    if (step == StepSoft) return soft_limit;
+    return hard_limit;
+  endfunction
+
+  // Slot timing
+  assign sample = (control_q.phase == SamplePhase);
+  assign value_load = control_q.sampled && (control_q.phase == ValuePhase);
+  assign core_start = control_q.sampled && (control_q.phase == GrantPhase);
+  assign decision_o = core_done;
+
+  // Sum usage reports per partition
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      usage_cycles_d[p] = '0;
+      usage_cost_d[p]   = '0;
+      for (int e = 0; e < Engines; e++) begin
+        if (usage_valid_i[e] && usage_i[e].partition == partition_t'(p)) begin
+          usage_cycles_d[p] = usage_cycles_d[p] + SumWidth'(usage_i[e].cycles);
+          usage_cost_d[p]   = usage_cost_d[p] + SumWidth'(max_cost(usage_i[e].iteration_limit));
+        end
+      end
+    end
+  end
+
+  // Charge reports a cycle after they arrive to keep the adder tree off the slot-rule path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      usage_cycles_q <= '0;
+      usage_cost_q   <= '0;
+    end else begin
+      usage_cycles_q <= usage_cycles_d;
+      usage_cost_q   <= usage_cost_d;
+    end
+  end
+
+  // Find partitions with a ready buffer
+  logic [Entries-1:0] entry_valid;
+  logic [NumPartitions-1:0] has_ready;
+
+  always_comb begin
+    has_ready = '0;
+    for (int b = 0; b < Entries; b++) begin
+      entry_valid[b] = table_q[b].valid;
+      if (entry_valid[b]) has_ready[table_q[b].partition] = 1'b1;
+    end
+  end
+
+  // Charge usage, then apply the slot rule
+  wide_t [NumPartitions-1:0] deficit_used;
+  wide_t [NumPartitions-1:0] booking_used;
+  wide_t [NumPartitions-1:0] rank_used;
+  wide_t [NumPartitions-1:0] deficit_credited;
+  logic replenish;
+
+  always_comb begin
+    logic positive;
+    positive = 1'b0;
+    for (int p = 0; p < NumPartitions; p++) begin
+      wide_t charged;
+      charged = wide_t'(deficit_q[p]) - wide_t'(usage_cycles_q[p]);
+      deficit_used[p] = (charged < wide_t'(DeficitFloor)) ? wide_t'(DeficitFloor) : charged;
+      booking_used[p] = wide_t'(booking_q[p]) - wide_t'(usage_cost_q[p]);
+      if (booking_used[p] < 0) booking_used[p] = '0;
+      rank_used[p] = deficit_used[p] - booking_used[p];
+      if (has_ready[p] && rank_used[p] > 0) positive = 1'b1;
+
+      deficit_credited[p] = deficit_used[p] + wide_t'({config_i[p].weight, QuantumShift'(0)});
+      if (deficit_credited[p] > wide_t'(DeficitMax)) deficit_credited[p] = wide_t'(DeficitMax);
+    end
+    replenish = (|has_ready) && !positive;
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      wide_t deficit_next;
+      deficit_next = deficit_used[p];
+      if (sample && !has_ready[p] && deficit_used[p] > 0) deficit_next = '0;
+      if (sample && has_ready[p] && replenish) deficit_next = deficit_credited[p];
+      deficit_d[p] = deficit_t'(deficit_next);
+      rank_snapshot_d[p] = rank_t'(deficit_next - booking_used[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_snapshot_q <= '0;
+    end else if (sample) begin
+      rank_snapshot_q <= rank_snapshot_d;
+    end
+  end
+
+  // Find each channel's ready partitions
+  logic [Channels-1:0][NumPartitions-1:0] present;
+
+  always_comb begin
+    present = '0;
+    for (int b = 0; b < Entries; b++) begin
+      if (decision_q.in_slot[b] && int'(table_q[b].channel) < Channels) begin
+        present[table_q[b].channel][table_q[b].partition] = 1'b1;
+      end
+    end
+  end
+
+  // Rank partitions from the start index
+  logic [NumPartitions-1:0][PartitionWidth-1:0] partition_priority;
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      partition_priority[p] = ~(partition_t'(p) - partition_t'(control_q.start));
+    end
+  end
+
+  // Pick the best partition of every channel and engine
+  for (genvar i = 0; i < Channels; i++) begin : gen_value_channel
+    for (genvar j = 0; j < Engines; j++) begin : gen_value_engine
+      logic [NumPartitions-1:0] eligible;
+      logic [NumPartitions-1:0][RankWidth+PartitionWidth-1:0] partition_key;
+      logic found;
+      partition_t best;
+
+      always_comb begin
+        for (int p = 0; p < NumPartitions; p++) begin
+          eligible[p] = present[i][p] && config_i[p].engine_mask[j];
+          partition_key[p] = {
+            ~rank_snapshot_q[p][RankWidth-1],
+            rank_snapshot_q[p][RankWidth-2:0],
+            partition_priority[p]
+          };
+        end
+      end
+
+      pgh_match_argmax #(
+          .Count(NumPartitions),
+          .KeyWidth(RankWidth + PartitionWidth)
+      ) u_partition_argmax (
+          .valid_i(eligible),
+          .key_i  (partition_key),
+          .found_o(found),
+          .index_o(best)
+      );
+
+      assign request_d[i][j] = decision_q.free[j] && found;
+      assign best_partition_d[i][j] = best;
+      assign value_d[i][j] = rank_snapshot_q[best];
+    end
+  end
+
+  // Mark the oldest entry of every channel and partition
+  always_comb begin
+    for (int b = 0; b < Entries; b++) begin
+      oldest_d[b] = decision_q.in_slot[b];
+      for (int a = 0; a < Entries; a++) begin
+        if (a != b && decision_q.in_slot[a] && older_q[a][b] &&
+            table_q[a].channel == table_q[b].channel &&
+            table_q[a].partition == table_q[b].partition) begin
+          oldest_d[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Snapshot the ready set and free engines, then the values
+  always_comb begin
+    decision_d = decision_q;
+    if (sample) begin
+      decision_d.in_slot = entry_valid;
+      decision_d.free = engine_free_i & ~control_q.pending;
+    end
+    if (value_load) begin
+      decision_d.request = request_d;
+      decision_d.best_partition = best_partition_d;
+      decision_d.oldest = oldest_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_q <= '0;
+    end else if (value_load) begin
+      value_q <= value_d;
+    end
+  end
+
+  // Run grant, passing and accept
+  logic core_mismatch;
+
+  pgh_match_core #(
+      .Channels(Channels),
+      .Engines (Engines)
+  ) u_core (
+      .clk_i,
+      .rst_ni,
+      .start_i(core_start),
+      .start_index_i(control_q.start),
+      .request_i(decision_q.request),
+      .value_i(value_q),
+      .done_o(core_done),
+      .accept_valid_o(accept_valid),
+      .accept_engine_o(accept_engine),
+      .tmr_mismatch_o(core_mismatch)
+  );
+
+  // Choose the buffer each accepting channel sends
+  logic [Channels-1:0] commit_valid;
+  entry_t [Channels-1:0] commit_source;
+  load_command_t [Channels-1:0] commit_command;
+  logic [Channels-1:0][CostWidth-1:0] commit_cost;
+  logic [Entries-1:0] commit_entry;
+  logic [Engines-1:0] commit_engine;
+
+  always_comb begin
+    commit_entry  = '0;
+    commit_engine = '0;
+    for (int i = 0; i < Channels; i++) begin
+      partition_t partition;
+      iteration_t limit;
+
+      partition = decision_q.best_partition[i][accept_engine[i]];
+      commit_source[i] = '0;
+      commit_valid[i] = 1'b0;
+      for (int b = 0; b < Entries; b++) begin
+        if (core_done && accept_valid[i] && decision_q.oldest[b] &&
+            table_q[b].channel == channel_t'(i) && table_q[b].partition == partition) begin
+          commit_source[i] = table_q[b];
+          commit_valid[i]  = 1'b1;
+          commit_entry[b]  = 1'b1;
+        end
+      end
+      if (commit_valid[i]) commit_engine[accept_engine[i]] = 1'b1;
+
+      limit = step_limit(config_i[partition].hard_limit, config_i[partition].soft_limit,
+                         commit_source[i].step);
+      commit_cost[i] = max_cost(limit);
+      commit_command[i].buffer = commit_source[i].buffer;
+      commit_command[i].engine = engine_t'(accept_engine[i]);
+      commit_command[i].job.context_id = commit_source[i].context_id;
+      commit_command[i].job.partition = commit_source[i].partition;
+      commit_command[i].job.step = commit_source[i].step;
+      commit_command[i].job.iteration_limit = limit;
+      commit_command[i].job.raw = (commit_source[i].step == StepRaw);
+    end
+  end
+
+  // Book the maximum cost of every committed load
+  logic [NumPartitions-1:0][BookingSumWidth-1:0] booked;
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      wide_t booking_next;
+      booked[p] = '0;
+      for (int i = 0; i < Channels; i++) begin
+        if (commit_valid[i] && commit_command[i].job.partition == partition_t'(p)) begin
+          booked[p] = booked[p] + BookingSumWidth'(commit_cost[i]);
+        end
+      end
+      booking_next = booking_used[p] + wide_t'(booked[p]);
+      if (booking_next > wide_t'(BookingMax)) booking_next = wide_t'(BookingMax);
+      booking_d[p] = booking_t'(booking_next);
+    end
+  end
+
+  // Take ready verdicts into the first free entry
+  logic table_full;
+  logic insert;
+  entry_index_t insert_index;
+
+  always_comb begin
+    table_full   = &entry_valid;
+    insert_index = '0;
+    for (int b = Entries - 1; b >= 0; b--) begin
+      if (!entry_valid[b]) insert_index = entry_index_t'(b);
+    end
+  end
+
+  assign ready_ready_o = alive_q && !table_full;
+  // Release verdicts complete the handshake and are dropped
+  assign insert = ready_valid_i && ready_ready_o && (ready_i.verdict == VerdictDecode);
+
+  always_comb begin
+    table_d = table_q;
+    older_d = older_q;
+
+    for (int b = 0; b < Entries; b++) begin
+      if (commit_entry[b]) table_d[b].valid = 1'b0;
+    end
+
+    if (insert) begin
+      table_d[insert_index].valid = 1'b1;
+      table_d[insert_index].buffer = ready_i.buffer;
+      table_d[insert_index].channel = ready_i.channel;
+      table_d[insert_index].partition = ready_i.partition;
+      table_d[insert_index].context_id = ready_i.context_id;
+      table_d[insert_index].step = ready_i.step;
+      for (int b = 0; b < Entries; b++) begin
+        older_d[b][insert_index] = entry_valid[b];
+        older_d[insert_index][b] = 1'b0;
+      end
+    end
+  end
+
+  // Queue committed loads in channel order
+  logic load_pop;
+
+  assign load_valid_o = (control_q.command_count != '0);
+  assign load_o = control_q.commands[0];
+  assign load_pop = load_valid_o && load_ready_i;
+
+  always_comb begin
+    int unsigned tail;
+
+    control_d = control_q;
+    control_d.phase = (control_q.phase == CommitPhase) ? SamplePhase : control_q.phase + 1'b1;
+    if (sample) control_d.sampled = 1'b1;
+
+    if (load_pop) begin
+      for (int k = 0; k < Engines - 1; k++) control_d.commands[k] = control_q.commands[k+1];
+      control_d.commands[Engines-1] = '0;
+    end
+    tail = int'(control_q.command_count) - int'(load_pop);
+    for (int i = 0; i < Channels; i++) begin
+      if (commit_valid[i] && tail < Engines) begin
+        control_d.commands[tail] = commit_command[i];
+        tail++;
+      end
+    end
+    control_d.command_count = QueueCountWidth'(tail);
+
+    control_d.pending = (control_q.pending & ~engine_load_start_i) | commit_engine;
+
+    if (core_done) begin
+      control_d.start = (int'(control_q.start) == Channels - 1) ? '0 : control_q.start + 1'b1;
+    end
+  end
+
+  // Triplicate the state that could starve a partition or misroute a load
+  logic [5:0] mismatch;
+
+  pgh_tmr_reg #(
+      .Width($bits(table_q))
+  ) u_table (
+      .clk_i,
+      .rst_ni,
+      .d_i(table_d),
+      .q_o(table_q),
+      .mismatch_o(mismatch[0])
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(older_q))
+  ) u_older (
+      .clk_i,
+      .rst_ni,
+      .d_i(older_d),
+      .q_o(older_q),
+      .mismatch_o(mismatch[1])
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(deficit_q))
+  ) u_deficit (
+      .clk_i,
+      .rst_ni,
+      .d_i(deficit_d),
+      .q_o(deficit_q),
+      .mismatch_o(mismatch[2])
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(booking_q))
+  ) u_booking (
+      .clk_i,
+      .rst_ni,
+      .d_i(booking_d),
+      .q_o(booking_q),
+      .mismatch_o(mismatch[3])
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(control_t)),
+      .ResetValue(ControlReset)
+  ) u_control (
+      .clk_i,
+      .rst_ni,
+      .d_i(control_d),
+      .q_o(control_q),
+      .mismatch_o(mismatch[4])
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(decision_t))
+  ) u_decision (
+      .clk_i,
+      .rst_ni,
+      .d_i(decision_d),
+      .q_o(decision_q),
+      .mismatch_o(mismatch[5])
+  );
+
+  assign tmr_mismatch_o = (|mismatch) || core_mismatch;
+
+  // Count engine cycles per partition
+  logic [NumPartitions-1:0][EngineIndexWidth:0] busy_count;
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      busy_count[p] = '0;
+      for (int e = 0; e < Engines; e++) begin
+        if (busy_i[e] && busy_partition_i[e] == partition_t'(p))
+          busy_count[p] = busy_count[p] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_cycles_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPartitions; p++) begin
+        engine_cycles_q[p] <= engine_cycles_q[p] + CounterWidth'(busy_count[p]);
+      end
+    end
+  end
+
+  assign engine_cycles_o = engine_cycles_q;
+
+  // Hold ready low through reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  // Report ranks
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      rank_o[p] = rank_t'(wide_t'(deficit_q[p]) - wide_t'(booking_q[p]));
+    end
+  end
+
+  // Verdicts
+  `PGH_ASSERT(VerdictChannel, ready_valid_i && ready_ready_o |-> int'(ready_i.channel) < Channels)
+  `PGH_ASSERT(VerdictStep, ready_valid_i && ready_ready_o |-> ready_i.step <= StepRaw)
+
+  // Decision timing
+  `PGH_ASSERT(DecisionInPeriod, core_done == (control_q.sampled && control_q.phase == CommitPhase))
+
+  // Loads
+  `PGH_ASSERT_STABLE(LoadStable, load_valid_o, load_ready_i, load_o)
+  `PGH_ASSERT(QueueBound, int'(control_q.command_count) - int'(load_pop) + $countones(commit_valid)
+              <= Engines)
+  for (genvar j = 0; j < Engines; j++) begin : gen_engine_checks
+    `PGH_ASSERT(LoadStartPending, engine_load_start_i[j] |-> control_q.pending[j])
+    `PGH_ASSERT(CommitFreeEngine, commit_engine[j] |-> decision_q.free[j] && !control_q.pending[j])
+  end
+
+  // Matching validity
+  for (genvar i = 0; i < Channels; i++) begin : gen_channel_checks
+    `PGH_ASSERT(AcceptHasBuffer, accept_valid[i] |-> commit_valid[i])
+    `PGH_ASSERT(
+        CommitSource,
+        commit_valid[i] |-> commit_source[i].valid && commit_source[i].channel == channel_t'(i))
+    `PGH_ASSERT(CommitRequested, commit_valid[i] |-> decision_q.request[i][accept_engine[i]])
+    `PGH_ASSERT(CommitMasked,
+                commit_valid[i] |->
+            config_i[commit_command[i].job.partition].engine_mask[commit_command[i].engine])
+    for (genvar k = i + 1; k < Channels; k++) begin : gen_pair
+      `PGH_ASSERT(CommitEngineOnce,
+                  commit_valid[i] && commit_valid[k] |-> accept_engine[i] != accept_engine[k])
+    end
+  end
+  `PGH_ASSERT(CommitEntryPerChannel, $countones(commit_entry) == $countones(commit_valid))
+
+  // Deficit and booking bounds
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition_checks
+    `PGH_ASSERT(DeficitBounds,
+                int'(deficit_q[p]) >= DeficitFloor && int'(deficit_q[p]) <= DeficitMax)
+    `PGH_ASSERT(BookingNoUnderflow, usage_cost_q[p] <= SumWidth'(booking_q[p]))
+    `PGH_ASSERT(BookingNoOverflow, booking_used[p] + wide_t'(booked[p]) <= wide_t'(BookingMax))
+  end
+
+endmodule

@@ -1,0 +1,364 @@
+// Per-codeword recovery ladder
+
+module pgh_ladder
+  import pgh_pkg::*;
+  import pgh_ladder_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  partition_config_t [NumPartitions-1:0] config_i,
+    input  logic              [NumPartitions-1:0] admit_enable_i,
+    input  logic                                  scrub_enable_i,
+    // descriptor heads from the prefetch
+    input  logic              [NumPartitions-1:0] descriptor_valid_i,
+    output logic              [NumPartitions-1:0] descriptor_ready_o,
+    input  descriptor_t       [NumPartitions-1:0] descriptor_i,
+    // patrol reads
+    input  logic              [NumPartitions-1:0] patrol_valid_i,
+    output logic              [NumPartitions-1:0] patrol_ready_o,
+    input  channel_t          [NumPartitions-1:0] patrol_channel_i,
+    input  nand_address_t     [NumPartitions-1:0] patrol_address_i,
+    // buffer reservation and release
+    input  logic              [NumPartitions-1:0] can_reserve_i,
+    output logic                                  reserve_valid_o,
+    output partition_t                            reserve_partition_o,
+    input  buffer_t                               reserve_buffer_i,
+    output logic                                  release_valid_o,
+    output buffer_t                               release_buffer_o,
+    // read commands
+    output logic              [  NumChannels-1:0] command_valid_o,
+    input  logic              [  NumChannels-1:0] command_ready_i,
+    output read_command_t     [  NumChannels-1:0] command_o,
+    // events
+    input  logic                                  read_done_valid_i,
+    output logic                                  read_done_ready_o,
+    input  read_done_t                            read_done_i,
+    input  logic              [   NumEngines-1:0] decode_valid_i,
+    output logic              [   NumEngines-1:0] decode_ready_o,
+    input  decode_result_t    [   NumEngines-1:0] decode_i,
+    input  logic              [       NumBch-1:0] bch_valid_i,
+    output logic              [       NumBch-1:0] bch_ready_o,
+    input  bch_result_t       [       NumBch-1:0] bch_i,
+    input  logic                                  retire_valid_i,
+    input  context_t                              retire_context_i,
+    // decode verdicts
+    output logic                                  ready_valid_o,
+    input  logic                                  ready_ready_i,
+    output read_verdict_t                         ready_o,
+    // slots
+    output logic                                  open_valid_o,
+    input  logic                                  open_ready_i,
+    output slot_open_t                            open_o,
+    output logic                                  finish_valid_o,
+    input  logic                                  finish_ready_i,
+    output slot_finish_t                          finish_o,
+    // refresh requests
+    output logic                                  refresh_valid_o,
+    input  logic                                  refresh_ready_i,
+    output refresh_request_t                      refresh_o,
+    // status
+    output logic              [NumPartitions-1:0] in_flight_o,
+    output logic                                  idle_o,
+    output logic                                  ecc_corrected_o,
+    output logic                                  ecc_uncorrectable_o,
+    output logic                                  tmr_mismatch_o
+);
+
+  `include "pgh_assert.svh"
+
+context_entry_t [NumContexts-1:0] entry_d, entry_q;
+  logic [NumContexts-1:0] entry_mismatch;
+
+  logic start;
+  logic descriptor_init_done;
+  logic link_init_done;
+  logic admit_mismatch;
+  logic queues_mismatch;
+  logic events_mismatch;
+  logic queues_busy;
+  logic events_busy;
+  logic [NumPartitions-1:0] host_in_flight;
+  logic [NumPartitions-1:0] patrol_free;
+
+  logic admission_valid;
+  logic admission_ready;
+  admission_t admission;
+
+  logic error_valid;
+  logic error_ready;
+  context_t error_context;
+  buffer_t error_buffer;
+  logic stranded_valid;
+  context_t stranded_context;
+
+  logic append_block;
+  logic append_valid;
+  queue_t append_queue;
+  context_t append_context;
+  logic write_valid;
+  context_t write_context;
+  context_entry_t write_entry;
+  logic issue_valid;
+  context_t issue_context;
+  buffer_t issue_buffer;
+  logic strand_valid;
+  queue_t strand_queue;
+
+  logic descriptor_write;
+  context_t descriptor_write_address;
+  nand_address_t descriptor_write_data;
+  logic queue_read;
+  context_t queue_read_address;
+  logic event_read;
+  context_t event_read_address;
+  nand_address_t descriptor_data;
+  logic descriptor_valid;
+  logic descriptor_corrected;
+  logic descriptor_uncorrectable;
+  logic descriptor_error;
+  logic link_corrected;
+  logic link_uncorrectable;
+
+  // Hold every port until both RAMs are cleared
+  assign start = descriptor_init_done && link_init_done;
+
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_patrol
+    assign patrol_free[p] = (entry_q[NumHostContexts+p].state == ContextFree);
+    assign in_flight_o[p] = host_in_flight[p] || !patrol_free[p];
+  end
+
+  pgh_ladder_admit u_admit (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .config_i          (config_i),
+      .admit_enable_i    (admit_enable_i),
+      .start_i           (start),
+      .descriptor_valid_i(descriptor_valid_i),
+      .descriptor_ready_o(descriptor_ready_o),
+      .descriptor_i      (descriptor_i),
+      .patrol_valid_i    (patrol_valid_i),
+      .patrol_ready_o    (patrol_ready_o),
+      .patrol_channel_i  (patrol_channel_i),
+      .patrol_address_i  (patrol_address_i),
+      .patrol_free_i     (patrol_free),
+      .admission_valid_o (admission_valid),
+      .admission_ready_i (admission_ready),
+      .admission_o       (admission),
+      .retire_valid_i    (retire_valid_i),
+      .retire_context_i  (retire_context_i),
+      .retire_partition_i(entry_q[retire_context_i].partition),
+      .host_in_flight_o  (host_in_flight),
+      .tmr_mismatch_o    (admit_mismatch)
+  );
+
+  pgh_ladder_queues u_queues (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .config_i            (config_i),
+      .scrub_enable_i      (scrub_enable_i),
+      .start_i             (start),
+      .entry_i             (entry_q),
+      .init_done_o         (link_init_done),
+      .can_reserve_i       (can_reserve_i),
+      .reserve_valid_o     (reserve_valid_o),
+      .reserve_partition_o (reserve_partition_o),
+      .reserve_buffer_i    (reserve_buffer_i),
+      .command_valid_o     (command_valid_o),
+      .command_ready_i     (command_ready_i),
+      .command_o           (command_o),
+      .append_valid_i      (append_valid),
+      .append_queue_i      (append_queue),
+      .append_context_i    (append_context),
+      .append_block_o      (append_block),
+      .hold_i              (1'b0),
+      .descriptor_read_o   (queue_read),
+      .descriptor_address_o(queue_read_address),
+      .descriptor_valid_i  (descriptor_valid),
+      .descriptor_error_i  (descriptor_error),
+      .descriptor_data_i   (descriptor_data),
+      .issue_valid_o       (issue_valid),
+      .issue_context_o     (issue_context),
+      .issue_buffer_o      (issue_buffer),
+      .strand_valid_o      (strand_valid),
+      .strand_queue_o      (strand_queue),
+      .error_valid_o       (error_valid),
+      .error_ready_i       (error_ready),
+      .error_context_o     (error_context),
+      .error_buffer_o      (error_buffer),
+      .busy_o              (queues_busy),
+      .ecc_corrected_o     (link_corrected),
+      .ecc_uncorrectable_o (link_uncorrectable),
+      .tmr_mismatch_o      (queues_mismatch)
+  );
+
+  pgh_ladder_events u_events (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .config_i                  (config_i),
+      .entry_i                   (entry_q),
+      .error_valid_i             (error_valid),
+      .error_ready_o             (error_ready),
+      .error_context_i           (error_context),
+      .error_buffer_i            (error_buffer),
+      .stranded_valid_i          (stranded_valid),
+      .stranded_context_i        (stranded_context),
+      .read_done_valid_i         (read_done_valid_i),
+      .read_done_ready_o         (read_done_ready_o),
+      .read_done_i               (read_done_i),
+      .decode_valid_i            (decode_valid_i),
+      .decode_ready_o            (decode_ready_o),
+      .decode_i                  (decode_i),
+      .bch_valid_i               (bch_valid_i),
+      .bch_ready_o               (bch_ready_o),
+      .bch_i                     (bch_i),
+      .admission_valid_i         (admission_valid),
+      .admission_ready_o         (admission_ready),
+      .admission_i               (admission),
+      .append_block_i            (append_block),
+      .write_valid_o             (write_valid),
+      .write_context_o           (write_context),
+      .write_entry_o             (write_entry),
+      .append_valid_o            (append_valid),
+      .append_queue_o            (append_queue),
+      .append_context_o          (append_context),
+      .descriptor_write_o        (descriptor_write),
+      .descriptor_write_address_o(descriptor_write_address),
+      .descriptor_write_data_o   (descriptor_write_data),
+      .descriptor_busy_i         (queue_read),
+      .descriptor_read_o         (event_read),
+      .descriptor_read_address_o (event_read_address),
+      .descriptor_error_i        (descriptor_error),
+      .descriptor_data_i         (descriptor_data),
+      .ready_valid_o             (ready_valid_o),
+      .ready_ready_i             (ready_ready_i),
+      .ready_o                   (ready_o),
+      .release_valid_o           (release_valid_o),
+      .release_buffer_o          (release_buffer_o),
+      .open_valid_o              (open_valid_o),
+      .open_ready_i              (open_ready_i),
+      .open_o                    (open_o),
+      .finish_valid_o            (finish_valid_o),
+      .finish_ready_i            (finish_ready_i),
+      .finish_o                  (finish_o),
+      .refresh_valid_o           (refresh_valid_o),
+      .refresh_ready_i           (refresh_ready_i),
+      .refresh_o                 (refresh_o),
+      .busy_o                    (events_busy),
+      .tmr_mismatch_o            (events_mismatch)
+  );
+
+  // Descriptor words
+  pgh_ram_1r1w #(
+      .Width(NandAddressWidth),
+      .Depth(NumContexts),
+      .SegmentWidth(NandAddressWidth),
+      .Scrub(1'b1)
+  ) u_descriptor_ram (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .read_request_i     (queue_read || event_read),
+      .read_address_i     (queue_read ? queue_read_address : event_read_address),
+      .read_data_o        (descriptor_data),
+      .read_valid_o       (descriptor_valid),
+      .write_request_i    (descriptor_write),
+      .write_address_i    (descriptor_write_address),
+      .write_data_i       (descriptor_write_data),
+      .init_done_o        (descriptor_init_done),
+      .scrub_enable_i     (scrub_enable_i),
+      .ecc_corrected_o    (descriptor_corrected),
+      .ecc_uncorrectable_o(descriptor_uncorrectable)
+  );
+
+  // Scrub reads also pulse the error flag, so qualify it with a functional read
+  assign descriptor_error = descriptor_valid && descriptor_uncorrectable;
+
+  // Find a context left behind by a lost link. This encoder over the voted states matters only
+  // after an uncorrectable link word and is off the normal issue path.
+  always_comb begin
+    stranded_valid   = 1'b0;
+    stranded_context = '0;
+    for (int unsigned i = 0; i < NumContexts; i++) begin
+      if (!stranded_valid && entry_q[i].state == ContextStranded) begin
+        stranded_valid   = 1'b1;
+        stranded_context = context_t'(i);
+      end
+    end
+  end
+
+  // Update context entries
+  always_comb begin
+    entry_d = entry_q;
+    for (int unsigned i = 0; i < NumContexts; i++) begin
+      if (strand_valid && entry_q[i].state == ContextQueued && queue_of(
+              entry_q[i].channel, entry_q[i].partition
+          ) == strand_queue) begin
+        entry_d[i].state = ContextStranded;
+      end
+      if (write_valid && write_context == context_t'(i)) entry_d[i] = write_entry;
+      if (issue_valid && issue_context == context_t'(i)) begin
+        entry_d[i].state  = ContextReading;
+        entry_d[i].buffer = issue_buffer;
+      end
+      if (retire_valid_i && retire_context_i == context_t'(i)) entry_d[i].state = ContextFree;
+    end
+  end
+
+  for (genvar i = 0; i < NumContexts; i++) begin : gen_entry
+    pgh_tmr_reg #(
+        .Width(ContextEntryWidth)
+    ) u_entry (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (entry_d[i]),
+        .q_o       (entry_q[i]),
+        .mismatch_o(entry_mismatch[i])
+    );
+  end
+
+  // Status
+  assign idle_o = !(|in_flight_o) && !queues_busy && !events_busy;
+  assign ecc_corrected_o = descriptor_corrected || link_corrected;
+  assign ecc_uncorrectable_o = descriptor_uncorrectable || link_uncorrectable;
+  assign tmr_mismatch_o = (|entry_mismatch) || admit_mismatch || queues_mismatch || events_mismatch;
+
+  // Check context ownership
+  `PGH_ASSERT(RetireFinishedContext,
+              retire_valid_i |-> (entry_q[retire_context_i].state == ContextFinished))
+  logic writers_collide;
+  assign writers_collide = (write_valid && issue_valid && write_context == issue_context) ||
+      (write_valid && retire_valid_i && write_context == retire_context_i) ||
+      (issue_valid && retire_valid_i && issue_context == retire_context_i);
+  `PGH_ASSERT(OneWriterPerContext, !writers_collide)
+  `PGH_ASSERT(NoAdmissionBeforeStart, (|descriptor_ready_o || |patrol_ready_o) |-> start)
+  `PGH_ASSERT(OneRamReader, !(queue_read && event_read))
+  `PGH_ASSERT_KNOWN(ReserveKnown, reserve_valid_o)
+  `PGH_ASSERT_KNOWN(FinishKnown, finish_valid_o)
+
+`ifndef SYNTHESIS
+  // Track buffers between reservation and verdict
+  logic [NumBuffers-1:0] buffer_held_q;
+  logic [NumBuffers-1:0] buffer_handed;
+
+  always_comb begin
+    buffer_handed = '0;
+    if (release_valid_o) buffer_handed[release_buffer_o] = 1'b1;
+    if (ready_valid_o && ready_ready_i) buffer_handed[ready_o.buffer] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_held_q <= '0;
+    end else begin
+      buffer_held_q <= (buffer_held_q & ~buffer_handed) |
+          ((reserve_valid_o ? NumBuffers'(1) : '0) << reserve_buffer_i);
+    end
+  end
+
+  `PGH_ASSERT(BufferReservedOnce, reserve_valid_o |-> !buffer_held_q[reserve_buffer_i])
+  `PGH_ASSERT(BufferHandedOnce, (buffer_handed & ~buffer_held_q) == '0)
+  `PGH_ASSERT(
+      OneHandoverPerCycle,
+      !(release_valid_o && ready_valid_o && ready_ready_i && release_buffer_o == ready_o.buffer))
+`endif
+
+endmodule

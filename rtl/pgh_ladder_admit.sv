@@ -1,0 +1,154 @@
+// Ladder admission and context rings
+
+module pgh_ladder_admit
+  import pgh_pkg::*;
+  import pgh_ladder_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  partition_config_t [NumPartitions-1:0] config_i,
+    input  logic              [NumPartitions-1:0] admit_enable_i,
+    input  logic                                  start_i,
+    input  logic              [NumPartitions-1:0] descriptor_valid_i,
+    output logic              [NumPartitions-1:0] descriptor_ready_o,
+    input  descriptor_t       [NumPartitions-1:0] descriptor_i,
+    input  logic              [NumPartitions-1:0] patrol_valid_i,
+    output logic              [NumPartitions-1:0] patrol_ready_o,
+    input  channel_t          [NumPartitions-1:0] patrol_channel_i,
+    input  nand_address_t     [NumPartitions-1:0] patrol_address_i,
+    input  logic              [NumPartitions-1:0] patrol_free_i,
+    output logic                                  admission_valid_o,
+    input  logic                                  admission_ready_i,
+    output admission_t                            admission_o,
+    input  logic                                  retire_valid_i,
+    input  context_t                              retire_context_i,
+    input  partition_t                            retire_partition_i,
+    output logic              [NumPartitions-1:0] host_in_flight_o,
+    output logic                                  tmr_mismatch_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam int unsigned NumRequests = 2 * NumPartitions;
+
+  typedef struct packed {
+    context_t head;
+    context_t tail;
+    logic [RingCountWidth-1:0] count;
+  } ring_t;
+
+  ring_t [NumPartitions-1:0] ring_d, ring_q;
+  logic [NumPartitions-1:0] ring_mismatch;
+  logic [NumRequests-1:0] request;
+  logic [$clog2(NumRequests)-1:0] winner;
+  logic winner_valid;
+  partition_t winner_partition;
+  logic winner_patrol;
+  logic accept;
+  logic retire_host;
+
+  // Collect admission requests
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_request
+    assign request[p] = start_i && admit_enable_i[p] && descriptor_valid_i[p] &&
+        (ring_q[p].count < RingCountWidth'(config_i[p].region_size));
+    assign request[NumPartitions+p] = start_i && admit_enable_i[p] && patrol_valid_i[p] &&
+        patrol_free_i[p];
+  end
+
+  pgh_ladder_arbiter #(
+      .Width(NumRequests)
+  ) u_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(request),
+      .advance_i(accept),
+      .valid_o  (winner_valid),
+      .index_o  (winner)
+  );
+
+  assign winner_partition = partition_t'(winner[PartitionWidth-1:0]);
+  assign winner_patrol = winner[PartitionWidth];
+  assign accept = winner_valid && admission_ready_i;
+
+  // Build the admission of the winner
+  always_comb begin
+    descriptor_t descriptor;
+    descriptor = descriptor_i[winner_partition];
+    admission_o = '0;
+    admission_o.partition = winner_partition;
+    admission_o.patrol = winner_patrol;
+    if (winner_patrol) begin
+      admission_o.context_id = context_t'(NumHostContexts) + context_t'(winner_partition);
+      admission_o.channel = patrol_channel_i[winner_partition];
+      admission_o.address = patrol_address_i[winner_partition];
+    end else begin
+      admission_o.context_id = config_i[winner_partition].region_base +
+          ring_q[winner_partition].tail;
+      admission_o.malformed = descriptor.channel[3] || descriptor.codeword[3] ||
+          (descriptor.destination[3:0] != 4'd0);
+      admission_o.channel = channel_t'(descriptor.channel[ChannelWidth-1:0]);
+      admission_o.address.die = descriptor.die;
+      admission_o.address.block = descriptor.block;
+      admission_o.address.page = descriptor.page;
+      admission_o.address.codeword = descriptor.codeword[CodewordIndexWidth-1:0];
+      admission_o.tag = descriptor.tag;
+      admission_o.destination = descriptor.destination;
+    end
+  end
+
+  assign admission_valid_o = winner_valid;
+
+  always_comb begin
+    descriptor_ready_o = '0;
+    patrol_ready_o = '0;
+    if (accept && winner_patrol) patrol_ready_o[winner_partition] = 1'b1;
+    if (accept && !winner_patrol) descriptor_ready_o[winner_partition] = 1'b1;
+  end
+
+  // Advance ring pointers
+  assign retire_host = retire_valid_i && (retire_context_i < context_t'(NumHostContexts));
+
+  always_comb begin
+    ring_d = ring_q;
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      logic [RingCountWidth-1:0] last;
+      last = RingCountWidth'(config_i[p].region_size) - 1'b1;
+      if (accept && !winner_patrol && winner_partition == partition_t'(p)) begin
+        ring_d[p].tail = ({1'b0, ring_q[p].tail} == last) ? '0 : ring_q[p].tail + 1'b1;
+      end
+      if (retire_host && retire_partition_i == partition_t'(p)) begin
+        ring_d[p].head = ({1'b0, ring_q[p].head} == last) ? '0 : ring_q[p].head + 1'b1;
+      end
+      ring_d[p].count = ring_q[p].count
+          + RingCountWidth'(accept && !winner_patrol && winner_partition == partition_t'(p))
+          - RingCountWidth'(retire_host && retire_partition_i == partition_t'(p));
+    end
+  end
+
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_ring
+    pgh_tmr_reg #(
+        .Width($bits(ring_t))
+    ) u_ring (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .d_i       (ring_d[p]),
+        .q_o       (ring_q[p]),
+        .mismatch_o(ring_mismatch[p])
+    );
+    assign host_in_flight_o[p] = (ring_q[p].count != '0);
+  end
+
+  assign tmr_mismatch_o = |ring_mismatch;
+
+  // Check retirement order and ring bounds
+  context_t retire_expected;
+  assign retire_expected = config_i[retire_partition_i].region_base +
+      ring_q[retire_partition_i].head;
+  `PGH_ASSERT(RetireInRingOrder, retire_host |-> (retire_context_i == retire_expected))
+  `PGH_ASSERT(RetireNeedsContext, retire_host |-> (ring_q[retire_partition_i].count != '0))
+  `PGH_ASSERT(
+      RingWithinRegion,
+      ring_q[winner_partition].count <= RingCountWidth'(config_i[winner_partition].region_size))
+  `PGH_ASSERT(PatrolIsFree, (accept && winner_patrol) |-> patrol_free_i[winner_partition])
+
+endmodule

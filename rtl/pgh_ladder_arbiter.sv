@@ -1,0 +1,45 @@
+// Round-robin arbiter
+
+module pgh_ladder_arbiter #(
+    parameter int unsigned Width = 8,
+    localparam int unsigned IndexWidth = (Width > 1) ? $clog2(Width) : 1
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic [     Width-1:0] request_i,
+    input  logic                  advance_i,
+    output logic                  valid_o,
+    output logic [IndexWidth-1:0] index_o
+);
+
+  `include "pgh_assert.svh"
+
+  logic [IndexWidth-1:0] pointer_q;
+
+  // Find the first request at or after the pointer
+  always_comb begin
+    valid_o = 1'b0;
+    index_o = '0;
+    for (int unsigned offset = 0; offset < Width; offset++) begin
+      logic [IndexWidth:0] candidate;
+      candidate = {1'b0, pointer_q} + (IndexWidth + 1)'(offset);
+      if (candidate >= (IndexWidth + 1)'(Width)) candidate = candidate - (IndexWidth + 1)'(Width);
+      if (!valid_o && request_i[candidate[IndexWidth-1:0]]) begin
+        valid_o = 1'b1;
+        index_o = candidate[IndexWidth-1:0];
+      end
+    end
+  end
+
+  // Move priority past the winner
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_q <= '0;
+    end else if (advance_i && valid_o) begin
+      pointer_q <= (index_o == IndexWidth'(Width - 1)) ? '0 : index_o + 1'b1;
+    end
+  end
+
+  `PGH_ASSERT(AdvanceNeedsRequest, advance_i |-> valid_o)
+
+endmodule

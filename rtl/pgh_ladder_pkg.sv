@@ -1,0 +1,82 @@
+// Recovery ladder definitions
+
+package pgh_ladder_pkg;
+
+  import pgh_pkg::*;
+
+  localparam int unsigned NumQueues = NumChannels * NumPartitions;
+  localparam int unsigned QueueWidth = $clog2(NumQueues);
+  localparam int unsigned NandAddressWidth = $bits(nand_address_t);
+  localparam int unsigned RingCountWidth = ContextWidth + 1;
+
+  typedef logic [QueueWidth-1:0] queue_t;
+
+  typedef enum logic [2:0] {
+    ContextFree     = 3'd0,
+    ContextQueued   = 3'd1,
+    ContextReading  = 3'd2,
+    ContextDecoding = 3'd3,
+    ContextChecking = 3'd4,
+    ContextFinished = 3'd5,
+    ContextStranded = 3'd6
+  } context_state_e;
+
+  // Control state of one context
+  typedef struct packed {
+    context_state_e state;
+    step_t step;
+    buffer_t buffer;
+    partition_t partition;
+    channel_t channel;
+    iteration_t iterations;
+    logic [CorrectedWidth-1:0] corrected;
+  } context_entry_t;
+
+  localparam int unsigned ContextEntryWidth = $bits(context_entry_t);
+
+  // Queue of one channel and partition
+  typedef struct packed {
+    logic valid;
+    logic pending;
+    context_t head;
+    context_t tail;
+  } queue_state_t;
+
+  // Admission offered to the event stage
+  typedef struct packed {
+    context_t context_id;
+    partition_t partition;
+    logic patrol;
+    logic malformed;
+    channel_t channel;
+    nand_address_t address;
+    logic [TagWidth-1:0] tag;
+    address_t destination;
+  } admission_t;
+
+  function automatic queue_t queue_of(input channel_t channel, input partition_t partition);
+    return {channel, partition};
+  endfunction
+
+  function automatic step_t next_step(input step_t step, input logic [2:0] retry_count,
+                                      input logic soft_enable);
+    if (step < step_t'(retry_count)) return step + 1'b1;
+    if (soft_enable && step < StepSoft) return StepSoft;
+    return StepRaw;
+  endfunction
+
+  function automatic read_kind_e kind_of(input step_t step);
+    return (step == StepSoft) ? ReadSoft : ReadHard;
+  endfunction
+
+  function automatic offset_t offset_of(input step_t step, input offset_t base_offset,
+                                        input offset_t soft_offset,
+                                        input offset_t [NumRetries-1:0] retry_offset);
+    logic [2:0] retry;
+    retry = 3'(step - 4'd1);
+    if (step == StepSoft) return soft_offset;
+    if (step >= 4'd1 && step <= 4'd7) return retry_offset[retry];
+    return base_offset;
+  endfunction
+
+endpackage

@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# Run every mutant of the table against its test
+#
+# Each mutant is applied to a copy of the repository under build/mutants/<id>/. It is killed
+# when its test fails, including by the testbench's cycle watchdog. A mutant that does not
+# build, whose line is gone, or whose run hits the wall-clock limit is not a kill.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+jobs=${MUTANT_JOBS:-4}
+limit=${MUTANT_SECONDS:-900}
+root=build/mutants
+mkdir -p "$root"
+
+run_one() {
+  local id=$1 class=$2 unit=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local dir=$root/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv model syn Makefile "$dir"/
+  if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
+    echo "$id gone"
+    return
+  fi
+  OLD="$old" NEW="$new" python3 - "$dir/$file" "$line" <<'PYTHON'
+import os, sys
+path, line = sys.argv[1], int(sys.argv[2])
+lines = open(path).read().split("\n")
+lines[line - 1] = os.environ["NEW"]
+open(path, "w").write("\n".join(lines))
+PYTHON
+  if ! timeout "$limit" make -C "$dir" BUILD=build "build-$unit" > "$dir/build.log" 2>&1; then
+    echo "$id nobuild"
+    return
+  fi
+  timeout "$limit" make -C "$dir" BUILD=build "$test" > "$dir/test.log" 2>&1
+  local status=$?
+  if [ $status -eq 124 ]; then
+    echo "$id timeout"
+  elif [ $status -ne 0 ]; then
+    echo "$id killed"
+  else
+    echo "$id survived"
+  fi
+}
+export -f run_one
+export root limit
+
+if [ ! -s "$table" ]; then
+  echo "mutant table $table is missing or empty" >&2
+  exit 1
+fi
+
+echo "running $(grep -c '^M' "$table") mutants, $jobs at a time"
+grep '^M' "$table" | while IFS=$'\t' read -r id class unit file line old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$class" "$unit" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 8 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$root/results.txt"
+
+killed=$(grep -c ' killed$' "$root/results.txt")
+total=$(grep -c '^M' "$table")
+bad=0
+while read -r id outcome; do
+  [ "$outcome" = killed ] && continue
+  if grep -q "^$id	" "$waivers" 2>/dev/null; then
+    echo "$id $outcome (waived: $(grep "^$id	" "$waivers" | cut -f2))"
+  else
+    echo "$id $outcome"
+    bad=$((bad + 1))
+  fi
+done < "$root/results.txt"
+echo "$killed passed, $bad failed"
+[ "$bad" -eq 0 ]

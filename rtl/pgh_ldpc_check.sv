@@ -1,0 +1,237 @@
+// LDPC check-node processing
+
+module pgh_ldpc_check
+  import pgh_pkg::*;
+  import pgh_ldpc_pkg::*;
+#(
+    parameter int unsigned Lanes = Circulant
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     flush_i,
+    // summary and sign lookup
+    input  logic                                     lookup_valid_i,
+    input  logic     [    LayerWidth-1:0]            lookup_layer_i,
+    input  logic     [TableAddrWidth-1:0]            lookup_address_i,
+    // old message removal
+    input  logic                                     aligned_valid_i,
+    input  logic                                     aligned_first_pass_i,
+    input  logic     [WordIndexWidth-1:0]            aligned_word_index_i,
+    input  app_t     [         Slots-1:0][Lanes-1:0] aligned_i,
+    output message_t [         Slots-1:0][Lanes-1:0] q_o,
+    output logic     [         Slots-1:0][Lanes-1:0] sign_before_o,
+    // accumulation of the layer minima
+    input  logic                                     accumulate_valid_i,
+    input  logic     [         Slots-1:0]            accumulate_slot_valid_i,
+    input  logic                                     accumulate_last_i,
+    input  logic     [WordIndexWidth-1:0]            accumulate_word_index_i,
+    input  logic     [    LayerWidth-1:0]            accumulate_layer_i,
+    input  logic     [TableAddrWidth-1:0]            accumulate_address_i,
+    // new messages for the write phase
+    input  logic                                     update_select_i,
+    input  logic     [WordIndexWidth-1:0]            update_word_index_i,
+    input  message_t [         Slots-1:0][Lanes-1:0] update_q_i,
+    output message_t [         Slots-1:0][Lanes-1:0] update_r_o,
+    // status
+    output logic                                     idle_o,
+    output logic                                     init_done_o,
+    output logic                                     ecc_corrected_o,
+    output logic                                     ecc_uncorrectable_o,
+    output logic                                     tmr_mismatch_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam int unsigned FinalSets = 2;
+
+  typedef struct packed {
+    logic write;
+    logic [LayerWidth-1:0] layer;
+    logic set;
+    logic latch_set;
+  } check_state_t;
+
+  check_state_t state_d;
+  check_state_t state_q;
+  check_summary_t [Lanes-1:0] old_summary;
+  logic [Slots-1:0][Lanes-1:0] old_sign;
+  message_t [Slots-1:0][Lanes-1:0] old_message;
+  message_t [Slots-1:0][Lanes-1:0] q;
+  message_t [Slots-1:0][Lanes-1:0] q_q;
+  logic [Slots-1:0][Lanes-1:0] sign_before_q;
+  check_summary_t [Lanes-1:0] accumulated;
+  check_summary_t [Lanes-1:0] accumulated_q;
+  check_summary_t [FinalSets-1:0][Lanes-1:0] final_q;
+  logic [Slots-1:0][Lanes-1:0] new_sign;
+  logic [1:0] ram_init_done;
+  logic [1:0] ram_corrected;
+  logic [1:0] ram_uncorrectable;
+  logic [1:0] unused_read_valid;
+
+  // Summaries of the previous iteration, one word per layer
+  pgh_ram_1r1w #(
+      .Width($bits(check_summary_t) * Lanes),
+      .Depth(NumLayers)
+  ) u_summary (
+      .clk_i,
+      .rst_ni,
+      .read_request_i     (lookup_valid_i),
+      .read_address_i     (lookup_layer_i),
+      .read_data_o        (old_summary),
+      .read_valid_o       (unused_read_valid[0]),
+      .write_request_i    (state_q.write),
+      .write_address_i    (state_q.layer),
+      .write_data_i       (final_q[state_q.set]),
+      .init_done_o        (ram_init_done[0]),
+      .scrub_enable_i     (1'b0),
+      .ecc_corrected_o    (ram_corrected[0]),
+      .ecc_uncorrectable_o(ram_uncorrectable[0])
+  );
+
+  // Edge signs of the previous iteration, one word per table word
+  pgh_ram_1r1w #(
+      .Width(Slots * Lanes),
+      .Depth(TableWords)
+  ) u_sign (
+      .clk_i,
+      .rst_ni,
+      .read_request_i     (lookup_valid_i),
+      .read_address_i     (lookup_address_i),
+      .read_data_o        (old_sign),
+      .read_valid_o       (unused_read_valid[1]),
+      .write_request_i    (accumulate_valid_i),
+      .write_address_i    (accumulate_address_i),
+      .write_data_i       (new_sign),
+      .init_done_o        (ram_init_done[1]),
+      .scrub_enable_i     (1'b0),
+      .ecc_corrected_o    (ram_corrected[1]),
+      .ecc_uncorrectable_o(ram_uncorrectable[1])
+  );
+
+  // Remove the old message
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        old_message[slot][lane] = aligned_first_pass_i ? '0 : check_message(
+            old_summary[lane], edge_t'({aligned_word_index_i, 1'(slot)}), old_sign[slot][lane]);
+        q[slot][lane] = saturate_message((AppWidth + 1)'(aligned_i[slot][lane]) -
+                                         (AppWidth + 1)'(old_message[slot][lane]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    q_q <= q;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        sign_before_q[slot][lane] <= aligned_i[slot][lane] < 0;
+      end
+    end
+  end
+
+  assign q_o = q_q;
+  assign sign_before_o = sign_before_q;
+
+  // Merge the word's two edges into the running minima
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      check_summary_t base;
+      magnitude_t [Slots-1:0] magnitude;
+      magnitude_t low;
+      magnitude_t high;
+      edge_t low_index;
+
+      if (accumulate_word_index_i == '0) begin
+        base = '{sign: 1'b0, index: '0, min2: MagnitudeMax, min1: MagnitudeMax};
+      end else begin
+        base = accumulated_q[lane];
+      end
+
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        magnitude[slot] = !accumulate_slot_valid_i[slot] ? MagnitudeMax :
+            (q_q[slot][lane] < 0) ? magnitude_t'(-q_q[slot][lane]) : magnitude_t'(q_q[slot][lane]);
+        new_sign[slot][lane] = q_q[slot][lane] < 0;
+      end
+
+      if (magnitude[1] < magnitude[0]) begin
+        low = magnitude[1];
+        high = magnitude[0];
+        low_index = edge_t'({accumulate_word_index_i, 1'b1});
+      end else begin
+        low = magnitude[0];
+        high = magnitude[1];
+        low_index = edge_t'({accumulate_word_index_i, 1'b0});
+      end
+
+      accumulated[lane].sign = base.sign ^ (accumulate_slot_valid_i[0] && new_sign[0][lane]) ^
+          (accumulate_slot_valid_i[1] && new_sign[1][lane]);
+      if (low < base.min1) begin
+        accumulated[lane].min1  = low;
+        accumulated[lane].index = low_index;
+        accumulated[lane].min2  = (high < base.min1) ? high : base.min1;
+      end else begin
+        accumulated[lane].min1  = base.min1;
+        accumulated[lane].index = base.index;
+        accumulated[lane].min2  = (low < base.min2) ? low : base.min2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accumulate_valid_i) begin
+      accumulated_q <= accumulated;
+    end
+    if (accumulate_valid_i && accumulate_last_i) begin
+      final_q[state_q.latch_set] <= accumulated;
+    end
+  end
+
+  // Store each finished layer for the next iteration and alternate the final sets
+  always_comb begin
+    state_d = state_q;
+    state_d.write = 1'b0;
+    if (accumulate_valid_i && accumulate_last_i) begin
+      state_d.write = 1'b1;
+      state_d.layer = accumulate_layer_i;
+      state_d.set = state_q.latch_set;
+      state_d.latch_set = !state_q.latch_set;
+    end
+    if (flush_i) begin
+      state_d.latch_set = 1'b0;
+    end
+  end
+
+  pgh_tmr_reg #(
+      .Width($bits(check_state_t))
+  ) u_state (
+      .clk_i,
+      .rst_ni,
+      .d_i       (state_d),
+      .q_o       (state_q),
+      .mismatch_o(tmr_mismatch_o)
+  );
+
+  // Rebuild the new messages of a write-phase word
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        update_r_o[slot][lane] = check_message(
+          final_q[update_select_i][lane],
+          edge_t'({
+            update_word_index_i, 1'(slot)
+          }),
+          update_q_i[slot][lane] < 0
+        );
+      end
+    end
+  end
+
+  assign idle_o = !state_q.write;
+  assign init_done_o = &ram_init_done;
+  assign ecc_corrected_o = |ram_corrected;
+  assign ecc_uncorrectable_o = |ram_uncorrectable;
+
+  `PGH_ASSERT(LookupFollowsAlignment, aligned_valid_i |-> $past(lookup_valid_i))
+  `PGH_ASSERT_KNOWN(QKnown, aligned_valid_i ? q : '0)
+
+endmodule

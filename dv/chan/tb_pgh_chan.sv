@@ -1,0 +1,529 @@
+// Channel unit testbench
+
+module tb_pgh_chan
+  import pgh_pkg::*;
+;
+
+  localparam int unsigned Transfers = 3;
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned MemoryErrorChannel = 5;
+  localparam int unsigned MemoryErrorColumn = 37;
+
+  // Read scenarios
+  typedef enum int {
+    Good,
+    ErrorFlag,
+    Short,
+    Long,
+    MemoryError
+  } scenario_e;
+
+  class read_item;
+    int channel;
+    int sequence_number;
+    read_command_t command;
+    bit soft_read;
+    int transfers;
+    logic [ChannelBeatWidth-1:0] data[Transfers][];
+    int length[Transfers];
+    int error_beat[Transfers];
+    int delivered[Transfers];
+    bit memory_error;
+    bit [NumColumns-1:0] written[2];
+    read_status_e expected_status;
+    int zero_count;
+  endclass
+
+  logic clk;
+  logic rst_n;
+
+  logic [NumChannels-1:0] command_valid;
+  logic [NumChannels-1:0] command_ready;
+  read_command_t [NumChannels-1:0] command;
+  logic [NumChannels-1:0] req_valid;
+  logic [NumChannels-1:0] req_ready;
+  nand_request_t [NumChannels-1:0] req;
+  logic [NumChannels-1:0] data_valid;
+  logic [NumChannels-1:0] data_ready;
+  logic [NumChannels-1:0][ChannelBeatWidth-1:0] data;
+  logic [NumChannels-1:0] data_last;
+  logic [NumChannels-1:0] data_error;
+  logic [NumChannels-1:0] write_valid;
+  buffer_write_t [NumChannels-1:0] write;
+  logic done_valid;
+  logic done_ready;
+  read_done_t done;
+  logic idle;
+  logic ecc_corrected;
+  logic ecc_uncorrectable;
+  logic tmr_mismatch;
+
+  pgh_chan dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .command_valid_i    (command_valid),
+      .command_ready_o    (command_ready),
+      .command_i          (command),
+      .chan_req_valid_o   (req_valid),
+      .chan_req_ready_i   (req_ready),
+      .chan_req_o         (req),
+      .chan_data_valid_i  (data_valid),
+      .chan_data_ready_o  (data_ready),
+      .chan_data_i        (data),
+      .chan_data_last_i   (data_last),
+      .chan_data_error_i  (data_error),
+      .write_valid_o      (write_valid),
+      .write_o            (write),
+      .done_valid_o       (done_valid),
+      .done_ready_i       (done_ready),
+      .done_o             (done),
+      .idle_o             (idle),
+      .ecc_corrected_o    (ecc_corrected),
+      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .tmr_mismatch_o     (tmr_mismatch)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  longint unsigned cycle = 0;
+  bit abort = 0;
+  bit probing = 0;
+  int reads_checked = 0;
+  int writes_checked = 0;
+  int max_outstanding[NumChannels];
+  int outstanding[NumChannels];
+  int next_sequence[NumChannels];
+  int statuses_seen[3];
+  read_item pending_request[NumChannels][$];
+  read_item owed[NumChannels][$];
+  read_item active[NumChannels][$];
+
+  function automatic void check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0d] FAIL: %s", cycle, message);
+    end
+  endfunction
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("[%0d] FAIL: watchdog expired", cycle);
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        $display("  channel %0d: issued %0d, waiting %0d, owed %0d, in flight %0d", channel,
+                 next_sequence[channel], pending_request[channel].size(), owed[channel].size(),
+                 active[channel].size());
+      end
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Build one read with its data and expected outcome
+  function automatic read_item make_read(input int channel, input bit soft_read,
+                                         input scenario_e scenario);
+    read_item item = new();
+    int victim;
+    item.channel = channel;
+    item.sequence_number = next_sequence[channel]++;
+    item.soft_read = soft_read;
+    item.transfers = soft_read ? 3 : 1;
+    item.command.context_id = context_t'(channel * 16 + item.sequence_number % 16);
+    item.command.step = soft_read ? StepSoft : step_t'($urandom_range(0, 7));
+    item.command.partition = partition_t'($urandom);
+    item.command.buffer = buffer_t'(channel * 2 + item.sequence_number % 2);
+    item.command.request.address = nand_address_t'($urandom);
+    item.command.request.kind = soft_read ? ReadSoft : ReadHard;
+    item.command.request.offset = offset_t'($urandom);
+    victim = $urandom_range(0, item.transfers - 1);
+    for (int transfer = 0; transfer < Transfers; transfer++) begin
+      item.length[transfer] = BeatsPerCodeword;
+      item.error_beat[transfer] = -1;
+      item.delivered[transfer] = 0;
+    end
+    case (scenario)
+      ErrorFlag: item.error_beat[victim] = $urandom_range(0, BeatsPerCodeword - 1);
+      Short: item.length[victim] = $urandom_range(1, BeatsPerCodeword - 1);
+      Long: item.length[victim] = BeatsPerCodeword + $urandom_range(1, 40);
+      MemoryError: item.memory_error = 1'b1;
+      default: ;
+    endcase
+    for (int transfer = 0; transfer < item.transfers; transfer++) begin
+      item.data[transfer] = new[item.length[transfer]];
+      for (int beat = 0; beat < item.length[transfer]; beat++) begin
+        item.data[transfer][beat] = ChannelBeatWidth'($urandom);
+      end
+    end
+    item.zero_count = 0;
+    for (int beat = 0; beat < BeatsPerCodeword && beat < item.length[0]; beat++) begin
+      item.zero_count += ChannelBeatWidth - $countones(item.data[0][beat]);
+    end
+    if (scenario inside {ErrorFlag, Short, Long}) item.expected_status = ReadChannelError;
+    else if (scenario == MemoryError) item.expected_status = ReadMemoryError;
+    else item.expected_status = ReadOk;
+    return item;
+  endfunction
+
+  function automatic logic [Circulant-1:0] column_of(input read_item item, input int transfer,
+                                                     input int column);
+    logic [Circulant-1:0] word;
+    for (int beat = 0; beat < BeatsPerColumn; beat++) begin
+      word[beat*ChannelBeatWidth+:ChannelBeatWidth] =
+          item.data[transfer][column * BeatsPerColumn + beat];
+    end
+    return word;
+  endfunction
+
+  // Corrupt one merge plane word beyond correction
+  task automatic corrupt_merge_word();
+    dut.g_port[MemoryErrorChannel].u_port.u_merge.u_array.words_q[MemoryErrorColumn][0] ^= 1'b1;
+    dut.g_port[MemoryErrorChannel].u_port.u_merge.u_array.words_q[MemoryErrorColumn][1] ^= 1'b1;
+  endtask
+
+  // Issue reads to one channel
+  task automatic generate_reads(input int channel, input int count, input bit directed,
+                                input bit at_once);
+    scenario_e scenario;
+    bit soft_read;
+    read_item item;
+    for (int index = 0; index < count && !abort; index++) begin
+      soft_read = ($urandom_range(0, 99) < 35);
+      scenario  = Good;
+      if (directed) begin
+        case (index)
+          2: scenario = Short;
+          5: scenario = Long;
+          8: scenario = ErrorFlag;
+          default: ;
+        endcase
+        if (channel == MemoryErrorChannel && index == 4) begin
+          scenario  = MemoryError;
+          soft_read = 1'b1;
+        end
+        if (index == 9) soft_read = 1'b1;
+      end
+      item = make_read(channel, soft_read, scenario);
+      if (!(at_once && index == 0)) @(negedge clk);
+      command_valid[channel] = 1'b1;
+      command[channel] = item.command;
+      forever begin
+        #1;
+        if (abort) return;
+        if (command_ready[channel]) break;
+        @(negedge clk);
+      end
+      pending_request[channel].push_back(item);
+      active[channel].push_back(item);
+      @(negedge clk);
+      command_valid[channel] = 1'b0;
+      command[channel] = read_command_t'({$urandom, $urandom});
+      repeat ($urandom_range(0, 1) == 0 ? 0 : $urandom_range(1, 300)) @(negedge clk);
+    end
+  endtask
+
+  // Accept requests on one channel
+  task automatic sequence_requests(input int channel);
+    read_item item;
+    while (!abort) begin
+      @(negedge clk);
+      req_ready[channel] = ($urandom_range(0, 3) != 0);
+      #1;
+      if (req_valid[channel] && req_ready[channel]) begin
+        if (pending_request[channel].size() == 0) begin
+          check(1'b0, $sformatf("channel %0d request without a command", channel));
+        end else begin
+          item = pending_request[channel].pop_front();
+          check(req[channel] == item.command.request, $sformatf(
+                "channel %0d request payload %h, expected %h",
+                channel,
+                req[channel],
+                item.command.request
+                ));
+          owed[channel].push_back(item);
+          outstanding[channel]++;
+          check(outstanding[channel] <= MaxOutstandingReads, $sformatf(
+                "channel %0d has %0d requests outstanding", channel, outstanding[channel]));
+          if (outstanding[channel] > max_outstanding[channel]) begin
+            max_outstanding[channel] = outstanding[channel];
+          end
+        end
+      end
+    end
+  endtask
+
+  // Return the transfers of one channel in request order
+  task automatic sequence_data(input int channel);
+    read_item item;
+    while (!abort) begin
+      @(negedge clk);
+      if (owed[channel].size() == 0) continue;
+      item = owed[channel][0];
+      repeat ($urandom_range(0, 60)) @(negedge clk);
+      for (int transfer = 0; transfer < item.transfers; transfer++) begin
+        for (int beat = 0; beat < item.length[transfer]; beat++) begin
+          if ($urandom_range(0, 3) == 0) begin
+            data_valid[channel] = 1'b0;
+            repeat ($urandom_range(1, 4)) @(negedge clk);
+          end
+          data_valid[channel] = 1'b1;
+          data[channel] = item.data[transfer][beat];
+          data_last[channel] = (beat == item.length[transfer] - 1);
+          data_error[channel] = (beat == item.error_beat[transfer]);
+          forever begin
+            #1;
+            if (abort) begin
+              data_valid[channel] = 1'b0;
+              return;
+            end
+            if (data_ready[channel]) break;
+            @(negedge clk);
+          end
+          item.delivered[transfer] = beat + 1;
+          @(negedge clk);
+        end
+        data_valid[channel] = 1'b0;
+        data_last[channel]  = 1'b0;
+        data_error[channel] = 1'b0;
+        if (item.memory_error && transfer == 1) begin
+          repeat (8) @(negedge clk);
+          corrupt_merge_word();
+        end
+      end
+      void'(owed[channel].pop_front());
+      outstanding[channel]--;
+    end
+  endtask
+
+  // Check column writes against the data sent
+  always @(negedge clk) begin
+    #2;
+    if (rst_n) begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (write_valid[channel]) begin
+          automatic read_item owner = null;
+          automatic int column = int'(write[channel].column);
+          foreach (active[channel][index]) begin
+            if (active[channel][index].command.buffer == write[channel].buffer) begin
+              owner = active[channel][index];
+            end
+          end
+          writes_checked++;
+          if (owner == null) begin
+            check(
+                1'b0, $sformatf(
+                "channel %0d wrote buffer %0d of no read in flight", channel, write[channel].buffer
+                ));
+          end else if (column >= NumColumns) begin
+            check(1'b0, $sformatf("channel %0d wrote column %0d", channel, column));
+          end else if (!write[channel].plane) begin
+            if (owner.written[0][column] || owner.delivered[0] < (column + 1) * BeatsPerColumn ||
+                write[channel].data != column_of(
+                    owner, 0, column
+                )) begin
+              check(1'b0, $sformatf("channel %0d plane 0 column %0d", channel, column));
+            end
+            owner.written[0][column] = 1'b1;
+          end else begin
+            if (!owner.soft_read || owner.written[1][column] ||
+                owner.delivered[1] < BeatsPerCodeword ||
+                owner.delivered[2] < (column + 1) * BeatsPerColumn ||
+                write[channel].data != ~(column_of(
+                    owner, 1, column
+                ) ^ column_of(
+                    owner, 2, column
+                ))) begin
+              check(1'b0, $sformatf("channel %0d plane 1 column %0d", channel, column));
+            end
+            owner.written[1][column] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Check read completions
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && done_valid && done_ready) begin
+      automatic int channel = int'(done.context_id) / 16;
+      automatic read_item item;
+      if (active[channel].size() == 0) begin
+        check(1'b0, $sformatf("completion for context %0d with no read", done.context_id));
+      end else begin
+        item = active[channel].pop_front();
+        check(
+            done.context_id == item.command.context_id && done.step == item.command.step &&
+              done.buffer == item.command.buffer,
+            $sformatf("channel %0d completion out of order or wrong fields", channel));
+        check(done.status == item.expected_status, $sformatf(
+              "channel %0d read %0d status %s, expected %s",
+              channel,
+              item.sequence_number,
+              done.status.name(),
+              item.expected_status.name()
+              ));
+        statuses_seen[done.status]++;
+        if (item.expected_status == ReadOk) begin
+          check(
+              done.zero_count == ZeroCountWidth'(item.zero_count), $sformatf(
+              "channel %0d zero count %0d, expected %0d", channel, done.zero_count, item.zero_count
+              ));
+          check(&item.written[0], $sformatf("channel %0d plane 0 incomplete", channel));
+          if (item.soft_read) begin
+            check(&item.written[1], $sformatf("channel %0d plane 1 incomplete", channel));
+          end
+        end
+        reads_checked++;
+      end
+    end
+  end
+
+  // Check that nothing is accepted in reset
+  always @(negedge clk) begin
+    #2;
+    if (!rst_n) begin
+      if (command_ready != '0 || data_ready != '0 || req_valid != '0 || write_valid != '0 ||
+          done_valid) begin
+        check(1'b0, "port active during reset");
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    done_ready = ($urandom_range(0, 2) != 0);
+  end
+
+  function automatic int reads_in_flight();
+    int total = 0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      total += active[channel].size();
+    end
+    return total;
+  endfunction
+
+  // Run reads on every channel until they finish or the run is cut
+  task automatic run_traffic(input int count, input bit directed, input int cut_after,
+                             input bit at_once);
+    abort = 0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      automatic int index = channel;
+      fork
+        generate_reads(index, count, directed, at_once);
+        sequence_requests(index);
+        sequence_data(index);
+      join_none
+    end
+    if (cut_after > 0) begin
+      repeat (cut_after) @(negedge clk);
+    end else begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        while (next_sequence[channel] < count) @(negedge clk);
+      end
+      while (reads_in_flight() != 0) @(negedge clk);
+    end
+    abort = 1;
+    wait fork;
+    abort = 0;
+  endtask
+
+  task automatic clear_ports();
+    command_valid = '0;
+    data_valid = '0;
+    data_last = '0;
+    data_error = '0;
+  endtask
+
+  task automatic expect_idle(input string phase);
+    repeat (4) @(negedge clk);
+    #2;
+    check(idle, $sformatf("idle after %s", phase));
+  endtask
+
+  initial begin
+    void'($urandom(32'd1184));
+    rst_n = 1'b0;
+    command_valid = '0;
+    command = '0;
+    req_ready = '0;
+    data_valid = '0;
+    data = '0;
+    data_last = '0;
+    data_error = '0;
+    done_ready = 1'b0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      max_outstanding[channel] = 0;
+      outstanding[channel] = 0;
+      next_sequence[channel] = 0;
+    end
+    statuses_seen = '{default: 0};
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Random and directed reads on all channels
+    $display("[%0d] phase 1: random hard and soft reads, errors, eight channels", cycle);
+    run_traffic(12, 1'b1, 0, 1'b0);
+    $display("[%0d] phase 1 done: %0d reads, %0d column writes checked", cycle, reads_checked,
+             writes_checked);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      check(max_outstanding[channel] == MaxOutstandingReads, $sformatf(
+            "channel %0d reached %0d outstanding", channel, max_outstanding[channel]));
+    end
+    check(
+        statuses_seen[ReadOk] > 0 && statuses_seen[ReadChannelError] > 0 &&
+          statuses_seen[ReadMemoryError] == 1,
+        "every read status seen");
+    expect_idle("phase 1");
+
+    // Offer beats while nothing is owed
+    $display("[%0d] phase 2: beats offered with nothing owed", cycle);
+    @(negedge clk);
+    data_valid = '1;
+    data_last  = '1;
+    repeat (20) begin
+      #1;
+      check(data_ready == '0, "beat accepted with nothing owed");
+      @(negedge clk);
+    end
+    clear_ports();
+
+    // Reset in the middle of transfers
+    $display("[%0d] phase 3: reset in mid-transfer", cycle);
+    run_traffic(6, 1'b0, 3000, 1'b0);
+    check(reads_in_flight() > 0, "reads in flight at reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_ports();
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      pending_request[channel].delete();
+      owed[channel].delete();
+      active[channel].delete();
+      outstanding[channel] = 0;
+    end
+    repeat (3) @(negedge clk);
+
+    // Command in the first cycle after reset
+    $display("[%0d] phase 4: commands from the first cycle after reset", cycle);
+    rst_n = 1'b1;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      next_sequence[channel] = 0;
+    end
+    reads_checked = 0;
+    run_traffic(4, 1'b0, 0, 1'b1);
+    check(reads_checked == 4 * NumChannels, "all reads after reset completed");
+    expect_idle("phase 4");
+
+    $display("[%0d] finished: %0d column writes checked", cycle, writes_checked);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "pgh_chan test failed");
+    $finish;
+  end
+
+endmodule

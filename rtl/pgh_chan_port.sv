@@ -1,0 +1,332 @@
+// Channel port
+
+module pgh_chan_port
+  import pgh_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 command_valid_i,
+    output logic                                 command_ready_o,
+    input  read_command_t                        command_i,
+    output logic                                 req_valid_o,
+    input  logic                                 req_ready_i,
+    output nand_request_t                        req_o,
+    input  logic                                 data_valid_i,
+    output logic                                 data_ready_o,
+    input  logic          [ChannelBeatWidth-1:0] data_i,
+    input  logic                                 data_last_i,
+    input  logic                                 data_error_i,
+    output logic                                 write_valid_o,
+    output buffer_write_t                        write_o,
+    output logic                                 done_valid_o,
+    input  logic                                 done_pop_i,
+    output read_done_t                           done_o,
+    output logic                                 idle_o,
+    output logic                                 ecc_corrected_o,
+    output logic                                 ecc_uncorrectable_o,
+    output logic                                 tmr_mismatch_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam int unsigned BeatWidth = $clog2(BeatsPerCodeword);
+  localparam int unsigned LaneBeatWidth = $clog2(BeatsPerColumn);
+  localparam int unsigned CountWidth = $clog2(MaxOutstandingReads + 1);
+  localparam int unsigned ShiftBits = Circulant - ChannelBeatWidth;
+  localparam logic [BeatWidth-1:0] LastBeat = BeatWidth'(BeatsPerCodeword - 1);
+  localparam logic [LaneBeatWidth-1:0] FirstLaneBeat = '0;
+  localparam logic [LaneBeatWidth-1:0] LastLaneBeat = '1;
+
+  typedef enum logic [1:0] {
+    TransferCenter = 2'd0,
+    TransferLow    = 2'd1,
+    TransferHigh   = 2'd2
+  } transfer_e;
+
+  typedef struct packed {
+    context_t     context_id;
+    step_t        step;
+    buffer_t      buffer;
+    read_kind_e   kind;
+    read_status_e status;
+  } slot_t;
+
+  typedef struct packed {
+    logic                  running;
+    logic                  head;
+    logic [CountWidth-1:0] used;
+    logic [CountWidth-1:0] requested;
+    logic [CountWidth-1:0] finished;
+    logic                  request_valid;
+    transfer_e             transfer;
+    logic [BeatWidth-1:0]  beat;
+    logic                  drop;
+    logic                  channel_error;
+    logic                  memory_error;
+    logic                  epoch;
+    logic                  column_valid;
+    transfer_e             column_transfer;
+    buffer_t               column_buffer;
+    column_t               column_index;
+    logic                  fetch;
+    logic                  fetch_epoch;
+    logic                  return_epoch;
+    column_t               fetch_column;
+    slot_t [1:0]           slot;
+  } control_t;
+
+  control_t control_d, control_q;
+
+  nand_request_t request_d, request_q;
+  logic [1:0][ZeroCountWidth-1:0] slot_zeros_d, slot_zeros_q;
+  logic [ZeroCountWidth-1:0] zeros_d, zeros_q;
+  logic [ShiftBits-1:0] shift_d, shift_q;
+  logic [Circulant-1:0] column_data_d, column_data_q;
+  logic [Circulant-1:0] low_q;
+
+  logic merge_request, merge_write, merge_init_done;
+  column_t merge_address;
+  logic commanded_buffer;
+  logic merge_read_valid, merge_uncorrectable;
+  logic [Circulant-1:0] merge_read_data;
+
+  logic receive_slot, tail_slot, receiving;
+  buffer_t   receive_buffer;
+  transfer_e final_transfer;
+  logic accept_command, request_fire, accept_beat;
+  logic beat_error, keep_beat, transfer_end, finish;
+  logic memory_error_now;
+  logic [ZeroCountWidth-1:0] beat_zeros, zeros_total;
+  logic [LaneBeatWidth-1:0] lane_beat;
+
+  // Count zero bits of one beat
+  always_comb begin
+    beat_zeros = '0;
+    for (int bit_index = 0; bit_index < ChannelBeatWidth; bit_index++) begin
+      beat_zeros = beat_zeros + ZeroCountWidth'(!data_i[bit_index]);
+    end
+  end
+
+  always_comb begin
+    control_d = control_q;
+    request_d = request_q;
+    slot_zeros_d = slot_zeros_q;
+    zeros_d = zeros_q;
+    shift_d = shift_q;
+    column_data_d = column_data_q;
+
+    // Locate the receiving and free slots
+    receive_slot = control_q.head ^ control_q.finished[0];
+    tail_slot = control_q.head ^ control_q.used[0];
+    receive_buffer = control_q.slot[receive_slot].buffer;
+    receiving = control_q.requested > control_q.finished;
+    final_transfer = (control_q.slot[receive_slot].kind == ReadSoft) ? TransferHigh :
+        TransferCenter;
+    lane_beat = control_q.beat[LaneBeatWidth-1:0];
+
+    // Handshakes
+    command_ready_o = control_q.running && (control_q.used < CountWidth'(MaxOutstandingReads)) &&
+        (!control_q.request_valid || req_ready_i);
+    accept_command = command_valid_i && command_ready_o;
+    request_fire = control_q.request_valid && req_ready_i;
+    data_ready_o = control_q.running && receiving;
+    accept_beat = data_valid_i && data_ready_o;
+
+    // Classify the beat
+    memory_error_now = merge_read_valid && merge_uncorrectable &&
+        (control_q.return_epoch == control_q.epoch);
+    beat_error = data_error_i || (data_last_i != (control_q.beat == LastBeat));
+    keep_beat = accept_beat && !control_q.drop && !beat_error && !control_q.channel_error &&
+        !control_q.memory_error;
+    transfer_end = accept_beat && data_last_i;
+    finish = transfer_end && (control_q.transfer == final_transfer);
+    zeros_total = zeros_q;
+    if (accept_beat && !control_q.drop && control_q.transfer == TransferCenter) begin
+      zeros_total = zeros_q + beat_zeros;
+    end
+
+    // Assemble the column block
+    control_d.column_valid = keep_beat && (lane_beat == LastLaneBeat);
+    if (keep_beat) begin
+      if (lane_beat == LastLaneBeat) begin
+        column_data_d = {data_i, shift_q};
+        control_d.column_transfer = control_q.transfer;
+        control_d.column_buffer = receive_buffer;
+        control_d.column_index = column_t'(control_q.beat >> LaneBeatWidth);
+      end else begin
+        shift_d[lane_beat*ChannelBeatWidth+:ChannelBeatWidth] = data_i;
+      end
+    end
+
+    // Fetch the low read of the column during the high transfer
+    control_d.fetch = keep_beat && (control_q.transfer == TransferHigh) &&
+        (lane_beat == FirstLaneBeat);
+    if (control_d.fetch) begin
+      control_d.fetch_column = column_t'(control_q.beat >> LaneBeatWidth);
+      control_d.fetch_epoch  = control_q.epoch;
+    end
+    if (control_q.fetch) begin
+      control_d.return_epoch = control_q.fetch_epoch;
+    end
+
+    // Track errors and the beat position
+    if (accept_beat && !control_q.drop && beat_error) begin
+      control_d.channel_error = 1'b1;
+    end
+    if (memory_error_now) begin
+      control_d.memory_error = 1'b1;
+    end
+    if (accept_beat) begin
+      zeros_d = zeros_total;
+      if (data_last_i) begin
+        control_d.beat = '0;
+        control_d.drop = 1'b0;
+        control_d.transfer = transfer_e'(control_q.transfer + 2'd1);
+      end else if (!control_q.drop && control_q.beat == LastBeat) begin
+        control_d.drop = 1'b1;
+      end else if (!control_q.drop) begin
+        control_d.beat = control_q.beat + BeatWidth'(1);
+      end
+    end
+
+    // Close the read on its final last
+    if (finish) begin
+      control_d.transfer = TransferCenter;
+      control_d.channel_error = 1'b0;
+      control_d.memory_error = 1'b0;
+      control_d.epoch = !control_q.epoch;
+      zeros_d = '0;
+      slot_zeros_d[receive_slot] = zeros_total;
+      if (control_q.channel_error || (!control_q.drop && beat_error)) begin
+        control_d.slot[receive_slot].status = ReadChannelError;
+      end else if (control_q.memory_error || memory_error_now) begin
+        control_d.slot[receive_slot].status = ReadMemoryError;
+      end else begin
+        control_d.slot[receive_slot].status = ReadOk;
+      end
+    end
+
+    // Take a command and issue its request
+    if (request_fire) begin
+      control_d.request_valid = 1'b0;
+    end
+    if (accept_command) begin
+      control_d.request_valid = 1'b1;
+      request_d = command_i.request;
+      control_d.slot[tail_slot].context_id = command_i.context_id;
+      control_d.slot[tail_slot].step = command_i.step;
+      control_d.slot[tail_slot].buffer = command_i.buffer;
+      control_d.slot[tail_slot].kind = command_i.request.kind;
+      control_d.slot[tail_slot].status = ReadOk;
+    end
+
+    // Update the slot counts
+    control_d.used = control_q.used + CountWidth'(accept_command) - CountWidth'(done_pop_i);
+    control_d.requested = control_q.requested + CountWidth'(request_fire) - CountWidth'(done_pop_i);
+    control_d.finished = control_q.finished + CountWidth'(finish) - CountWidth'(done_pop_i);
+    control_d.head = control_q.head ^ done_pop_i;
+    control_d.running = merge_init_done;
+  end
+
+  pgh_tmr_reg #(
+      .Width($bits(control_t))
+  ) u_control (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (control_d),
+      .q_o       (control_q),
+      .mismatch_o(tmr_mismatch_o)
+  );
+
+  // Hold the request, zero counts and beat data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q <= '0;
+      slot_zeros_q <= '0;
+      zeros_q <= '0;
+      shift_q <= '0;
+      column_data_q <= '0;
+      low_q <= '0;
+    end else begin
+      request_q <= request_d;
+      slot_zeros_q <= slot_zeros_d;
+      zeros_q <= zeros_d;
+      shift_q <= shift_d;
+      column_data_q <= column_data_d;
+      if (merge_read_valid) begin
+        low_q <= merge_read_data;
+      end
+    end
+  end
+
+  // Merge plane
+  assign merge_write   = control_q.column_valid && (control_q.column_transfer == TransferLow);
+  assign merge_request = merge_write || control_q.fetch;
+  assign merge_address = merge_write ? control_q.column_index : control_q.fetch_column;
+
+  pgh_ram_1p #(
+      .Width       (Circulant),
+      .Depth       (NumColumns),
+      .SegmentWidth(64),
+      .Scrub       (1'b0)
+  ) u_merge (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .request_i          (merge_request),
+      .write_i            (merge_write),
+      .address_i          (merge_address),
+      .write_data_i       (column_data_q),
+      .read_data_o        (merge_read_data),
+      .read_valid_o       (merge_read_valid),
+      .init_done_o        (merge_init_done),
+      .scrub_enable_i     (1'b0),
+      .ecc_corrected_o    (ecc_corrected_o),
+      .ecc_uncorrectable_o(merge_uncorrectable)
+  );
+
+  assign ecc_uncorrectable_o = merge_uncorrectable;
+
+  // Column writes into the codeword buffer
+  assign write_valid_o = control_q.column_valid && (control_q.column_transfer != TransferLow);
+  assign write_o.buffer = control_q.column_buffer;
+  assign write_o.column = control_q.column_index;
+  assign write_o.plane = control_q.column_transfer == TransferHigh;
+  assign write_o.data = write_o.plane ? ~(column_data_q ^ low_q) : column_data_q;
+
+  // Request and completion outputs
+  assign req_valid_o = control_q.request_valid;
+  assign req_o = request_q;
+  assign done_valid_o = control_q.finished != '0;
+  assign done_o.context_id = control_q.slot[control_q.head].context_id;
+  assign done_o.step = control_q.slot[control_q.head].step;
+  assign done_o.buffer = control_q.slot[control_q.head].buffer;
+  assign done_o.status = control_q.slot[control_q.head].status;
+  assign done_o.zero_count = slot_zeros_q[control_q.head];
+  assign idle_o = control_q.used == '0;
+
+  // Slot invariants
+  // Buffer held by a read in flight
+  assign commanded_buffer = (control_q.used != '0) &&
+      ((control_q.slot[control_q.head].buffer == write_o.buffer) ||
+       ((control_q.used == CountWidth'(2)) &&
+        (control_q.slot[!control_q.head].buffer == write_o.buffer)));
+
+  `PGH_ASSERT(OutstandingLimit_A, control_q.used <= CountWidth'(MaxOutstandingReads))
+  `PGH_ASSERT(RequestedWithinUsed_A, control_q.requested <= control_q.used)
+  `PGH_ASSERT(FinishedWithinRequested_A, control_q.finished <= control_q.requested)
+  `PGH_ASSERT(RequestPending_A, control_q.request_valid == (control_q.requested != control_q.used))
+  `PGH_ASSERT(PopOnlyFinished_A, done_pop_i |-> done_valid_o)
+
+  // Handshakes
+  `PGH_ASSERT_STABLE(RequestStable_A, req_valid_o, req_ready_i, req_o)
+  `PGH_ASSERT_STABLE(CommandStable_A, command_valid_i, command_ready_o, command_i)
+  `PGH_ASSERT(DataOwed_A, data_ready_o |-> receiving)
+
+  // Buffer and merge plane writes
+  `PGH_ASSERT(ColumnInRange_A, write_valid_o |-> write_o.column < column_t'(NumColumns))
+  `PGH_ASSERT(MergeColumnInRange_A, merge_request |-> merge_address < column_t'(NumColumns))
+  `PGH_ASSERT(MergeSingleAccess_A, !(merge_write && control_q.fetch))
+  `PGH_ASSERT(WriteCommandedBuffer_A, write_valid_o |-> commanded_buffer)
+  `PGH_ASSERT_KNOWN(WriteValidKnown_A, write_valid_o)
+
+endmodule

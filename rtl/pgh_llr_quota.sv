@@ -1,0 +1,134 @@
+// Buffer quotas and free list
+
+module pgh_llr_quota
+  import pgh_pkg::*;
+(
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           enable_i,
+    input  logic       [NumPartitions-1:0]                 partition_enable_i,
+    input  logic       [NumPartitions-1:0][QuotaWidth-1:0] quota_i,
+    input  logic       [NumPartitions-1:0][QuotaWidth-1:0] reserve_i,
+    output logic       [NumPartitions-1:0]                 can_reserve_o,
+    input  logic                                           reserve_valid_i,
+    input  partition_t                                     reserve_partition_i,
+    output buffer_t                                        reserve_buffer_o,
+    input  logic       [   NumBuffers-1:0]                 release_i,
+    output logic       [   NumBuffers-1:0]                 free_o,
+    output logic       [NumPartitions-1:0][QuotaWidth-1:0] held_o,
+    output logic       [    BufferWidth:0]                 free_count_o,
+    output logic                                           tmr_mismatch_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam int unsigned NeedWidth = QuotaWidth + PartitionWidth;
+
+  typedef struct packed {
+    logic [NumBuffers-1:0]                    free;
+    partition_t [NumBuffers-1:0]              owner;
+    logic [NumPartitions-1:0][QuotaWidth-1:0] held;
+    logic [BufferWidth:0]                     free_count;
+  } state_t;
+
+  localparam state_t ResetState = '{
+      free: '1,
+      owner: '0,
+      held: '0,
+      free_count: (BufferWidth + 1)'(NumBuffers)
+  };
+
+  state_t state_d, state_q;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] shortfall;
+  logic [NeedWidth-1:0] total_shortfall;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] released;
+  logic [BufferWidth:0] released_total;
+  logic found;
+  logic reserve;
+
+  // Count buffers still owed to each reserve
+  always_comb begin
+    total_shortfall = '0;
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      shortfall[partition] = (reserve_i[partition] > state_q.held[partition]) ?
+          reserve_i[partition] - state_q.held[partition] : '0;
+      total_shortfall = total_shortfall + NeedWidth'(shortfall[partition]);
+    end
+  end
+
+  // Decide which partitions can reserve now
+  always_comb begin
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      can_reserve_o[partition] = enable_i && partition_enable_i[partition] &&
+          (state_q.held[partition] < quota_i[partition]) &&
+          (NeedWidth'(state_q.free_count) >
+           total_shortfall - NeedWidth'(shortfall[partition]));
+    end
+  end
+
+  // Hand out the lowest free buffer
+  always_comb begin
+    found = 1'b0;
+    reserve_buffer_o = '0;
+    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      if (!found && state_q.free[buffer]) begin
+        found = 1'b1;
+        reserve_buffer_o = buffer_t'(buffer);
+      end
+    end
+  end
+
+  // Count releases per partition
+  always_comb begin
+    released = '0;
+    released_total = '0;
+    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      if (release_i[buffer]) begin
+        released[state_q.owner[buffer]] = released[state_q.owner[buffer]] + QuotaWidth'(1);
+        released_total = released_total + (BufferWidth + 1)'(1);
+      end
+    end
+  end
+
+  // Update the free list and held counts
+  assign reserve = reserve_valid_i && can_reserve_o[reserve_partition_i];
+
+  always_comb begin
+    state_d = state_q;
+    state_d.free = state_q.free | release_i;
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      state_d.held[partition] = state_q.held[partition] - released[partition];
+    end
+    state_d.free_count = state_q.free_count + released_total;
+    if (reserve) begin
+      state_d.free[reserve_buffer_o] = 1'b0;
+      state_d.owner[reserve_buffer_o] = reserve_partition_i;
+      state_d.held[reserve_partition_i] = state_d.held[reserve_partition_i] + QuotaWidth'(1);
+      state_d.free_count = state_d.free_count - (BufferWidth + 1)'(1);
+    end
+  end
+
+  pgh_tmr_reg #(
+      .Width     ($bits(state_t)),
+      .ResetValue(ResetState)
+  ) u_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (state_d),
+      .q_o       (state_q),
+      .mismatch_o(tmr_mismatch_o)
+  );
+
+  assign free_o = state_q.free;
+  assign held_o = state_q.held;
+  assign free_count_o = state_q.free_count;
+
+  // Reservation and release rules
+  `PGH_ASSERT(ReserveAllowed_A, reserve_valid_i |-> can_reserve_o[reserve_partition_i])
+  `PGH_ASSERT(ReserveFound_A, reserve |-> found)
+  `PGH_ASSERT(ReleaseHeld_A, (release_i & state_q.free) == '0)
+  `PGH_ASSERT(FreeCount_A, state_q.free_count == (BufferWidth + 1)'($countones(state_q.free)))
+  `PGH_ASSERT(QuotaHeld_A,
+              reserve |-> state_q.held[reserve_partition_i] < quota_i[reserve_partition_i])
+
+endmodule

@@ -7,6 +7,9 @@ LINT_BUILD := $(BUILD)/lint
 RTL_LISTS += rtl/pgh_common.f
 RTL_LISTS += rtl/pgh_match.f
 RTL_LISTS += rtl/pgh_ladder.f
+RTL_LISTS += rtl/pgh_ldpc.f
+RTL_LISTS += rtl/pgh_chan.f
+RTL_LISTS += rtl/pgh_llr.f
 
 # A list is linted with the module of its own name as top, unless it names its tops here
 LINT_TOPS_pgh_common := pgh_ram_1p pgh_ram_1r1w pgh_tmr_reg pgh_rst_sync pgh_fifo

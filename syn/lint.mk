@@ -10,9 +10,11 @@ RTL_LISTS += rtl/pgh_ladder.f
 RTL_LISTS += rtl/pgh_ldpc.f
 RTL_LISTS += rtl/pgh_chan.f
 RTL_LISTS += rtl/pgh_llr.f
+RTL_LISTS += rtl/pgh_bch.f
 
 # A list is linted with the module of its own name as top, unless it names its tops here
 LINT_TOPS_pgh_common := pgh_ram_1p pgh_ram_1r1w pgh_tmr_reg pgh_rst_sync pgh_fifo
+LINT_TOPS_pgh_bch := pgh_bch pgh_bch_arb
 
 lint_tops = $(or $(LINT_TOPS_$(basename $(notdir $(1)))),$(basename $(notdir $(1))))
 lint_pairs = $(foreach list,$(RTL_LISTS),$(foreach top,$(call lint_tops,$(list)),$(list)@$(top)))

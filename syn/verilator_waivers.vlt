@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pgh_pkg.sv"
 
 // The assertion macros use rst_ni in disable iff, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET
+
+// The arbiter shares the decoder's file list but not its package
+lint_off -rule UNUSEDPARAM -file "*rtl/pgh_bch_pkg.sv"

@@ -1,0 +1,439 @@
+// BCH decoder testbench
+
+module tb_pgh_bch;
+
+  import pgh_pkg::*;
+  import bch_cases_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned TargetCycles = 697;
+  localparam int unsigned InitCycles = 2 * SectorBeats;
+  localparam int unsigned ThroughputSectors = 8;
+
+  typedef struct {
+    int case_number;
+    int status;
+    int count;
+    unload_header_t header;
+    int beats_seen;
+    bit bad;
+  } expected_t;
+
+  logic clk;
+  logic rst_n;
+  logic in_valid;
+  logic in_ready;
+  unload_header_t in_header;
+  logic in_first;
+  logic in_last;
+  logic [UnloadWidth-1:0] in_data;
+  logic sector_valid;
+  logic sector_ready;
+  context_t sector_context;
+  logic sector_last;
+  logic [AxiDataWidth-1:0] sector_data;
+  logic result_valid;
+  logic result_ready;
+  bch_result_t result;
+  logic ecc_corrected;
+  logic ecc_uncorrectable;
+  logic tmr_mismatch;
+
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+  int gap_percent = 0;
+  int stall_percent = 0;
+  int result_stall_percent = 0;
+  bit abort_drive = 1'b0;
+  expected_t pending[$];
+  longint result_cycles[$];
+  int corrected_events = 0;
+  int uncorrectable_events = 0;
+  int mismatch_cycles = 0;
+
+  pgh_bch dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .in_valid_i         (in_valid),
+      .in_ready_o         (in_ready),
+      .in_header_i        (in_header),
+      .in_first_i         (in_first),
+      .in_last_i          (in_last),
+      .in_data_i          (in_data),
+      .sector_valid_o     (sector_valid),
+      .sector_ready_i     (sector_ready),
+      .sector_context_o   (sector_context),
+      .sector_last_o      (sector_last),
+      .sector_data_o      (sector_data),
+      .result_valid_o     (result_valid),
+      .result_ready_i     (result_ready),
+      .result_o           (result),
+      .ecc_corrected_o    (ecc_corrected),
+      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .tmr_mismatch_o     (tmr_mismatch)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("ERROR: watchdog expired after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Randomize the ready inputs
+  always @(negedge clk) begin
+    sector_ready <= ($urandom_range(99) >= stall_percent);
+    result_ready <= ($urandom_range(99) >= result_stall_percent);
+  end
+
+  // Check sector beats against the oldest pending case
+  always @(posedge clk) begin
+    if (rst_n && sector_valid && sector_ready) begin
+      if (pending.size() == 0) begin
+        $display("ERROR: sector beat with no case pending");
+        failed++;
+      end else begin
+        bch_case_t expected_case;
+        expected_case = cases[pending[0].case_number];
+        if (!(pending[0].status inside {0, 2}) || pending[0].beats_seen >= SectorBeats) begin
+          $display("ERROR: case %0d: unexpected sector beat %0d", expected_case.index,
+                   pending[0].beats_seen);
+          pending[0].bad = 1'b1;
+        end else if (sector_data !== expected_case.sector[pending[0].beats_seen] ||
+                     sector_context !== pending[0].header.context_id ||
+                     sector_last !== (pending[0].beats_seen == SectorBeats - 1)) begin
+          if (!pending[0].bad) begin
+            $display("ERROR: case %0d beat %0d: got %h last %0d, expected %h", expected_case.index,
+                     pending[0].beats_seen, sector_data, sector_last,
+                     expected_case.sector[pending[0].beats_seen]);
+          end
+          pending[0].bad = 1'b1;
+        end
+        pending[0].beats_seen++;
+      end
+    end
+  end
+
+  // Check each result and retire its case
+  always @(posedge clk) begin
+    if (rst_n && result_valid && result_ready) begin
+      result_cycles.push_back(cycle);
+      if (pending.size() == 0) begin
+        $display("ERROR: result with no case pending");
+        failed++;
+      end else begin
+        expected_t expected;
+        expected = pending.pop_front();
+        if (result.status !== bch_status_e'(expected.status) ||
+            result.corrected !== BchCountWidth'(expected.count) ||
+            result.context_id !== expected.header.context_id ||
+            result.step !== expected.header.step) begin
+          $display("ERROR: case %0d: result status %0d count %0d context %0d, expected %0d %0d %0d",
+                   cases[expected.case_number].index, result.status, result.corrected,
+                   result.context_id, expected.status, expected.count, expected.header.context_id);
+          expected.bad = 1'b1;
+        end
+        if (expected.beats_seen != ((expected.status inside {0, 2}) ? SectorBeats : 0)) begin
+          $display("ERROR: case %0d: %0d sector beats before the result",
+                   cases[expected.case_number].index, expected.beats_seen);
+          expected.bad = 1'b1;
+        end
+        if (expected.bad) begin
+          failed++;
+        end else begin
+          passed++;
+        end
+        $display("  case %0d: status %0d, %0d corrected, %s", cases[expected.case_number].index,
+                 result.status, result.corrected, expected.bad ? "FAIL" : "ok");
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      corrected_events <= corrected_events + int'(ecc_corrected);
+      uncorrectable_events <= uncorrectable_events + int'(ecc_uncorrectable);
+      mismatch_cycles <= mismatch_cycles + int'(tmr_mismatch);
+    end
+  end
+
+  // Send one codeword with random gaps
+  task automatic send_case(input int case_number, input int status_override = -1);
+    expected_t expected;
+    bch_case_t this_case;
+    bit accepted;
+    this_case = cases[case_number];
+    expected.case_number = case_number;
+    expected.status = (status_override >= 0) ? status_override : this_case.status;
+    expected.count = (status_override >= 0) ? 0 : this_case.count;
+    expected.header.context_id = context_t'(this_case.context_id);
+    expected.header.partition = partition_t'($urandom);
+    expected.header.step = step_t'($urandom_range(9));
+    expected.header.raw = this_case.raw;
+    expected.beats_seen = 0;
+    expected.bad = 1'b0;
+    for (int beat = 0; beat < UnloadBeats; beat++) begin
+      while (gap_percent > 0 && $urandom_range(
+          99
+      ) < gap_percent) begin
+        in_valid = 1'b0;
+        @(negedge clk);
+        if (abort_drive) return;
+      end
+      in_valid  = 1'b1;
+      in_header = expected.header;
+      in_first  = beat == 0;
+      in_last   = beat == UnloadBeats - 1;
+      in_data   = this_case.beats[beat];
+      // Sample the ready between edges, where it is settled
+      accepted  = 1'b0;
+      while (!accepted && !abort_drive) begin
+        #1;
+        accepted = in_ready;
+        @(negedge clk);
+      end
+      if (beat == 0 && !abort_drive) begin
+        pending.push_back(expected);
+      end
+      if (abort_drive) break;
+    end
+    in_valid = 1'b0;
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int waited = 0;
+    while (pending.size() != 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (pending.size() != 0) begin
+      $display("ERROR: %0d cases still pending after %0d cycles", pending.size(), limit);
+      failed += pending.size();
+      pending.delete();
+    end
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    pending.delete();
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Drive a sector from the first cycle after reset and time the ready
+  task automatic send_after_reset(input int case_number);
+    int wait_cycles = 0;
+    fork
+      send_case(case_number);
+      begin
+        #1;
+        while (!(in_valid && in_ready)) begin
+          @(negedge clk);
+          #1;
+          wait_cycles++;
+        end
+      end
+    join_any
+    if (wait_cycles < InitCycles) begin
+      $display("ERROR: input ready after %0d cycles, before the buffer was cleared", wait_cycles);
+      failed++;
+    end else begin
+      $display("  input ready after %0d cycles", wait_cycles);
+      passed++;
+    end
+    wait fork;
+  endtask
+
+  // Find a case by outcome
+  function automatic int find_case(input int status, input int min_count, input int max_count);
+    foreach (cases[c]) begin
+      if (cases[c].status == status && cases[c].count >= min_count &&
+          cases[c].count <= max_count && !cases[c].raw) begin
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Measure steady cycles per sector for one case sent back to back
+  task automatic measure(input string label, input int case_number);
+    longint span;
+    if (case_number < 0) begin
+      $display("ERROR: no case for the %s throughput run", label);
+      failed++;
+      return;
+    end
+    result_cycles.delete();
+    for (int n = 0; n < ThroughputSectors; n++) begin
+      send_case(case_number);
+    end
+    wait_idle(ThroughputSectors * 2000);
+    if (result_cycles.size() != ThroughputSectors) begin
+      $display("ERROR: %s throughput run returned %0d results", label, result_cycles.size());
+      failed++;
+      return;
+    end
+    span = (result_cycles[ThroughputSectors-1] - result_cycles[1]) / (ThroughputSectors - 2);
+    $display("  %s: %0d cycles per sector (target %0d)", label, span, TargetCycles);
+    if (span <= TargetCycles) begin
+      passed++;
+    end else begin
+      $display("ERROR: %s throughput misses the target", label);
+      failed++;
+    end
+  endtask
+
+  initial begin
+    string path;
+    int load_errors;
+    int error_case;
+    int clean_case;
+
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    in_header = '0;
+    in_first = 1'b0;
+    in_last = 1'b0;
+    in_data = '0;
+    if (!$value$plusargs("cases=%s", path)) begin
+      path = "bch_cases.txt";
+    end
+    load_errors = load_cases(path);
+    $display("Loaded %0d cases from %s", cases.size(), path);
+    if (load_errors != 0) begin
+      $display("%0d passed, %0d failed", passed, load_errors);
+      $fatal(1, "bad case file");
+    end
+
+    // Reset and hold a sector at the port from the first cycle
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    $display("Phase 1: sector at the port from the first cycle after reset");
+    send_after_reset(0);
+    wait_idle(5000);
+
+    $display("Phase 2: every case with input gaps and output backpressure");
+    gap_percent = 30;
+    stall_percent = 40;
+    result_stall_percent = 50;
+    foreach (cases[c]) begin
+      send_case(c);
+    end
+    wait_idle(cases.size() * 3000);
+
+    $display("Phase 3: every case back to back");
+    gap_percent = 0;
+    stall_percent = 0;
+    result_stall_percent = 0;
+    foreach (cases[c]) begin
+      send_case(c);
+    end
+    wait_idle(cases.size() * 2000);
+
+    $display("Phase 4: throughput");
+    error_case = find_case(0, BchT, BchT);
+    if (error_case < 0) error_case = find_case(0, 1, BchT);
+    clean_case = find_case(0, 0, 0);
+    measure("with errors", error_case);
+    measure("without errors", clean_case);
+
+    $display("Phase 5: reset in mid-sector, then a sector at once");
+    gap_percent   = 10;
+    stall_percent = 20;
+    fork
+      send_case(error_case);
+      begin
+        repeat (150) @(posedge clk);
+        abort_drive = 1'b1;
+        apply_reset();
+      end
+    join
+    abort_drive = 1'b0;
+    send_after_reset(error_case);
+    wait_idle(5000);
+
+    $display("Phase 6: reset while a sector streams out");
+    send_case(clean_case);
+    while (!(sector_valid && sector_ready)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    apply_reset();
+    foreach (cases[c]) begin
+      send_case(c);
+    end
+    wait_idle(cases.size() * 3000);
+
+    $display("Phase 7: buffer ECC errors");
+    gap_percent   = 0;
+    stall_percent = 0;
+    apply_reset();
+    fork
+      send_case(error_case, int'(BchMemoryError));
+      begin
+        while (!(in_valid && in_ready && in_last)) @(posedge clk);
+        @(negedge clk);
+        dut.u_buffer.u_array.words_q[5][0] = !dut.u_buffer.u_array.words_q[5][0];
+        dut.u_buffer.u_array.words_q[5][9] = !dut.u_buffer.u_array.words_q[5][9];
+      end
+    join
+    wait_idle(5000);
+    if (uncorrectable_events == 0) begin
+      $display("ERROR: no uncorrectable ECC event reported");
+      failed++;
+    end
+    // The failed sector freed slot 0, so the next one lands there again
+    fork
+      send_case(error_case);
+      begin
+        while (!(in_valid && in_ready && in_last)) @(posedge clk);
+        @(negedge clk);
+        dut.u_buffer.u_array.words_q[7][3] = !dut.u_buffer.u_array.words_q[7][3];
+      end
+    join
+    wait_idle(5000);
+    if (corrected_events == 0) begin
+      $display("ERROR: no corrected ECC event reported");
+      failed++;
+    end else begin
+      passed++;
+    end
+    if (mismatch_cycles != 0) begin
+      $display("ERROR: TMR mismatch without an upset");
+      failed++;
+    end
+
+    $display("Phase 8: upset of one TMR copy during the search");
+    fork
+      send_case(error_case);
+      begin
+        while (!dut.u_chien.busy_o) @(posedge clk);
+        repeat (100) @(negedge clk);
+        dut.u_chien.u_control.copy_b_q = ~dut.u_chien.u_control.copy_b_q;
+      end
+    join
+    wait_idle(5000);
+    if (mismatch_cycles != 1) begin
+      $display("ERROR: upset raised %0d mismatch cycles, expected 1", mismatch_cycles);
+      failed++;
+    end else begin
+      $display("  mismatch reported for one cycle");
+      passed++;
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) begin
+      $fatal(1, "BCH decoder test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -53,13 +53,18 @@ if [ ! -s "$table" ]; then
   exit 1
 fi
 
-echo "running $(grep -c '^M' "$table") mutants, $jobs at a time"
-grep '^M' "$table" | while IFS=$'\t' read -r id class unit file line old new test; do
+# Optionally keep the rows of some units only (MUTANT_UNITS="ldpc chan")
+rows=$(grep '^M' "$table")
+if [ -n "${MUTANT_UNITS:-}" ]; then
+  rows=$(awk -F'\t' -v units=" ${MUTANT_UNITS} " 'index(units, " " $3 " ")' <<<"$rows")
+fi
+
+echo "running $(grep -c '^M' <<<"$rows") mutants, $jobs at a time"
+grep '^M' <<<"$rows" | while IFS=$'\t' read -r id class unit file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$class" "$unit" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 8 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$root/results.txt"
 
 killed=$(grep -c ' killed$' "$root/results.txt")
-total=$(grep -c '^M' "$table")
 bad=0
 while read -r id outcome; do
   [ "$outcome" = killed ] && continue

@@ -216,6 +216,9 @@ partitions are not affected.
      - 31:0
      - Zero
 
+Iterations and corrected counts are those of the decode that succeeded. They are zero
+for every status other than OK.
+
 .. list-table:: Completion status
    :header-rows: 1
    :widths: 10 24 66
@@ -325,8 +328,10 @@ transferred.
 
 A transfer with ``chan_data_error_i`` on any beat, a last before beat 1,184 or no
 last on beat 1,184 fails the read with status channel error. After a missing last the
-block drops beats up to and including the next last. Data of a failed transfer is
-never written into another read's buffer, and the next transfer is received normally.
+block drops beats up to and including the next last. A soft sense whose center or low
+transfer fails still receives all three transfers before it completes. Data of a
+failed transfer is never written into any buffer, and the next transfer is received
+normally. The block accepts no data beat for which it has no request outstanding.
 
 Codeword layout
 ~~~~~~~~~~~~~~~

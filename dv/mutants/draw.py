@@ -29,10 +29,18 @@ OPERATORS = [
 SKIP = re.compile(r"^\s*//|PGH_ASSERT|PGH_COVER|\$display|\$error|localparam|parameter|import|`include")
 
 
+# Width expressions of size casts, such as (Width + 1)'(value), are never mutated
+CAST = re.compile(r"\([^()]*\)'")
+
+
 def mutate(text, wanted_class):
+    casts = [match.span() for match in CAST.finditer(text)]
     for op_class, pattern, replacement in OPERATORS:
-        if op_class == wanted_class and re.search(pattern, text):
-            return re.sub(pattern, lambda _: replacement, text, count=1)
+        if op_class != wanted_class:
+            continue
+        for match in re.finditer(pattern, text):
+            if not any(start <= match.start() < end for start, end in casts):
+                return text[:match.start()] + replacement + text[match.end():]
     return None
 
 

@@ -11,7 +11,7 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 jobs=${MUTANT_JOBS:-4}
 limit=${MUTANT_SECONDS:-900}
-root=build/mutants
+root=${MUTANT_ROOT:-build/mutants}
 mkdir -p "$root"
 
 run_one() {
@@ -62,8 +62,9 @@ fi
 echo "running $(grep -c '^M' <<<"$rows") mutants, $jobs at a time"
 grep '^M' <<<"$rows" | while IFS=$'\t' read -r id class unit file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$class" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 8 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$root/results.txt"
+done | xargs -0 -n 8 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$root/results.$$"
 
+mv "$root/results.$$" "$root/results.txt"
 killed=$(grep -c ' killed$' "$root/results.txt")
 bad=0
 while read -r id outcome; do

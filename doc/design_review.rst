@@ -1,0 +1,146 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written by reviewers who had no part
+in it. They worked concrete cases through the plan and reported only faults they could
+show. A second review of the plan added four cases later. Each fault below was fixed in
+the plan or the specification, and the last column names the test, model check or
+elaboration run that covers it. A row whose test does not exist yet says so and is
+also listed in the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A partition at its buffer quota heads a channel's only read queue, so another
+       partition's reads on that channel wait although its buffers are free.
+     - high
+     - One read queue per channel and partition. A channel issues round-robin among
+       the heads whose partition can reserve a buffer now.
+     - ``test-ladder`` case ``quota_share``. Top-level test not written yet.
+   * - A codeword fails every step and reaches the raw step, BCH fails on it and
+       discards it, so the context never completes and retirement hangs.
+     - high
+     - A raw job is passed through BCH uncorrected and always streamed, and the raw
+       step completes as uncorrectable once its write is done.
+     - ``test-ldpc`` raw cases, ``test-bch`` raw cases, ``test-ladder`` case
+       ``ladder_steps`` (climbs to step 9). Top-level dead-die test not written yet.
+   * - An erased page or a channel error ends a read without an engine load, so its
+       buffer is never freed, and a buffer offered anyway sends a stale decode event
+       to a reused context.
+     - high
+     - The ladder gives a verdict for every finished read. Only a decode verdict makes
+       the buffer ready for the matcher, any other outcome releases it. Events carry
+       context and step and are checked against the context state.
+     - ``test-ladder`` case ``erased_burst`` (twenty in a row at quota 2),
+       ``test-llr`` release checks, release-once assertions in ``pgh_llr``.
+   * - Deficits charged only while decoding let one partition book the spare input
+       half of every engine with long soft decodes, and the others fall below their
+       share.
+     - high
+     - A grant books the decode's maximum cost at once. The booking is removed and the
+       actual cycles are charged when the decode stops.
+     - ``test-match`` slot runs against the model. The isolation stress run belongs
+       to the second release and is not written yet.
+   * - A decode converges during its last allowed iteration but has fewer than 18
+       clean layers at the limit, so a correctable codeword is reported as failed.
+     - medium
+     - At the limit, a decode with a nonzero clean count goes on for up to 17 layers
+       until the count reaches 18 or a layer is not clean.
+     - ``test-ldpc`` extension cases from the model (converging and failing in the
+       extension).
+   * - Every column has weight 4, so the rows of H sum to zero and the parity part
+       can never be invertible.
+     - high
+     - The construction requires rank 2,303 for the parity part and encodes by
+       elimination with the free parity bit fixed at zero.
+     - ``make model-test`` (``test_code.py``: rank, weights, girth, layer spacing,
+       zero syndrome of every encoded codeword).
+   * - Requests A on channels 0 and 1, B on 0 and 5, C on 1. Grants bounce between
+       channels 0 and 1 for all eight steps and give two matches against three.
+       Passing to the adjacent channel gives far below 98% maximum matchings.
+     - high
+     - A grant whose engine has an ungranted requester goes straight to the nearest
+       such requester, otherwise the longest-held grant goes to the nearest requester
+       other than its sender. Channels that did not request an engine never hold it.
+     - ``test-match`` core run (100,000 random matrices judged against SciPy,
+       99.984%) and directed cases, including the wrap over a channel that never
+       requested and this example.
+   * - Reset asserts in the middle of a write burst. The interconnect still owes beats
+       of the old burst, so the next sector lands in the wrong place.
+     - high
+     - The interconnect and sequencers must be reset with the block. Quiesce drains
+       everything before a reset of the block alone.
+     - ``test-cpl`` resets at each AXI phase with the memory model reset too.
+       Top-level reset and quiesce tests not written yet.
+   * - A partition with a private engine is charged for engines nobody else uses, and
+       its debt grows without bound.
+     - medium
+     - Saturating deficit counters with a debt floor, in the model and the RTL alike.
+     - ``test-match`` asymmetric slot run (904 floored debts), deficit bound
+       assertions in ``pgh_match``, ``test_matcher.py``.
+   * - The SRAM scrubber and the gate-level run from X read words that were never
+       written and raise false uncorrectable errors.
+     - medium
+     - Every RAM wrapper clears its array in a sweep after reset, before its first
+       read.
+     - ``test-common`` (``tb_pgh_ram`` sweep over random contents).
+   * - A patrol read admitted with little budget climbs the whole ladder and overruns
+       its scrub budget, and if it waited in the host ring it would block host
+       completions.
+     - medium
+     - One patrol context per partition outside the host regions, granted a decode
+       only when the budget covers its maximum cost.
+     - ``test-ladder`` case ``patrol``. The scrub budget test needs ``pgh_scrub``,
+       which is not built yet.
+   * - The input, hard-decision and table RAMs serve one column per cycle where the
+       engine needs two, so an iteration takes 592 cycles.
+     - high
+     - Input halves and hard-decision buffers are banked like the APP, and the table
+       holds one pair per word.
+     - ``test-ldpc`` measures 304 cycles per iteration.
+   * - A write-back latency of about 10 cycles stalls reads of columns shared by
+       adjacent layers and costs throughput.
+     - medium
+     - No column sits in two layers that are adjacent in processing order. The
+       construction keeps every column's layers at least 3 apart.
+     - ``test_code.py`` stall count (0 at latency 10), ``test-ldpc`` measured stalls.
+   * - With few contexts per partition and a 25 to 50 us sense time, one playback
+       partition cannot keep the engines busy.
+     - high
+     - Host contexts are split into regions set by software, up to 120 for one
+       partition, and a sense overlaps the previous transfer.
+     - Throughput run for one partition (``make throughput``), not passing yet.
+   * - Synthesis merges the three identical copies of a triplicated register into one
+       flip-flop, so an upset is neither corrected nor counted.
+     - high
+     - The copies carry keep attributes and the wrapper keeps its hierarchy.
+     - ``make elab`` synthesizes two 5-bit wrappers, flat and hierarchical, and
+       requires 30 flip-flops. The netlist upset test is not written yet.
+   * - A patrol read waiting for scrub budget holds a codeword buffer, possibly
+       forever, and quiesce never reaches idle.
+     - high
+     - A buffer is reserved only for the read at the head of its queue, a patrol read
+       is queued only when its budget is booked, and an apply with a nonzero budget
+       below the most expensive step's cost is refused.
+     - Rule in the interface specification (apply refusal) and in ``pgh_ladder``.
+       The scrub unit and its test are not built yet.
+   * - The scrubber reads a context word, the ladder appends to that queue, and the
+       scrubber writes the old word back, so a queued context is lost.
+     - high
+     - The scrubber writes back only words that needed correction and cancels the
+       write-back when a functional write hit the same word since its read.
+     - ``test-common`` collision cases (write in the read cycle, the next cycle and
+       the write-back cycle), ``test-ladder`` cases ``scrub_race_0`` and
+       ``scrub_race_1``.
+   * - A grant's charge is clipped at the debt floor and the later refund of unused
+       cycles turns the debt into credit.
+     - high
+     - Bookings are kept apart from the deficit, the rank is deficit minus bookings,
+       and the floor applies only to the deficit, which is charged with actual cycles.
+     - ``test_matcher.py`` case ``test_refund_after_floor_gives_no_credit``,
+       ``test-match`` slot runs against the model.

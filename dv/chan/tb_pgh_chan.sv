@@ -94,6 +94,12 @@ module tb_pgh_chan
   int outstanding[NumChannels];
   int next_sequence[NumChannels];
   int statuses_seen[3];
+  int reads_held = 0;
+  int idle_checks = 0;
+  int waiting_done_checks = 0;
+  int idle_failures = 0;
+  bit hold_done = 0;
+  int done_hold_cycles = 0;
   read_item pending_request[NumChannels][$];
   read_item owed[NumChannels][$];
   read_item active[NumChannels][$];
@@ -371,11 +377,14 @@ module tb_pgh_chan
               item.expected_status.name()
               ));
         statuses_seen[done.status]++;
-        if (item.expected_status == ReadOk) begin
+        // Beats dropped after a missing last add no zeros
+        if (item.expected_status == ReadOk || item.length[0] > BeatsPerCodeword) begin
           check(
               done.zero_count == ZeroCountWidth'(item.zero_count), $sformatf(
               "channel %0d zero count %0d, expected %0d", channel, done.zero_count, item.zero_count
               ));
+        end
+        if (item.expected_status == ReadOk) begin
           check(&item.written[0], $sformatf("channel %0d plane 0 incomplete", channel));
           if (item.soft_read) begin
             check(&item.written[1], $sformatf("channel %0d plane 1 incomplete", channel));
@@ -397,8 +406,45 @@ module tb_pgh_chan
     end
   end
 
+  // Hand over completions, in long stalls while hold_done is set
   always @(negedge clk) begin
-    done_ready = ($urandom_range(0, 2) != 0);
+    if (!hold_done) begin
+      done_ready = ($urandom_range(0, 2) != 0);
+    end else if (done_hold_cycles > 0) begin
+      done_ready = 1'b0;
+      done_hold_cycles--;
+    end else begin
+      done_ready = 1'b1;
+      if ($urandom_range(0, 7) == 0) done_hold_cycles = $urandom_range(200, 3000);
+    end
+  end
+
+  // Count reads taken and not yet handed over
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_held <= 0;
+    end else begin
+      reads_held <= reads_held + $countones(command_valid & command_ready) -
+          int'(done_valid && done_ready);
+    end
+  end
+
+  // Check that idle stays low while a read is held
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && reads_held > 0) begin
+      idle_checks++;
+      if (done_valid && !done_ready) waiting_done_checks++;
+      // Report only the first cycles of a long violation to keep the log short
+      if (idle) begin
+        idle_failures++;
+        failed++;
+        if (idle_failures <= 10) begin
+          $display("[%0d] FAIL: idle with %0d reads held, completion waiting %0d", cycle,
+                   reads_held, done_valid);
+        end
+      end
+    end
   end
 
   function automatic int reads_in_flight();
@@ -519,6 +565,24 @@ module tb_pgh_chan
     run_traffic(4, 1'b0, 0, 1'b1);
     check(reads_checked == 4 * NumChannels, "all reads after reset completed");
     expect_idle("phase 4");
+
+    // Hold completions back so that transfers arrive behind a finished read
+    $display("[%0d] phase 5: completions held back for up to 3000 cycles", cycle);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      next_sequence[channel] = 0;
+    end
+    reads_checked = 0;
+    waiting_done_checks = 0;
+    hold_done = 1'b1;
+    done_hold_cycles = 1500;
+    run_traffic(8, 1'b0, 0, 1'b0);
+    hold_done = 1'b0;
+    check(reads_checked == 8 * NumChannels, "all reads with held completions completed");
+    check(waiting_done_checks > 1000, $sformatf(
+          "only %0d cycles with a completion held back", waiting_done_checks));
+    $display("[%0d] phase 5 done: %0d reads, idle checked low in %0d cycles", cycle, reads_checked,
+             idle_checks);
+    expect_idle("phase 5");
 
     $display("[%0d] finished: %0d column writes checked", cycle, writes_checked);
     $display("%0d passed, %0d failed", passed, failed);

@@ -342,6 +342,17 @@ def write_ram_errors(writer, rng):
         writer.desc(0, outcomes, channel=1)
 
 
+def write_channel_share(writer, rng):
+    writer.test("channel_share", 200000)
+    partitions = (1, 2, 5)
+    for p in range(NUM_PARTITIONS):
+        writer.config(p, make_settings(rng, 2, False), base=15 * p, size=15,
+                      quota=4, reserve=0, enable=p in partitions)
+    for _ in range(30):
+        for p in partitions:
+            writer.desc(p, script(rng, rng.choice([0, 0, 0, 1])), channel=6)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/ladder/ladder_cases.txt")
@@ -350,7 +361,8 @@ def main():
     rng = random.Random(args.seed)
     writer = CaseWriter(rng)
     for step in (write_ladder_steps, write_errors, write_quota_share, write_erased_burst,
-                 write_patrol, write_reset, write_scrub_race, write_ram_errors):
+                 write_patrol, write_reset, write_scrub_race, write_ram_errors,
+                 write_channel_share):
         step(writer, rng)
         name = writer.name
         count = sum(writer.summary[name].values())

@@ -201,6 +201,15 @@ module tb_ladder;
   int unsigned active_first;
   int unsigned active_last;
 
+  // Issue order per channel
+  bit case_waiting[MaxCases];
+  int unsigned bypass_count[NumChannels][NumPartitions];
+  int unsigned bypass_worst;
+
+  // Round-robin bound on one channel: once a partition's read waits with a buffer available, each
+  // other partition issues at most once before it, plus one read chosen before the wait began
+  localparam int unsigned BypassLimit = NumPartitions;
+
   // Fail a check with a message
   task automatic fail(input string message);
     errors++;
@@ -430,6 +439,7 @@ module tb_ladder;
       fail($sformatf(
            "read of context %0d uses buffer %0d it does not hold", cmd.context_id, cmd.buffer));
     end
+    case_waiting[id] = 1'b0;
     if (channel_outstanding[c] >= MaxOutstandingReads) fail("channel took a third read");
     channel_outstanding[c]++;
     start = (channel_free_at[c] > cycle) ? channel_free_at[c] : cycle;
@@ -552,6 +562,7 @@ module tb_ladder;
     admitted[p]++;
     if (context_case[slot_context] != NoCase) fail("context reused before retirement");
     context_case[slot_context] = id;
+    case_waiting[id] = (case_path_length[id] != 0);
     open_list[p].push_back(id);
     ring_list[p].push_back(int'(slot_context));
   endtask
@@ -603,6 +614,8 @@ module tb_ladder;
       channel_free_at[c] = 0;
     end
     for (int unsigned i = 0; i < NumContexts; i++) context_case[i] = NoCase;
+    for (int unsigned k = 0; k < MaxCases; k++) case_waiting[k] = 1'b0;
+    bypass_count = '{default: '0};
     buffer_busy = '0;
     reserve_block = '0;
     descriptor_valid = '0;
@@ -721,6 +734,41 @@ module tb_ladder;
     end
   endtask
 
+  // Count reads that pass a waiting partition on its channel
+  task automatic check_issue_order(input logic [NumChannels-1:0] issued,
+                                   input read_command_t [NumChannels-1:0] issued_data,
+                                   input logic [NumPartitions-1:0] could_reserve);
+    logic [NumChannels-1:0][NumPartitions-1:0] waiting;
+    waiting = '0;
+    for (int unsigned k = active_first; k < active_last; k++) begin
+      if (case_waiting[k] && int'(case_header[k].descriptor.channel) < NumChannels) begin
+        waiting[case_header[k].descriptor.channel][case_header[k].partition] = 1'b1;
+      end
+    end
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      for (int unsigned q = 0; q < NumPartitions; q++) begin
+        if (!waiting[c][q] || !could_reserve[q]) begin
+          bypass_count[c][q] = 0;
+        end else if (issued[c]) begin
+          if (issued_data[c].partition == partition_t'(q)) begin
+            bypass_count[c][q] = 0;
+          end else begin
+            bypass_count[c][q]++;
+            if (bypass_count[c][q] > bypass_worst) bypass_worst = bypass_count[c][q];
+            if (bypass_count[c][q] == BypassLimit + 1) begin
+              fail($sformatf(
+                   "channel %0d issued %0d reads of other partitions while partition %0d waited",
+                   c,
+                   bypass_count[c][q],
+                   q
+                   ));
+            end
+          end
+        end
+      end
+    end
+  endtask
+
   // One model step per clock
   always @(posedge clk) begin
     logic [NumPartitions-1:0] s_descriptor;
@@ -743,6 +791,7 @@ module tb_ladder;
     slot_finish_t s_finish_data;
     logic s_refresh;
     refresh_request_t s_refresh_data;
+    logic [NumPartitions-1:0] s_can_reserve;
 
     s_descriptor = descriptor_valid & descriptor_ready;
     s_patrol = patrol_valid & patrol_ready;
@@ -764,9 +813,11 @@ module tb_ladder;
     s_finish_data = finish;
     s_refresh = refresh_valid && refresh_ready;
     s_refresh_data = refresh;
+    s_can_reserve = can_reserve;
     #1;
     if (rst_n && models_enabled) begin
       cycle++;
+      check_issue_order(s_command, s_command_data, s_can_reserve);
 
       // Take the transfers of this edge
       for (int unsigned p = 0; p < NumPartitions; p++) begin
@@ -776,6 +827,7 @@ module tb_ladder;
           id = patrol_list[p].pop_front();
           if (context_case[NumHostContexts+p] != NoCase) fail("patrol context reused");
           context_case[NumHostContexts+p] = id;
+          case_waiting[id] = (case_path_length[id] != 0);
         end
       end
       if (s_open) take_open(s_open_data);
@@ -805,7 +857,10 @@ module tb_ladder;
             add_event(EventBch, pick(5, 60), id, result.context_id, result.step, '0,
                       $urandom % NumBch);
           end
-          if (id != NoCase && result.status == DecodeFailed) case_progress[id]++;
+          if (id != NoCase && result.status == DecodeFailed) begin
+            case_progress[id]++;
+            case_waiting[id] = (case_progress[id] < case_path_length[id]);
+          end
         end
       end
       for (int unsigned b = 0; b < NumBch; b++) begin
@@ -814,7 +869,10 @@ module tb_ladder;
           int unsigned id;
           result = bch_queue[b].pop_front();
           id = case_of(result.context_id, "bch");
-          if (id != NoCase && result.status == BchFailed) case_progress[id]++;
+          if (id != NoCase && result.status == BchFailed) begin
+            case_progress[id]++;
+            case_waiting[id] = (case_progress[id] < case_path_length[id]);
+          end
         end
       end
       if (s_finish) take_finish(s_finish_data);
@@ -919,6 +977,7 @@ module tb_ladder;
     finished_count = 0;
     refresh_count = 0;
     host_quota_issues = 0;
+    bypass_worst = 0;
     hold_partition = test_hold_partition[t];
     hold_cycles = test_hold_cycles[t];
     hold_active = (hold_cycles != 0);
@@ -963,6 +1022,8 @@ module tb_ladder;
                host_quota_issues, hold_partition);
       if (host_quota_issues < 8) fail("reads behind a partition at its quota did not keep issuing");
     end
+    $display("  at most %0d reads of other partitions passed a waiting read on its channel",
+             bypass_worst);
     $display("  %0d finishes, %0d refresh requests, %0d errors", finished_count, refresh_count,
              errors - errors_before);
     if (errors == errors_before) passed++;

@@ -11,6 +11,8 @@ RTL_LISTS += rtl/pgh_ldpc.f
 RTL_LISTS += rtl/pgh_chan.f
 RTL_LISTS += rtl/pgh_llr.f
 RTL_LISTS += rtl/pgh_bch.f
+RTL_LISTS += rtl/pgh_regs.f
+RTL_LISTS += rtl/pgh_top.f
 
 # A list is linted with the module of its own name as top, unless it names its tops here
 LINT_TOPS_pgh_common := pgh_ram_1p pgh_ram_1r1w pgh_tmr_reg pgh_rst_sync pgh_fifo

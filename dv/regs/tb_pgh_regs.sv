@@ -1,0 +1,1266 @@
+// Register file testbench
+
+module tb_pgh_regs;
+
+  import pgh_pkg::*;
+
+  localparam int unsigned NumSafetySources = 12;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned DescriptorsPerPartition = 24;
+  localparam int unsigned FetchPartitions = 6;
+
+  // Expected register behaviour, written from the interface specification
+  typedef enum int {
+    AccessRw,
+    AccessRo,
+    AccessWo,
+    AccessW1c,
+    AccessRc
+  } access_e;
+
+  typedef struct {
+    int unsigned offset;
+    access_e access;
+    logic [31:0] reset_value;
+    logic [31:0] mask;
+  } register_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int passed = 0;
+  int failed = 0;
+
+  // DUT ports
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [ApbAddrWidth-1:0] apb_paddr = '0;
+  logic [ApbDataWidth-1:0] apb_pwdata = '0;
+  logic [3:0] apb_pstrb = 4'hF;
+  logic apb_pready;
+  logic [ApbDataWidth-1:0] apb_prdata;
+  logic apb_pslverr;
+  logic axi_arvalid;
+  logic axi_arready = 1'b0;
+  logic [AxiIdWidth-1:0] axi_arid;
+  address_t axi_araddr;
+  logic [AxiLenWidth-1:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic axi_rvalid = 1'b0;
+  logic axi_rready;
+  logic [AxiIdWidth-1:0] axi_rid = '0;
+  logic [AxiDataWidth-1:0] axi_rdata = '0;
+  logic [1:0] axi_rresp = '0;
+  logic axi_rlast = 1'b0;
+  partition_config_t [NumPartitions-1:0] config_active;
+  logic [NumPartitions-1:0] admit_enable;
+  logic [NumPartitions-1:0] in_flight = '0;
+  logic [NumPartitions-1:0] descriptor_valid;
+  logic [NumPartitions-1:0] descriptor_ready = '0;
+  descriptor_t [NumPartitions-1:0] descriptor;
+  completion_ring_t [NumPartitions-1:0] completion_ring;
+  logic [NumPartitions-1:0][15:0] completion_producer;
+  logic [NumPartitions-1:0] completion_written = '0;
+  logic [NumPartitions-1:0] completion_error = '0;
+  logic [NumPartitions-1:0] completion_resume;
+  logic table_write;
+  logic [TableAddrWidth-1:0] table_address;
+  table_word_t table_data;
+  logic table_loaded;
+  logic table_fault = 1'b0;
+  logic refresh_valid = 1'b0;
+  logic refresh_ready;
+  refresh_request_t refresh = '0;
+  logic busy = 1'b0;
+  logic init_done = 1'b0;
+  logic [NumPartitions-1:0][31:0] engine_cycles;
+  logic signed [NumPartitions-1:0][DeficitWidth:0] rank;
+  logic [NumSafetySources-1:0] tmr_events = '0;
+  logic [NumSafetySources-1:0] ecc_corrected_events = '0;
+  logic [NumSafetySources-1:0] ecc_uncorrectable_events = '0;
+  logic scrub_enable;
+  logic quiesce;
+  logic irq;
+
+  pgh_regs #(
+      .NumSafetySources(NumSafetySources)
+  ) dut (
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .apb_psel_i                (apb_psel),
+      .apb_penable_i             (apb_penable),
+      .apb_pwrite_i              (apb_pwrite),
+      .apb_paddr_i               (apb_paddr),
+      .apb_pwdata_i              (apb_pwdata),
+      .apb_pstrb_i               (apb_pstrb),
+      .apb_pprot_i               (3'b000),
+      .apb_pready_o              (apb_pready),
+      .apb_prdata_o              (apb_prdata),
+      .apb_pslverr_o             (apb_pslverr),
+      .axi_arvalid_o             (axi_arvalid),
+      .axi_arready_i             (axi_arready),
+      .axi_arid_o                (axi_arid),
+      .axi_araddr_o              (axi_araddr),
+      .axi_arlen_o               (axi_arlen),
+      .axi_arsize_o              (axi_arsize),
+      .axi_arburst_o             (axi_arburst),
+      .axi_rvalid_i              (axi_rvalid),
+      .axi_rready_o              (axi_rready),
+      .axi_rid_i                 (axi_rid),
+      .axi_rdata_i               (axi_rdata),
+      .axi_rresp_i               (axi_rresp),
+      .axi_rlast_i               (axi_rlast),
+      .config_o                  (config_active),
+      .admit_enable_o            (admit_enable),
+      .in_flight_i               (in_flight),
+      .descriptor_valid_o        (descriptor_valid),
+      .descriptor_ready_i        (descriptor_ready),
+      .descriptor_o              (descriptor),
+      .completion_ring_o         (completion_ring),
+      .completion_producer_i     (completion_producer),
+      .completion_written_i      (completion_written),
+      .completion_error_i        (completion_error),
+      .completion_resume_o       (completion_resume),
+      .table_write_o             (table_write),
+      .table_address_o           (table_address),
+      .table_data_o              (table_data),
+      .table_loaded_o            (table_loaded),
+      .table_fault_i             (table_fault),
+      .refresh_valid_i           (refresh_valid),
+      .refresh_ready_o           (refresh_ready),
+      .refresh_i                 (refresh),
+      .busy_i                    (busy),
+      .init_done_i               (init_done),
+      .engine_cycles_i           (engine_cycles),
+      .rank_i                    (rank),
+      .tmr_events_i              (tmr_events),
+      .ecc_corrected_events_i    (ecc_corrected_events),
+      .ecc_uncorrectable_events_i(ecc_uncorrectable_events),
+      .scrub_enable_o            (scrub_enable),
+      .quiesce_o                 (quiesce),
+      .irq_o                     (irq)
+  );
+
+  always #5 clk = ~clk;
+
+  // Fixed status inputs
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_inputs
+    assign engine_cycles[p] = 32'hE000_0000 + 32'h0101 * p;
+    assign rank[p] = (p % 2 == 0) ? (DeficitWidth + 1)'(-1000 * (p + 1)) :
+        (DeficitWidth + 1)'(700 * p);
+    assign completion_producer[p] = 16'h0A00 + 16'(p);
+  end
+
+  // Count cycles and stop a hung test
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("watchdog: no end after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("  FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // APB master, drives on the falling edge
+  logic inject_on_write = 1'b0;
+  logic [NumPartitions-1:0] inject_written = '0;
+  logic inject_refresh = 1'b0;
+
+  task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] read_data,
+                            output bit error);
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = address;
+    apb_pwdata = data;
+    apb_pstrb = write ? strobe : 4'h0;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    do @(negedge clk); while (!apb_pready);
+    read_data = apb_prdata;
+    error = apb_pslverr;
+    if (inject_on_write) begin
+      completion_written = inject_written;
+      refresh_valid = inject_refresh;
+    end
+    @(negedge clk);
+    completion_written = '0;
+    if (inject_on_write) begin
+      refresh_valid = 1'b0;
+    end
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] address, input logic [31:0] data);
+    logic [31:0] unused_data;
+    bit error;
+    apb_access(1'b1, address, data, 4'hF, unused_data, error);
+    check(!error, $sformatf("write 0x%03h completes without PSLVERR", address));
+  endtask
+
+  task automatic apb_read(input logic [11:0] address, output logic [31:0] data);
+    bit error;
+    apb_access(1'b0, address, '0, 4'h0, data, error);
+    check(!error, $sformatf("read 0x%03h completes without PSLVERR", address));
+  endtask
+
+  task automatic expect_read(input logic [11:0] address, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] data;
+    apb_read(address, data);
+    check(data === expected, $sformatf(
+          "%s: 0x%03h read 0x%08h, expected 0x%08h", what, address, data, expected));
+  endtask
+
+  function automatic logic [11:0] part(input int p, input int offset);
+    return 12'(32'h100 + 32'h80 * p + offset);
+  endfunction
+
+  // Register map
+  register_t registers[$];
+
+  function automatic logic [31:0] lut_reset(input int k);
+    logic [15:0] hard_step;
+    logic [15:0] soft_step;
+    hard_step = {4'(-7), 4'(7), 4'(-4), 4'(4)};
+    soft_step = {4'(-7), 4'(7), 4'(-2), 4'(2)};
+    return {hard_step, (k == 4) ? soft_step : hard_step};
+  endfunction
+
+  function automatic void build_map(input int p);
+    registers = {};
+    registers.push_back('{12'h000, AccessRo, 32'h5047_4831, '0});
+    registers.push_back('{12'h004, AccessRw, 0, 32'h3});
+    registers.push_back('{12'h00C, AccessW1c, 0, '0});
+    registers.push_back('{12'h010, AccessRw, 0, 32'h3F_FFFF});
+    registers.push_back('{12'h014, AccessRw, 0, 32'h1FF});
+    registers.push_back('{12'h018, AccessWo, 0, '0});
+    registers.push_back('{12'h020, AccessRc, 0, '0});
+    registers.push_back('{12'h024, AccessRc, 0, '0});
+    registers.push_back('{12'h028, AccessRc, 0, '0});
+    registers.push_back('{12'h030, AccessRo, 0, '0});
+    registers.push_back('{12'h034, AccessRo, 0, '0});
+    registers.push_back('{12'h038, AccessRo, 0, '0});
+    for (int q = 0; q < NumPartitions; q++) begin
+      registers.push_back('{12'(32'h040 + 4 * q), AccessRo, 32'hE000_0000 + 32'h0101 * q, '0});
+    end
+    registers.push_back('{part(p, 'h00), AccessRw, 0, 32'hFFFF_FFE0});
+    registers.push_back('{part(p, 'h04), AccessRw, 0, 32'hF});
+    registers.push_back('{part(p, 'h08), AccessRw, 0, 32'hFFFF});
+    registers.push_back('{part(p, 'h0C), AccessRo, 0, '0});
+    registers.push_back('{part(p, 'h10), AccessRw, 0, 32'hFFFF_FFF0});
+    registers.push_back('{part(p, 'h14), AccessRw, 0, 32'hF});
+    registers.push_back('{part(p, 'h18), AccessRw, 0, 32'hFFFF});
+    registers.push_back('{part(p, 'h1C), AccessRo, 32'h0A00 + p, '0});
+    registers.push_back('{part(p, 'h24), AccessRo, 0, '0});
+    registers.push_back('{part(p, 'h28), AccessRw, 0, 32'h7F7F});
+    registers.push_back('{part(p, 'h2C), AccessRw, 0, 32'h1F1F_0F0F});
+    registers.push_back('{part(p, 'h30), AccessRw, 0, 32'h7FFF_3F3F});
+    registers.push_back('{part(p, 'h34), AccessRw, 0, 32'h0701_1F1F});
+    registers.push_back('{part(p, 'h38), AccessRw, 0, 32'h1F1F_1F1F});
+    registers.push_back('{part(p, 'h3C), AccessRw, 0, 32'h001F_1F1F});
+    registers.push_back('{part(p, 'h40), AccessRw, 0, 32'h7FFF_000F});
+    for (int k = 0; k < 5; k++) begin
+      registers.push_back('{part(p, 'h44 + 4 * k), AccessRw, lut_reset(k), 32'hFFFF_FFFF});
+    end
+    registers.push_back('{part(p, 'h58), AccessRw, 0, 32'h0FFF_0FFF});
+    registers.push_back('{part(p, 'h5C), AccessRw, 0, 32'hFFFF_0077});
+    registers.push_back('{part(p, 'h60), AccessRw, 0, 32'h000F_FFFF});
+    registers.push_back('{part(p, 'h64), AccessRo,
+                        (p % 2 == 0) ? 32'(-1000 * (p + 1)) : 32'(700 * p), '0});
+  endfunction
+
+  // AXI memory with random latency and interleaved read data
+  typedef struct {
+    address_t address;
+    int unsigned id;
+    int unsigned due;
+    int unsigned beat;
+  } burst_t;
+
+  logic [31:0] memory[address_t];
+  int unsigned error_beat[address_t];
+  burst_t bursts[NumPartitions][$];
+  int unsigned expected_fetch[NumPartitions];
+  int unsigned fetch_count[NumPartitions];
+  address_t ring_base[NumPartitions];
+  int unsigned ring_size[NumPartitions];
+  bit axi_enable = 1'b0;
+  int unsigned ar_ready_percent = 60;
+  int unsigned interleaved = 0;
+  int unsigned most_outstanding = 0;
+
+  function automatic logic [31:0] memory_word(input address_t address);
+    return memory.exists(address) ? memory[address] : 32'hDEAD_0000 ^ address;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n || !axi_enable) begin
+      axi_arready = 1'b0;
+      axi_rvalid  = 1'b0;
+      for (int p = 0; p < NumPartitions; p++) begin
+        bursts[p] = {};
+      end
+    end else begin
+      // Accept an address
+      axi_arready = ($urandom_range(99) < ar_ready_percent);
+      if (axi_arvalid && axi_arready) begin
+        int unsigned id;
+        address_t expected;
+        id = int'(axi_arid);
+        expected = ring_base[id % NumPartitions] + 32 *
+            (expected_fetch[id % NumPartitions] % (1 << ring_size[id % NumPartitions]));
+        check(id < NumPartitions && axi_arlen == 8'd1 && axi_arsize == 3'd4 && axi_arburst == 2'b01,
+              $sformatf(
+              "AR id %0d len %0d size %0d burst %0d", id, axi_arlen, axi_arsize, axi_arburst));
+        check(axi_araddr == expected, $sformatf(
+              "partition %0d fetch %0d at 0x%08h, expected 0x%08h",
+              id,
+              expected_fetch[id],
+              axi_araddr,
+              expected
+              ));
+        expected_fetch[id]++;
+        fetch_count[id]++;
+        bursts[id].push_back('{axi_araddr, id, cycle + $urandom_range(2, 24), 0});
+        begin
+          int unsigned total;
+          total = 0;
+          for (int p = 0; p < NumPartitions; p++) total += bursts[p].size();
+          if (total > most_outstanding) most_outstanding = total;
+        end
+      end
+
+      // Present one beat of a random ready burst
+      if (!(axi_rvalid && !axi_rready)) begin
+        int unsigned ready_ids[$];
+        ready_ids  = {};
+        axi_rvalid = 1'b0;
+        for (int p = 0; p < NumPartitions; p++) begin
+          if (bursts[p].size() != 0 && bursts[p][0].due <= cycle) begin
+            ready_ids.push_back(p);
+          end
+        end
+        if (ready_ids.size() != 0 && $urandom_range(3) != 0) begin
+          int unsigned id;
+          burst_t burst;
+          id = ready_ids[$urandom_range(ready_ids.size()-1)];
+          burst = bursts[id][0];
+          foreach (ready_ids[k]) begin
+            if (ready_ids[k] != id && bursts[ready_ids[k]][0].beat == 1 && burst.beat == 0) begin
+              interleaved++;
+            end
+          end
+          axi_rvalid = 1'b1;
+          axi_rid = AxiIdWidth'(id);
+          axi_rlast = burst.beat == 1;
+          for (int w = 0; w < 4; w++) begin
+            axi_rdata[32*w+:32] = memory_word(burst.address + 16 * burst.beat + 4 * w);
+          end
+          axi_rresp = 2'b00;
+          if (error_beat.exists(burst.address) && error_beat[burst.address] == burst.beat + 1) begin
+            axi_rresp = 2'b10;
+            error_beat.delete(burst.address);
+          end
+          if (burst.beat == 1) begin
+            void'(bursts[id].pop_front());
+          end else begin
+            bursts[id][0].beat = 1;
+          end
+        end
+      end
+    end
+  end
+
+  // Ladder model, takes descriptors only while admission is enabled
+  descriptor_t received[NumPartitions][$];
+  int unsigned ready_percent = 50;
+  int unsigned resume_count[NumPartitions];
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      descriptor_ready[p] = admit_enable[p] && ($urandom_range(99) < ready_percent);
+      if (rst_n && descriptor_valid[p] && descriptor_ready[p]) begin
+        received[p].push_back(descriptor[p]);
+      end
+      if (rst_n && completion_resume[p]) begin
+        resume_count[p]++;
+      end
+    end
+  end
+
+  // Code table writes seen at the port
+  table_word_t table_seen[TableWords];
+  int unsigned table_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && table_write) begin
+      table_seen[table_address] <= table_data;
+      table_writes <= table_writes + 1;
+    end
+  end
+
+  // Reset with the bus idle
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    axi_enable = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      check(!apb_pready && !axi_arvalid && !axi_rready && !refresh_ready && !irq,
+            "no port accepts or requests during reset");
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // Tests
+  task automatic test_first_access();
+    logic [31:0] data;
+    $display("[%0d] access in the first cycle after reset", cycle);
+    @(negedge clk);
+    rst_n = 1'b0;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = 12'h000;
+    repeat (2) @(negedge clk);
+    check(!apb_pready, "PREADY low in reset");
+    rst_n = 1'b1;
+    apb_penable = 1'b1;
+    do @(negedge clk); while (!apb_pready);
+    data = apb_prdata;
+    check(data == 32'h5047_4831 && !apb_pslverr, $sformatf("ID read right after reset: 0x%08h", data
+          ));
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    wait_cycles(2);
+  endtask
+
+  task automatic test_reset_values();
+    logic [31:0] data;
+    $display("[%0d] reset values", cycle);
+    for (int p = 0; p < NumPartitions; p++) begin
+      build_map(p);
+      foreach (registers[i]) begin
+        if (p == 0 || registers[i].offset >= 12'h100) begin
+          if (registers[i].access == AccessWo) begin
+            expect_read(registers[i].offset, 0, "write-only reads zero");
+          end else begin
+            expect_read(registers[i].offset, registers[i].reset_value, "reset value");
+          end
+        end
+      end
+      expect_read(part(p, 'h20), 0, "PART_CONTROL reset value");
+    end
+    expect_read(12'h008, 32'h1, "STATUS after reset (idle)");
+    init_done = 1'b1;
+    @(negedge clk);
+    expect_read(12'h008, 32'h9, "STATUS with init_done");
+    expect_read(12'h01C, 0, "TABLE_CONTROL reads zero");
+    expect_read(12'h03C, 0, "REFRESH_POP reads zero");
+  endtask
+
+  task automatic test_access_types();
+    logic [31:0] data;
+    bit error;
+    logic [11:0] unmapped[8];
+    $display("[%0d] access types and PSLVERR", cycle);
+    build_map(1);
+    foreach (registers[i]) begin
+      if (registers[i].access == AccessRw) begin
+        apb_write(registers[i].offset, 32'hFFFF_FFFF);
+        expect_read(registers[i].offset, registers[i].mask, "RW all ones");
+        apb_write(registers[i].offset, 32'h0);
+        expect_read(registers[i].offset, 0, "RW zero");
+        apb_write(registers[i].offset, registers[i].reset_value);
+      end else if (registers[i].access == AccessRo) begin
+        apb_write(registers[i].offset, ~registers[i].reset_value);
+        expect_read(registers[i].offset, registers[i].reset_value, "RO ignores writes");
+      end
+    end
+
+    // Unmapped addresses and partial strobes
+    unmapped = '{12'h02C, 12'h060, 12'h0FC, 12'h168, 12'h4FC, 12'h500, 12'hFFC, 12'h001};
+    foreach (unmapped[i]) begin
+      logic [11:0] address;
+      address = unmapped[i];
+      apb_access(1'b0, address, 0, 4'h0, data, error);
+      check(error, $sformatf("read of unmapped 0x%03h gets PSLVERR", address));
+      apb_access(1'b1, address, 32'hFFFF_FFFF, 4'hF, data, error);
+      check(error, $sformatf("write of unmapped 0x%03h gets PSLVERR", address));
+    end
+    apb_access(1'b1, 12'h010, 32'h3F_FFFF, 4'h7, data, error);
+    check(error, "write with partial strobes gets PSLVERR");
+    expect_read(12'h010, 0, "partial-strobe write has no effect");
+    apb_access(1'b1, part(2, 'h28), 32'h0505, 4'hE, data, error);
+    check(error, "partition write with partial strobes gets PSLVERR");
+    expect_read(part(2, 'h28), 0, "partial-strobe partition write has no effect");
+  endtask
+
+  // Code table
+  table_word_t table_image[TableWords];
+
+  task automatic load_table();
+    table_writes = 0;
+    apb_write(12'h014, 0);
+    for (int i = 0; i < TableWords; i++) begin
+      table_image[i] = table_word_t'($urandom);
+      apb_write(12'h018, 32'(table_image[i]) | 32'h8000_0000);
+    end
+    apb_write(12'h01C, 32'h1);
+  endtask
+
+  task automatic test_table();
+    bit same;
+    $display("[%0d] code table", cycle);
+    load_table();
+    wait_cycles(2);
+    check(table_writes == TableWords, $sformatf("%0d table writes", table_writes));
+    same = 1'b1;
+    for (int i = 0; i < TableWords; i++) begin
+      same &= table_seen[i] == table_image[i];
+    end
+    check(same, "every table word reaches its address");
+    check(table_loaded, "table_loaded output after commit");
+    expect_read(12'h008, 32'hB, "STATUS table_loaded");
+    expect_read(12'h014, 32'(TableWords), "TABLE_INDEX after the last word");
+
+    // Refusals
+    table_writes = 0;
+    apb_write(12'h014, 5);
+    apb_write(12'h018, 32'h1234);
+    wait_cycles(2);
+    check(table_writes == 0, "TABLE_DATA ignored while loaded");
+    expect_read(12'h014, 5, "TABLE_INDEX unchanged by an ignored write");
+    busy = 1'b1;
+    apb_write(12'h01C, 32'h2);
+    check(table_loaded, "unload refused while busy");
+    expect_read(12'h008, 32'hA, "STATUS not idle while busy");
+    busy = 1'b0;
+    apb_write(12'h01C, 32'h2);
+    check(!table_loaded, "unload accepted while idle");
+    apb_write(12'h014, 5);
+    apb_write(12'h018, 32'h7FFF_FFFF);
+    wait_cycles(2);
+    check(table_writes == 1 && table_seen[5] == 31'h7FFF_FFFF, "TABLE_DATA accepted once unloaded");
+    expect_read(12'h014, 6, "TABLE_INDEX increments");
+    table_seen[5] = table_image[5];
+    apb_write(12'h014, 5);
+    apb_write(12'h018, 32'(table_image[5]));
+    apb_write(12'h01C, 32'h1);
+
+    // Uncorrectable table error
+    apb_write(12'h00C, 32'h3F_FFFF);
+    @(negedge clk);
+    table_fault = 1'b1;
+    @(negedge clk);
+    table_fault = 1'b0;
+    check(!table_loaded, "table fault clears table_loaded");
+    expect_read(12'h008, 32'hD, "STATUS table_fault");
+    expect_read(12'h00C, 32'h1 << 20, "IRQ_STATUS table fault bit");
+    apb_write(12'h01C, 32'h1);
+    expect_read(12'h008, 32'hB, "commit after a fault reloads the table");
+    apb_write(12'h00C, 32'h3F_FFFF);
+  endtask
+
+  // Shadow settings for a partition
+  typedef struct {
+    logic [31:0] region;
+    logic [31:0] schedule;
+    logic [31:0] limits;
+    logic [31:0] offsets;
+    logic [31:0] retry_a;
+    logic [31:0] retry_b;
+    logic [31:0] refresh;
+    logic [31:0] lut[5];
+    logic [31:0] scrub_range;
+    logic [31:0] scrub_target;
+    logic [31:0] scrub_budget;
+  } settings_t;
+
+  function automatic settings_t good_settings(input int p);
+    settings_t s;
+    s.region   = {16'h0, 8'(10), 8'(12 * p)};
+    s.schedule = {3'b0, 5'(1), 3'b0, 5'(4), 4'h0, 4'(1 + p), 4'h0, 4'(4'h1 << (p % 4))};
+    s.limits   = {1'b0, 15'(100 + p), 2'b0, 6'(20), 2'b0, 6'(8 + p)};
+    s.offsets  = {5'b0, 3'(p % 8), 7'b0, 1'b1, 3'b0, 5'(p + 3), 3'b0, 5'(p + 1)};
+    s.retry_a  = 32'h0403_0201 + 32'h0101_0101 * p;
+    s.retry_b  = 32'h0007_0605 + 32'h0001_0101 * p;
+    s.refresh  = {1'b0, 15'(200 + p), 12'b0, 4'(5)};
+    for (int k = 0; k < 5; k++) s.lut[k] = $urandom;
+    s.scrub_range  = {4'h0, 12'(900 + p), 4'h0, 12'(10 * p)};
+    s.scrub_target = {16'(300 + p), 9'b0, 3'(p % 8), 1'b0, 3'((p + 2) % 8)};
+    s.scrub_budget = 32'(50000 + p);
+    return s;
+  endfunction
+
+  task automatic write_settings(input int p, input settings_t s);
+    apb_write(part(p, 'h28), s.region);
+    apb_write(part(p, 'h2C), s.schedule);
+    apb_write(part(p, 'h30), s.limits);
+    apb_write(part(p, 'h34), s.offsets);
+    apb_write(part(p, 'h38), s.retry_a);
+    apb_write(part(p, 'h3C), s.retry_b);
+    apb_write(part(p, 'h40), s.refresh);
+    for (int k = 0; k < 5; k++) apb_write(part(p, 'h44 + 4 * k), s.lut[k]);
+    apb_write(part(p, 'h58), s.scrub_range);
+    apb_write(part(p, 'h5C), s.scrub_target);
+    apb_write(part(p, 'h60), s.scrub_budget);
+  endtask
+
+  // Compare the active settings with the register fields
+  function automatic bit settings_match(input partition_config_t c, input settings_t s);
+    bit same;
+    same = c.region_base == s.region[6:0] && c.region_size == {1'b0, s.region[14:8]} &&
+        c.engine_mask == s.schedule[3:0] && c.weight == s.schedule[11:8] &&
+        c.quota == s.schedule[20:16] && c.reserve == s.schedule[28:24] &&
+        c.hard_limit == s.limits[5:0] && c.soft_limit == s.limits[13:8] &&
+        c.erased_threshold == s.limits[30:16] && c.base_offset == s.offsets[4:0] &&
+        c.soft_offset == s.offsets[12:8] && c.soft_enable == s.offsets[16] &&
+        c.retry_count == s.offsets[26:24] && c.refresh_step == s.refresh[3:0] &&
+        c.refresh_corrected == s.refresh[30:16] && c.scrub_first_block == s.scrub_range[11:0] &&
+        c.scrub_last_block == s.scrub_range[27:16] && c.scrub_channel == s.scrub_target[2:0] &&
+        c.scrub_die == s.scrub_target[6:4] && c.scrub_interval == s.scrub_target[31:16] &&
+        c.scrub_budget == s.scrub_budget[19:0];
+    for (int k = 0; k < 4; k++) same &= c.retry_offset[k] == s.retry_a[8*k+:5];
+    for (int k = 0; k < 3; k++) same &= c.retry_offset[4+k] == s.retry_b[8*k+:5];
+    for (int k = 0; k < 5; k++) begin
+      same &= c.lut[2*k] == s.lut[k][15:0] && c.lut[2*k+1] == s.lut[k][31:16];
+    end
+    return same;
+  endfunction
+
+  // Request an apply and wait for its outcome, returns apply_refused
+  task automatic apply(input int p, output bit refused);
+    logic [31:0] status;
+    int unsigned start;
+    logic [31:0] control;
+    apb_read(part(p, 'h20), control);
+    apb_write(part(p, 'h20), control | 32'h2);
+    start = cycle;
+    do begin
+      apb_read(part(p, 'h24), status);
+    end while (status[1] && cycle - start < 2000);
+    check(!status[1], $sformatf("partition %0d apply finishes", p));
+    refused = status[2];
+  endtask
+
+  settings_t applied[NumPartitions];
+
+  task automatic expect_refusal(input int p, input settings_t s, input string cause);
+    bit refused;
+    partition_config_t previous;
+    previous = config_active[p];
+    write_settings(p, s);
+    apply(p, refused);
+    check(refused, $sformatf("apply refused: %s", cause));
+    check(config_active[p] == previous, $sformatf("refused apply keeps active settings: %s", cause
+          ));
+  endtask
+
+  task automatic test_apply();
+    bit refused;
+    settings_t s;
+    logic [31:0] status;
+    $display("[%0d] shadow settings and apply", cycle);
+    apb_write(12'h00C, 32'h3F_FFFF);
+
+    // Shadow writes leave the active settings alone
+    s = good_settings(0);
+    write_settings(0, s);
+    check(config_active[0] == tb_default_config(), "shadow writes do not reach config_o");
+    apply(0, refused);
+    check(!refused, "valid apply accepted");
+    check(settings_match(config_active[0], s), "active settings equal the shadow fields");
+    expect_read(12'h00C, 32'h1 << 21, "IRQ apply finished");
+    applied[0] = s;
+
+    // Enable rules
+    apb_write(12'h01C, 32'h2);
+    apb_write(part(0, 'h20), 32'h1);
+    expect_read(part(0, 'h24), 32'h4, "enable refused without a loaded table");
+    apb_write(12'h01C, 32'h1);
+    apb_write(part(1, 'h20), 32'h1);
+    expect_read(part(1, 'h24), 32'h4, "enable refused before a successful apply");
+    apb_write(part(0, 'h20), 32'h1);
+    expect_read(part(0, 'h24), 32'h5, "enable accepted, refused flag kept from the earlier write");
+    check(config_active[0].enable && admit_enable[0], "config_o enable and admission");
+    apb_write(part(0, 'h00), 32'h0001_0000);
+    apb_write(part(0, 'h04), 32'h5);
+    apb_write(part(0, 'h10), 32'h0002_0000);
+    apb_write(part(0, 'h14), 32'h5);
+    expect_read(part(0, 'h00), 0, "RING_BASE ignored while enabled");
+    expect_read(part(0, 'h04), 0, "RING_SIZE ignored while enabled");
+    expect_read(part(0, 'h10), 0, "CPL_BASE ignored while enabled");
+    expect_read(part(0, 'h14), 0, "CPL_SIZE ignored while enabled");
+    apb_write(12'h004, 32'h1);
+    apb_write(part(0, 'h08), 32'h33);
+    apb_write(part(0, 'h18), 32'h44);
+    expect_read(part(0, 'h08), 32'h33, "RING_PRODUCER writable while enabled");
+    check(completion_ring[0].consumer == 16'h44, "CPL_CONSUMER reaches completion_ring_o");
+    check(!axi_arvalid, "no fetch while quiescing");
+    apb_write(part(0, 'h08), 32'h0);
+    apb_write(part(0, 'h18), 32'h0);
+    apb_write(12'h004, 32'h0);
+
+    // Refusal causes, each against partition 0's active settings
+    s = good_settings(1);
+    s.schedule[28:24] = 5'd16;
+    s.schedule[20:16] = 5'd16;
+    expect_refusal(1, s, "reserves above 16 with another partition");
+    s = good_settings(1);
+    s.schedule[28:24] = 5'd5;
+    s.schedule[20:16] = 5'd4;
+    expect_refusal(1, s, "reserve above quota");
+    s = good_settings(1);
+    s.region = {16'h0, 8'(11), 8'(110)};
+    expect_refusal(1, s, "region past context 119");
+    s = good_settings(1);
+    s.region = {16'h0, 8'(4), 8'(8)};
+    expect_refusal(1, s, "region overlaps an enabled partition");
+    s = good_settings(1);
+    s.schedule[3:0] = 0;
+    expect_refusal(1, s, "zero engine mask");
+    s = good_settings(1);
+    s.schedule[11:8] = 0;
+    expect_refusal(1, s, "zero weight");
+    s = good_settings(1);
+    s.limits[5:0] = 0;
+    expect_refusal(1, s, "zero hard limit");
+    s = good_settings(1);
+    s.limits[13:8] = 0;
+    expect_refusal(1, s, "zero soft limit with soft step enabled");
+    s = good_settings(1);
+    s.limits[5:0] = 6'd20;
+    s.limits[13:8] = 6'd30;
+    s.scrub_budget = 32'(31 * 320 + 64 - 1);
+    expect_refusal(1, s, "scrub budget below the soft step cost");
+
+    // Boundary cases that pass
+    s = good_settings(1);
+    s.limits[13:8] = 0;
+    s.offsets[16] = 1'b0;
+    s.limits[5:0] = 6'd20;
+    s.scrub_budget = 32'(21 * 320 + 64);
+    s.region = {16'h0, 8'(10), 8'(110)};
+    s.schedule[28:24] = 5'd15;
+    s.schedule[20:16] = 5'd15;
+    write_settings(1, s);
+    apply(1, refused);
+    check(!refused,
+          "apply at the limits (budget equal to cost, region ending at 119, reserves 16)");
+    check(settings_match(config_active[1], s), "partition 1 active settings");
+    s = good_settings(2);
+    s.region = {16'h0, 8'(4), 8'(112)};
+    s.schedule[28:24] = 5'd0;
+    write_settings(2, s);
+    apply(2, refused);
+    check(!refused, "overlap with a disabled partition is allowed");
+    s.schedule[28:24] = 5'd1;
+    s.region = {16'h0, 8'(10), 8'(24)};
+    write_settings(2, s);
+    apply(2, refused);
+    check(refused, "reserve sum 17 refused");
+    s = good_settings(1);
+    write_settings(1, s);
+    apply(1, refused);
+    check(!refused, "partition 1 back to a small reserve");
+    applied[1] = s;
+
+    // Apply waits for contexts in flight and pauses admission
+    in_flight[0] = 1'b1;
+    s = good_settings(0);
+    s.limits[30:16] = 15'd777;
+    write_settings(0, s);
+    apb_write(part(0, 'h20), 32'h3);
+    wait_cycles(40);
+    expect_read(part(0, 'h24), 32'h13, "apply pending while in flight");
+    check(!admit_enable[0], "admission paused while apply pending");
+    check(config_active[0].erased_threshold != 15'd777, "no copy while in flight");
+    in_flight[0] = 1'b0;
+    wait_cycles(6);
+    expect_read(part(0, 'h24), 32'h1, "apply finished once nothing is in flight");
+    check(settings_match(config_active[0], s) && admit_enable[0], "copied, admission resumed");
+    applied[0] = s;
+
+    // Two applies at once are checked in partition order
+    s = good_settings(3);
+    s.schedule[28:24] = 5'd7;
+    s.schedule[20:16] = 5'd7;
+    write_settings(3, s);
+    s = good_settings(4);
+    s.schedule[28:24] = 5'd8;
+    s.schedule[20:16] = 5'd8;
+    write_settings(4, s);
+    in_flight[3] = 1'b1;
+    in_flight[4] = 1'b1;
+    apb_write(part(4, 'h20), 32'h2);
+    apb_write(part(3, 'h20), 32'h2);
+    @(negedge clk);
+    in_flight[3] = 1'b0;
+    in_flight[4] = 1'b0;
+    wait_cycles(10);
+    expect_read(part(3, 'h24), 32'h0, "partition 3 applied first (reserves 1+1+0+7)");
+    expect_read(part(4, 'h24), 32'h4, "partition 4 refused, sees partition 3 (reserves 1+1+0+7+8)");
+    s = good_settings(3);
+    write_settings(3, s);
+    apply(3, refused);
+    applied[3] = s;
+    s = good_settings(4);
+    write_settings(4, s);
+    apply(4, refused);
+    applied[4] = s;
+    check(!refused, "partition 4 applies after partition 3 shrank");
+    apb_write(part(0, 'h20), 32'h0);
+  endtask
+
+  function automatic partition_config_t tb_default_config();
+    partition_config_t c;
+    c = '0;
+    for (int k = 0; k < 5; k++) begin
+      c.lut[2*k]   = lut_reset(k) [15:0];
+      c.lut[2*k+1] = lut_reset(k) [31:16];
+    end
+    return c;
+  endfunction
+
+  // Descriptor traffic
+  descriptor_t sent[NumPartitions][$];
+  int unsigned published[NumPartitions];
+  int unsigned error_index[NumPartitions];
+  int unsigned error_on_beat[NumPartitions];
+
+  function automatic descriptor_t random_descriptor();
+    descriptor_t d;
+    d.destination = $urandom;
+    d.tag = 16'($urandom);
+    d.channel = 4'($urandom);
+    d.codeword = 4'($urandom);
+    d.die = 3'($urandom);
+    d.block = 12'($urandom);
+    d.page = 10'($urandom);
+    return d;
+  endfunction
+
+  // Write a descriptor into its ring slot, with junk in the reserved bits
+  task automatic put_descriptor(input int p, input int unsigned index, input descriptor_t d);
+    address_t address;
+    address = ring_base[p] + 32 * (index % (1 << ring_size[p]));
+    memory[address] = d.destination;
+    memory[address+4] = {5'($urandom), d.die, d.codeword, d.channel, d.tag};
+    memory[address+8] = {6'($urandom), d.page, 4'($urandom), d.block};
+    for (int w = 3; w < 8; w++) memory[address+4*w] = $urandom;
+    if (error_index[p] == index) begin
+      error_beat[address] = error_on_beat[p];
+    end
+  endtask
+
+  // Publish descriptors as ring space allows, ending when each partition reaches its target
+  task automatic publish(input int unsigned target[NumPartitions], input int unsigned limit);
+    logic [31:0] consumer;
+    bit done;
+    int unsigned start;
+    start = cycle;
+    do begin
+      done = 1'b1;
+      for (int p = 0; p < FetchPartitions; p++) begin
+        if (published[p] < target[p]) begin
+          int unsigned batch;
+          done = 1'b0;
+          apb_read(part(p, 'h0C), consumer);
+          batch = $urandom_range(1, 3);
+          while (batch > 0 && published[p] < target[p] &&
+                 published[p] - consumer[15:0] < (1 << ring_size[p])) begin
+            descriptor_t d;
+            d = random_descriptor();
+            put_descriptor(p, published[p], d);
+            sent[p].push_back(d);
+            published[p]++;
+            batch--;
+          end
+          apb_write(part(p, 'h08), published[p]);
+        end
+      end
+    end while (!done && cycle - start < limit);
+  endtask
+
+  task automatic setup_ring(input int p, input address_t base, input int unsigned size);
+    ring_base[p] = base;
+    ring_size[p] = size;
+    apb_write(part(p, 'h00), base);
+    apb_write(part(p, 'h04), size);
+    apb_write(part(p, 'h10), base + 32'h8000);
+    apb_write(part(p, 'h14), 4);
+  endtask
+
+  function automatic bit same_list(input int p);
+    if (received[p].size() != sent[p].size()) return 1'b0;
+    foreach (sent[p][i]) begin
+      if (received[p][i] != sent[p][i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_delivered(input int p, input int unsigned limit);
+    int unsigned start;
+    start = cycle;
+    while (received[p].size() < sent[p].size() && cycle - start < limit) @(negedge clk);
+  endtask
+
+  task automatic test_fetch();
+    int unsigned target[NumPartitions];
+    logic [31:0] data;
+    bit refused;
+    $display("[%0d] descriptor fetch with interleaved read data", cycle);
+    for (int p = 0; p < NumPartitions; p++) begin
+      received[p] = {};
+      sent[p] = {};
+      published[p] = 0;
+      expected_fetch[p] = 0;
+      fetch_count[p] = 0;
+      target[p] = 0;
+      error_index[p] = '1;
+    end
+    axi_enable = 1'b1;
+    for (int p = 0; p < FetchPartitions; p++) begin
+      settings_t s;
+      s = good_settings(p);
+      write_settings(p, s);
+      apply(p, refused);
+      check(!refused, $sformatf("partition %0d settings applied", p));
+      setup_ring(p, 32'h1000_0000 + 32'h0010_0000 * p, (p % 3) + 1);
+    end
+
+    // Doorbells before enable are recorded, nothing is fetched
+    target[1] = 2;
+    publish(target, 5000);
+    wait_cycles(50);
+    check(fetch_count[1] == 0, "no fetch while the partition is disabled");
+    for (int p = 0; p < FetchPartitions; p++) apb_write(part(p, 'h20), 32'h1);
+
+    // Error responses on two partitions
+    error_index[3]   = 5;
+    error_on_beat[3] = 2;
+    error_index[5]   = 3;
+    error_on_beat[5] = 1;
+    for (int p = 0; p < FetchPartitions; p++) target[p] = DescriptorsPerPartition;
+    target[3] = 5 + (1 << ring_size[3]);
+    target[5] = 3 + (1 << ring_size[5]);
+    publish(target, 60000);
+    for (int p = 0; p < FetchPartitions; p++) begin
+      if (p != 3 && p != 5) begin
+        wait_delivered(p, 20000);
+        check(same_list(p), $sformatf(
+              "partition %0d got %0d of %0d descriptors, in order",
+              p,
+              received[p].size(),
+              sent[p].size()
+              ));
+        expect_read(part(p, 'h0C), 32'(DescriptorsPerPartition), "RING_CONSUMER counts fetches");
+        check(fetch_count[p] == DescriptorsPerPartition, $sformatf(
+              "partition %0d fetched %0d times", p, fetch_count[p]));
+      end
+    end
+    wait_cycles(100);
+    expect_read(part(3, 'h24), 32'h9, "partition 3 in error after a beat-1 error");
+    expect_read(part(5, 'h24), 32'h9, "partition 5 in error after a beat-0 error");
+    expect_read(part(3, 'h0C), 5, "RING_CONSUMER stops at the failed descriptor");
+    expect_read(part(5, 'h0C), 3, "RING_CONSUMER stops at the failed descriptor");
+    apb_read(12'h00C, data);
+    check(data[11] && data[13], $sformatf("error interrupts of partitions 3 and 5 (0x%06h)", data));
+    check(!admit_enable[3] && !admit_enable[5], "no admission in the error state");
+
+    // Clear the errors and resume
+    apb_write(part(3, 'h20), 32'h5);
+    expect_read(part(3, 'h24), 32'h9, "clear error refused while enabled");
+    check(resume_count[3] == 0, "no resume pulse for a refused clear");
+    in_flight[3] = 1'b1;
+    apb_write(part(3, 'h20), 32'h0);
+    apb_write(part(3, 'h20), 32'h4);
+    expect_read(part(3, 'h24), 32'h18, "clear error refused while in flight");
+    in_flight[3] = 1'b0;
+    apb_write(part(3, 'h20), 32'h4);
+    expect_read(part(3, 'h24), 32'h0, "clear error accepted");
+    check(resume_count[3] == 1, "completion_resume pulsed once");
+    apb_write(part(5, 'h20), 32'h0);
+    apb_write(part(5, 'h20), 32'h4);
+    expect_read(part(5, 'h24), 32'h0, "clear error accepted");
+    expected_fetch[3] = 5;
+    expected_fetch[5] = 3;
+    apb_write(part(3, 'h20), 32'h1);
+    apb_write(part(5, 'h20), 32'h1);
+    target[3] = DescriptorsPerPartition;
+    target[5] = DescriptorsPerPartition;
+    publish(target, 60000);
+    for (int p = 3; p <= 5; p += 2) begin
+      wait_delivered(p, 20000);
+      check(same_list(p), $sformatf(
+            "partition %0d delivers all %0d in order after recovery", p, sent[p].size()));
+    end
+
+    check(interleaved > 10, $sformatf("read data interleaved across IDs %0d times", interleaved));
+    check(most_outstanding > 4, $sformatf("up to %0d reads outstanding", most_outstanding));
+
+    // Completion write error also enters the error state
+    @(negedge clk);
+    completion_error[2] = 1'b1;
+    @(negedge clk);
+    completion_error[2] = 1'b0;
+    expect_read(part(2, 'h24), 32'h9, "completion error enters the error state");
+    apb_read(12'h00C, data);
+    check(data[10], "completion error interrupt");
+    apb_write(part(2, 'h20), 32'h0);
+    apb_write(part(2, 'h20), 32'h4);
+    check(resume_count[2] == 1, "resume after a completion error");
+    apb_write(12'h00C, 32'h3F_FFFF);
+    for (int p = 0; p < NumPartitions; p++) apb_write(part(p, 'h20), 32'h0);
+  endtask
+
+  task automatic test_quiesce();
+    int unsigned target[NumPartitions];
+    int unsigned fetches_before;
+    $display("[%0d] quiesce stops fetching", cycle);
+    for (int p = 0; p < NumPartitions; p++) target[p] = published[p];
+    apb_write(part(0, 'h20), 32'h1);
+    apb_write(12'h004, 32'h1);
+    check(quiesce && !admit_enable[0], "quiesce output and admission stop");
+    wait_cycles(60);
+    expect_read(12'h008, 32'hB, "idle once fetches drained");
+    fetches_before = fetch_count[0];
+    target[0] = published[0] + 2;
+    publish(target, 5000);
+    wait_cycles(100);
+    check(fetch_count[0] == fetches_before, "no fetch while quiescing");
+    apb_write(12'h004, 32'h0);
+    wait_delivered(0, 5000);
+    check(same_list(0), "fetching resumes after quiesce");
+    apb_write(part(0, 'h20), 32'h0);
+  endtask
+
+  task automatic test_refresh();
+    logic [31:0] data;
+    refresh_request_t queue[$];
+    $display("[%0d] refresh queue", cycle);
+    apb_write(12'h00C, 32'h3F_FFFF);
+    for (int i = 0; i < 16; i++) begin
+      refresh_request_t r;
+      r = refresh_request_t'({$urandom, $urandom});
+      queue.push_back(r);
+      @(negedge clk);
+      refresh = r;
+      refresh_valid = 1'b1;
+      @(negedge clk);
+      refresh_valid = 1'b0;
+    end
+    wait_cycles(3);
+    expect_read(12'h030, 16, "REFRESH_COUNT full");
+    apb_read(12'h00C, data);
+    check(data[16], "refresh interrupt");
+
+    // A request waits while the queue is full
+    @(negedge clk);
+    refresh = refresh_request_t'({$urandom, $urandom});
+    refresh_valid = 1'b1;
+    wait_cycles(5);
+    check(!refresh_ready, "full queue holds ready low");
+    expect_read(12'h030, 16, "REFRESH_COUNT stays at 16");
+    for (int i = 0; i < 4; i++) begin
+      refresh_request_t r;
+      r = queue.pop_front();
+      expect_read(12'h034, {
+                  14'b0,
+                  r.reason_corrected,
+                  r.reason_step,
+                  5'b0,
+                  r.address.die,
+                  1'b0,
+                  r.channel,
+                  1'b0,
+                  r.partition
+                  }, "REFRESH_HEAD0");
+      expect_read(12'h038, {1'b0, r.address.codeword, 2'b0, r.address.page, 4'b0, r.address.block},
+                  "REFRESH_HEAD1");
+      apb_write(12'h03C, 0);
+      if (i == 0) begin
+        while (!(refresh_valid && refresh_ready)) @(negedge clk);
+        queue.push_back(refresh);
+        @(negedge clk);
+        refresh_valid = 1'b0;
+      end
+    end
+    expect_read(12'h030, 13, "REFRESH_COUNT after four pops and one push");
+
+    // Push in the cycle of a pop
+    refresh = refresh_request_t'({$urandom, $urandom});
+    queue.push_back(refresh);
+    void'(queue.pop_front());
+    inject_refresh  = 1'b1;
+    inject_on_write = 1'b1;
+    apb_write(12'h03C, 0);
+    inject_on_write = 1'b0;
+    inject_refresh  = 1'b0;
+    expect_read(12'h030, 13, "pop and push in one cycle");
+    while (queue.size() != 0) begin
+      refresh_request_t r;
+      r = queue.pop_front();
+      expect_read(12'h038, {1'b0, r.address.codeword, 2'b0, r.address.page, 4'b0, r.address.block},
+                  "REFRESH_HEAD1 order");
+      apb_write(12'h03C, 0);
+    end
+    expect_read(12'h030, 0, "queue empty");
+    expect_read(12'h034, 0, "empty queue head reads zero");
+    apb_write(12'h03C, 0);
+    expect_read(12'h030, 0, "pop of an empty queue");
+  endtask
+
+  function automatic int unsigned ones(input logic [NumSafetySources-1:0] bits);
+    return $countones(bits);
+  endfunction
+
+  task automatic test_counters();
+    int unsigned expected_tmr = 0;
+    int unsigned expected_corrected = 0;
+    int unsigned expected_uncorrectable = 0;
+    logic [31:0] data;
+    $display("[%0d] safety counters", cycle);
+    apb_write(12'h020, 0);
+    apb_write(12'h024, 0);
+    apb_write(12'h028, 0);
+    apb_write(12'h00C, 32'h3F_FFFF);
+    for (int i = 0; i < 50; i++) begin
+      @(negedge clk);
+      tmr_events = NumSafetySources'($urandom);
+      ecc_corrected_events = NumSafetySources'($urandom);
+      ecc_uncorrectable_events = NumSafetySources'($urandom);
+      expected_tmr += ones(tmr_events);
+      expected_corrected += ones(ecc_corrected_events);
+      expected_uncorrectable += ones(ecc_uncorrectable_events);
+    end
+    @(negedge clk);
+    tmr_events = '0;
+    ecc_corrected_events = '0;
+    ecc_uncorrectable_events = '0;
+    expect_read(12'h020, expected_tmr, "TMR_COUNT sums set bits");
+    expect_read(12'h024, expected_corrected, "ECC_CORRECTED sums set bits");
+    expect_read(12'h028, expected_uncorrectable, "ECC_UNCORRECTABLE sums set bits");
+    apb_read(12'h00C, data);
+    check(data[19:17] == 3'b111, "safety interrupts");
+
+    // Saturation and clear
+    @(negedge clk);
+    ecc_corrected_events = '1;
+    repeat (5500) @(negedge clk);
+    ecc_corrected_events = '0;
+    expect_read(12'h024, 32'hFFFF, "ECC_CORRECTED saturates");
+    apb_write(12'h024, 32'h0);
+    expect_read(12'h024, 0, "any write clears");
+
+    // Upset in the unit's own voted state
+    apb_read(part(2, 'h08), data);
+    apb_write(12'h020, 32'h0);
+    @(negedge clk);
+    dut.gen_partition[2].u_partition.u_ring.copy_b_q[7] =
+        ~dut.gen_partition[2].u_partition.u_ring.copy_b_q[7];
+    wait_cycles(2);
+    expect_read(12'h020, 1, "own TMR upset counted once");
+    expect_read(part(2, 'h08), data, "upset corrected");
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] data;
+    $display("[%0d] interrupt W1C with a same-cycle event", cycle);
+    apb_write(12'h00C, 32'h3F_FFFF);
+    apb_write(12'h010, 32'h0000_0010);
+    @(negedge clk);
+    completion_written[4] = 1'b1;
+    @(negedge clk);
+    completion_written[4] = 1'b0;
+    @(negedge clk);
+    check(irq, "irq_o for an enabled status bit");
+    apb_write(12'h010, 32'h0000_0020);
+    check(!irq, "irq_o low when the bit is masked");
+    apb_write(12'h010, 32'h0000_0010);
+    inject_written  = 8'h10;
+    inject_on_write = 1'b1;
+    apb_write(12'h00C, 32'h10);
+    inject_on_write = 1'b0;
+    expect_read(12'h00C, 32'h10, "event in the clearing cycle keeps the bit");
+    check(irq, "irq_o stays high");
+    apb_write(12'h00C, 32'h10);
+    expect_read(12'h00C, 32'h0, "plain W1C clears");
+    check(!irq, "irq_o low after clear");
+    inject_written  = 8'h01;
+    inject_on_write = 1'b1;
+    apb_write(12'h00C, 32'h10);
+    inject_on_write = 1'b0;
+    expect_read(12'h00C, 32'h1, "W1C leaves other bits and takes new events");
+    apb_write(12'h00C, 32'h1);
+    apb_write(12'h010, 32'h0);
+  endtask
+
+  task automatic test_reset_in_fetch();
+    int unsigned target[NumPartitions];
+    logic [31:0] data;
+    $display("[%0d] reset in the middle of fetches", cycle);
+    for (int p = 0; p < NumPartitions; p++) target[p] = published[p] + 8;
+    for (int p = 0; p < FetchPartitions; p++) apb_write(part(p, 'h20), 32'h1);
+    ar_ready_percent = 90;
+    publish(target, 20000);
+    while (!axi_arvalid) @(negedge clk);
+    do_reset();
+    test_first_access();
+    build_map(0);
+    for (int p = 0; p < FetchPartitions; p++) begin
+      expect_read(part(p, 'h0C), 0, "RING_CONSUMER cleared by reset");
+      expect_read(part(p, 'h24), 0, "PART_STATUS cleared by reset");
+      expect_read(part(p, 'h28), 0, "shadow REGION cleared by reset");
+      expect_read(part(p, 'h48), lut_reset(1), "shadow LUT back to default");
+      check(config_active[p] == tb_default_config(), "active settings back to default");
+    end
+    expect_read(12'h008, 32'h9, "table unloaded by reset");
+    check(!axi_arvalid && descriptor_valid == '0, "no fetch and no descriptor after reset");
+  endtask
+
+  initial begin
+    $display("tb_pgh_regs: start");
+    do_reset();
+    wait_cycles(2);
+    test_first_access();
+    test_reset_values();
+    test_access_types();
+    test_table();
+    test_apply();
+    test_fetch();
+    test_quiesce();
+    test_refresh();
+    test_counters();
+    test_irq();
+    test_reset_in_fetch();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) begin
+      $fatal(1, "tb_pgh_regs failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,493 @@
+// Register file and descriptor prefetch
+
+module pgh_regs
+  import pgh_pkg::*;
+  import pgh_regs_pkg::*;
+#(
+    parameter int unsigned NumSafetySources = 12
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // APB4
+    input logic apb_psel_i,
+    input logic apb_penable_i,
+    input logic apb_pwrite_i,
+    input logic [ApbAddrWidth-1:0] apb_paddr_i,
+    input logic [ApbDataWidth-1:0] apb_pwdata_i,
+    input logic [3:0] apb_pstrb_i,
+    input logic [2:0] apb_pprot_i,
+    output logic apb_pready_o,
+    output logic [ApbDataWidth-1:0] apb_prdata_o,
+    output logic apb_pslverr_o,
+    // AXI4 read channels (descriptor fetch)
+    output logic axi_arvalid_o,
+    input logic axi_arready_i,
+    output logic [AxiIdWidth-1:0] axi_arid_o,
+    output address_t axi_araddr_o,
+    output logic [AxiLenWidth-1:0] axi_arlen_o,
+    output logic [2:0] axi_arsize_o,
+    output logic [1:0] axi_arburst_o,
+    input logic axi_rvalid_i,
+    output logic axi_rready_o,
+    input logic [AxiIdWidth-1:0] axi_rid_i,
+    input logic [AxiDataWidth-1:0] axi_rdata_i,
+    input logic [1:0] axi_rresp_i,
+    input logic axi_rlast_i,
+    // settings and descriptors
+    output partition_config_t [NumPartitions-1:0] config_o,
+    output logic [NumPartitions-1:0] admit_enable_o,
+    input logic [NumPartitions-1:0] in_flight_i,
+    output logic [NumPartitions-1:0] descriptor_valid_o,
+    input logic [NumPartitions-1:0] descriptor_ready_i,
+    output descriptor_t [NumPartitions-1:0] descriptor_o,
+    output completion_ring_t [NumPartitions-1:0] completion_ring_o,
+    input logic [NumPartitions-1:0][15:0] completion_producer_i,
+    input logic [NumPartitions-1:0] completion_written_i,
+    input logic [NumPartitions-1:0] completion_error_i,
+    output logic [NumPartitions-1:0] completion_resume_o,
+    // code table
+    output logic table_write_o,
+    output logic [TableAddrWidth-1:0] table_address_o,
+    output table_word_t table_data_o,
+    output logic table_loaded_o,
+    input logic table_fault_i,
+    // refresh queue
+    input logic refresh_valid_i,
+    output logic refresh_ready_o,
+    input refresh_request_t refresh_i,
+    // status and safety counts
+    input logic busy_i,
+    input logic init_done_i,
+    input logic [NumPartitions-1:0][31:0] engine_cycles_i,
+    input logic signed [NumPartitions-1:0][DeficitWidth:0] rank_i,
+    input logic [NumSafetySources-1:0] tmr_events_i,
+    input logic [NumSafetySources-1:0] ecc_corrected_events_i,
+    input logic [NumSafetySources-1:0] ecc_uncorrectable_events_i,
+    output logic scrub_enable_o,
+    output logic quiesce_o,
+    output logic irq_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam int unsigned CounterWidth = 16;
+  localparam int unsigned EventCountWidth = $clog2(NumSafetySources + 2);
+  localparam int unsigned RefreshCountWidth = $clog2(RefreshDepth + 1);
+  localparam logic [ApbAddrWidth-1:0] PartitionBase = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] PartitionEnd = 12'h500;
+  localparam global_index_t EngineCyclesEnd = RegEngineCycles + global_index_t'(NumPartitions);
+
+  typedef struct packed {
+    logic quiesce;
+    logic scrub;
+    logic table_loaded;
+    logic table_fault;
+  } global_state_t;
+
+  // APB decode
+  logic access;
+  logic pready_q;
+  logic [ApbDataWidth-1:0] prdata_q;
+  logic pslverr_q;
+  logic global_hit;
+  logic partition_hit;
+  global_index_t global_index;
+  partition_index_t partition_index;
+  partition_t partition_select;
+  logic mapped;
+  logic access_error;
+  logic write_enable;
+  logic global_write;
+  logic [ApbDataWidth-1:0] global_read;
+  logic [ApbDataWidth-1:0] read_data;
+  logic [ApbDataWidth-1:0] wdata;
+
+  // Global state
+  global_state_t global_d;
+  global_state_t global_q;
+  logic global_mismatch;
+  logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_enable_q;
+  logic [IrqBits-1:0] irq_event;
+  logic [TableAddrWidth-1:0] table_index_q;
+  logic table_write_q;
+  logic [TableAddrWidth-1:0] table_address_q;
+  table_word_t table_data_q;
+  logic table_accept;
+  logic [CounterWidth-1:0] tmr_count_q;
+  logic [CounterWidth-1:0] ecc_corrected_q;
+  logic [CounterWidth-1:0] ecc_uncorrectable_q;
+  logic [EventCountWidth-1:0] tmr_ones;
+  logic [EventCountWidth-1:0] ecc_corrected_ones;
+  logic [EventCountWidth-1:0] ecc_uncorrectable_ones;
+  logic idle;
+  logic own_mismatch;
+  logic unused_pprot;
+
+  // Refresh queue
+  refresh_request_t refresh_head;
+  logic refresh_head_valid;
+  logic refresh_pop;
+  logic [RefreshCountWidth-1:0] refresh_count;
+
+  // Partition wiring
+  logic [NumPartitions-1:0] register_write;
+  logic [NumPartitions-1:0][ApbDataWidth-1:0] register_read;
+  logic [NumPartitions-1:0] apply_request;
+  partition_config_t [NumPartitions-1:0] shadow;
+  logic [NumPartitions-1:0] apply_commit;
+  logic [NumPartitions-1:0] apply_refuse;
+  logic [NumPartitions-1:0] fetch_request;
+  address_t [NumPartitions-1:0] fetch_address;
+  logic [NumPartitions-1:0] fetch_grant;
+  logic [NumPartitions-1:0] beat_valid;
+  logic beat_last;
+  logic beat_error;
+  logic [NumPartitions-1:0] fetch_pending;
+  logic [NumPartitions-1:0] error_event;
+  logic [NumPartitions-1:0] apply_done;
+  logic [NumPartitions-1:0] partition_mismatch;
+  logic apply_mismatch;
+  logic fetch_mismatch;
+  logic fetch_allowed;
+
+  // Count set bits of an event vector
+  function automatic logic [EventCountWidth-1:0] count_ones(input logic [NumSafetySources:0] bits);
+    logic [EventCountWidth-1:0] total;
+    total = '0;
+    for (int i = 0; i <= NumSafetySources; i++) begin
+      total = total + EventCountWidth'(bits[i]);
+    end
+    return total;
+  endfunction
+
+  // Add events to a saturating counter
+  function automatic logic [CounterWidth-1:0] saturate(input logic [CounterWidth-1:0] counter,
+                                                       input logic [EventCountWidth-1:0] events);
+    logic [CounterWidth:0] sum;
+    sum = {1'b0, counter} + (CounterWidth + 1)'(events);
+    return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
+  endfunction
+
+  // Protection is not checked
+  assign unused_pprot = ^apb_pprot_i;
+
+  // Decode the address
+  assign access = apb_psel_i && apb_penable_i;
+  assign wdata = apb_pwdata_i;
+  assign global_index = apb_paddr_i[GlobalIndexWidth+1:2];
+  assign partition_select = apb_paddr_i[PartitionWidth+6:7] - partition_t'(PartitionBase >> 7);
+  assign partition_index = apb_paddr_i[PartitionIndexWidth+1:2];
+  assign global_hit = apb_paddr_i < PartitionBase;
+  assign partition_hit = apb_paddr_i >= PartitionBase && apb_paddr_i < PartitionEnd;
+
+  always_comb begin
+    mapped = 1'b0;
+    if (global_hit) begin
+      mapped = global_index <= RegEccUncorrectable ||
+          (global_index >= RegRefreshCount && global_index < EngineCyclesEnd);
+    end else if (partition_hit) begin
+      mapped = partition_index <= RegRank;
+    end
+  end
+
+  assign access_error = !mapped || apb_paddr_i[1:0] != 2'b00 ||
+      (apb_pwrite_i && apb_pstrb_i != 4'hF);
+
+  // Answer after one wait state so that the read mux is registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      pready_q <= access && !pready_q;
+      if (access && !pready_q) begin
+        prdata_q  <= (apb_pwrite_i || access_error) ? '0 : read_data;
+        pslverr_q <= access_error;
+      end
+    end
+  end
+
+  assign apb_pready_o  = pready_q;
+  assign apb_prdata_o  = prdata_q;
+  assign apb_pslverr_o = pslverr_q;
+  assign write_enable  = access && pready_q && apb_pwrite_i && !pslverr_q;
+  assign global_write  = write_enable && global_hit;
+
+  always_comb begin
+    register_write = '0;
+    register_write[partition_select] = write_enable && partition_hit;
+  end
+
+  // Read mux
+  assign read_data = global_hit ? global_read : register_read[partition_select];
+
+  always_comb begin
+    global_read = '0;
+    unique case (global_index)
+      RegId: global_read = BlockId;
+      RegControl: global_read[1:0] = {global_q.scrub, global_q.quiesce};
+      RegStatus: begin
+        global_read[0] = idle;
+        global_read[1] = global_q.table_loaded;
+        global_read[2] = global_q.table_fault;
+        global_read[3] = init_done_i;
+      end
+      RegIrqStatus: global_read[IrqBits-1:0] = irq_status_q;
+      RegIrqEnable: global_read[IrqBits-1:0] = irq_enable_q;
+      RegTableIndex: global_read[TableAddrWidth-1:0] = table_index_q;
+      RegTmrCount: global_read[CounterWidth-1:0] = tmr_count_q;
+      RegEccCorrected: global_read[CounterWidth-1:0] = ecc_corrected_q;
+      RegEccUncorrectable: global_read[CounterWidth-1:0] = ecc_uncorrectable_q;
+      RegRefreshCount: global_read[RefreshCountWidth-1:0] = refresh_count;
+      RegRefreshHead0: begin
+        if (refresh_head_valid) begin
+          global_read[2:0]  = refresh_head.partition;
+          global_read[6:4]  = refresh_head.channel;
+          global_read[10:8] = refresh_head.address.die;
+          global_read[16]   = refresh_head.reason_step;
+          global_read[17]   = refresh_head.reason_corrected;
+        end
+      end
+      RegRefreshHead1: begin
+        if (refresh_head_valid) begin
+          global_read[11:0]  = refresh_head.address.block;
+          global_read[25:16] = refresh_head.address.page;
+          global_read[30:28] = refresh_head.address.codeword;
+        end
+      end
+      default: begin
+        if (global_index >= RegEngineCycles && global_index < EngineCyclesEnd) begin
+          global_read = engine_cycles_i[global_index-RegEngineCycles];
+        end
+      end
+    endcase
+  end
+
+  // Control and table state
+  assign table_accept = global_write && global_index == RegTableData && !global_q.table_loaded &&
+      table_index_q < TableAddrWidth'(TableWords);
+
+  always_comb begin
+    global_d = global_q;
+    if (global_write && global_index == RegControl) begin
+      global_d.quiesce = wdata[0];
+      global_d.scrub   = wdata[1];
+    end
+    if (global_write && global_index == RegTableControl) begin
+      if (wdata[1] && idle) begin
+        global_d.table_loaded = 1'b0;
+      end
+      if (wdata[0]) begin
+        global_d.table_loaded = 1'b1;
+        global_d.table_fault  = 1'b0;
+      end
+    end
+    if (table_fault_i) begin
+      global_d.table_loaded = 1'b0;
+      global_d.table_fault  = 1'b1;
+    end
+  end
+
+  pgh_tmr_reg #(
+      .Width($bits(global_state_t))
+  ) u_global (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (global_d),
+      .q_o       (global_q),
+      .mismatch_o(global_mismatch)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_index_q <= '0;
+      table_write_q <= 1'b0;
+      table_address_q <= '0;
+      table_data_q <= '0;
+    end else begin
+      table_write_q <= table_accept;
+      if (global_write && global_index == RegTableIndex) begin
+        table_index_q <= wdata[TableAddrWidth-1:0];
+      end else if (table_accept) begin
+        table_index_q <= table_index_q + 1'b1;
+      end
+      if (table_accept) begin
+        table_address_q <= table_index_q;
+        table_data_q <= wdata[TableWordWidth-1:0];
+      end
+    end
+  end
+
+  assign table_write_o = table_write_q;
+  assign table_address_o = table_address_q;
+  assign table_data_o = table_data_q;
+  assign table_loaded_o = global_q.table_loaded;
+  assign quiesce_o = global_q.quiesce;
+  assign scrub_enable_o = global_q.scrub;
+  assign idle = !busy_i && !(|fetch_pending);
+  assign fetch_allowed = init_done_i && !global_q.quiesce;
+
+  // Safety counters
+  assign own_mismatch = global_mismatch || apply_mismatch || fetch_mismatch || |partition_mismatch;
+  assign tmr_ones = count_ones({own_mismatch, tmr_events_i});
+  assign ecc_corrected_ones = count_ones({1'b0, ecc_corrected_events_i});
+  assign ecc_uncorrectable_ones = count_ones({1'b0, ecc_uncorrectable_events_i});
+
+  // A clearing write keeps the events of its own cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmr_count_q <= '0;
+      ecc_corrected_q <= '0;
+      ecc_uncorrectable_q <= '0;
+    end else begin
+      tmr_count_q <= saturate(
+          (global_write && global_index == RegTmrCount) ? '0 : tmr_count_q, tmr_ones
+      );
+      ecc_corrected_q <= saturate(
+          (global_write && global_index == RegEccCorrected) ? '0 : ecc_corrected_q,
+          ecc_corrected_ones
+      );
+      ecc_uncorrectable_q <= saturate(
+          (global_write && global_index == RegEccUncorrectable) ? '0 : ecc_uncorrectable_q,
+          ecc_uncorrectable_ones
+      );
+    end
+  end
+
+  // Interrupt events
+  always_comb begin
+    irq_event = '0;
+    irq_event[IrqRecord+:NumPartitions] = completion_written_i;
+    irq_event[IrqError+:NumPartitions] = error_event;
+    irq_event[IrqRefresh] = refresh_valid_i && refresh_ready_o;
+    irq_event[IrqEccCorrected] = |ecc_corrected_events_i;
+    irq_event[IrqEccUncorrectable] = |ecc_uncorrectable_events_i;
+    irq_event[IrqTmr] = |{own_mismatch, tmr_events_i};
+    irq_event[IrqTableFault] = table_fault_i && !global_q.table_fault;
+    irq_event[IrqApply] = |apply_done;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+    end else begin
+      if (global_write && global_index == RegIrqStatus) begin
+        irq_status_q <= (irq_status_q & ~wdata[IrqBits-1:0]) | irq_event;
+      end else begin
+        irq_status_q <= irq_status_q | irq_event;
+      end
+      if (global_write && global_index == RegIrqEnable) begin
+        irq_enable_q <= wdata[IrqBits-1:0];
+      end
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
+  // Refresh queue
+  assign refresh_pop = global_write && global_index == RegRefreshPop;
+
+  pgh_fifo #(
+      .Width($bits(refresh_request_t)),
+      .Depth(RefreshDepth)
+  ) u_refresh (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(refresh_valid_i),
+      .push_ready_o(refresh_ready_o),
+      .push_data_i (refresh_i),
+      .pop_valid_o (refresh_head_valid),
+      .pop_ready_i (refresh_pop),
+      .pop_data_o  (refresh_head),
+      .count_o     (refresh_count)
+  );
+
+  // Partitions
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition
+    pgh_regs_partition u_partition (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .register_write_i     (register_write[p]),
+        .register_index_i     (partition_index),
+        .register_data_i      (wdata),
+        .register_read_o      (register_read[p]),
+        .table_loaded_i       (global_q.table_loaded),
+        .quiesce_i            (global_q.quiesce),
+        .fetch_allowed_i      (fetch_allowed),
+        .apply_request_o      (apply_request[p]),
+        .shadow_o             (shadow[p]),
+        .config_o             (config_o[p]),
+        .apply_commit_i       (apply_commit[p]),
+        .apply_refuse_i       (apply_refuse[p]),
+        .fetch_request_o      (fetch_request[p]),
+        .fetch_address_o      (fetch_address[p]),
+        .fetch_grant_i        (fetch_grant[p]),
+        .beat_valid_i         (beat_valid[p]),
+        .beat_last_i          (beat_last),
+        .beat_error_i         (beat_error),
+        .beat_data_i          (axi_rdata_i),
+        .fetch_pending_o      (fetch_pending[p]),
+        .admit_enable_o       (admit_enable_o[p]),
+        .in_flight_i          (in_flight_i[p]),
+        .descriptor_valid_o   (descriptor_valid_o[p]),
+        .descriptor_ready_i   (descriptor_ready_i[p]),
+        .descriptor_o         (descriptor_o[p]),
+        .completion_ring_o    (completion_ring_o[p]),
+        .completion_producer_i(completion_producer_i[p]),
+        .completion_error_i   (completion_error_i[p]),
+        .completion_resume_o  (completion_resume_o[p]),
+        .rank_i               (rank_i[p]),
+        .error_event_o        (error_event[p]),
+        .apply_done_o         (apply_done[p]),
+        .tmr_mismatch_o       (partition_mismatch[p])
+    );
+  end
+
+  // Apply check
+  pgh_regs_apply u_apply (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .request_i     (apply_request),
+      .shadow_i      (shadow),
+      .active_i      (config_o),
+      .commit_o      (apply_commit),
+      .refuse_o      (apply_refuse),
+      .tmr_mismatch_o(apply_mismatch)
+  );
+
+  // Descriptor fetch
+  pgh_regs_fetch u_fetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .request_i     (fetch_request),
+      .address_i     (fetch_address),
+      .grant_o       (fetch_grant),
+      .beat_valid_o  (beat_valid),
+      .beat_last_o   (beat_last),
+      .beat_error_o  (beat_error),
+      .axi_arvalid_o (axi_arvalid_o),
+      .axi_arready_i (axi_arready_i),
+      .axi_arid_o    (axi_arid_o),
+      .axi_araddr_o  (axi_araddr_o),
+      .axi_arlen_o   (axi_arlen_o),
+      .axi_arsize_o  (axi_arsize_o),
+      .axi_arburst_o (axi_arburst_o),
+      .axi_rvalid_i  (axi_rvalid_i),
+      .axi_rready_o  (axi_rready_o),
+      .axi_rid_i     (axi_rid_i),
+      .axi_rresp_i   (axi_rresp_i),
+      .axi_rlast_i   (axi_rlast_i),
+      .tmr_mismatch_o(fetch_mismatch)
+  );
+
+  // Bus rules
+  `PGH_ASSERT_KNOWN(ApbSelectKnown, apb_psel_i)
+  `PGH_ASSERT(ApbStableAddress, apb_psel_i && apb_penable_i && !apb_pready_o |=> $stable
+                                (apb_paddr_i) && $stable(apb_pwrite_i))
+  `PGH_ASSERT(TableWriteInRange, table_write_o |-> table_address_o < TableAddrWidth'(TableWords))
+  `PGH_ASSERT_KNOWN(IrqKnown, irq_o)
+
+endmodule

@@ -1,0 +1,117 @@
+// Settings apply check
+
+module pgh_regs_apply
+  import pgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NumPartitions-1:0] request_i,
+    input partition_config_t [NumPartitions-1:0] shadow_i,
+    input partition_config_t [NumPartitions-1:0] active_i,
+    output logic [NumPartitions-1:0] commit_o,
+    output logic [NumPartitions-1:0] refuse_o,
+    output logic tmr_mismatch_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam int unsigned ReserveSumWidth = QuotaWidth + PartitionWidth;
+  localparam logic [ContextWidth:0] RegionLimit = (ContextWidth + 1)'(NumHostContexts);
+
+  typedef struct packed {
+    logic valid;
+    partition_t partition;
+  } select_t;
+
+  select_t select_d;
+  select_t select_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  partition_config_t candidate;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ReserveSumWidth-1:0] reserve_sum;
+  logic [ContextWidth+1:0] candidate_end;
+  logic [NumPartitions-1:0] overlap;
+  iteration_t costly_limit;
+  logic [CycleCountWidth+1:0] step_cost;
+  logic reserve_refused;
+  logic region_refused;
+  logic zero_refused;
+  logic budget_refused;
+  logic refused;
+
+  // Pick the lowest waiting partition, one check every other cycle
+  always_comb begin
+    select_d = '0;
+    if (!select_q.valid) begin
+      for (int p = NumPartitions - 1; p >= 0; p--) begin
+        if (request_i[p]) begin
+          select_d.valid = 1'b1;
+          select_d.partition = partition_t'(p);
+        end
+      end
+    end
+  end
+
+  pgh_tmr_reg #(
+      .Width($bits(select_t))
+  ) u_select (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (select_d),
+      .q_o       (select_q),
+      .mismatch_o(tmr_mismatch_o)
+  );
+
+  assign candidate = shadow_i[select_q.partition];
+
+  // Sum reserves with the other partitions' active values
+  always_comb begin
+    reserve_sum = ReserveSumWidth'(candidate.reserve);
+    for (int p = 0; p < NumPartitions; p++) begin
+      if (partition_t'(p) != select_q.partition) begin
+        reserve_sum = reserve_sum + ReserveSumWidth'(active_i[p].reserve);
+      end
+    end
+  end
+
+  // Compare regions with every other enabled partition
+  assign candidate_end = (ContextWidth + 2)'(candidate.region_base) +
+      (ContextWidth + 2)'(candidate.region_size);
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      overlap[p] = partition_t'(p) != select_q.partition && active_i[p].enable &&
+          candidate.region_size != '0 && active_i[p].region_size != '0 &&
+          (ContextWidth + 2)'(candidate.region_base) <
+          (ContextWidth + 2)'(active_i[p].region_base) +
+          (ContextWidth + 2)'(active_i[p].region_size) &&
+          (ContextWidth + 2)'(active_i[p].region_base) < candidate_end;
+    end
+  end
+
+  // Cost of the most expensive enabled step
+  assign costly_limit = (candidate.soft_enable && candidate.soft_limit > candidate.hard_limit) ?
+      candidate.soft_limit : candidate.hard_limit;
+  assign step_cost = max_cost(costly_limit);
+
+  assign reserve_refused = reserve_sum > ReserveSumWidth'(NumBuffers) ||
+      candidate.reserve > candidate.quota;
+  assign region_refused = candidate_end > (ContextWidth + 2)'(RegionLimit) || |overlap;
+  assign zero_refused = candidate.engine_mask == '0 || candidate.weight == '0 ||
+      candidate.hard_limit == '0 || (candidate.soft_enable && candidate.soft_limit == '0);
+  assign budget_refused = candidate.scrub_budget != '0 &&
+      candidate.scrub_budget < (CycleCountWidth + 4)'(step_cost);
+  assign refused = reserve_refused || region_refused || zero_refused || budget_refused;
+
+  // Report the outcome to the selected partition
+  always_comb begin
+    commit_o = '0;
+    refuse_o = '0;
+    if (select_q.valid) begin
+      commit_o[select_q.partition] = !refused;
+      refuse_o[select_q.partition] = refused;
+    end
+  end
+
+  `PGH_ASSERT(OneOutcome, $onehot0(commit_o | refuse_o))
+
+endmodule

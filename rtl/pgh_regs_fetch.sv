@@ -1,0 +1,125 @@
+// Descriptor fetch port
+
+module pgh_regs_fetch
+  import pgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // partition requests
+    input logic [NumPartitions-1:0] request_i,
+    input address_t [NumPartitions-1:0] address_i,
+    output logic [NumPartitions-1:0] grant_o,
+    output logic [NumPartitions-1:0] beat_valid_o,
+    output logic beat_last_o,
+    output logic beat_error_o,
+    // AXI4 read channels
+    output logic axi_arvalid_o,
+    input logic axi_arready_i,
+    output logic [AxiIdWidth-1:0] axi_arid_o,
+    output address_t axi_araddr_o,
+    output logic [AxiLenWidth-1:0] axi_arlen_o,
+    output logic [2:0] axi_arsize_o,
+    output logic [1:0] axi_arburst_o,
+    input logic axi_rvalid_i,
+    output logic axi_rready_o,
+    input logic [AxiIdWidth-1:0] axi_rid_i,
+    input logic [1:0] axi_rresp_i,
+    input logic axi_rlast_i,
+    output logic tmr_mismatch_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [1:0] RespOkay = 2'b00;
+
+  typedef struct packed {
+    logic valid;
+    partition_t partition;
+    address_t address;
+  } request_t;
+
+  request_t request_d;
+  request_t request_q;
+  partition_t pointer_q;
+  logic active_q;
+  logic load;
+  logic pick_valid;
+  partition_t pick;
+  partition_t candidate;
+
+  // Round robin from the partition after the last grant
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    candidate = '0;
+    for (int offset = NumPartitions - 1; offset >= 0; offset--) begin
+      candidate = pointer_q + partition_t'(offset);
+      if (request_i[candidate]) begin
+        pick_valid = 1'b1;
+        pick = candidate;
+      end
+    end
+  end
+
+  // Load the address register once it is free
+  assign load = active_q && (!request_q.valid || axi_arready_i);
+
+  always_comb begin
+    request_d = request_q;
+    if (load) begin
+      request_d.valid = pick_valid;
+      request_d.partition = pick;
+      request_d.address = address_i[pick];
+    end
+  end
+
+  pgh_tmr_reg #(
+      .Width($bits(request_t))
+  ) u_request (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (request_d),
+      .q_o       (request_q),
+      .mismatch_o(tmr_mismatch_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_q <= '0;
+      active_q  <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+      if (load && pick_valid) begin
+        pointer_q <= pick + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    grant_o = '0;
+    grant_o[pick] = load && pick_valid;
+  end
+
+  assign axi_arvalid_o = request_q.valid;
+  assign axi_arid_o = AxiIdWidth'(request_q.partition);
+  assign axi_araddr_o = request_q.address;
+  assign axi_arlen_o = AxiLenWidth'(1);
+  assign axi_arsize_o = 3'($clog2(AxiStrbWidth));
+  assign axi_arburst_o = BurstIncr;
+
+  // Route read beats by ID
+  assign axi_rready_o = active_q;
+  always_comb begin
+    beat_valid_o = '0;
+    beat_valid_o[axi_rid_i[PartitionWidth-1:0]] = axi_rvalid_i && axi_rready_o;
+  end
+  assign beat_last_o  = axi_rlast_i;
+  assign beat_error_o = axi_rresp_i != RespOkay;
+
+  `PGH_ASSERT_STABLE(ArStable, axi_arvalid_o, axi_arready_i, {axi_arid_o, axi_araddr_o})
+  `PGH_ASSERT(ReadIdKnown, axi_rvalid_i |-> axi_rid_i < AxiIdWidth'(NumPartitions))
+  `PGH_ASSERT_KNOWN(ReadValidKnown, axi_rvalid_i)
+  `PGH_ASSERT_KNOWN(AddressReadyKnown, axi_arready_i)
+
+endmodule

@@ -8,3 +8,6 @@ lint_off -rule SYNCASYNCNET
 
 // The arbiter shares the decoder's file list but not its package
 lint_off -rule UNUSEDPARAM -file "*rtl/pgh_bch_pkg.sv"
+
+// Status outputs that the top does not use are left open on purpose
+lint_off -rule PINCONNECTEMPTY -file "*rtl/pgh_top.sv"

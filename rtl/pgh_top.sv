@@ -1,0 +1,542 @@
+// Pronghorn-LDPC read subsystem
+
+module pgh_top
+  import pgh_pkg::*;
+(
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
+  // APB4 registers
+  input  logic                                         apb_psel_i,
+  input  logic                                         apb_penable_i,
+  input  logic                                         apb_pwrite_i,
+  input  logic [ApbAddrWidth-1:0]                      apb_paddr_i,
+  input  logic [ApbDataWidth-1:0]                      apb_pwdata_i,
+  input  logic [3:0]                                   apb_pstrb_i,
+  input  logic [2:0]                                   apb_pprot_i,
+  output logic                                         apb_pready_o,
+  output logic [ApbDataWidth-1:0]                      apb_prdata_o,
+  output logic                                         apb_pslverr_o,
+  // AXI4 manager, write channels
+  output logic                                         axi_awvalid_o,
+  input  logic                                         axi_awready_i,
+  output logic [AxiIdWidth-1:0]                        axi_awid_o,
+  output address_t                                     axi_awaddr_o,
+  output logic [AxiLenWidth-1:0]                       axi_awlen_o,
+  output logic [2:0]                                   axi_awsize_o,
+  output logic [1:0]                                   axi_awburst_o,
+  output logic                                         axi_wvalid_o,
+  input  logic                                         axi_wready_i,
+  output logic [AxiDataWidth-1:0]                      axi_wdata_o,
+  output logic [AxiStrbWidth-1:0]                      axi_wstrb_o,
+  output logic                                         axi_wlast_o,
+  input  logic                                         axi_bvalid_i,
+  output logic                                         axi_bready_o,
+  input  logic [AxiIdWidth-1:0]                        axi_bid_i,
+  input  logic [1:0]                                   axi_bresp_i,
+  // AXI4 manager, read channels
+  output logic                                         axi_arvalid_o,
+  input  logic                                         axi_arready_i,
+  output logic [AxiIdWidth-1:0]                        axi_arid_o,
+  output address_t                                     axi_araddr_o,
+  output logic [AxiLenWidth-1:0]                       axi_arlen_o,
+  output logic [2:0]                                   axi_arsize_o,
+  output logic [1:0]                                   axi_arburst_o,
+  input  logic                                         axi_rvalid_i,
+  output logic                                         axi_rready_o,
+  input  logic [AxiIdWidth-1:0]                        axi_rid_i,
+  input  logic [AxiDataWidth-1:0]                      axi_rdata_i,
+  input  logic [1:0]                                   axi_rresp_i,
+  input  logic                                         axi_rlast_i,
+  // NAND channel ports
+  output logic [NumChannels-1:0]                       chan_req_valid_o,
+  input  logic [NumChannels-1:0]                       chan_req_ready_i,
+  output nand_request_t [NumChannels-1:0]              chan_req_o,
+  input  logic [NumChannels-1:0]                       chan_data_valid_i,
+  output logic [NumChannels-1:0]                       chan_data_ready_o,
+  input  logic [NumChannels-1:0][ChannelBeatWidth-1:0] chan_data_i,
+  input  logic [NumChannels-1:0]                       chan_data_last_i,
+  input  logic [NumChannels-1:0]                       chan_data_error_i,
+  // Interrupt
+  output logic                                         irq_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam int unsigned NumSafetySources = 6 + NumEngines + NumBch;
+
+  logic rst_n;
+
+  // Settings and status
+  partition_config_t [NumPartitions-1:0] config_active;
+  completion_ring_t [NumPartitions-1:0] completion_ring;
+  logic [NumPartitions-1:0] admit_enable;
+  logic [NumPartitions-1:0] in_flight;
+  logic quiesce;
+  logic scrub_enable;
+  logic ladder_idle;
+  logic chan_idle;
+  logic cpl_idle;
+  logic busy;
+
+  // Descriptors
+  logic [NumPartitions-1:0] descriptor_valid;
+  logic [NumPartitions-1:0] descriptor_ready;
+  descriptor_t [NumPartitions-1:0] descriptor;
+
+  // Code table
+  logic table_write;
+  logic [TableAddrWidth-1:0] table_address;
+  table_word_t table_data;
+  logic table_loaded;
+  logic [NumEngines-1:0] table_fault;
+
+  // Refresh queue
+  logic refresh_valid;
+  logic refresh_ready;
+  refresh_request_t refresh;
+
+  // Buffer reservation and release
+  logic [NumPartitions-1:0] can_reserve;
+  logic reserve_valid;
+  partition_t reserve_partition;
+  buffer_t reserve_buffer;
+  logic release_valid;
+  buffer_t release_buffer;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] buffers_held;
+  logic [BufferWidth:0] buffers_free;
+
+  // Read commands
+  logic [NumChannels-1:0] command_valid;
+  logic [NumChannels-1:0] command_ready;
+  read_command_t [NumChannels-1:0] command;
+  logic [NumChannels-1:0] chan_command_valid;
+  logic [NumChannels-1:0] chan_command_ready;
+
+  // Buffer writes and read completions
+  logic [NumChannels-1:0] write_valid;
+  buffer_write_t [NumChannels-1:0] buffer_write;
+  logic read_done_valid;
+  logic read_done_ready;
+  read_done_t read_done;
+
+  // Matcher
+  logic ready_valid;
+  logic ready_ready;
+  read_verdict_t ready;
+  logic load_valid;
+  logic load_ready;
+  load_command_t load;
+  logic [NumPartitions-1:0][31:0] engine_cycles;
+  logic signed [NumPartitions-1:0][DeficitWidth:0] rank;
+
+  // Engine ports
+  logic [NumEngines-1:0] engine_free;
+  logic [NumEngines-1:0] engine_load_valid;
+  logic [NumEngines-1:0] engine_load_ready;
+  logic [NumEngines-1:0] engine_load_first;
+  logic [NumEngines-1:0] engine_load_last;
+  decode_job_t [NumEngines-1:0] engine_load_job;
+  logic [NumEngines-1:0][Circulant*LlrWidth-1:0] engine_load_llr;
+  logic [NumEngines-1:0] engine_load_error;
+  logic [NumEngines-1:0] engine_load_start;
+  logic [NumEngines-1:0] unload_valid;
+  logic [NumEngines-1:0] unload_ready;
+  unload_header_t [NumEngines-1:0] unload_header;
+  logic [NumEngines-1:0] unload_first;
+  logic [NumEngines-1:0] unload_last;
+  logic [NumEngines-1:0][UnloadWidth-1:0] unload_data;
+  logic [NumEngines-1:0] decode_valid;
+  logic [NumEngines-1:0] decode_ready;
+  decode_result_t [NumEngines-1:0] decode;
+  logic [NumEngines-1:0] usage_valid;
+  engine_usage_t [NumEngines-1:0] usage;
+  logic [NumEngines-1:0] engine_busy;
+  partition_t [NumEngines-1:0] engine_partition;
+  logic [NumEngines-1:0] engine_init_done;
+
+  // BCH decoders
+  logic [NumBch-1:0] bch_in_valid;
+  logic [NumBch-1:0] bch_in_ready;
+  unload_header_t [NumBch-1:0] bch_in_header;
+  logic [NumBch-1:0] bch_in_first;
+  logic [NumBch-1:0] bch_in_last;
+  logic [NumBch-1:0][UnloadWidth-1:0] bch_in_data;
+  logic [NumBch-1:0] sector_valid;
+  logic [NumBch-1:0] sector_ready;
+  context_t [NumBch-1:0] sector_context;
+  logic [NumBch-1:0] sector_last;
+  logic [NumBch-1:0][AxiDataWidth-1:0] sector_data;
+  logic [NumBch-1:0] bch_valid;
+  logic [NumBch-1:0] bch_ready;
+  bch_result_t [NumBch-1:0] bch_result;
+
+  // Slots and retirement
+  logic open_valid;
+  logic open_ready;
+  slot_open_t open;
+  logic finish_valid;
+  logic finish_ready;
+  slot_finish_t finish;
+  logic retire_valid;
+  context_t retire_context;
+  logic [NumPartitions-1:0][15:0] completion_producer;
+  logic [NumPartitions-1:0] completion_written;
+  logic [NumPartitions-1:0] completion_error;
+  logic [NumPartitions-1:0] completion_resume;
+
+  // Safety events
+  logic [NumSafetySources-1:0] tmr_events;
+  logic [NumSafetySources-1:0] ecc_corrected_events;
+  logic [NumSafetySources-1:0] ecc_uncorrectable_events;
+
+  // Synchronize reset release
+  pgh_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  // Registers and descriptor prefetch
+  pgh_regs u_regs (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .apb_psel_i           (apb_psel_i),
+    .apb_penable_i        (apb_penable_i),
+    .apb_pwrite_i         (apb_pwrite_i),
+    .apb_paddr_i          (apb_paddr_i),
+    .apb_pwdata_i         (apb_pwdata_i),
+    .apb_pstrb_i          (apb_pstrb_i),
+    .apb_pprot_i          (apb_pprot_i),
+    .apb_pready_o         (apb_pready_o),
+    .apb_prdata_o         (apb_prdata_o),
+    .apb_pslverr_o        (apb_pslverr_o),
+    .axi_arvalid_o        (axi_arvalid_o),
+    .axi_arready_i        (axi_arready_i),
+    .axi_arid_o           (axi_arid_o),
+    .axi_araddr_o         (axi_araddr_o),
+    .axi_arlen_o          (axi_arlen_o),
+    .axi_arsize_o         (axi_arsize_o),
+    .axi_arburst_o        (axi_arburst_o),
+    .axi_rvalid_i         (axi_rvalid_i),
+    .axi_rready_o         (axi_rready_o),
+    .axi_rid_i            (axi_rid_i),
+    .axi_rdata_i          (axi_rdata_i),
+    .axi_rresp_i          (axi_rresp_i),
+    .axi_rlast_i          (axi_rlast_i),
+    .config_o             (config_active),
+    .admit_enable_o       (admit_enable),
+    .in_flight_i          (in_flight),
+    .descriptor_valid_o   (descriptor_valid),
+    .descriptor_ready_i   (descriptor_ready),
+    .descriptor_o         (descriptor),
+    .completion_ring_o    (completion_ring),
+    .completion_producer_i(completion_producer),
+    .completion_written_i (completion_written),
+    .completion_error_i   (completion_error),
+    .completion_resume_o  (completion_resume),
+    .table_write_o        (table_write),
+    .table_address_o      (table_address),
+    .table_data_o         (table_data),
+    .table_loaded_o       (table_loaded),
+    .table_fault_i        (|table_fault),
+    .refresh_valid_i      (refresh_valid),
+    .refresh_ready_o      (refresh_ready),
+    .refresh_i            (refresh),
+    .busy_i               (busy),
+    .init_done_i          (&engine_init_done),
+    .engine_cycles_i      (engine_cycles),
+    .rank_i               (rank),
+    .tmr_events_i         (tmr_events),
+    .ecc_corrected_events_i(ecc_corrected_events),
+    .ecc_uncorrectable_events_i(ecc_uncorrectable_events),
+    .scrub_enable_o       (scrub_enable),
+    .quiesce_o            (quiesce),
+    .irq_o                (irq_o)
+  );
+
+  // Recovery ladder and contexts
+  pgh_ladder u_ladder (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .config_i           (config_active),
+    .admit_enable_i     (admit_enable),
+    .scrub_enable_i     (scrub_enable),
+    .descriptor_valid_i (descriptor_valid),
+    .descriptor_ready_o (descriptor_ready),
+    .descriptor_i       (descriptor),
+    .patrol_valid_i     ('0),
+    .patrol_ready_o     (),
+    .patrol_channel_i   ('0),
+    .patrol_address_i   ('0),
+    .can_reserve_i      (can_reserve),
+    .reserve_valid_o    (reserve_valid),
+    .reserve_partition_o(reserve_partition),
+    .reserve_buffer_i   (reserve_buffer),
+    .release_valid_o    (release_valid),
+    .release_buffer_o   (release_buffer),
+    .command_valid_o    (command_valid),
+    .command_ready_i    (command_ready),
+    .command_o          (command),
+    .read_done_valid_i  (read_done_valid),
+    .read_done_ready_o  (read_done_ready),
+    .read_done_i        (read_done),
+    .decode_valid_i     (decode_valid),
+    .decode_ready_o     (decode_ready),
+    .decode_i           (decode),
+    .bch_valid_i        (bch_valid),
+    .bch_ready_o        (bch_ready),
+    .bch_i              (bch_result),
+    .retire_valid_i     (retire_valid),
+    .retire_context_i   (retire_context),
+    .ready_valid_o      (ready_valid),
+    .ready_ready_i      (ready_ready),
+    .ready_o            (ready),
+    .open_valid_o       (open_valid),
+    .open_ready_i       (open_ready),
+    .open_o             (open),
+    .finish_valid_o     (finish_valid),
+    .finish_ready_i     (finish_ready),
+    .finish_o           (finish),
+    .refresh_valid_o    (refresh_valid),
+    .refresh_ready_i    (refresh_ready),
+    .refresh_o          (refresh),
+    .in_flight_o        (in_flight),
+    .idle_o             (ladder_idle),
+    .ecc_corrected_o    (ecc_corrected_events[0]),
+    .ecc_uncorrectable_o(ecc_uncorrectable_events[0]),
+    .tmr_mismatch_o     (tmr_events[0])
+  );
+
+  // Hold new channel requests while quiescing
+  assign chan_command_valid = command_valid & {NumChannels{!quiesce}};
+  assign command_ready = chan_command_ready & {NumChannels{!quiesce}};
+
+  // Channel ports
+  pgh_chan u_chan (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .command_valid_i    (chan_command_valid),
+    .command_ready_o    (chan_command_ready),
+    .command_i          (command),
+    .chan_req_valid_o   (chan_req_valid_o),
+    .chan_req_ready_i   (chan_req_ready_i),
+    .chan_req_o         (chan_req_o),
+    .chan_data_valid_i  (chan_data_valid_i),
+    .chan_data_ready_o  (chan_data_ready_o),
+    .chan_data_i        (chan_data_i),
+    .chan_data_last_i   (chan_data_last_i),
+    .chan_data_error_i  (chan_data_error_i),
+    .write_valid_o      (write_valid),
+    .write_o            (buffer_write),
+    .done_valid_o       (read_done_valid),
+    .done_ready_i       (read_done_ready),
+    .done_o             (read_done),
+    .idle_o             (chan_idle),
+    .ecc_corrected_o    (ecc_corrected_events[1]),
+    .ecc_uncorrectable_o(ecc_uncorrectable_events[1]),
+    .tmr_mismatch_o     (tmr_events[1])
+  );
+
+  // Codeword buffers and LUTs
+  pgh_llr u_llr (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .config_i            (config_active),
+    .can_reserve_o       (can_reserve),
+    .reserve_valid_i     (reserve_valid),
+    .reserve_partition_i (reserve_partition),
+    .reserve_buffer_o    (reserve_buffer),
+    .write_valid_i       (write_valid),
+    .write_i             (buffer_write),
+    .release_valid_i     (release_valid),
+    .release_buffer_i    (release_buffer),
+    .load_valid_i        (load_valid),
+    .load_ready_o        (load_ready),
+    .load_i              (load),
+    .engine_load_valid_o (engine_load_valid),
+    .engine_load_ready_i (engine_load_ready),
+    .engine_load_first_o (engine_load_first),
+    .engine_load_last_o  (engine_load_last),
+    .engine_load_job_o   (engine_load_job),
+    .engine_load_llr_o   (engine_load_llr),
+    .engine_load_error_o (engine_load_error),
+    .held_o              (buffers_held),
+    .free_count_o        (buffers_free),
+    .ecc_corrected_o     (ecc_corrected_events[2]),
+    .ecc_uncorrectable_o (ecc_uncorrectable_events[2]),
+    .tmr_mismatch_o      (tmr_events[2])
+  );
+
+  // Engine matcher
+  pgh_match u_match (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .config_i           (config_active),
+    .ready_valid_i      (ready_valid),
+    .ready_ready_o      (ready_ready),
+    .ready_i            (ready),
+    .engine_free_i      (engine_free),
+    .engine_load_start_i(engine_load_start),
+    .usage_valid_i      (usage_valid),
+    .usage_i            (usage),
+    .busy_i             (engine_busy),
+    .busy_partition_i   (engine_partition),
+    .load_valid_o       (load_valid),
+    .load_ready_i       (load_ready),
+    .load_o             (load),
+    .engine_cycles_o    (engine_cycles),
+    .rank_o             (rank),
+    .decision_o         (),
+    .tmr_mismatch_o     (tmr_events[3])
+  );
+
+  assign ecc_corrected_events[3] = 1'b0;
+  assign ecc_uncorrectable_events[3] = 1'b0;
+  assign engine_load_start = engine_load_valid & engine_load_ready & engine_load_first;
+
+  // LDPC engines
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
+    pgh_ldpc u_ldpc (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .table_write_i      (table_write),
+      .table_address_i    (table_address),
+      .table_data_i       (table_data),
+      .table_loaded_i     (table_loaded),
+      .table_fault_o      (table_fault[engine]),
+      .init_done_o        (engine_init_done[engine]),
+      .input_free_o       (engine_free[engine]),
+      .load_valid_i       (engine_load_valid[engine]),
+      .load_ready_o       (engine_load_ready[engine]),
+      .load_first_i       (engine_load_first[engine]),
+      .load_last_i        (engine_load_last[engine]),
+      .load_job_i         (engine_load_job[engine]),
+      .load_llr_i         (engine_load_llr[engine]),
+      .load_error_i       (engine_load_error[engine]),
+      .unload_valid_o     (unload_valid[engine]),
+      .unload_ready_i     (unload_ready[engine]),
+      .unload_header_o    (unload_header[engine]),
+      .unload_first_o     (unload_first[engine]),
+      .unload_last_o      (unload_last[engine]),
+      .unload_data_o      (unload_data[engine]),
+      .result_valid_o     (decode_valid[engine]),
+      .result_ready_i     (decode_ready[engine]),
+      .result_o           (decode[engine]),
+      .usage_valid_o      (usage_valid[engine]),
+      .usage_o            (usage[engine]),
+      .busy_o             (engine_busy[engine]),
+      .busy_partition_o   (engine_partition[engine]),
+      .ecc_corrected_o    (ecc_corrected_events[6+engine]),
+      .ecc_uncorrectable_o(ecc_uncorrectable_events[6+engine]),
+      .tmr_mismatch_o     (tmr_events[6+engine])
+    );
+  end
+
+  // Route whole codewords to the BCH decoders
+  pgh_bch_arb u_bch_arb (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .engine_valid_i (unload_valid),
+    .engine_ready_o (unload_ready),
+    .engine_header_i(unload_header),
+    .engine_first_i (unload_first),
+    .engine_last_i  (unload_last),
+    .engine_data_i  (unload_data),
+    .bch_valid_o    (bch_in_valid),
+    .bch_ready_i    (bch_in_ready),
+    .bch_header_o   (bch_in_header),
+    .bch_first_o    (bch_in_first),
+    .bch_last_o     (bch_in_last),
+    .bch_data_o     (bch_in_data),
+    .tmr_mismatch_o (tmr_events[5])
+  );
+
+  // BCH decoders
+  for (genvar decoder = 0; decoder < NumBch; decoder++) begin : g_bch
+    pgh_bch u_bch (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .in_valid_i         (bch_in_valid[decoder]),
+      .in_ready_o         (bch_in_ready[decoder]),
+      .in_header_i        (bch_in_header[decoder]),
+      .in_first_i         (bch_in_first[decoder]),
+      .in_last_i          (bch_in_last[decoder]),
+      .in_data_i          (bch_in_data[decoder]),
+      .sector_valid_o     (sector_valid[decoder]),
+      .sector_ready_i     (sector_ready[decoder]),
+      .sector_context_o   (sector_context[decoder]),
+      .sector_last_o      (sector_last[decoder]),
+      .sector_data_o      (sector_data[decoder]),
+      .result_valid_o     (bch_valid[decoder]),
+      .result_ready_i     (bch_ready[decoder]),
+      .result_o           (bch_result[decoder]),
+      .ecc_corrected_o    (ecc_corrected_events[6+NumEngines+decoder]),
+      .ecc_uncorrectable_o(ecc_uncorrectable_events[6+NumEngines+decoder]),
+      .tmr_mismatch_o     (tmr_events[6+NumEngines+decoder])
+    );
+  end
+
+  // Sector writes and in-order completion
+  pgh_cpl u_cpl (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .config_i             (config_active),
+    .completion_ring_i    (completion_ring),
+    .completion_resume_i  (completion_resume),
+    .open_valid_i         (open_valid),
+    .open_ready_o         (open_ready),
+    .open_i               (open),
+    .finish_valid_i       (finish_valid),
+    .finish_ready_o       (finish_ready),
+    .finish_i             (finish),
+    .sector_valid_i       (sector_valid),
+    .sector_ready_o       (sector_ready),
+    .sector_context_i     (sector_context),
+    .sector_last_i        (sector_last),
+    .sector_data_i        (sector_data),
+    .axi_awvalid_o        (axi_awvalid_o),
+    .axi_awready_i        (axi_awready_i),
+    .axi_awid_o           (axi_awid_o),
+    .axi_awaddr_o         (axi_awaddr_o),
+    .axi_awlen_o          (axi_awlen_o),
+    .axi_awsize_o         (axi_awsize_o),
+    .axi_awburst_o        (axi_awburst_o),
+    .axi_wvalid_o         (axi_wvalid_o),
+    .axi_wready_i         (axi_wready_i),
+    .axi_wdata_o          (axi_wdata_o),
+    .axi_wstrb_o          (axi_wstrb_o),
+    .axi_wlast_o          (axi_wlast_o),
+    .axi_bvalid_i         (axi_bvalid_i),
+    .axi_bready_o         (axi_bready_o),
+    .axi_bid_i            (axi_bid_i),
+    .axi_bresp_i          (axi_bresp_i),
+    .retire_valid_o       (retire_valid),
+    .retire_context_o     (retire_context),
+    .completion_producer_o(completion_producer),
+    .completion_written_o (completion_written),
+    .completion_error_o   (completion_error),
+    .idle_o               (cpl_idle),
+    .ecc_corrected_o      (ecc_corrected_events[4]),
+    .ecc_uncorrectable_o  (ecc_uncorrectable_events[4]),
+    .tmr_mismatch_o       (tmr_events[4])
+  );
+
+  assign ecc_corrected_events[5] = 1'b0;
+  assign ecc_uncorrectable_events[5] = 1'b0;
+
+  // Summarize activity for the idle status
+  assign busy = !(ladder_idle && chan_idle && cpl_idle) || (|engine_busy) || (|unload_valid)
+              || (|sector_valid) || (|engine_load_valid);
+
+  // Quotas are never exceeded
+  for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_quota_check
+    `PGH_ASSERT(QuotaHeld, buffers_held[partition] <= config_active[partition].quota, clk_i, rst_n)
+  end
+  `PGH_ASSERT(BuffersConserved, buffers_free <= (BufferWidth + 1)'(NumBuffers), clk_i, rst_n)
+
+  // Interface checks
+  `PGH_ASSERT(ChannelRequestKnown, !$isunknown(chan_req_valid_o), clk_i, rst_n)
+  `PGH_ASSERT(AxiWriteValidKnown, !$isunknown({axi_awvalid_o, axi_wvalid_o, axi_arvalid_o}), clk_i,
+              rst_n)
+
+endmodule

@@ -1,0 +1,13 @@
+`verilator_config
+
+// Models keep their state in variables updated in order within one clock process
+lint_off -rule BLKSEQ -file "*dv/top/*"
+lint_off -rule PROCASSINIT -file "*dv/top/*"
+
+// Helpers take int arguments and use only their low bits
+lint_off -rule UNUSEDSIGNAL -file "*dv/top/*"
+lint_off -rule WIDTHEXPAND -file "*dv/top/*"
+lint_off -rule WIDTHTRUNC -file "*dv/top/*"
+
+// A codeword is 18,944 bits wide, past the default replication limit
+lint_off -rule WIDTHCONCAT -file "*dv/top/*"

@@ -21,14 +21,16 @@ also listed in the known issues of the README.
      - high
      - One read queue per channel and partition. A channel issues round-robin among
        the heads whose partition can reserve a buffer now.
-     - ``test-ladder`` case ``quota_share``. Top-level test not written yet.
+     - ``test-ladder`` case ``quota_share``, ``test-top`` test ``quota`` (two partitions
+       on channel 5, one at quota 1 on a damaged die).
    * - A codeword fails every step and reaches the raw step, BCH fails on it and
        discards it, so the context never completes and retirement hangs.
      - high
      - A raw job is passed through BCH uncorrected and always streamed, and the raw
        step completes as uncorrectable once its write is done.
      - ``test-ldpc`` raw cases, ``test-bch`` raw cases, ``test-ladder`` case
-       ``ladder_steps`` (climbs to step 9). Top-level dead-die test not written yet.
+       ``ladder_steps`` (climbs to step 9), ``test-top`` test ``dead`` (raw data of a
+       dead die checked against the model).
    * - An erased page or a channel error ends a read without an engine load, so its
        buffer is never freed, and a buffer offered anyway sends a stale decode event
        to a reused context.
@@ -37,7 +39,9 @@ also listed in the known issues of the README.
        the buffer ready for the matcher, any other outcome releases it. Events carry
        context and step and are checked against the context state.
      - ``test-ladder`` case ``erased_burst`` (twenty in a row at quota 2),
-       ``test-llr`` release checks, release-once assertions in ``pgh_llr``.
+       ``test-llr`` release checks, release-once assertions in ``pgh_llr``,
+       ``test-top`` test ``erased`` (ten erased pages and ten channel errors in a row at
+       quota 2).
    * - Deficits charged only while decoding let one partition book the spare input
        half of every engine with long soft decodes, and the others fall below their
        share.
@@ -75,8 +79,8 @@ also listed in the known issues of the README.
      - high
      - The interconnect and sequencers must be reset with the block. Quiesce drains
        everything before a reset of the block alone.
-     - ``test-cpl`` resets at each AXI phase with the memory model reset too.
-       Top-level reset and quiesce tests not written yet.
+     - ``test-top`` tests ``reset`` (reset after AW, in mid-W, waiting for B and with AR
+       outstanding, then an access in the first cycle after reset) and ``quiesce``.
    * - A partition with a private engine is charged for engines nobody else uses, and
        its debt grows without bound.
      - medium
@@ -114,7 +118,8 @@ also listed in the known issues of the README.
      - high
      - Host contexts are split into regions set by software, up to 120 for one
        partition, and a sense overlaps the previous transfer.
-     - Throughput run for one partition (``make throughput``), not passing yet.
+     - ``make throughput``: 58.6 corrected user bits per cycle for one partition and
+       58.3 for eight.
    * - Synthesis merges the three identical copies of a triplicated register into one
        flip-flop, so an upset is neither corrected nor counted.
      - high

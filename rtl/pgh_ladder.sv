@@ -59,6 +59,7 @@ module pgh_ladder
     // status
     output logic              [NumPartitions-1:0] in_flight_o,
     output logic                                  idle_o,
+    output logic                                  active_o,
     output logic                                  ecc_corrected_o,
     output logic                                  ecc_uncorrectable_o,
     output logic                                  tmr_mismatch_o
@@ -67,6 +68,7 @@ module pgh_ladder
   `include "pgh_assert.svh"
 
 context_entry_t [NumContexts-1:0] entry_d, entry_q;
+  logic contexts_active;
   logic [NumContexts-1:0] entry_mismatch;
 
   logic start;
@@ -316,7 +318,20 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   end
 
   // Status
+  // A context parked in a read queue or waiting to retire is not active, so a quiesce can
+  // reach idle while reads and completion records are held back.
+  always_comb begin
+    contexts_active = 1'b0;
+    for (int unsigned i = 0; i < NumContexts; i++) begin
+      if (entry_q[i].state inside {ContextReading, ContextDecoding, ContextChecking,
+                                   ContextStranded}) begin
+        contexts_active = 1'b1;
+      end
+    end
+  end
+
   assign idle_o = !(|in_flight_o) && !queues_busy && !events_busy;
+  assign active_o = contexts_active || queues_busy || events_busy;
   assign ecc_corrected_o = descriptor_corrected || link_corrected;
   assign ecc_uncorrectable_o = descriptor_uncorrectable || link_uncorrectable;
   assign tmr_mismatch_o = (|entry_mismatch) || admit_mismatch || queues_mismatch || events_mismatch;

@@ -73,7 +73,7 @@ module pgh_top
   logic [NumPartitions-1:0] in_flight;
   logic quiesce;
   logic scrub_enable;
-  logic ladder_idle;
+  logic ladder_active;
   logic chan_idle;
   logic cpl_idle;
   logic busy;
@@ -301,15 +301,19 @@ module pgh_top
     .refresh_ready_i    (refresh_ready),
     .refresh_o          (refresh),
     .in_flight_o        (in_flight),
-    .idle_o             (ladder_idle),
+    .idle_o             (),
+    .active_o           (ladder_active),
     .ecc_corrected_o    (ecc_corrected_events[0]),
     .ecc_uncorrectable_o(ecc_uncorrectable_events[0]),
     .tmr_mismatch_o     (tmr_events[0])
   );
 
   // Hold new channel requests while quiescing
-  assign chan_command_valid = command_valid & {NumChannels{!quiesce}};
-  assign command_ready = chan_command_ready & {NumChannels{!quiesce}};
+  // The ladder reserves a buffer when it pops a read and offers the command a cycle later,
+  // so only the pop is held back. A command already offered is still taken, to avoid a
+  // reserved buffer waiting behind the quiesce.
+  assign chan_command_valid = command_valid;
+  assign command_ready = chan_command_ready & (command_valid | {NumChannels{!quiesce}});
 
   // Channel ports
   pgh_chan u_chan (
@@ -525,8 +529,8 @@ module pgh_top
   assign ecc_uncorrectable_events[5] = 1'b0;
 
   // Summarize activity for the idle status
-  assign busy = !(ladder_idle && chan_idle && cpl_idle) || (|engine_busy) || (|unload_valid)
-              || (|sector_valid) || (|engine_load_valid);
+  assign busy = ladder_active || !chan_idle || !cpl_idle || (|engine_busy) || (|unload_valid) ||
+      (|sector_valid) || (|engine_load_valid);
 
   // Quotas are never exceeded
   for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_quota_check

@@ -134,6 +134,7 @@ module tb_ladder;
       .refresh_o          (refresh),
       .in_flight_o        (in_flight),
       .idle_o             (idle),
+      .active_o           (),
       .ecc_corrected_o    (ecc_corrected),
       .ecc_uncorrectable_o(ecc_uncorrectable),
       .tmr_mismatch_o     (tmr_mismatch)

@@ -76,5 +76,11 @@ while read -r id outcome; do
     bad=$((bad + 1))
   fi
 done < "$root/results.txt"
+# Allow at most two waivers
+waived=$(grep -c '^M' "$waivers" 2>/dev/null || true)
+if [ "${waived:-0}" -gt 2 ]; then
+  echo "$waived waived mutants, at most 2 are allowed"
+  bad=$((bad + 1))
+fi
 echo "$killed passed, $bad failed"
 [ "$bad" -eq 0 ]

@@ -61,3 +61,4 @@ throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.
 	$(call TOP_RUN,throughput8 throughput1)
 
 UNIT_TESTS += test-top
+UNIT_TESTS += throughput

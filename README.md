@@ -33,23 +33,30 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Feature | State |
 |---|---|
 | LDPC engine: 256 lanes, two circulants per cycle, 6-bit messages, early stop with extension at the limit, double-buffered input and output | built, bit-exact with the model |
-| BCH decoder: 64-bit syndromes, inversion-free Berlekamp-Massey, 32-way Chien search, arbiter of four engines onto two decoders | see known issues |
+| BCH decoder: 64-bit syndromes, inversion-free Berlekamp-Massey, 32-way Chien search, arbiter of four engines onto two decoders | built, checked against the model and galois |
 | Matcher: request-grant-accept with grant passing, weighted deficits with separate bookings | built, bit-exact with the model |
 | Recovery ladder: 128 contexts, per-channel per-partition queues, retries, soft sense, raw step, erased pages | built |
 | Channel ports with the three-sense merge, 16 codeword buffers with quotas and LUTs | built |
-| Registers with shadowed settings, descriptor prefetch, completion unit | see known issues |
-| SECDED on every RAM with clearing sweep and scrubber, TMR control registers | wrappers built and used by every unit |
-| Patrol scrub scheduler, safety counters unit, formal proofs, layout | not built yet |
+| Registers with shadowed settings and apply checks, descriptor prefetch, in-order completion with 0xFF fill | built |
+| SECDED on every RAM with clearing sweep and scrubber, TMR control registers | built in the shared wrappers and used by every unit |
+| Top level with every unit of the main path, end-to-end tests against the model | built |
+| Patrol scrub scheduler, safety counters unit, formal proofs, coverage, layout | not built yet |
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| Corrected user bits per cycle, eight partitions, all channels streaming | at least 47 | 58.3 (63.5 after start-up) | `make throughput` |
+| Corrected user bits per cycle, one partition | at least 47 | 58.6 (63.7 after start-up) | `make throughput` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.984% | `make test-match` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
-| Channel bit error rate for a mean of 4 or fewer iterations | measured | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
-| Corrected user bits per cycle | at least 47 | not measured yet | `make throughput` |
+| BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
+| Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
+
+The throughput runs use pages at the operating point's bit error rate, where the
+model's mean iteration count is 3.78, and count 16,384 data bits per sector completed
+as OK, from the first doorbell to the last completion.
 
 ## Using the repository
 
@@ -71,6 +78,11 @@ scheduling, the wrappers, the testbench models and the design review.
 
 | Item | Reason |
 |---|---|
-| Top-level integration and the top-level testbench | in progress |
-| Throughput, isolation and scrub budget targets | not measured yet |
-| `pgh_scrub`, `pgh_safe`, formal proofs, coverage, layout | not built yet |
+| Isolation stress target (95% of the weighted share per 100,000-cycle window) | not measured yet, the run belongs to the partition release |
+| Patrol scrub (`pgh_scrub`) and its budget test | not built yet. Patrol inputs of the ladder are tied off in `pgh_top` |
+| Safety unit (`pgh_safe`) and the upset campaign | not built yet. Events are counted in `pgh_regs` |
+| Upsets inside the RAM wrappers' sweep state and the FIFO pointers | corrected by the vote or not triplicated, and not counted, because those wrappers have no mismatch output |
+| Prefetched descriptors in `pgh_regs` | held in plain flops without ECC or TMR |
+| Matching figure at the top level | not observable at the ports, so measured on the matcher unit only |
+| Formal proofs, coverage, synthesis timing and layout | not run yet |
+| Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

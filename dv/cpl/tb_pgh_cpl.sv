@@ -1,0 +1,967 @@
+// Completion unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_pgh_cpl;
+
+  import pgh_pkg::*;
+
+  localparam int unsigned Period = 10;
+  localparam int unsigned RegionSize = 15;
+  localparam int unsigned MaxCycles = 2_000_000;
+  localparam int unsigned InitCycles = NumContexts;
+  localparam logic [31:0] SectorSpace = 32'h1000_0000;
+  localparam logic [31:0] RingSpace = 32'h2000_0000;
+  localparam logic [31:0] ErrorSectorSpace = 32'h3000_0000;
+  localparam logic [31:0] ErrorRingSpace = 32'h4000_0000;
+
+  // Kinds of finished reads
+  localparam int KindOk = 0;
+  localparam int KindErased = 1;
+  localparam int KindUncorrectable = 2;
+  localparam int KindDescriptorError = 3;
+  localparam int KindChannelError = 4;
+  localparam int KindMemoryError = 6;
+
+  // Stages of a descriptor in the ladder model
+  localparam int StageOpen = 0;
+  localparam int StageWork = 1;
+  localparam int StageStream = 2;
+  localparam int StageFinish = 3;
+  localparam int StageRetire = 4;
+
+  logic clk;
+  logic rst_n;
+
+  partition_config_t [NumPartitions-1:0] config_value;
+  completion_ring_t [NumPartitions-1:0] ring_value;
+  logic [NumPartitions-1:0] resume;
+  logic open_valid;
+  logic open_ready;
+  slot_open_t open_payload;
+  logic finish_valid;
+  logic finish_ready;
+  slot_finish_t finish_payload;
+  logic [NumBch-1:0] sector_valid;
+  logic [NumBch-1:0] sector_ready;
+  context_t [NumBch-1:0] sector_context;
+  logic [NumBch-1:0] sector_last;
+  logic [NumBch-1:0][AxiDataWidth-1:0] sector_data;
+  logic awvalid;
+  logic awready;
+  logic [AxiIdWidth-1:0] awid;
+  address_t awaddr;
+  logic [AxiLenWidth-1:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic wvalid;
+  logic wready;
+  logic [AxiDataWidth-1:0] wdata;
+  logic [AxiStrbWidth-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [AxiIdWidth-1:0] bid;
+  logic [1:0] bresp;
+  logic retire_valid;
+  context_t retire_context;
+  logic [NumPartitions-1:0][15:0] producer;
+  logic [NumPartitions-1:0] written;
+  logic [NumPartitions-1:0] record_error;
+  logic idle;
+  logic ecc_corrected;
+  logic ecc_uncorrectable;
+  logic tmr_mismatch;
+
+  pgh_cpl dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .config_i             (config_value),
+      .completion_ring_i    (ring_value),
+      .completion_resume_i  (resume),
+      .open_valid_i         (open_valid),
+      .open_ready_o         (open_ready),
+      .open_i               (open_payload),
+      .finish_valid_i       (finish_valid),
+      .finish_ready_o       (finish_ready),
+      .finish_i             (finish_payload),
+      .sector_valid_i       (sector_valid),
+      .sector_ready_o       (sector_ready),
+      .sector_context_i     (sector_context),
+      .sector_last_i        (sector_last),
+      .sector_data_i        (sector_data),
+      .axi_awvalid_o        (awvalid),
+      .axi_awready_i        (awready),
+      .axi_awid_o           (awid),
+      .axi_awaddr_o         (awaddr),
+      .axi_awlen_o          (awlen),
+      .axi_awsize_o         (awsize),
+      .axi_awburst_o        (awburst),
+      .axi_wvalid_o         (wvalid),
+      .axi_wready_i         (wready),
+      .axi_wdata_o          (wdata),
+      .axi_wstrb_o          (wstrb),
+      .axi_wlast_o          (wlast),
+      .axi_bvalid_i         (bvalid),
+      .axi_bready_o         (bready),
+      .axi_bid_i            (bid),
+      .axi_bresp_i          (bresp),
+      .retire_valid_o       (retire_valid),
+      .retire_context_o     (retire_context),
+      .completion_producer_o(producer),
+      .completion_written_o (written),
+      .completion_error_o   (record_error),
+      .idle_o               (idle),
+      .ecc_corrected_o      (ecc_corrected),
+      .ecc_uncorrectable_o  (ecc_uncorrectable),
+      .tmr_mismatch_o       (tmr_mismatch)
+  );
+
+  initial clk = 1'b0;
+  always #(Period / 2) clk = ~clk;
+
+  // Test bookkeeping
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+  longint cycle = 0;
+
+  // Traffic knobs
+  int awready_percent;
+  int wready_percent;
+  int b_delay_max;
+  int valid_percent;
+  int early_finish_percent;
+  int bus_error_percent;
+  int patrol_percent;
+  int issue_per_mille;
+  logic [NumPartitions-1:0] partition_active;
+  logic [NumPartitions-1:0] consumer_frozen;
+  logic [NumPartitions-1:0] hold_head;
+  logic [NumPartitions-1:0] ring_error;
+  logic axi_stall;
+  int issue_limit;
+  int issued;
+
+  // Descriptor model, indexed by a unique number
+  int next_uid;
+  int d_context[int];
+  int d_partition[int];
+  int d_tag[int];
+  logic [31:0] d_dest[int];
+  int d_kind[int];
+  bit d_bus_error[int];
+  bit d_patrol[int];
+  int d_step[int];
+  int d_iterations[int];
+  int d_ldpc[int];
+  int d_bch[int];
+  bit d_refresh[int];
+  int d_stage[int];
+  longint d_time[int];
+  int d_bytes[int];
+  int d_outstanding[int];
+  bit d_early[int];
+  bit d_streamed[int];
+
+  int open_queue[$];
+  int finish_queue[$];
+  int stream_queue[NumBch][$];
+  int order_queue[NumPartitions][$];
+  int ring_tail[NumPartitions];
+  int ring_head[NumPartitions];
+  int ring_count[NumPartitions];
+  int patrol_uid[NumPartitions];
+  int records_written[NumPartitions];
+  logic [31:0] record_address[NumPartitions];
+  int consumer[NumPartitions];
+  int ring_log2[NumPartitions];
+  int retired_total;
+  int patrol_retired;
+  int erased_seen;
+  int bus_errors_seen;
+  int record_errors_seen;
+  int early_seen;
+
+  // Stream drivers
+  int stream_uid[NumBch];
+  int stream_beat[NumBch];
+  bit stream_taken[NumBch];
+
+  // AXI memory model
+  logic [7:0] memory[logic [31:0]];
+  logic [31:0] aw_address[$];
+  int aw_length[$];
+  int aw_uid[$];
+  int w_beat;
+  int b_uid[$];
+  logic [1:0] b_response[$];
+  longint b_time[$];
+  logic b_presented;
+  int record_aw_count;
+  int bursts_accepted;
+
+  // Phase monitors for the reset tests
+  bit seen_aw_accept;
+  bit seen_mid_w;
+  bit release_pending = 1'b0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("  ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic logic [127:0] beat_value(int uid, int beat);
+    logic [127:0] value;
+    for (int word = 0; word < 4; word++) begin
+      logic [31:0] h;
+      h = uid * 32'h9E37_79B9 ^ (beat * 4 + word) * 32'h85EB_CA6B;
+      h = h ^ (h >> 13);
+      h = h * 32'hC2B2_AE35;
+      h = h ^ (h >> 16);
+      value[32*word+:32] = h;
+    end
+    return value;
+  endfunction
+
+  function automatic bit percent(int value);
+    return ($urandom % 100) < value;
+  endfunction
+
+  function automatic bit has_sector(int uid);
+    return !d_patrol[uid] &&
+        (d_kind[uid] == KindOk || d_kind[uid] == KindUncorrectable || d_kind[uid] == KindErased);
+  endfunction
+
+  function automatic bit streams(int uid);
+    return d_kind[uid] == KindOk || d_kind[uid] == KindUncorrectable;
+  endfunction
+
+  function automatic int expected_status(int uid);
+    if (has_sector(uid) && d_bus_error[uid]) return 5;
+    return d_kind[uid];
+  endfunction
+
+  function automatic logic [31:0] ring_base(int p);
+    return (ring_error[p] ? ErrorRingSpace : RingSpace) + 32'(p) * 32'h1_0000;
+  endfunction
+
+  // Clear the model after a reset of the block
+  task automatic clear_model();
+    open_queue.delete();
+    finish_queue.delete();
+    for (int s = 0; s < NumBch; s++) begin
+      stream_queue[s].delete();
+      stream_uid[s] = -1;
+      stream_beat[s] = 0;
+      stream_taken[s] = 1'b0;
+    end
+    for (int p = 0; p < NumPartitions; p++) begin
+      order_queue[p].delete();
+      ring_tail[p] = 0;
+      ring_head[p] = 0;
+      ring_count[p] = 0;
+      patrol_uid[p] = -1;
+      records_written[p] = 0;
+      consumer[p] = 0;
+    end
+    aw_address.delete();
+    aw_length.delete();
+    aw_uid.delete();
+    w_beat = 0;
+    b_uid.delete();
+    b_response.delete();
+    b_time.delete();
+    b_presented = 1'b0;
+    resume = '0;
+  endtask
+
+  task automatic set_defaults();
+    awready_percent = 70;
+    wready_percent = 80;
+    b_delay_max = 20;
+    valid_percent = 85;
+    early_finish_percent = 20;
+    bus_error_percent = 4;
+    patrol_percent = 3;
+    issue_per_mille = 3;
+    partition_active = '1;
+    consumer_frozen = '0;
+    hold_head = '0;
+    ring_error = '0;
+    axi_stall = 1'b0;
+    issue_limit = 0;
+    issued = 0;
+  endtask
+
+  // Create one host descriptor for partition p
+  task automatic create_host(int p);
+    int uid;
+    int roll;
+    uid = next_uid++;
+    d_context[uid] = p * RegionSize + ring_tail[p];
+    d_partition[uid] = p;
+    d_patrol[uid] = 1'b0;
+    d_tag[uid] = $urandom % 65536;
+    roll = $urandom % 100;
+    d_kind[uid] = (roll < 55) ? KindOk : (roll < 67) ? KindErased : (roll < 79) ?
+        KindUncorrectable : (roll < 86) ? KindDescriptorError : (roll < 93) ? KindChannelError :
+        KindMemoryError;
+    d_bus_error[uid] = percent(bus_error_percent);
+    d_dest[uid] = (d_bus_error[uid] ? ErrorSectorSpace : SectorSpace) + 32'(uid) * 32'h1000 +
+        32'($urandom % 128) * 16;
+    d_step[uid] = (d_kind[uid] == KindUncorrectable) ? 9 : $urandom % 9;
+    d_iterations[uid] = $urandom % 64;
+    d_ldpc[uid] = $urandom % 32768;
+    d_bch[uid] = $urandom % 9;
+    d_refresh[uid] = $urandom % 2;
+    d_stage[uid] = StageOpen;
+    d_time[uid] = cycle + 1 + $urandom % 40;
+    d_bytes[uid] = 0;
+    d_outstanding[uid] = 0;
+    d_early[uid] = percent(early_finish_percent);
+    d_streamed[uid] = 1'b0;
+    ring_tail[p] = (ring_tail[p] == RegionSize - 1) ? 0 : ring_tail[p] + 1;
+    ring_count[p]++;
+    order_queue[p].push_back(uid);
+    open_queue.push_back(uid);
+    issued++;
+  endtask
+
+  // Create a patrol read for partition p
+  task automatic create_patrol(int p);
+    int uid;
+    uid = next_uid++;
+    d_context[uid] = NumHostContexts + p;
+    d_partition[uid] = p;
+    d_patrol[uid] = 1'b1;
+    d_tag[uid] = 0;
+    d_kind[uid] = percent(70) ? KindOk : KindChannelError;
+    d_bus_error[uid] = 1'b0;
+    d_dest[uid] = '0;
+    d_step[uid] = 0;
+    d_iterations[uid] = 1;
+    d_ldpc[uid] = 0;
+    d_bch[uid] = 0;
+    d_refresh[uid] = 1'b0;
+    d_stage[uid] = StageWork;
+    d_time[uid] = cycle + 1 + $urandom % 40;
+    d_bytes[uid] = 0;
+    d_outstanding[uid] = 0;
+    d_early[uid] = 1'b0;
+    d_streamed[uid] = 1'b0;
+    patrol_uid[p] = uid;
+  endtask
+
+  // Advance the ladder model by one cycle
+  task automatic ladder_step();
+    for (int p = 0; p < NumPartitions; p++) begin
+      if (partition_active[p] && ring_count[p] < RegionSize &&
+          (issue_limit == 0 || issued < issue_limit) && ($urandom % 1000) < issue_per_mille) begin
+        create_host(p);
+      end
+      if (partition_active[p] && patrol_uid[p] < 0 && percent(patrol_percent)) create_patrol(p);
+    end
+    foreach (d_stage[uid]) begin
+      if (d_stage[uid] == StageWork && cycle >= d_time[uid] &&
+          !(hold_head[d_partition[uid]] && !d_patrol[uid] &&
+            order_queue[d_partition[uid]].size() != 0 &&
+            order_queue[d_partition[uid]][0] == uid)) begin
+        if (streams(uid)) begin
+          int s;
+          s = $urandom % NumBch;
+          stream_queue[s].push_back(uid);
+          d_stage[uid] = StageStream;
+        end else begin
+          finish_queue.push_back(uid);
+          d_stage[uid] = StageFinish;
+        end
+      end
+    end
+  endtask
+
+  // Drive the ladder and decoder side
+  task automatic drive_inputs();
+    if (open_queue.size() != 0) begin
+      int uid;
+      uid = open_queue[0];
+      open_valid = 1'b1;
+      open_payload.context_id = context_t'(d_context[uid]);
+      open_payload.partition = partition_t'(d_partition[uid]);
+      open_payload.tag = 16'(d_tag[uid]);
+      open_payload.destination = d_dest[uid];
+    end else begin
+      open_valid = 1'b0;
+    end
+
+    if (finish_queue.size() != 0) begin
+      int uid;
+      uid = finish_queue[0];
+      finish_valid = 1'b1;
+      finish_payload.context_id = context_t'(d_context[uid]);
+      finish_payload.status = cpl_status_e'(d_kind[uid]);
+      finish_payload.step = step_t'(d_step[uid]);
+      finish_payload.iterations = iteration_t'(d_iterations[uid]);
+      finish_payload.ldpc_corrected = CorrectedWidth'(d_ldpc[uid]);
+      finish_payload.bch_corrected = BchCountWidth'(d_bch[uid]);
+      finish_payload.refresh = d_refresh[uid];
+      finish_payload.sector_follows = streams(uid);
+      finish_payload.erased_fill = (d_kind[uid] == KindErased);
+    end else begin
+      finish_valid = 1'b0;
+    end
+
+    for (int s = 0; s < NumBch; s++) begin
+      if (stream_uid[s] < 0 && stream_queue[s].size() != 0) begin
+        stream_uid[s] = stream_queue[s].pop_front();
+        stream_beat[s] = 0;
+        if (d_early[stream_uid[s]]) begin
+          finish_queue.push_back(stream_uid[s]);
+          d_stage[stream_uid[s]] = StageFinish;
+        end
+      end
+      if (stream_uid[s] >= 0) begin
+        if (!sector_valid[s] || stream_taken[s]) sector_valid[s] = percent(valid_percent);
+        sector_context[s] = context_t'(d_context[stream_uid[s]]);
+        sector_last[s] = (stream_beat[s] == SectorBeats - 1);
+        sector_data[s] = beat_value(stream_uid[s], stream_beat[s]);
+      end else begin
+        sector_valid[s] = 1'b0;
+      end
+      stream_taken[s] = 1'b0;
+    end
+  endtask
+
+  // Drive the memory side
+  task automatic drive_memory();
+    awready = !axi_stall && percent(awready_percent);
+    wready = !axi_stall && aw_address.size() != 0 && percent(wready_percent);
+    if (!b_presented && b_time.size() != 0 && cycle >= b_time[0]) b_presented = 1'b1;
+    bvalid = b_presented;
+    bid = '0;
+    bresp = b_presented ? b_response[0] : 2'b00;
+    for (int p = 0; p < NumPartitions; p++) begin
+      ring_value[p].base = ring_base(p);
+      ring_value[p].size_log2 = 4'(ring_log2[p]);
+      ring_value[p].consumer = 16'(consumer[p]);
+    end
+  endtask
+
+  // Find the descriptor a write belongs to
+  function automatic int sector_owner(logic [31:0] address);
+    int uid;
+    if (address[31:28] != SectorSpace[31:28] && address[31:28] != ErrorSectorSpace[31:28]) begin
+      return -1;
+    end
+    uid = int'(address[27:12]);
+    if (!d_kind.exists(uid)) return -1;
+    return uid;
+  endfunction
+
+  function automatic int record_owner(logic [31:0] address);
+    int p;
+    int index;
+    logic [31:0] offset;
+    if (address[31:28] != RingSpace[31:28] && address[31:28] != ErrorRingSpace[31:28]) return -1;
+    p = int'(address[18:16]);
+    if (order_queue[p].size() == 0) return -1;
+    index = records_written[p] % (1 << ring_log2[p]);
+    offset = 32'(p) * 32'h1_0000 + 32'(index * 16);
+    if (address != RingSpace + offset && address != ErrorRingSpace + offset) return -1;
+    record_address[p] = address;
+    return order_queue[p][0];
+  endfunction
+
+  // Check one record and its sector once it is reported written
+  task automatic check_record(int p);
+    int uid;
+    int index;
+    logic [31:0] base;
+    logic [127:0] record;
+    logic [127:0] expected;
+    if (order_queue[p].size() == 0) begin
+      fail($sformatf("record written on partition %0d with no descriptor", p));
+      return;
+    end
+    uid = order_queue[p].pop_front();
+    index = records_written[p] % (1 << ring_log2[p]);
+    base = record_address[p];
+    if (base != RingSpace + 32'(p) * 32'h1_0000 + 32'(index * 16)) begin
+      fail($sformatf("partition %0d record %0d written at %h", p, records_written[p], base));
+    end
+    for (int b = 0; b < 16; b++) begin
+      record[8*b+:8] = memory.exists(base + 32'(b)) ? memory[base+32'(b)] : 8'hxx;
+    end
+    expected = '0;
+    expected[15:0] = 16'(d_tag[uid]);
+    expected[19:16] = 4'(expected_status(uid));
+    expected[23:20] = 4'(d_step[uid]);
+    expected[29:24] = 6'(d_iterations[uid]);
+    expected[30] = d_refresh[uid];
+    expected[31] = ((records_written[p] >> ring_log2[p]) % 2) == 0;
+    expected[46:32] = 15'(d_ldpc[uid]);
+    expected[51:48] = 4'(d_bch[uid]);
+    expected[95:64] = d_dest[uid];
+    if (record !== expected) begin
+      fail($sformatf("partition %0d record %0d: got %h expected %h", p, records_written[p], record,
+                     expected));
+    end
+    if (d_stage[uid] != StageRetire) fail($sformatf("record for unfinished descriptor %0d", uid));
+    if (has_sector(uid) && !d_bus_error[uid]) begin
+      int wrong;
+      wrong = 0;
+      for (int b = 0; b < SectorBytes; b++) begin
+        logic [7:0] value;
+        logic [7:0] want;
+        logic [31:0] address;
+        address = d_dest[uid] + 32'(b);
+        value = memory.exists(address) ? memory[address] : 8'hxx;
+        want = (d_kind[uid] == KindErased) ? 8'hFF : beat_value(uid, b / 16)[8*(b%16)+:8];
+        if (value !== want) wrong++;
+      end
+      if (wrong != 0) fail($sformatf("descriptor %0d: %0d sector bytes wrong", uid, wrong));
+      if (d_bytes[uid] != SectorBytes) begin
+        fail($sformatf("descriptor %0d: %0d bytes written", uid, d_bytes[uid]));
+      end
+    end else if (d_bytes[uid] != 0 && !d_bus_error[uid]) begin
+      fail($sformatf("descriptor %0d without sector wrote %0d bytes", uid, d_bytes[uid]));
+    end
+    if (d_kind[uid] == KindErased) erased_seen++;
+    if (has_sector(uid) && d_bus_error[uid]) bus_errors_seen++;
+    if (d_early[uid] && streams(uid)) early_seen++;
+    records_written[p]++;
+    if (!retire_valid || retire_context != context_t'(d_context[uid])) begin
+      fail($sformatf("record of context %0d without its retirement", d_context[uid]));
+    end
+    d_stage.delete(uid);
+  endtask
+
+  // Observe every handshake of the coming clock edge
+  task automatic observe();
+    seen_aw_accept = 1'b0;
+    seen_mid_w = 1'b0;
+    if (!rst_n) return;
+
+    if (open_valid && open_ready) begin
+      int uid;
+      uid = open_queue.pop_front();
+      d_stage[uid] = StageWork;
+    end
+
+    if (finish_valid && finish_ready) begin
+      int uid;
+      uid = finish_queue.pop_front();
+      d_stage[uid] = StageRetire;
+    end
+
+    for (int s = 0; s < NumBch; s++) begin
+      if (sector_valid[s] && sector_ready[s]) begin
+        int uid;
+        uid = stream_uid[s];
+        stream_taken[s] = 1'b1;
+        stream_beat[s]++;
+        if (stream_beat[s] == SectorBeats) begin
+          d_streamed[uid] = 1'b1;
+          stream_uid[s] = -1;
+          if (!d_early[uid]) begin
+            finish_queue.push_back(uid);
+            d_stage[uid] = StageFinish;
+          end
+        end
+      end
+    end
+
+    if (awvalid && awready) begin
+      int uid;
+      int record_uid;
+      uid = sector_owner(awaddr);
+      record_uid = record_owner(awaddr);
+      seen_aw_accept = 1'b1;
+      bursts_accepted++;
+      if (awid != 0 || awsize != 3'd4 || awburst != 2'b01) fail("AW attributes");
+      if (awaddr[3:0] != 0) fail("AW unaligned");
+      if (int'(awaddr[7:4]) + int'(awlen) > 15) fail($sformatf("burst crosses 256 bytes at %h", awaddr));
+      if (uid >= 0) begin
+        if (!has_sector(uid) || d_patrol[uid]) fail($sformatf("write for descriptor %0d without sector", uid));
+        if (awaddr < d_dest[uid] || awaddr + 32'(16 * (int'(awlen) + 1)) > d_dest[uid] + SectorBytes) begin
+          fail($sformatf("burst %h outside sector of descriptor %0d", awaddr, uid));
+        end
+        d_outstanding[uid]++;
+      end else if (record_uid >= 0) begin
+        record_aw_count++;
+        if (awlen != 0) fail("record burst longer than one beat");
+        if (d_outstanding[record_uid] != 0) begin
+          fail($sformatf("record of descriptor %0d before %0d sector responses", record_uid,
+                         d_outstanding[record_uid]));
+        end
+        if (has_sector(record_uid) && !d_bus_error[record_uid] && d_bytes[record_uid] != SectorBytes) begin
+          fail($sformatf("record of descriptor %0d before its sector", record_uid));
+        end
+        if (d_stage[record_uid] != StageRetire) fail("record before finish");
+      end else begin
+        fail($sformatf("write to unexpected address %h", awaddr));
+      end
+      aw_address.push_back(awaddr);
+      aw_length.push_back(int'(awlen));
+      aw_uid.push_back(uid);
+    end
+
+    if (wvalid && wready) begin
+      logic [31:0] address;
+      if (aw_address.size() == 0) begin
+        fail("W without AW");
+      end else begin
+        address = aw_address[0] + 32'(16 * w_beat);
+        if (wstrb != '1) fail("partial strobes");
+        if (address[31:28] != ErrorSectorSpace[31:28] && address[31:28] != ErrorRingSpace[31:28]) begin
+          for (int b = 0; b < 16; b++) memory[address+32'(b)] = wdata[8*b+:8];
+          if (aw_uid[0] >= 0) d_bytes[aw_uid[0]] += 16;
+        end
+        if (wlast != (w_beat == aw_length[0])) fail("WLAST on the wrong beat");
+        if (w_beat > 0 && !wlast) seen_mid_w = 1'b1;
+        if (w_beat == aw_length[0]) begin
+          b_uid.push_back(aw_uid[0]);
+          b_response.push_back((address[31:28] == ErrorSectorSpace[31:28] ||
+                                address[31:28] == ErrorRingSpace[31:28]) ? 2'b10 : 2'b00);
+          b_time.push_back(cycle + 1 + $urandom % (b_delay_max + 1));
+          void'(aw_address.pop_front());
+          void'(aw_length.pop_front());
+          void'(aw_uid.pop_front());
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+    end
+
+    if (bvalid && bready) begin
+      int uid;
+      uid = b_uid.pop_front();
+      void'(b_response.pop_front());
+      void'(b_time.pop_front());
+      b_presented = 1'b0;
+      if (uid >= 0) d_outstanding[uid]--;
+    end
+
+    for (int p = 0; p < NumPartitions; p++) begin
+      if (written[p]) check_record(p);
+      if (record_error[p]) record_errors_seen++;
+      if (written[p] && 16'(records_written[p]) != producer[p]) begin
+        fail($sformatf("partition %0d producer %0d after %0d records", p, producer[p],
+                       records_written[p]));
+      end
+    end
+
+    if (retire_valid) begin
+      int c;
+      c = int'(retire_context);
+      if (c >= NumHostContexts) begin
+        int p;
+        p = c - NumHostContexts;
+        if (patrol_uid[p] < 0 || d_stage[patrol_uid[p]] != StageRetire) begin
+          fail($sformatf("patrol context %0d retired before its finish", c));
+        end else begin
+          d_stage.delete(patrol_uid[p]);
+          patrol_uid[p] = -1;
+          patrol_retired++;
+        end
+      end else begin
+        int p;
+        p = c / RegionSize;
+        if (!written[p]) fail($sformatf("host context %0d retired without a record", c));
+        if (c != p * RegionSize + ring_head[p]) fail($sformatf("context %0d retired out of order", c));
+        ring_head[p] = (ring_head[p] == RegionSize - 1) ? 0 : ring_head[p] + 1;
+        ring_count[p]--;
+        retired_total++;
+      end
+    end
+
+    // Consume records like software does
+    for (int p = 0; p < NumPartitions; p++) begin
+      if (!consumer_frozen[p] && consumer[p] < records_written[p] && percent(15)) consumer[p]++;
+    end
+  endtask
+
+  // Run one cycle of the testbench
+  task automatic run_cycle();
+    @(negedge clk);
+    cycle++;
+    if (release_pending) begin
+      rst_n = 1'b1;
+      release_pending = 1'b0;
+    end
+    if (cycle > MaxCycles) begin
+      $display("  watchdog: %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+    if (rst_n) ladder_step();
+    drive_inputs();
+    drive_memory();
+    #(Period / 2 - 1);
+    observe();
+  endtask
+
+  task automatic run_cycles(int count);
+    repeat (count) run_cycle();
+  endtask
+
+  function automatic bit model_empty();
+    int live;
+    live = 0;
+    foreach (d_stage[uid]) live++;
+    return live == 0 && open_queue.size() == 0 && finish_queue.size() == 0;
+  endfunction
+
+  // Wait until every descriptor has retired, or fail after a bound
+  task automatic drain(int bound, string name);
+    int waited;
+    waited = 0;
+    while (!(model_empty() && idle) && waited < bound) begin
+      run_cycle();
+      waited++;
+    end
+    if (waited >= bound) begin
+      int live;
+      live = 0;
+      foreach (d_stage[uid]) live++;
+      fail($sformatf("%s: not drained after %0d cycles, %0d descriptors live", name, bound, live));
+    end
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    #1;
+    rst_n = 1'b0;
+    open_valid = 1'b0;
+    finish_valid = 1'b0;
+    sector_valid = '0;
+    awready = 1'b0;
+    wready = 1'b0;
+    bvalid = 1'b0;
+    clear_model();
+    d_stage.delete();
+    repeat (3) @(negedge clk);
+    release_pending = 1'b1;
+  endtask
+
+  task automatic configure(int log2_entries);
+    for (int p = 0; p < NumPartitions; p++) begin
+      config_value[p] = '0;
+      config_value[p].enable = 1'b1;
+      config_value[p].region_base = context_t'(p * RegionSize);
+      config_value[p].region_size = (ContextWidth + 1)'(RegionSize);
+      ring_log2[p] = log2_entries;
+    end
+  endtask
+
+  task automatic finish_test(string name, int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors - errors_before);
+    end
+  endtask
+
+  // Random traffic on all partitions
+  task automatic test_random();
+    int errors_before;
+    errors_before = errors;
+    $display("random traffic: 8 partitions, backpressure on AW, W and B");
+    set_defaults();
+    issue_limit = 600;
+    erased_seen = 0;
+    bus_errors_seen = 0;
+    early_seen = 0;
+    patrol_retired = 0;
+    while (issued < issue_limit) begin
+      run_cycles(1000);
+      $display("  cycle %0d: %0d issued, %0d retired", cycle, issued, retired_total);
+    end
+    partition_active = '0;
+    drain(40000, "random traffic");
+    $display("  %0d erased, %0d bus errors, %0d early finishes, %0d patrol retirements",
+             erased_seen, bus_errors_seen, early_seen, patrol_retired);
+    if (erased_seen == 0 || bus_errors_seen == 0 || early_seen == 0 || patrol_retired == 0) begin
+      fail("random traffic missed a case");
+    end
+    finish_test("random traffic", errors_before);
+  endtask
+
+  // A full completion ring stops only its own partition
+  task automatic test_full_ring();
+    int errors_before;
+    int earlier_other;
+    errors_before = errors;
+    $display("full completion ring on partition 3");
+    set_defaults();
+    patrol_percent = 0;
+    consumer_frozen[3] = 1'b1;
+    run_cycles(3000);
+    earlier_other = records_written[0] + records_written[5];
+    if (records_written[3] - consumer[3] != (1 << ring_log2[3])) begin
+      fail($sformatf("partition 3 holds %0d records, ring has %0d", records_written[3] - consumer[3],
+                     1 << ring_log2[3]));
+    end
+    run_cycles(3000);
+    if (records_written[0] + records_written[5] <= earlier_other) fail("other partitions stopped");
+    if (records_written[3] - consumer[3] != (1 << ring_log2[3])) fail("full ring overrun");
+    $display("  partition 3 stuck at %0d records, others at %0d", records_written[3],
+             records_written[0] + records_written[5]);
+    consumer_frozen[3] = 1'b0;
+    partition_active = '0;
+    drain(40000, "full ring");
+    finish_test("full completion ring", errors_before);
+  endtask
+
+  // Write stall with every slot of partition 0 held
+  task automatic test_stall();
+    int errors_before;
+    int earlier;
+    errors_before = errors;
+    $display("write stall with all slots of partition 0 held");
+    set_defaults();
+    patrol_percent = 0;
+    partition_active = 8'b0000_0011;
+    hold_head[0] = 1'b1;
+    issue_per_mille = 30;
+    run_cycles(2000);
+    if (ring_count[0] != RegionSize) fail("partition 0 slots not all held");
+    axi_stall = 1'b1;
+    run_cycles(1500);
+    if (bursts_accepted == 0) fail("no bursts at all");
+    axi_stall = 1'b0;
+    earlier = records_written[1];
+    run_cycles(3000);
+    $display("  partition 1 retired %0d records while partition 0 held %0d slots",
+             records_written[1] - earlier, ring_count[0]);
+    if (records_written[1] - earlier < 5) fail("partition 1 did not keep retiring");
+    if (ring_count[0] != RegionSize) fail("partition 0 retired past its held head");
+    hold_head[0] = 1'b0;
+    partition_active = '0;
+    drain(40000, "stall");
+    finish_test("write stall with held slots", errors_before);
+  endtask
+
+  // Record write error on partition 5
+  task automatic test_record_error();
+    int errors_before;
+    int earlier;
+    errors_before = errors;
+    $display("completion record write error on partition 5");
+    set_defaults();
+    patrol_percent = 0;
+    bus_error_percent = 0;
+    record_errors_seen = 0;
+    run_cycles(1000);
+    ring_error[5] = 1'b1;
+    run_cycles(2000);
+    if (record_errors_seen != 1) fail($sformatf("%0d record errors reported", record_errors_seen));
+    earlier = records_written[2];
+    run_cycles(2000);
+    if (records_written[2] <= earlier) fail("partition 2 stopped with partition 5");
+    ring_error[5] = 1'b0;
+    @(negedge clk);
+    resume[5] = 1'b1;
+    run_cycle();
+    resume[5] = 1'b0;
+    partition_active = '0;
+    drain(40000, "record error");
+    finish_test("completion record write error", errors_before);
+  endtask
+
+  // Reset in one AXI phase, then an access in the first cycle after reset
+  task automatic test_reset(int phase, string name);
+    int errors_before;
+    int waited;
+    int uid;
+    errors_before = errors;
+    $display("reset %s", name);
+    set_defaults();
+    bus_error_percent = 0;
+    b_delay_max = (phase == 2) ? 60 : 20;
+    run_cycles(200);
+    waited = 0;
+    while (waited < 20000) begin
+      run_cycle();
+      waited++;
+      if (phase == 0 && seen_aw_accept && w_beat == 0 && aw_address.size() != 0) break;
+      if (phase == 1 && seen_mid_w && w_beat > 0) break;
+      if (phase == 2 && b_time.size() != 0 && aw_address.size() == 0) break;
+    end
+    if (waited >= 20000) fail("phase never reached");
+    apply_reset();
+    set_defaults();
+    partition_active = '0;
+
+    // Offer an open in the very first cycle after reset
+    for (int p = 0; p < NumPartitions; p++) create_host(p);
+    uid = open_queue[0];
+    for (int c = 0; c < InitCycles - 2; c++) begin
+      run_cycle();
+      if (awvalid || wvalid || open_ready || finish_ready || sector_ready != '0) begin
+        fail("transfer accepted during the clearing sweep");
+        break;
+      end
+    end
+    drain(20000, name);
+    if (d_stage.exists(uid)) fail("first access after reset lost");
+
+    // Show normal traffic afterwards
+    partition_active = '1;
+    issue_limit = issued + 40;
+    while (issued < issue_limit) run_cycle();
+    partition_active = '0;
+    drain(20000, name);
+    finish_test(name, errors_before);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    open_valid = 1'b0;
+    finish_valid = 1'b0;
+    sector_valid = '0;
+    sector_context = '0;
+    sector_last = '0;
+    sector_data = '0;
+    open_payload = '0;
+    finish_payload = '0;
+    awready = 1'b0;
+    wready = 1'b0;
+    bvalid = 1'b0;
+    bid = '0;
+    bresp = '0;
+    resume = '0;
+    next_uid = 1;
+    retired_total = 0;
+    record_aw_count = 0;
+    bursts_accepted = 0;
+    void'($urandom(32'd20240611));
+    set_defaults();
+    partition_active = '0;
+    configure(3);
+    clear_model();
+    for (int p = 0; p < NumPartitions; p++) begin
+      ring_value[p] = '0;
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    run_cycles(InitCycles + 2);
+
+    test_random();
+    test_full_ring();
+    test_stall();
+    test_record_error();
+    test_reset(0, "reset after AW accepted");
+    test_reset(1, "reset in mid-W");
+    test_reset(2, "reset while waiting for B");
+
+    $display("%0d records, %0d bursts, %0d cycles", retired_total, bursts_accepted, cycle);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "completion unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+rtl/pgh_pkg.sv
+rtl/pgh_tmr_reg.sv
+rtl/pgh_fifo.sv
+rtl/pgh_secded_enc.sv
+rtl/pgh_secded_dec.sv
+rtl/pgh_ram_encoder.sv
+rtl/pgh_ram_decoder.sv
+rtl/pgh_ram_sweep.sv
+rtl/pgh_ram_array_1r1w.sv
+rtl/pgh_ram_1r1w.sv
+rtl/pgh_cpl_pkg.sv
+rtl/pgh_cpl_source.sv
+rtl/pgh_cpl_writer.sv
+rtl/pgh_cpl_retire.sv
+rtl/pgh_cpl.sv

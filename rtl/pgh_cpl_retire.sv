@@ -1,0 +1,186 @@
+// Completion retirement of one partition
+
+module pgh_cpl_retire
+  import pgh_pkg::*;
+  import pgh_cpl_pkg::*;
+#(
+    parameter int unsigned Partition = 0
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  context_t                           region_base_i,
+    input  logic               [ContextWidth:0] region_size_i,
+    input  completion_ring_t                   ring_i,
+    // head slot
+    output context_t                           head_context_o,
+    input  slot_flags_t                        head_flags_i,
+    // slot lookup
+    output logic                               lookup_valid_o,
+    input  logic                               lookup_grant_i,
+    input  logic                               lookup_reply_i,
+    input  slot_open_entry_t                   lookup_open_i,
+    input  slot_finish_entry_t                 lookup_finish_i,
+    input  logic                               lookup_error_i,
+    // record write
+    output logic                               burst_valid_o,
+    input  logic                               burst_grant_i,
+    output burst_t                             burst_o,
+    output logic               [AxiDataWidth-1:0] record_o,
+    input  logic                               response_valid_i,
+    input  logic                               response_error_i,
+    input  logic                               resume_i,
+    // outcome
+    output logic                               retire_o,
+    output logic                               written_o,
+    output logic                               error_o,
+    output logic               [15:0]          producer_o,
+    output logic                               idle_o,
+    output logic                               tmr_mismatch_o
+);
+
+  `include "pgh_assert.svh"
+
+  typedef enum logic [2:0] {
+    RetireIdle    = 3'd0,
+    RetireLookup  = 3'd1,
+    RetireReply   = 3'd2,
+    RetireWrite   = 3'd3,
+    RetireWait    = 3'd4,
+    RetireStopped = 3'd5
+  } retire_state_e;
+
+  typedef struct packed {
+    retire_state_e state;
+    context_t head;
+    logic [15:0] producer;
+    address_t address;
+  } retire_t;
+
+  retire_t retire_d, retire_q;
+  logic [RecordWidth-1:0] record_d, record_q;
+  logic [16:0] ring_entries;
+  logic [15:0] ring_mask;
+  logic [15:0] ring_used;
+  logic ring_full;
+  logic head_ready;
+  logic [RecordWidth-1:0] record_next;
+
+  // Find ring space and the head slot
+  assign ring_entries = 17'd1 << ring_i.size_log2;
+  assign ring_mask = ring_entries[15:0] - 1'b1;
+  assign ring_used = retire_q.producer - ring_i.consumer;
+  assign ring_full = ({1'b0, ring_used} >= ring_entries);
+  assign head_context_o = region_base_i + retire_q.head;
+  assign head_ready = (region_size_i != '0) && head_flags_i.finished &&
+      (!head_flags_i.expect_sector || head_flags_i.sector_done);
+
+  // Build the record from the slot
+  always_comb begin
+    cpl_status_e status;
+    logic phase;
+    status = lookup_finish_i.status;
+    if (head_flags_i.bus_error) status = StatusBusError;
+    if (head_flags_i.memory_error || lookup_error_i) status = StatusMemoryError;
+    phase = !retire_q.producer[ring_i.size_log2];
+    record_next = '0;
+    record_next[15:0] = lookup_open_i.tag;
+    record_next[19:16] = status;
+    record_next[23:20] = lookup_finish_i.step;
+    record_next[29:24] = lookup_finish_i.iterations;
+    record_next[30] = lookup_finish_i.refresh;
+    record_next[31] = phase;
+    record_next[46:32] = lookup_finish_i.ldpc_corrected;
+    record_next[51:48] = lookup_finish_i.bch_corrected;
+    record_next[95:64] = lookup_open_i.destination;
+  end
+
+  logic unused_partition;
+  assign unused_partition = ^lookup_open_i.partition;
+
+  // Walk lookup, record write and response
+  always_comb begin
+    logic [ContextWidth:0] last;
+    last = region_size_i - 1'b1;
+    retire_d = retire_q;
+    record_d = record_q;
+    retire_o = 1'b0;
+    written_o = 1'b0;
+    error_o = 1'b0;
+    unique case (retire_q.state)
+      RetireIdle: begin
+        if (head_ready && !ring_full) retire_d.state = RetireLookup;
+      end
+      RetireLookup: begin
+        if (lookup_grant_i) retire_d.state = RetireReply;
+      end
+      RetireReply: begin
+        if (lookup_reply_i) begin
+          record_d = record_next;
+          retire_d.address = ring_i.base + {12'd0, retire_q.producer & ring_mask, 4'd0};
+          retire_d.state = RetireWrite;
+        end
+      end
+      RetireWrite: begin
+        if (burst_grant_i) retire_d.state = RetireWait;
+      end
+      RetireWait: begin
+        if (response_valid_i && response_error_i) begin
+          error_o = 1'b1;
+          retire_d.state = RetireStopped;
+        end else if (response_valid_i) begin
+          retire_o = 1'b1;
+          written_o = 1'b1;
+          retire_d.producer = retire_q.producer + 1'b1;
+          retire_d.head = ({1'b0, retire_q.head} == last) ? '0 : retire_q.head + 1'b1;
+          retire_d.state = RetireIdle;
+        end
+      end
+      RetireStopped: begin
+        if (resume_i) retire_d.state = RetireIdle;
+      end
+      default: retire_d.state = RetireIdle;
+    endcase
+  end
+
+  pgh_tmr_reg #(
+      .Width($bits(retire_t))
+  ) u_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (retire_d),
+      .q_o       (retire_q),
+      .mismatch_o(tmr_mismatch_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q <= '0;
+    end else begin
+      record_q <= record_d;
+    end
+  end
+
+  assign lookup_valid_o = (retire_q.state == RetireLookup);
+  assign burst_valid_o = (retire_q.state == RetireWrite);
+  assign record_o = {{(AxiDataWidth - RecordWidth) {1'b0}}, record_q};
+  assign producer_o = retire_q.producer;
+  assign idle_o = (retire_q.state == RetireIdle) || (retire_q.state == RetireStopped);
+
+  always_comb begin
+    burst_o = '0;
+    burst_o.address = retire_q.address;
+    burst_o.length = '0;
+    burst_o.context_id = head_context_o;
+    burst_o.partition = partition_t'(Partition);
+    burst_o.record = 1'b1;
+    burst_o.sector_last = 1'b0;
+  end
+
+  `PGH_ASSERT(ResponseOnlyWhenWaiting, response_valid_i |-> (retire_q.state == RetireWait))
+  `PGH_ASSERT(ReplyOnlyWhenAsked, lookup_reply_i |-> (retire_q.state == RetireReply))
+  `PGH_ASSERT(RecordAfterSector,
+              burst_valid_o |-> (head_flags_i.finished &&
+                  (!head_flags_i.expect_sector || head_flags_i.sector_done)))
+  `PGH_ASSERT(RingNotOverrun, burst_valid_o |-> !ring_full)
+
+endmodule

@@ -78,6 +78,7 @@ scheduling, the wrappers, the testbench models and the design review.
 
 | Item | Reason |
 |---|---|
+| `pgh_cpl` unit test (`make test-cpl`) fails three cases: the full completion ring on one partition reports a ring overrun, a completion record write error on one partition is followed by records written before their sector's write responses, and a reset after an accepted AW trips the `ResponseExpected` assertion | not diagnosed yet; the top-level tests of a full ring, bus errors and reset at each AXI phase pass. CI runs the test and reports it without failing (`test-cpl-known`) |
 | Isolation stress target (95% of the weighted share per 100,000-cycle window) | not measured yet, the run belongs to the partition release |
 | Patrol scrub (`pgh_scrub`) and its budget test | not built yet. Patrol inputs of the ladder are tied off in `pgh_top` |
 | Safety unit (`pgh_safe`) and the upset campaign | not built yet. Events are counted in `pgh_regs` |

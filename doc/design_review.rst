@@ -123,9 +123,11 @@ also listed in the known issues of the README.
    * - Synthesis merges the three identical copies of a triplicated register into one
        flip-flop, so an upset is neither corrected nor counted.
      - high
-     - The copies carry keep attributes and the wrapper keeps its hierarchy.
-     - ``make elab`` synthesizes two 5-bit wrappers, flat and hierarchical, and
-       requires 30 flip-flops. The netlist upset test is not written yet.
+     - Each copy is its own ``pgh_tmr_copy`` instance, which keeps its hierarchy and
+       carries ``keep``, so no pass sees two equal flops in one module.
+     - ``make elab`` and ``make test-tmr-netlist`` require three flip-flops per bit
+       after ``opt_dff -sat``, ``abc -dff`` and ``opt_merge -share_all``, and
+       ``test-tmr-netlist`` flips every flop of that netlist.
    * - A patrol read waiting for scrub budget holds a codeword buffer, possibly
        forever, and quiesce never reaches idle.
      - high

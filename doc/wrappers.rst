@@ -115,17 +115,63 @@ error.
 TMR register
 ------------
 
-``pgh_tmr_reg`` keeps three copies (``copy_a_q``, ``copy_b_q``, ``copy_c_q``) of a
+``pgh_tmr_reg`` keeps three copies (``u_copy_a``, ``u_copy_b``, ``u_copy_c``) of a
 register of ``Width`` bits, all reset to ``ResetValue`` and all written with ``d_i`` in
 every cycle. ``q_o`` is the bitwise majority. ``mismatch_o`` is high while any copy
 differs from the vote. An upset therefore lasts until the next clock edge, so it
 changes no output and gives exactly one cycle of ``mismatch_o``.
 
-The copies and their processes carry ``keep`` attributes, and the module carries
-``keep_hierarchy``. Without them Yosys merges the three flops into one, which
-``make elab`` catches. It synthesizes two 5-bit instances fed with the same input
-(``syn/pgh_tmr_check.sv``) with ``synth -noabc``, once flattened as the layout flow
-reads the design and once with the hierarchy kept, and requires exactly 30 flip-flops.
+Each copy is a ``pgh_tmr_copy`` instance that holds one register (``copy_q``) and
+carries ``keep_hierarchy``, and the three instances carry ``keep``. Yosys merges equal
+flops within one module in spite of their ``keep`` attributes (``opt_dff -sat`` and
+``abc -dff`` do), but it never compares the contents of kept modules, and ``keep`` stops
+``opt_merge -share_all`` from merging the identical instances. This needs a front end
+that keeps the hierarchy, as the layout flow does with ``read_slang --keep-hierarchy``.
+If you read the design flat, only the ``keep`` attributes on the flops remain, and they
+survive the usual passes but not ``opt_dff -sat`` or ``abc -dff``.
+
+Two checks synthesize the wrapper and count its flip-flops. ``make elab`` uses two 5-bit
+instances fed with the same input (``syn/pgh_tmr_check.sv``), and ``make
+test-tmr-netlist`` uses four registers of 7, 5, 12 and 1 bits
+(``syn/pgh_tmr_netlist.sv``). In the runs that merge flops, everything except the
+copies is flattened first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Read
+     - Passes
+     - Flip-flops required
+   * - ``elab``
+     - ``read_slang``, flat
+     - ``synth -noabc -flatten``
+     - 30
+   * - ``elab``
+     - ``read_slang --keep-hierarchy``
+     - ``synth -noabc``
+     - 15 in each wrapper
+   * - ``elab``
+     - ``read_slang --keep-hierarchy``
+     - ``synth -flatten -hieropt``, ``opt_dff -sat``, ``abc -dff``,
+       ``opt_merge -share_all``
+     - 30
+   * - ``elab``
+     - ``read_verilog``, one module shared by all copies
+     - as above
+     - 30
+   * - ``test-tmr-netlist``
+     - ``read_slang``, flat
+     - ``synth -flatten``, ``opt -full``, ``opt_merge -share_all``, ``abc``
+     - 75
+   * - ``test-tmr-netlist``
+     - ``read_slang --keep-hierarchy``
+     - as the third row
+     - 75
+
+``test-tmr-netlist`` then flattens the netlist of its last run and flips every flop in
+a gate-level simulation. Note that ``abc -dff`` can store a copy bit inverted, so the
+test finds each flop by its copy instance, through an inverter where there is one.
 
 Reset synchronizer and FIFO
 ---------------------------

@@ -1,4 +1,5 @@
 rtl/pgh_pkg.sv
+rtl/pgh_tmr_copy.sv
 rtl/pgh_tmr_reg.sv
 rtl/pgh_rst_sync.sv
 rtl/pgh_fifo.sv

@@ -14,38 +14,45 @@ module pgh_tmr_reg #(
 
   `include "pgh_assert.svh"
 
-  (* keep *)logic [Width-1:0] copy_a_q;
-  (* keep *)logic [Width-1:0] copy_b_q;
-  (* keep *)logic [Width-1:0] copy_c_q;
+  logic [Width-1:0] copy_a_q;
+  logic [Width-1:0] copy_b_q;
+  logic [Width-1:0] copy_c_q;
 
-  // Rewrite every copy every cycle so that an upset lasts one cycle at most.
-  // The keep on each block stops Yosys from merging the three equal flops.
+  // Hold each copy in its own kept module, because Yosys merges equal flops of one module
+  // (opt_dff -sat, abc -dff) in spite of keep attributes. This relies on a front end that keeps
+  // the hierarchy (read_slang --keep-hierarchy, as the layout flow reads).
   (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_a_q <= ResetValue;
-    end else begin
-      copy_a_q <= d_i;
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_b_q <= ResetValue;
-    end else begin
-      copy_b_q <= d_i;
-    end
-  end
+  pgh_tmr_copy #(
+      .Width     (Width),
+      .ResetValue(ResetValue)
+  ) u_copy_a (
+      .clk_i,
+      .rst_ni,
+      .d_i,
+      .q_o(copy_a_q)
+  );
 
   (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_c_q <= ResetValue;
-    end else begin
-      copy_c_q <= d_i;
-    end
-  end
+  pgh_tmr_copy #(
+      .Width     (Width),
+      .ResetValue(ResetValue)
+  ) u_copy_b (
+      .clk_i,
+      .rst_ni,
+      .d_i,
+      .q_o(copy_b_q)
+  );
+
+  (* keep *)
+  pgh_tmr_copy #(
+      .Width     (Width),
+      .ResetValue(ResetValue)
+  ) u_copy_c (
+      .clk_i,
+      .rst_ni,
+      .d_i,
+      .q_o(copy_c_q)
+  );
 
   // Vote bit by bit
   assign q_o = (copy_a_q & copy_b_q) | (copy_a_q & copy_c_q) | (copy_b_q & copy_c_q);

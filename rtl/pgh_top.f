@@ -4,6 +4,7 @@ rtl/pgh_ldpc_pkg.sv
 rtl/pgh_bch_pkg.sv
 rtl/pgh_cpl_pkg.sv
 rtl/pgh_regs_pkg.sv
+rtl/pgh_tmr_copy.sv
 rtl/pgh_tmr_reg.sv
 rtl/pgh_rst_sync.sv
 rtl/pgh_fifo.sv

@@ -20,7 +20,7 @@ elab:
 	  fi; \
 	done; \
 	if $(YOSYS) -q -l $(ELAB_BUILD)/tmr_check.log syn/elab_tmr.ys > /dev/null 2>&1; then \
-	  echo "elab TMR preservation: 30 flops for two 5-bit pgh_tmr_reg, flat and hierarchical"; \
+	  echo "elab TMR preservation: 30 flops for two 5-bit pgh_tmr_reg, flat, hierarchical and after flop merging"; \
 	else \
 	  grep -E -A3 'ERROR' $(ELAB_BUILD)/tmr_check.log; echo "elab TMR preservation: FAILED"; failed=1; \
 	fi; \

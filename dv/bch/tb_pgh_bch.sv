@@ -417,7 +417,7 @@ module tb_pgh_bch;
       begin
         while (!dut.u_chien.busy_o) @(posedge clk);
         repeat (100) @(negedge clk);
-        dut.u_chien.u_control.copy_b_q = ~dut.u_chien.u_control.copy_b_q;
+        dut.u_chien.u_control.u_copy_b.copy_q = ~dut.u_chien.u_control.u_copy_b.copy_q;
       end
     join
     wait_idle(5000);

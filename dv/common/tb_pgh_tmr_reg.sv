@@ -60,9 +60,9 @@ module tb_pgh_tmr_reg;
   // Invert the chosen bits of one copy
   function automatic void upset(input int copy, input logic [Width-1:0] bits);
     case (copy)
-      0: u_dut.copy_a_q = u_dut.copy_a_q ^ bits;
-      1: u_dut.copy_b_q = u_dut.copy_b_q ^ bits;
-      default: u_dut.copy_c_q = u_dut.copy_c_q ^ bits;
+      0: u_dut.u_copy_a.copy_q = u_dut.u_copy_a.copy_q ^ bits;
+      1: u_dut.u_copy_b.copy_q = u_dut.u_copy_b.copy_q ^ bits;
+      default: u_dut.u_copy_c.copy_q = u_dut.u_copy_c.copy_q ^ bits;
     endcase
   endfunction
 

@@ -605,6 +605,15 @@ with status memory error. An uncorrectable error in the code table sets
 load the table again. With ``CONTROL.scrub`` set, idle RAM cycles are used to read,
 correct and write back the long-lived RAMs.
 
+Fetched descriptors wait in the descriptor prefetch RAM. An uncorrectable error in a
+descriptor read from it puts the partition into its error state in the same way as a
+failed fetch, and it is counted in ``ECC_UNCORRECTABLE``. The failed descriptor and the
+descriptors fetched after it are dropped without a completion record, and
+``RING_CONSUMER`` keeps its value, because you may already have rewritten the ring
+entries it has passed. Once ``PART_STATUS`` shows no context in flight, every
+descriptor below ``RING_CONSUMER`` that has no completion record was dropped. Publish
+these descriptors again after you clear the error. Other partitions go on.
+
 Concurrent requests
 -------------------
 

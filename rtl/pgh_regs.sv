@@ -151,6 +151,20 @@ module pgh_regs
   logic fetch_mismatch;
   logic fetch_allowed;
 
+  // Prefetch RAM wiring
+  logic [NumPartitions-1:0] store;
+  slot_t [NumPartitions-1:0] store_slot;
+  logic [NumPartitions-1:0] read_request;
+  logic [NumPartitions-1:0] read_urgent;
+  slot_t [NumPartitions-1:0] read_slot;
+  logic [NumPartitions-1:0] read_grant;
+  descriptor_t prefetch_data;
+  logic prefetch_valid;
+  logic prefetch_data_uncorrectable;
+  logic prefetch_init_done;
+  logic prefetch_corrected;
+  logic prefetch_uncorrectable;
+
   // Count set bits of an event vector
   function automatic logic [EventCountWidth-1:0] count_ones(input logic [NumSafetySources:0] bits);
     logic [EventCountWidth-1:0] total;
@@ -232,7 +246,7 @@ module pgh_regs
         global_read[0] = idle;
         global_read[1] = global_q.table_loaded;
         global_read[2] = global_q.table_fault;
-        global_read[3] = init_done_i;
+        global_read[3] = init_done_i && prefetch_init_done;
       end
       RegIrqStatus: global_read[IrqBits-1:0] = irq_status_q;
       RegIrqEnable: global_read[IrqBits-1:0] = irq_enable_q;
@@ -327,13 +341,13 @@ module pgh_regs
   assign quiesce_o = global_q.quiesce;
   assign scrub_enable_o = global_q.scrub;
   assign idle = !busy_i && !(|fetch_pending);
-  assign fetch_allowed = init_done_i && !global_q.quiesce;
+  assign fetch_allowed = init_done_i && prefetch_init_done && !global_q.quiesce;
 
   // Safety counters
   assign own_mismatch = global_mismatch || apply_mismatch || fetch_mismatch || |partition_mismatch;
   assign tmr_ones = count_ones({own_mismatch, tmr_events_i});
-  assign ecc_corrected_ones = count_ones({1'b0, ecc_corrected_events_i});
-  assign ecc_uncorrectable_ones = count_ones({1'b0, ecc_uncorrectable_events_i});
+  assign ecc_corrected_ones = count_ones({prefetch_corrected, ecc_corrected_events_i});
+  assign ecc_uncorrectable_ones = count_ones({prefetch_uncorrectable, ecc_uncorrectable_events_i});
 
   // A clearing write keeps the events of its own cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -362,8 +376,8 @@ module pgh_regs
     irq_event[IrqRecord+:NumPartitions] = completion_written_i;
     irq_event[IrqError+:NumPartitions] = error_event;
     irq_event[IrqRefresh] = refresh_valid_i && refresh_ready_o;
-    irq_event[IrqEccCorrected] = |ecc_corrected_events_i;
-    irq_event[IrqEccUncorrectable] = |ecc_uncorrectable_events_i;
+    irq_event[IrqEccCorrected] = |{prefetch_corrected, ecc_corrected_events_i};
+    irq_event[IrqEccUncorrectable] = |{prefetch_uncorrectable, ecc_uncorrectable_events_i};
     irq_event[IrqTmr] = |{own_mismatch, tmr_events_i};
     irq_event[IrqTableFault] = table_fault_i && !global_q.table_fault;
     irq_event[IrqApply] = |apply_done;
@@ -428,8 +442,15 @@ module pgh_regs
         .beat_valid_i         (beat_valid[p]),
         .beat_last_i          (beat_last),
         .beat_error_i         (beat_error),
-        .beat_data_i          (axi_rdata_i),
         .fetch_pending_o      (fetch_pending[p]),
+        .store_o              (store[p]),
+        .store_slot_o         (store_slot[p]),
+        .read_request_o       (read_request[p]),
+        .read_urgent_o        (read_urgent[p]),
+        .read_slot_o          (read_slot[p]),
+        .read_grant_i         (read_grant[p]),
+        .read_data_i          (prefetch_data),
+        .read_uncorrectable_i (prefetch_data_uncorrectable),
         .admit_enable_o       (admit_enable_o[p]),
         .in_flight_i          (in_flight_i[p]),
         .descriptor_valid_o   (descriptor_valid_o[p]),
@@ -458,29 +479,43 @@ module pgh_regs
       .tmr_mismatch_o(apply_mismatch)
   );
 
-  // Descriptor fetch
+  // Descriptor fetch and prefetch RAM
   pgh_regs_fetch u_fetch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .request_i     (fetch_request),
-      .address_i     (fetch_address),
-      .grant_o       (fetch_grant),
-      .beat_valid_o  (beat_valid),
-      .beat_last_o   (beat_last),
-      .beat_error_o  (beat_error),
-      .axi_arvalid_o (axi_arvalid_o),
-      .axi_arready_i (axi_arready_i),
-      .axi_arid_o    (axi_arid_o),
-      .axi_araddr_o  (axi_araddr_o),
-      .axi_arlen_o   (axi_arlen_o),
-      .axi_arsize_o  (axi_arsize_o),
-      .axi_arburst_o (axi_arburst_o),
-      .axi_rvalid_i  (axi_rvalid_i),
-      .axi_rready_o  (axi_rready_o),
-      .axi_rid_i     (axi_rid_i),
-      .axi_rresp_i   (axi_rresp_i),
-      .axi_rlast_i   (axi_rlast_i),
-      .tmr_mismatch_o(fetch_mismatch)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .request_i           (fetch_request),
+      .address_i           (fetch_address),
+      .grant_o             (fetch_grant),
+      .beat_valid_o        (beat_valid),
+      .beat_last_o         (beat_last),
+      .beat_error_o        (beat_error),
+      .axi_arvalid_o       (axi_arvalid_o),
+      .axi_arready_i       (axi_arready_i),
+      .axi_arid_o          (axi_arid_o),
+      .axi_araddr_o        (axi_araddr_o),
+      .axi_arlen_o         (axi_arlen_o),
+      .axi_arsize_o        (axi_arsize_o),
+      .axi_arburst_o       (axi_arburst_o),
+      .axi_rvalid_i        (axi_rvalid_i),
+      .axi_rready_o        (axi_rready_o),
+      .axi_rid_i           (axi_rid_i),
+      .axi_rdata_i         (axi_rdata_i),
+      .axi_rresp_i         (axi_rresp_i),
+      .axi_rlast_i         (axi_rlast_i),
+      .store_i             (store),
+      .store_slot_i        (store_slot),
+      .read_request_i      (read_request),
+      .read_urgent_i       (read_urgent),
+      .read_slot_i         (read_slot),
+      .read_grant_o        (read_grant),
+      .read_data_o         (prefetch_data),
+      .read_valid_o        (prefetch_valid),
+      .read_uncorrectable_o(prefetch_data_uncorrectable),
+      .scrub_enable_i      (global_q.scrub),
+      .init_done_o         (prefetch_init_done),
+      .ecc_corrected_o     (prefetch_corrected),
+      .ecc_uncorrectable_o (prefetch_uncorrectable),
+      .tmr_mismatch_o      (fetch_mismatch)
   );
 
   // Bus rules
@@ -489,5 +524,6 @@ module pgh_regs
                                 (apb_paddr_i) && $stable(apb_pwrite_i))
   `PGH_ASSERT(TableWriteInRange, table_write_o |-> table_address_o < TableAddrWidth'(TableWords))
   `PGH_ASSERT_KNOWN(IrqKnown, irq_o)
+  `PGH_ASSERT(ReadAfterGrant, prefetch_valid == $past(|read_grant))
 
 endmodule

@@ -1,7 +1,8 @@
-// Descriptor fetch port
+// Descriptor fetch port and prefetch RAM
 
 module pgh_regs_fetch
   import pgh_pkg::*;
+  import pgh_regs_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -23,8 +24,23 @@ module pgh_regs_fetch
     input logic axi_rvalid_i,
     output logic axi_rready_o,
     input logic [AxiIdWidth-1:0] axi_rid_i,
+    input logic [AxiDataWidth-1:0] axi_rdata_i,
     input logic [1:0] axi_rresp_i,
     input logic axi_rlast_i,
+    // prefetch RAM
+    input logic [NumPartitions-1:0] store_i,
+    input slot_t [NumPartitions-1:0] store_slot_i,
+    input logic [NumPartitions-1:0] read_request_i,
+    input logic [NumPartitions-1:0] read_urgent_i,
+    input slot_t [NumPartitions-1:0] read_slot_i,
+    output logic [NumPartitions-1:0] read_grant_o,
+    output descriptor_t read_data_o,
+    output logic read_valid_o,
+    output logic read_uncorrectable_o,
+    input logic scrub_enable_i,
+    output logic init_done_o,
+    output logic ecc_corrected_o,
+    output logic ecc_uncorrectable_o,
     output logic tmr_mismatch_o
 );
 
@@ -47,6 +63,17 @@ module pgh_regs_fetch
   logic pick_valid;
   partition_t pick;
   partition_t candidate;
+  partition_t store_partition;
+  logic [NumPartitions-1:0] read_candidates;
+  partition_t read_pointer_q;
+  logic read_pick_valid;
+  partition_t read_pick;
+  partition_t read_candidate;
+  logic ram_write;
+  logic [PrefetchAddressWidth-1:0] ram_write_address;
+  logic [PrefetchAddressWidth-1:0] ram_read_address;
+  logic ram_uncorrectable;
+  descriptor_t store_descriptor;
 
   // Round robin from the partition after the last grant
   always_comb begin
@@ -114,12 +141,77 @@ module pgh_regs_fetch
     beat_valid_o = '0;
     beat_valid_o[axi_rid_i[PartitionWidth-1:0]] = axi_rvalid_i && axi_rready_o;
   end
-  assign beat_last_o  = axi_rlast_i;
+  assign beat_last_o = axi_rlast_i;
   assign beat_error_o = axi_rresp_i != RespOkay;
+
+  // Store the first beat of a burst in its partition's free slot
+  assign store_partition = axi_rid_i[PartitionWidth-1:0];
+  assign ram_write = |store_i;
+  assign ram_write_address = {store_partition, store_slot_i[store_partition]};
+  assign store_descriptor = decode_descriptor(axi_rdata_i);
+
+  // Serve refills after a take first, so that a partition can hand out one per cycle
+  assign read_candidates = (|read_urgent_i) ? read_urgent_i : read_request_i;
+
+  always_comb begin
+    read_pick_valid = 1'b0;
+    read_pick = '0;
+    read_candidate = '0;
+    for (int offset = NumPartitions - 1; offset >= 0; offset--) begin
+      read_candidate = read_pointer_q + partition_t'(offset);
+      if (read_candidates[read_candidate]) begin
+        read_pick_valid = 1'b1;
+        read_pick = read_candidate;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pointer_q <= '0;
+    end else if (read_pick_valid) begin
+      read_pointer_q <= read_pick + 1'b1;
+    end
+  end
+
+  always_comb begin
+    read_grant_o = '0;
+    read_grant_o[read_pick] = read_pick_valid;
+  end
+
+  assign ram_read_address = {read_pick, read_slot_i[read_pick]};
+
+  pgh_ram_1r1w #(
+      .Width($bits(descriptor_t)),
+      .Depth(PrefetchWords),
+      .SegmentWidth($bits(descriptor_t)),
+      .Scrub(1'b1)
+  ) u_ram (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .read_request_i     (read_pick_valid),
+      .read_address_i     (ram_read_address),
+      .read_data_o        (read_data_o),
+      .read_valid_o       (read_valid_o),
+      .write_request_i    (ram_write),
+      .write_address_i    (ram_write_address),
+      .write_data_i       (store_descriptor),
+      .init_done_o        (init_done_o),
+      .scrub_enable_i     (scrub_enable_i),
+      .ecc_corrected_o    (ecc_corrected_o),
+      .ecc_uncorrectable_o(ram_uncorrectable)
+  );
+
+  // Scrub reads also pulse the error flag, so qualify it with a functional read
+  assign read_uncorrectable_o = read_valid_o && ram_uncorrectable;
+  assign ecc_uncorrectable_o  = ram_uncorrectable;
 
   `PGH_ASSERT_STABLE(ArStable, axi_arvalid_o, axi_arready_i, {axi_arid_o, axi_araddr_o})
   `PGH_ASSERT(ReadIdKnown, axi_rvalid_i |-> axi_rid_i < AxiIdWidth'(NumPartitions))
   `PGH_ASSERT_KNOWN(ReadValidKnown, axi_rvalid_i)
   `PGH_ASSERT_KNOWN(AddressReadyKnown, axi_arready_i)
+  `PGH_ASSERT(OneStore, $onehot0(store_i))
+  `PGH_ASSERT(StoreWithBeat, ram_write |-> beat_valid_o[store_partition])
+  `PGH_ASSERT(UrgentRequested, (read_urgent_i & ~read_request_i) == '0)
 
 endmodule

@@ -28,8 +28,16 @@ module pgh_regs_partition
     input logic beat_valid_i,
     input logic beat_last_i,
     input logic beat_error_i,
-    input logic [AxiDataWidth-1:0] beat_data_i,
     output logic fetch_pending_o,
+    // prefetch RAM
+    output logic store_o,
+    output slot_t store_slot_o,
+    output logic read_request_o,
+    output logic read_urgent_o,
+    output slot_t read_slot_o,
+    input logic read_grant_i,
+    input descriptor_t read_data_i,
+    input logic read_uncorrectable_i,
     // ladder and completion
     output logic admit_enable_o,
     input logic in_flight_i,
@@ -72,7 +80,7 @@ module pgh_regs_partition
   partition_config_t active_q;
   logic [GuardedBits-1:0] guarded_q;
   lut_step_t [NumSteps-1:0] lut_q;
-  descriptor_t entries_q[PrefetchDepth];
+  descriptor_t stage_q;
   logic [3:0] mismatch;
 
   logic [15:0] fetch_index;
@@ -83,6 +91,9 @@ module pgh_regs_partition
   logic burst_failed;
   logic fetch_error;
   logic descriptor_taken;
+  logic read_failed;
+  logic output_empty;
+  logic [CountWidth-1:0] unread;
   logic clear_error;
   logic [ApbDataWidth-1:0] data;
 
@@ -105,6 +116,17 @@ module pgh_regs_partition
   assign burst_failed = beat_error_i || (prefetch_q.second_beat && prefetch_q.beat_error);
   assign fetch_error = beat_valid_i && beat_error_i && !control_q.error;
   assign descriptor_taken = descriptor_valid_o && descriptor_ready_i;
+
+  // Keep the head in the output stage and refill it from the RAM in the cycle of a take
+  assign read_failed = prefetch_q.reading && read_uncorrectable_i;
+  assign output_empty = !prefetch_q.staged && !prefetch_q.reading;
+  assign unread = prefetch_q.count - CountWidth'(prefetch_q.staged) -
+      CountWidth'(prefetch_q.reading);
+  assign read_request_o = unread != '0 && !read_failed && (output_empty || descriptor_taken);
+  assign read_urgent_o = read_request_o && descriptor_taken;
+  assign read_slot_o = prefetch_q.head;
+  assign store_o = first_beat;
+  assign store_slot_o = prefetch_q.tail;
 
   // Clear error only on a quiet partition
   assign clear_error = register_write_i && register_index_i == RegPartControl && data[2] &&
@@ -232,7 +254,7 @@ module pgh_regs_partition
     end
 
     // Enter the error state
-    if (fetch_error || completion_error_i) begin
+    if (fetch_error || completion_error_i || read_failed) begin
       control_d.error = 1'b1;
     end
 
@@ -248,15 +270,33 @@ module pgh_regs_partition
       prefetch_d.second_beat = 1'b0;
       prefetch_d.beat_error  = 1'b0;
       prefetch_d.outstanding = prefetch_d.outstanding - 1'b1;
-      if (!burst_failed && !control_q.error) begin
+      if (!burst_failed && !control_q.error && !read_failed) begin
         prefetch_d.tail = prefetch_q.tail + 1'b1;
         prefetch_d.count = prefetch_d.count + 1'b1;
         ring_d.ring_consumer = ring_q.ring_consumer + 16'd1;
       end
     end
     if (descriptor_taken) begin
-      prefetch_d.head  = prefetch_q.head + 1'b1;
       prefetch_d.count = prefetch_d.count - 1'b1;
+    end
+
+    // Move entries from the RAM to the output stage
+    prefetch_d.reading = read_grant_i;
+    if (read_grant_i) begin
+      prefetch_d.head = prefetch_q.head + 1'b1;
+    end
+    if (prefetch_q.reading) begin
+      prefetch_d.staged = !descriptor_taken;
+    end else if (descriptor_taken) begin
+      prefetch_d.staged = 1'b0;
+    end
+
+    // Drop the failed descriptor and the ones behind it. The ring index is kept, because
+    // software may already have rewritten the ring entries that it has passed.
+    if (read_failed) begin
+      prefetch_d.count  = '0;
+      prefetch_d.head   = prefetch_q.tail;
+      prefetch_d.staged = 1'b0;
     end
   end
 
@@ -322,10 +362,10 @@ module pgh_regs_partition
     end
   end
 
-  // Store the first beat in the free slot
+  // Output stage
   always_ff @(posedge clk_i) begin
-    if (first_beat) begin
-      entries_q[prefetch_q.tail] <= decode_descriptor(beat_data_i);
+    if (prefetch_q.reading) begin
+      stage_q <= read_data_i;
     end
   end
 
@@ -338,13 +378,13 @@ module pgh_regs_partition
   assign admit_enable_o = control_q.enabled && !control_q.error && !control_q.apply_pending &&
       !quiesce_i;
   assign apply_request_o = control_q.apply_pending && control_q.apply_settled && !in_flight_i;
-  assign descriptor_valid_o = prefetch_q.count != '0;
-  assign descriptor_o = entries_q[prefetch_q.head];
+  assign descriptor_valid_o = prefetch_q.staged || (prefetch_q.reading && !read_failed);
+  assign descriptor_o = prefetch_q.staged ? stage_q : read_data_i;
   assign completion_ring_o.base = {ring_q.cpl_base, CplBaseShift'(0)};
   assign completion_ring_o.size_log2 = ring_q.cpl_size;
   assign completion_ring_o.consumer = ring_q.cpl_consumer;
   assign completion_resume_o = clear_error;
-  assign error_event_o = fetch_error || completion_error_i;
+  assign error_event_o = fetch_error || completion_error_i || read_failed;
   assign apply_done_o = apply_commit_i || apply_refuse_i;
 
   // Read back
@@ -427,6 +467,10 @@ module pgh_regs_partition
               prefetch_q.count + prefetch_q.outstanding <= CountWidth'(PrefetchDepth))
   `PGH_ASSERT(BeatExpected, beat_valid_i |-> prefetch_q.outstanding != '0)
   `PGH_ASSERT(GrantRequested, fetch_grant_i |-> fetch_request_o)
+  `PGH_ASSERT(ReadRequested, read_grant_i |-> read_request_o)
+  `PGH_ASSERT(StageOrRead, !(prefetch_q.staged && prefetch_q.reading))
+  `PGH_ASSERT(HeldInQueue,
+              prefetch_q.count >= CountWidth'(prefetch_q.staged) + CountWidth'(prefetch_q.reading))
   `PGH_ASSERT(ApplyOutcomeOnce, !(apply_commit_i && apply_refuse_i))
   `PGH_ASSERT(ApplyOutcomePending, (apply_commit_i || apply_refuse_i) |-> control_q.apply_pending)
   `PGH_ASSERT_STABLE(DescriptorStable, descriptor_valid_o, descriptor_ready_i, descriptor_o)

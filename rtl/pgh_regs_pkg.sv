@@ -93,12 +93,19 @@ package pgh_regs_pkg;
     logic [15:0] cpl_consumer;
   } ring_t;
 
+  // Prefetch RAM, one group of slots per partition
+  localparam int unsigned PrefetchWords = NumPartitions * PrefetchDepth;
+  localparam int unsigned PrefetchAddressWidth = PartitionWidth + SlotWidth;
+  typedef logic [SlotWidth-1:0] slot_t;
+
   // Prefetch queue and fetch bookkeeping
   typedef struct packed {
     logic [CountWidth-1:0] outstanding;
     logic [CountWidth-1:0] count;
-    logic [SlotWidth-1:0] head;
-    logic [SlotWidth-1:0] tail;
+    slot_t head;
+    slot_t tail;
+    logic staged;
+    logic reading;
     logic second_beat;
     logic beat_error;
   } prefetch_t;

@@ -393,14 +393,19 @@ module tb_pgh_regs;
 
   // Ladder model, takes descriptors only while admission is enabled
   descriptor_t received[NumPartitions][$];
+  int unsigned taken_cycle[NumPartitions][$];
   int unsigned ready_percent = 50;
   int unsigned resume_count[NumPartitions];
+  logic [NumPartitions-1:0] hold = '0;
+  logic [NumPartitions-1:0] eager = '0;
 
   always @(negedge clk) begin
     for (int p = 0; p < NumPartitions; p++) begin
-      descriptor_ready[p] = admit_enable[p] && ($urandom_range(99) < ready_percent);
+      descriptor_ready[p] = admit_enable[p] && !hold[p] &&
+          (eager[p] || $urandom_range(99) < ready_percent);
       if (rst_n && descriptor_valid[p] && descriptor_ready[p]) begin
         received[p].push_back(descriptor[p]);
+        taken_cycle[p].push_back(cycle);
       end
       if (rst_n && completion_resume[p]) begin
         resume_count[p]++;
@@ -1179,8 +1184,8 @@ module tb_pgh_regs;
     apb_read(part(2, 'h08), data);
     apb_write(12'h020, 32'h0);
     @(negedge clk);
-    dut.gen_partition[2].u_partition.u_ring.copy_b_q[7] =
-        ~dut.gen_partition[2].u_partition.u_ring.copy_b_q[7];
+    dut.gen_partition[2].u_partition.u_ring.u_copy_b.copy_q[7] =
+        ~dut.gen_partition[2].u_partition.u_ring.u_copy_b.copy_q[7];
     wait_cycles(2);
     expect_read(12'h020, 1, "own TMR upset counted once");
     expect_read(part(2, 'h08), data, "upset corrected");
@@ -1216,6 +1221,184 @@ module tb_pgh_regs;
     expect_read(12'h00C, 32'h1, "W1C leaves other bits and takes new events");
     apb_write(12'h00C, 32'h1);
     apb_write(12'h010, 32'h0);
+  endtask
+
+  // Prefetch RAM words, located by their contents
+  localparam int unsigned DescriptorBits = $bits(descriptor_t);
+
+  function automatic int unsigned stored_bits();
+    int unsigned hamming;
+    hamming = 0;
+    while ((1 << hamming) < DescriptorBits + hamming + 1) hamming++;
+    return DescriptorBits + hamming + 1;
+  endfunction
+
+  function automatic int find_word(input int p, input descriptor_t d);
+    for (int slot = 0; slot < PrefetchDepth; slot++) begin
+      if (dut.u_fetch.u_ram.u_array.words_q[p*PrefetchDepth+slot][DescriptorBits-1:0] == d) begin
+        return p * PrefetchDepth + slot;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic flip_bits(input int address, input int unsigned count);
+    int unsigned first;
+    int unsigned second;
+    first  = $urandom_range(stored_bits() - 1);
+    second = (first + $urandom_range(1, stored_bits() - 1)) % stored_bits();
+    if (count == 2) begin
+      $display("  flip bits %0d and %0d of prefetch word %0d", first, second, address);
+    end else begin
+      $display("  flip bit %0d of prefetch word %0d", first, address);
+    end
+    @(negedge clk);
+    dut.u_fetch.u_ram.u_array.words_q[address][first] =
+        ~dut.u_fetch.u_ram.u_array.words_q[address][first];
+    if (count == 2) begin
+      dut.u_fetch.u_ram.u_array.words_q[address][second] =
+          ~dut.u_fetch.u_ram.u_array.words_q[address][second];
+    end
+  endtask
+
+  // Publish a number of descriptors on one partition
+  task automatic publish_count(input int p, input int unsigned count);
+    repeat (count) begin
+      descriptor_t d;
+      d = random_descriptor();
+      put_descriptor(p, published[p], d);
+      sent[p].push_back(d);
+      published[p]++;
+    end
+    apb_write(part(p, 'h08), published[p]);
+  endtask
+
+  task automatic wait_fetched(input int p, input int unsigned index);
+    logic [31:0] consumer;
+    int unsigned start;
+    start = cycle;
+    do apb_read(part(p, 'h0C), consumer); while (consumer != index && cycle - start < 5000);
+    check(consumer == index, $sformatf("partition %0d fetched up to %0d (%0d)", p, index, consumer
+          ));
+    wait_cycles(4);
+  endtask
+
+  task automatic clear_safety();
+    apb_write(12'h024, 0);
+    apb_write(12'h028, 0);
+    apb_write(12'h00C, 32'h3F_FFFF);
+  endtask
+
+  task automatic test_prefetch_ecc();
+    logic [31:0] data;
+    logic [127:0] original;
+    int address;
+    bit refused;
+    $display("[%0d] upsets in the prefetch RAM", cycle);
+    for (int p = 6; p < 8; p++) begin
+      received[p] = {};
+      taken_cycle[p] = {};
+      sent[p] = {};
+      published[p] = 0;
+      expected_fetch[p] = 0;
+      fetch_count[p] = 0;
+      error_index[p] = '1;
+      write_settings(p, good_settings(p));
+      apply(p, refused);
+      check(!refused, $sformatf("partition %0d settings applied", p));
+      setup_ring(p, 32'h1000_0000 + 32'h0010_0000 * p, 3);
+    end
+    hold = 8'hC0;
+    apb_write(12'h004, 32'h0);
+    apb_write(part(6, 'h20), 32'h1);
+
+    // One flipped bit is corrected on the way out
+    publish_count(6, 4);
+    wait_fetched(6, 4);
+    clear_safety();
+    address = find_word(6, sent[6][2]);
+    check(address >= 0, "descriptor 2 held in the prefetch RAM");
+    flip_bits(address, 1);
+    eager[6] = 1'b1;
+    hold[6]  = 1'b0;
+    wait_delivered(6, 2000);
+    check(same_list(6), "descriptors with a corrected word delivered intact and in order");
+    check(taken_cycle[6].size() == 4 && taken_cycle[6][3] - taken_cycle[6][0] == 3,
+          "four held descriptors leave in back-to-back cycles");
+    expect_read(12'h024, 1, "corrected word counted once");
+    expect_read(12'h028, 0, "no uncorrectable event for one flipped bit");
+    apb_read(12'h00C, data);
+    check(data[17] && !data[18] && !data[14], $sformatf(
+          "ECC corrected interrupt only (0x%06h)", data));
+    expect_read(part(6, 'h24), 32'h1, "partition 6 runs on after a corrected word");
+
+    // Two flipped bits stop the partition like a failed fetch, the other partition goes on
+    eager[6] = 1'b0;
+    hold[6]  = 1'b1;
+    publish_count(6, 4);
+    apb_write(part(7, 'h20), 32'h1);
+    publish_count(7, 4);
+    wait_fetched(6, 8);
+    wait_fetched(7, 4);
+    clear_safety();
+    address = find_word(6, sent[6][5]);
+    check(address >= 0, "descriptor 5 held in the prefetch RAM");
+    flip_bits(address, 2);
+    hold = '0;
+    publish_count(7, 4);
+    wait_delivered(7, 5000);
+    wait_cycles(50);
+    check(received[6].size() == 5 && received[6][4] == sent[6][4], $sformatf(
+          "partition 6 stops before the failed descriptor (%0d taken)", received[6].size()));
+    expect_read(part(6, 'h24), 32'h9, "partition 6 in error after an uncorrectable word");
+    expect_read(part(6, 'h0C), 8, "RING_CONSUMER keeps the dropped descriptors fetched");
+    check(!admit_enable[6], "no admission after an uncorrectable word");
+    expect_read(12'h028, 1, "uncorrectable word counted once");
+    expect_read(12'h024, 0, "no corrected event for two flipped bits");
+    apb_read(12'h00C, data);
+    check(data[18] && data[14] && !data[15], $sformatf(
+          "ECC uncorrectable and partition 6 error interrupts (0x%06h)", data));
+    check(same_list(7), $sformatf(
+          "partition 7 got %0d of %0d descriptors, in order", received[7].size(), sent[7].size()));
+    expect_read(part(7, 'h24), 32'h1, "partition 7 not in error");
+
+    // Recover and publish the dropped descriptors again
+    apb_write(part(6, 'h20), 32'h0);
+    apb_write(part(6, 'h20), 32'h4);
+    expect_read(part(6, 'h24), 32'h0, "clear error accepted");
+    apb_write(part(6, 'h20), 32'h1);
+    for (int k = 5; k < 8; k++) begin
+      put_descriptor(6, published[6], sent[6][k]);
+      published[6]++;
+    end
+    apb_write(part(6, 'h08), published[6]);
+    wait_delivered(6, 5000);
+    check(same_list(6), "partition 6 delivers the published-again descriptors in order");
+    check(fetch_count[6] == 11, $sformatf(
+          "fetching goes on from ring index 8 (%0d fetches)", fetch_count[6]));
+
+    // The scrubber corrects a held word and writes it back
+    hold[6] = 1'b1;
+    publish_count(6, 4);
+    wait_fetched(6, 15);
+    clear_safety();
+    address = find_word(6, sent[6][10]);
+    check(address >= 0, "descriptor 10 held in the prefetch RAM");
+    original = 128'(dut.u_fetch.u_ram.u_array.words_q[address]);
+    flip_bits(address, 1);
+    apb_write(12'h004, 32'h2);
+    wait_cycles(300);
+    apb_write(12'h004, 32'h0);
+    check(128'(dut.u_fetch.u_ram.u_array.words_q[address]) == original,
+          "scrubber wrote the corrected word back");
+    expect_read(12'h024, 1, "scrub correction counted once");
+    hold[6] = 1'b0;
+    wait_delivered(6, 2000);
+    check(same_list(6), "partition 6 delivers the scrubbed descriptors in order");
+    expect_read(12'h024, 1, "no further correction after the write-back");
+    expect_read(12'h028, 0, "no uncorrectable event while scrubbing");
+    for (int p = 6; p < 8; p++) apb_write(part(p, 'h20), 32'h0);
+    apb_write(12'h00C, 32'h3F_FFFF);
   endtask
 
   task automatic test_reset_in_fetch();
@@ -1255,6 +1438,7 @@ module tb_pgh_regs;
     test_refresh();
     test_counters();
     test_irq();
+    test_prefetch_ecc();
     test_reset_in_fetch();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin

@@ -368,6 +368,10 @@ partition into its error state: it stops fetching and retiring, sets
 ``PART_STATUS.error`` and raises the partition's error interrupt. Other partitions
 go on.
 
+A failed completion record write does not advance ``CPL_PRODUCER``. When you clear
+the error (``PART_CONTROL`` bit 2), the block writes the same record again at the
+same index and then goes on retiring in ring order.
+
 Registers
 ---------
 

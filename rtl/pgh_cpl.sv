@@ -526,6 +526,15 @@ module pgh_cpl
       (axi_awvalid_o && u_writer.address_q.burst.record) |->
           open_bursts[u_writer.address_q.burst.context_id] == 0)
   else $error("assertion RecordAfterAllResponses failed");
+
+  // Require the response of the last sector burst, which also covers bursts not yet issued
+  logic record_issue;
+  context_t record_context;
+  assign record_issue   = axi_awvalid_o && u_writer.address_q.burst.record;
+  assign record_context = u_writer.address_q.burst.context_id;
+
+  `PGH_ASSERT(RecordAfterSectorResponses, record_issue |-> (flags_q[record_context].finished &&
+              (!flags_q[record_context].expect_sector || flags_q[record_context].sector_done)))
 `endif
 
 endmodule

@@ -125,6 +125,7 @@ module tb_pgh_cpl;
   int failed = 0;
   int errors = 0;
   longint cycle = 0;
+  int unsigned seed;
 
   // Traffic knobs
   int awready_percent;
@@ -139,6 +140,7 @@ module tb_pgh_cpl;
   logic [NumPartitions-1:0] consumer_frozen;
   logic [NumPartitions-1:0] hold_head;
   logic [NumPartitions-1:0] ring_error;
+  logic [NumPartitions-1:0] resume_pending;
   logic axi_stall;
   int issue_limit;
   int issued;
@@ -161,6 +163,7 @@ module tb_pgh_cpl;
   longint d_time[int];
   int d_bytes[int];
   int d_outstanding[int];
+  int d_acked[int];
   bit d_early[int];
   bit d_streamed[int];
 
@@ -195,11 +198,26 @@ module tb_pgh_cpl;
   int aw_uid[$];
   int w_beat;
   int b_uid[$];
+  int b_bytes[$];
   logic [1:0] b_response[$];
   longint b_time[$];
   logic b_presented;
+  logic aw_waiting;
   int record_aw_count;
   int bursts_accepted;
+
+  // Handshakes counted at the clock edge and by the model
+  longint edge_handshakes[3] = '{0, 0, 0};
+  longint model_handshakes[3] = '{0, 0, 0};
+
+  // Count AXI handshakes at every clock edge out of reset
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (awvalid && awready) edge_handshakes[0]++;
+      if (wvalid && wready) edge_handshakes[1]++;
+      if (bvalid && bready) edge_handshakes[2]++;
+    end
+  end
 
   // Phase monitors for the reset tests
   bit seen_aw_accept;
@@ -270,10 +288,13 @@ module tb_pgh_cpl;
     aw_uid.delete();
     w_beat = 0;
     b_uid.delete();
+    b_bytes.delete();
     b_response.delete();
     b_time.delete();
     b_presented = 1'b0;
+    aw_waiting = 1'b0;
     resume = '0;
+    resume_pending = '0;
   endtask
 
   task automatic set_defaults();
@@ -319,6 +340,7 @@ module tb_pgh_cpl;
     d_time[uid] = cycle + 1 + $urandom % 40;
     d_bytes[uid] = 0;
     d_outstanding[uid] = 0;
+    d_acked[uid] = 0;
     d_early[uid] = percent(early_finish_percent);
     d_streamed[uid] = 1'b0;
     ring_tail[p] = (ring_tail[p] == RegionSize - 1) ? 0 : ring_tail[p] + 1;
@@ -348,6 +370,7 @@ module tb_pgh_cpl;
     d_time[uid] = cycle + 1 + $urandom % 40;
     d_bytes[uid] = 0;
     d_outstanding[uid] = 0;
+    d_acked[uid] = 0;
     d_early[uid] = 1'b0;
     d_streamed[uid] = 1'b0;
     patrol_uid[p] = uid;
@@ -434,6 +457,8 @@ module tb_pgh_cpl;
 
   // Drive the memory side
   task automatic drive_memory();
+    resume = resume_pending;
+    resume_pending = '0;
     awready = !axi_stall && percent(awready_percent);
     wready = !axi_stall && aw_address.size() != 0 && percent(wready_percent);
     if (!b_presented && b_time.size() != 0 && cycle >= b_time[0]) b_presented = 1'b1;
@@ -458,7 +483,7 @@ module tb_pgh_cpl;
     return uid;
   endfunction
 
-  function automatic int record_owner(logic [31:0] address);
+  function automatic int record_head(logic [31:0] address);
     int p;
     int index;
     logic [31:0] offset;
@@ -468,8 +493,14 @@ module tb_pgh_cpl;
     index = records_written[p] % (1 << ring_log2[p]);
     offset = 32'(p) * 32'h1_0000 + 32'(index * 16);
     if (address != RingSpace + offset && address != ErrorRingSpace + offset) return -1;
-    record_address[p] = address;
     return order_queue[p][0];
+  endfunction
+
+  function automatic int record_owner(logic [31:0] address);
+    int uid;
+    uid = record_head(address);
+    if (uid >= 0) record_address[int'(address[18:16])] = address;
+    return uid;
   endfunction
 
   // Check one record and its sector once it is reported written
@@ -542,6 +573,18 @@ module tb_pgh_cpl;
     seen_mid_w = 1'b0;
     if (!rst_n) return;
 
+    // Fail when a clock edge passed that the model did not see
+    for (int channel = 0; channel < 3; channel++) begin
+      if (edge_handshakes[channel] != model_handshakes[channel]) begin
+        fail($sformatf("AXI channel %0d: %0d handshakes at the clock, %0d in the model", channel,
+                       edge_handshakes[channel], model_handshakes[channel]));
+        model_handshakes[channel] = edge_handshakes[channel];
+      end
+    end
+    if (awvalid && awready) model_handshakes[0]++;
+    if (wvalid && wready) model_handshakes[1]++;
+    if (bvalid && bready) model_handshakes[2]++;
+
     if (open_valid && open_ready) begin
       int uid;
       uid = open_queue.pop_front();
@@ -571,6 +614,26 @@ module tb_pgh_cpl;
       end
     end
 
+    // Check a record in the cycle its AW is first valid, as B can only return later
+    if (awvalid && !aw_waiting) begin
+      int head_uid;
+      head_uid = record_head(awaddr);
+      if (head_uid >= 0) begin
+        if (d_outstanding[head_uid] != 0) begin
+          fail($sformatf("record of descriptor %0d before %0d sector responses", head_uid,
+                         d_outstanding[head_uid]));
+        end
+        if (has_sector(head_uid) && d_acked[head_uid] != SectorBytes) begin
+          fail($sformatf("record of descriptor %0d with %0d sector bytes acknowledged", head_uid,
+                         d_acked[head_uid]));
+        end
+        if (has_sector(head_uid) && !d_bus_error[head_uid] && d_bytes[head_uid] != SectorBytes) begin
+          fail($sformatf("record of descriptor %0d before its sector", head_uid));
+        end
+      end
+    end
+    aw_waiting = awvalid && !awready;
+
     if (awvalid && awready) begin
       int uid;
       int record_uid;
@@ -590,13 +653,6 @@ module tb_pgh_cpl;
       end else if (record_uid >= 0) begin
         record_aw_count++;
         if (awlen != 0) fail("record burst longer than one beat");
-        if (d_outstanding[record_uid] != 0) begin
-          fail($sformatf("record of descriptor %0d before %0d sector responses", record_uid,
-                         d_outstanding[record_uid]));
-        end
-        if (has_sector(record_uid) && !d_bus_error[record_uid] && d_bytes[record_uid] != SectorBytes) begin
-          fail($sformatf("record of descriptor %0d before its sector", record_uid));
-        end
         if (d_stage[record_uid] != StageRetire) fail("record before finish");
       end else begin
         fail($sformatf("write to unexpected address %h", awaddr));
@@ -621,6 +677,7 @@ module tb_pgh_cpl;
         if (w_beat > 0 && !wlast) seen_mid_w = 1'b1;
         if (w_beat == aw_length[0]) begin
           b_uid.push_back(aw_uid[0]);
+          b_bytes.push_back(16 * (aw_length[0] + 1));
           b_response.push_back((address[31:28] == ErrorSectorSpace[31:28] ||
                                 address[31:28] == ErrorRingSpace[31:28]) ? 2'b10 : 2'b00);
           b_time.push_back(cycle + 1 + $urandom % (b_delay_max + 1));
@@ -640,7 +697,11 @@ module tb_pgh_cpl;
       void'(b_response.pop_front());
       void'(b_time.pop_front());
       b_presented = 1'b0;
-      if (uid >= 0) d_outstanding[uid]--;
+      if (uid >= 0) begin
+        d_outstanding[uid]--;
+        d_acked[uid] += b_bytes[0];
+      end
+      void'(b_bytes.pop_front());
     end
 
     for (int p = 0; p < NumPartitions; p++) begin
@@ -792,6 +853,7 @@ module tb_pgh_cpl;
 
   // A full completion ring stops only its own partition
   task automatic test_full_ring();
+    int waited;
     int errors_before;
     int earlier_other;
     errors_before = errors;
@@ -799,13 +861,25 @@ module tb_pgh_cpl;
     set_defaults();
     patrol_percent = 0;
     consumer_frozen[3] = 1'b1;
-    run_cycles(3000);
+    issue_per_mille = 6;
+    waited = 0;
+    while (records_written[3] - consumer[3] < (1 << ring_log2[3]) && waited < 40000) begin
+      run_cycle();
+      waited++;
+    end
+    $display("  partition 3 ring full after %0d cycles", waited);
+    run_cycles(1000);
     earlier_other = records_written[0] + records_written[5];
     if (records_written[3] - consumer[3] != (1 << ring_log2[3])) begin
       fail($sformatf("partition 3 holds %0d records, ring has %0d", records_written[3] - consumer[3],
                      1 << ring_log2[3]));
     end
     run_cycles(3000);
+    waited = 0;
+    while (records_written[0] + records_written[5] <= earlier_other && waited < 20000) begin
+      run_cycle();
+      waited++;
+    end
     if (records_written[0] + records_written[5] <= earlier_other) fail("other partitions stopped");
     if (records_written[3] - consumer[3] != (1 << ring_log2[3])) fail("full ring overrun");
     $display("  partition 3 stuck at %0d records, others at %0d", records_written[3],
@@ -847,8 +921,10 @@ module tb_pgh_cpl;
 
   // Record write error on partition 5
   task automatic test_record_error();
+    int waited;
     int errors_before;
     int earlier;
+    int stopped_at;
     errors_before = errors;
     $display("completion record write error on partition 5");
     set_defaults();
@@ -857,16 +933,28 @@ module tb_pgh_cpl;
     record_errors_seen = 0;
     run_cycles(1000);
     ring_error[5] = 1'b1;
+    waited = 0;
+    while (record_errors_seen == 0 && waited < 30000) begin
+      run_cycle();
+      waited++;
+    end
+    $display("  first record error after %0d cycles", waited);
+    stopped_at = records_written[5];
     run_cycles(2000);
     if (record_errors_seen != 1) fail($sformatf("%0d record errors reported", record_errors_seen));
     earlier = records_written[2];
-    run_cycles(2000);
+    waited = 0;
+    while (records_written[2] <= earlier && waited < 20000) begin
+      run_cycle();
+      waited++;
+    end
+    $display("  partition 2 retired a record %0d cycles later", waited);
     if (records_written[2] <= earlier) fail("partition 2 stopped with partition 5");
+    if (records_written[5] != stopped_at || producer[5] != 16'(stopped_at)) begin
+      fail("partition 5 retired in its error state");
+    end
     ring_error[5] = 1'b0;
-    @(negedge clk);
-    resume[5] = 1'b1;
-    run_cycle();
-    resume[5] = 1'b0;
+    resume_pending[5] = 1'b1;
     partition_active = '0;
     drain(40000, "record error");
     finish_test("completion record write error", errors_before);
@@ -938,7 +1026,9 @@ module tb_pgh_cpl;
     retired_total = 0;
     record_aw_count = 0;
     bursts_accepted = 0;
-    void'($urandom(32'd20240611));
+    if (!$value$plusargs("seed=%d", seed)) seed = 32'd20240611;
+    $display("seed %0d", seed);
+    void'($urandom(seed));
     set_defaults();
     partition_active = '0;
     configure(3);

@@ -50,6 +50,7 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Corrected user bits per cycle, one partition | at least 47 | 58.6 (63.7 after start-up) | `make throughput` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.984% | `make test-match` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
+| Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
@@ -65,6 +66,7 @@ as OK, from the first doorbell to the last completion.
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make test` | model tests (pytest) and every unit testbench |
 | `make elab` | Yosys elaboration of every file list, and the TMR preservation check |
+| `make test-tmr-netlist` | synthesis of triplicated registers to gates and upsets flipped in the netlist (part of `make test`) |
 | `make mutants` | the committed mutant table against each unit's test |
 | `bash .ci/run` | everything above, as CI runs it |
 
@@ -78,12 +80,12 @@ scheduling, the wrappers, the testbench models and the design review.
 
 | Item | Reason |
 |---|---|
-| `pgh_cpl` unit test (`make test-cpl`) fails three cases: the full completion ring on one partition reports a ring overrun, a completion record write error on one partition is followed by records written before their sector's write responses, and a reset after an accepted AW trips the `ResponseExpected` assertion | not diagnosed yet; the top-level tests of a full ring, bus errors and reset at each AXI phase pass. CI runs the test and reports it without failing (`test-cpl-known`) |
 | Isolation stress target (95% of the weighted share per 100,000-cycle window) | not measured yet, the run belongs to the partition release |
 | Patrol scrub (`pgh_scrub`) and its budget test | not built yet. Patrol inputs of the ladder are tied off in `pgh_top` |
 | Safety unit (`pgh_safe`) and the upset campaign | not built yet. Events are counted in `pgh_regs` |
 | Upsets inside the RAM wrappers' sweep state and the FIFO pointers | corrected by the vote or not triplicated, and not counted, because those wrappers have no mismatch output |
-| Prefetched descriptors in `pgh_regs` | held in plain flops without ECC or TMR |
+| Head descriptor of each partition in `pgh_regs` | the three queued behind it are in the SECDED prefetch RAM, but the one at the head waits in a plain 81-bit register, so an upset there while admission is blocked hands out a wrong descriptor |
+| TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | not observable at the ports, so measured on the matcher unit only |
 | Formal proofs, coverage, synthesis timing and layout | not run yet |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -64,8 +64,14 @@ def main():
     for op_class, wanted in (("control", (args.count + 1) // 2), ("datapath", args.count // 2)):
         candidates = []
         for file in own:
+            checker = 0
             for number, text in enumerate((ROOT / file).read_text().split("\n"), 1):
-                if SKIP.search(text) or (file, str(number)) in drawn:
+                # Skip simulation-only checker blocks, which no synthesized design contains
+                if re.match(r"\s*`ifn?def", text):
+                    checker += 1 if checker or "SYNTHESIS" in text else 0
+                elif checker and re.match(r"\s*`endif", text):
+                    checker -= 1
+                if checker or SKIP.search(text) or (file, str(number)) in drawn:
                     continue
                 if mutate(text, op_class) is not None:
                     candidates.append(f"{file}:{number}")

@@ -26,10 +26,16 @@ SECTOR_BEATS = 129
 NUM_PARTITIONS = 8
 NUM_DIES = 8
 FAULT_NONE, FAULT_FLAG, FAULT_SHORT, FAULT_LONG = 0, 1, 2, 3
+PROGRESS_DESCRIPTORS = 500
 
 # Retry offsets that walk the threshold down towards a worn die
 WORN_RETRIES = [20, 24, 28, 31, 2, 4, 6]
 DAMAGED_SOFT_OFFSET = 26
+
+# Partition 0 of the isolation run reads die 7 of every channel, marked dead
+ISOLATION_DIE = 7
+ISOLATION_AGGRESSOR_PAGES = 64
+ISOLATION_EVEN_PAGES = 240
 
 
 @dataclass
@@ -233,6 +239,9 @@ def build(scenario, code, out):
             iterations.append(record["iterations"])
         key = (Status(status).name, record["step"])
         summary[key] = summary.get(key, 0) + 1
+        if (number + 1) % PROGRESS_DESCRIPTORS == 0:
+            print(f"{scenario.name}: {number + 1} of {len(scenario.descriptors)} descriptors",
+                  flush=True)
     lines.append("end")
     out.write_text("\n".join(lines) + "\n")
     text = ", ".join(f"{name} step {step}: {n}" for (name, step), n in sorted(summary.items()))
@@ -423,6 +432,46 @@ def throughput(seed, partition_count, per_channel):
                     slack_cycles=400_000)
 
 
+def isolation(seed, per_weight):
+    """Partition 0 on dead dies in soft decode, partitions 1 to 7 backlogged with ordinary pages."""
+    rng = np.random.default_rng(seed)
+    kind, _ = operating_class()
+    weights = [4, 1, 2, 4, 8, 1, 2, 4]
+    partitions = []
+    for p, weight in enumerate(weights):
+        partition = Partition(index=p, region_base=0 if p == 0 else 8 + 16 * (p - 1),
+                              region_size=8 if p == 0 else 16, weight=weight, quota=4,
+                              reserve=2, ring_log2=5, cpl_log2=8,
+                              settings=standard_settings(hard_limit=20))
+        partitions.append(partition)
+
+    # Fail every hard step and the soft step, at the largest booked cost
+    aggressor = partitions[0]
+    aggressor.ring_log2 = 4
+    aggressor.settings = standard_settings(retry_count=7, hard_limit=8, soft_limit=60)
+    die_map = {(c, d): kind for c in range(8) for d in range(NUM_DIES)}
+    for c in range(8):
+        die_map[(c, ISOLATION_DIE)] = die.DEAD
+
+    # Spread every partition over all channels
+    used = set()
+    descriptors = []
+    for number in range(ISOLATION_AGGRESSOR_PAGES):
+        descriptors.append(Descriptor(0, *random_address(rng, used, number % 8, ISOLATION_DIE)))
+    # Cover an even split of the engines as well as the weighted one
+    counts = {p: ISOLATION_EVEN_PAGES + per_weight * weights[p] for p in range(1, 8)}
+    number = 0
+    while any(counts.values()):
+        for p in range(1, 8):
+            if counts[p]:
+                counts[p] -= 1
+                address = random_address(rng, used, number % 8, int(rng.integers(ISOLATION_DIE)))
+                descriptors.append(Descriptor(p, *address))
+                number += 1
+    return Scenario("isolation", seed, partitions, descriptors, die_map,
+                    slack_cycles=1_500_000)
+
+
 def bfm_reads(code, out, seed):
     """Page images and the reads the channel model must return for them."""
     rng = np.random.default_rng(seed)
@@ -459,11 +508,12 @@ def bfm_reads(code, out, seed):
 def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
-                        "throughput8, throughput1 or bfm")
+                        "throughput8, throughput1, isolation or bfm")
     parser.add_argument("output", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=64)
     parser.add_argument("--per-channel", type=int, default=24)
+    parser.add_argument("--per-weight", type=int, default=40)
     arguments = parser.parse_args()
     code = Code.from_file(TABLE_PATH)
     assert NUM_COLUMNS * CIRCULANT == CODE_BITS
@@ -479,6 +529,7 @@ def main():
         "ringfull": lambda: full_ring(arguments.seed),
         "throughput8": lambda: throughput(arguments.seed, 8, arguments.per_channel),
         "throughput1": lambda: throughput(arguments.seed, 1, arguments.per_channel),
+        "isolation": lambda: isolation(arguments.seed, arguments.per_weight),
     }
     if arguments.scenario == "bfm":
         bfm_reads(code, arguments.output, arguments.seed)

@@ -9,7 +9,7 @@ TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
-.PHONY: build-top test-top test-top-models throughput
+.PHONY: build-top test-top test-top-models throughput isolation
 
 # Model self-test, runs without the block
 test-top-models:
@@ -59,6 +59,10 @@ test-top: test-top-models build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt
 
 throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.txt
 	$(call TOP_RUN,throughput8 throughput1)
+
+# Engine share of every partition while partition 0 sits in soft decode
+isolation: build-top $(TOP_VECTORS)/isolation.txt
+	$(call TOP_RUN,isolation)
 
 UNIT_TESTS += test-top
 UNIT_TESTS += throughput

@@ -1,0 +1,167 @@
+Formal verification
+===================
+
+The formal proofs check, at small sizes, the rules that random simulation reaches least
+often: every grant of the matcher is a requested pair, a decision ends in a fixed number of
+cycles, a partition never holds more buffers than its quota, and every codeword buffer is
+released exactly once. They run in SymbiYosys with the Yosys ``read_slang`` front end and
+the Yices solver.
+
+Each property set is a property module in ``dv/formal`` that is bound into the unit under
+proof, so that it can read the unit's state without changing the RTL, and a ``.sby`` file
+that names its tasks. The properties are immediate assertions in ``always_comb`` blocks,
+because the proof flow takes no richer SVA. Inputs are free except for the assumptions
+listed below for each set, and every set starts in reset and may assert reset again at any
+cycle. Proofs use k-induction (``mode prove``). Each cover task shows that the
+assumptions still let the unit reach the cases that matter.
+
+Running the proofs
+------------------
+
+``make formal`` runs every task, four at a time, and prints a line as each one ends and
+then one line per property set. A task passes only when SymbiYosys reports ``PASS``. A
+failed, undecided (``UNKNOWN``), timed-out or broken task fails its set, and the target
+then fails. ``FORMAL_JOBS`` sets the number of tasks run at once and ``FORMAL_TIMEOUT``
+the limit per task (300 seconds). Logs and counterexample traces are written to
+``$(BUILD)/formal/<file>_<task>``.
+
+Sizes
+-----
+
+The specification asks for three channels, two engines and circulant size 4. The matcher
+core takes ``Channels`` and ``Engines`` as parameters, and ``pgh_llr`` and
+``pgh_llr_load`` take ``Lanes``, which is the circulant size. The buffer count (16), the
+partition count (8), the column count (148) and the engine and channel counts inside
+``pgh_llr`` (4 and 8) come from ``pgh_pkg`` and have no parameter, so the buffer proofs run
+with those full counts. ``pgh_llr_quota`` has no parameters at all.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 15 24 21 24
+
+   * - Property set
+     - Unit
+     - Size
+     - Mode and depth
+     - Result (``make formal``)
+   * - ``match-small``
+     - ``pgh_match_core``
+     - 3 channels, 2 engines, 4-bit values
+     - k-induction, depth 12. Cover, depth 24
+     - proven, covers reached
+   * - ``match-full``
+     - ``pgh_match_core``
+     - 8 channels, 4 engines, 4-bit values
+     - k-induction, depth 12. Cover, depth 24
+     - proven, covers reached
+   * - ``quota``
+     - ``pgh_llr_quota``
+     - 16 buffers, 8 partitions
+     - k-induction, depth 1, one task per partition. Cover, depth 12
+     - proven, covers reached
+   * - ``reserve-apply``
+     - ``pgh_llr_quota``
+     - 16 buffers, 8 partitions
+     - k-induction, depth 4
+     - fails, counterexample in 2 cycles
+   * - ``reserve-quiescent``
+     - ``pgh_llr_quota``
+     - 16 buffers, 8 partitions
+     - k-induction, depth 1
+     - undecided, the induction times out at 300 seconds (counted as a failure)
+   * - ``load``
+     - ``pgh_llr_load``
+     - 4 lanes, 148 columns
+     - k-induction, depth 2. Cover, depth 12
+     - proven, cover reached
+   * - ``conserve``
+     - ``pgh_llr``
+     - 4 lanes, 16 buffers, 4 engines, 8 channels
+     - k-induction, depth 2. Cover, depth 12
+     - proven, covers reached
+
+Matcher core
+------------
+
+The matcher sets assume the input protocol of ``pgh_match_core``: ``start_i`` only while
+the core is idle, ``start_index_i`` below ``Channels``, and requests, values and start index
+held while the core is busy. They check the following.
+
+* A held grant, and every grant after a pass, belongs to a channel that requested that
+  engine (``HolderRequested``, ``PassToRequester``).
+* An accepted pair was requested and is held by the accepting channel, it is accepted only
+  in the done cycle, and no two channels accept the same engine (``AcceptRequested``,
+  ``AcceptHeld``, ``AcceptAtDone``, ``AcceptDistinct``). A channel has one accept output,
+  so it cannot be matched twice.
+* ``done_o`` is high exactly ``PassSteps + 1`` cycles (9) after ``start_i``, within the
+  12-cycle decision period, and never otherwise. Grants move only in passing steps 1 to 8,
+  so in at most eight steps per decision (``DoneOnTime``, ``PassBeforeDone``, ``PassCount``).
+
+At three channels and two engines a decision never needs a second passing step, because a
+channel can hold two grants only when every other channel holds none. The set therefore
+runs again at eight channels and four engines, where the cover of a pass in step 3 or
+later is reached, to exercise chains of passes.
+
+Buffer quotas
+-------------
+
+The quota sets assume the apply rules of the interface specification: a partition's quota
+and reserve change only while it holds no buffer, its reserve never exceeds its quota, and
+the reserves add up to at most 16. ``release_i`` names only buffers in use. The
+``quota`` set checks, for one partition per task, that its held count equals the number of
+buffers it owns, that it never exceeds its quota and that it is offered a buffer only below
+its quota. The task of partition 0 also checks the free count and that a reserved buffer is
+free and not released in the same cycle, and the other tasks take the free count as proven.
+
+The reserve sets check that an enabled partition below its reserve can always reserve,
+and that the free buffers cover every outstanding reserve. They assume two consequences
+of the counts proven in ``quota``: the held counts and the free count add up to 16, and a
+partition never releases more buffers than it owns.
+
+``reserve-apply`` fails. The apply check limits the sum of the reserves, but a partition
+can hold more buffers than its own reserve when the others apply theirs. In the
+counterexample, partition 1 (reserve 0) reserves one buffer, then the other partitions,
+which hold none, apply reserves that add up to 16. Fifteen buffers are free against 16
+owed, so a partition with reserve 1 that holds nothing is refused. The rule in the
+chapter "Engine scheduling", section "Buffer quotas", that only a partition's own quota can
+refuse it while it is below its reserve, holds only until such an apply.
+``reserve-quiescent`` checks the same properties when settings change only while no
+partition holds a buffer.
+
+Codeword conservation
+---------------------
+
+The ``load`` set checks one engine loader: it is active exactly from a load command to its
+release, the release names the loaded buffer, and a load releases its buffer once, when the
+engine takes the last column. The invariants that carry the induction describe the read
+pipeline and the FIFO (the last column is read, in flight or queued at most once, only after
+the final column is issued, and nothing follows it).
+
+The ``conserve`` set checks ``pgh_llr`` with the loader properties bound into all four
+loaders. It assumes that the ladder releases by verdict, and loads, only buffers in use
+that have no load command, as the unit's own assertions require. It checks that no buffer
+is released twice in one cycle or by both paths, that each commanded buffer is held by
+exactly one active loader until its release, that an engine releases only a commanded
+buffer, that no release names a free buffer, and that a reserved buffer is free and not
+released in the same cycle. The buffer RAMs are replaced by ``dv/formal/pgh_ram_1p_stub.sv``,
+which returns reads one cycle later with no data and no errors, so the LLR contents and the
+ECC paths are not checked here.
+
+Limits
+------
+
+* The quota, reserve and conservation proofs merge the three copies of every triplicated
+  register after elaboration, which is exact when no upset is injected and makes the solver
+  several times faster. Upsets are therefore outside these proofs, and their TMR mismatch
+  checks hold trivially.
+* The properties are written only as immediate assertions for SymbiYosys. They are not yet
+  also written as concurrent SVA and run in Verilator.
+* That every buffer is released eventually is a liveness property and is not proven. The
+  proofs show that a commanded buffer always has a loader that will release it when the
+  engine takes the last column, and that a held buffer without a command waits for the
+  ladder's verdict.
+* ``read_slang`` drops ``anyconst`` attributes and turns a sized cast inside an index
+  (``vector[N'(expression)]``) into x, so the property modules avoid both.

@@ -1,0 +1,45 @@
+[tasks]
+quota_p0 quota prove
+quota_p1 quota prove
+quota_p2 quota prove
+quota_p3 quota prove
+quota_p4 quota prove
+quota_p5 quota prove
+quota_p6 quota prove
+quota_p7 quota prove
+quota_cover cover
+reserve_prove reserve prove
+reserve_quiescent_prove reserve_quiescent prove
+
+[options]
+prove: mode prove
+prove: depth 1
+reserve: depth 4
+cover: mode cover
+cover: depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+quota_p0: read_slang -Irtl -D WATCHED=0 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+quota_p1: read_slang -Irtl -D WATCHED=1 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+quota_p2: read_slang -Irtl -D WATCHED=2 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+quota_p3: read_slang -Irtl -D WATCHED=3 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+quota_p4: read_slang -Irtl -D WATCHED=4 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+quota_p5: read_slang -Irtl -D WATCHED=5 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+quota_p6: read_slang -Irtl -D WATCHED=6 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+quota_p7: read_slang -Irtl -D WATCHED=7 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+quota_cover: read_slang -Irtl -D WATCHED=0 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+reserve: read_slang -Irtl -D CHECK_RESERVE -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+reserve_quiescent: read_slang -Irtl -D CHECK_RESERVE -D QUIESCENT_APPLY -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota
+prep -top pgh_llr_quota
+# Merge the three copies of each triplicated register, equal whenever no upset is injected
+setattr -unset keep
+setattr -unset keep w:*
+opt_merge -share_all
+opt_clean
+
+[files]
+rtl ../../rtl
+pgh_llr_quota_props.sv

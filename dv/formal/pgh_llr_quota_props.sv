@@ -1,0 +1,199 @@
+// Buffer quota properties
+
+module pgh_llr_quota_props
+  import pgh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+    input logic [NumPartitions-1:0] partition_enable_i,
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] quota_i,
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] reserve_i,
+    input logic [NumPartitions-1:0] can_reserve_o,
+    input logic reserve_valid_i,
+    input partition_t reserve_partition_i,
+    input buffer_t reserve_buffer_o,
+    input logic [NumBuffers-1:0] release_i,
+    input logic tmr_mismatch_o,
+    input logic [NumBuffers-1:0] free,
+    input partition_t [NumBuffers-1:0] owner,
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] held,
+    input logic [BufferWidth:0] free_count,
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] released
+);
+
+  localparam int unsigned SumWidth = QuotaWidth + PartitionWidth;
+
+  logic [NumPartitions-1:0][QuotaWidth-1:0] quota_q;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] reserve_q;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] shortfall;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] owned;
+  logic [SumWidth-1:0] reserve_sum;
+  logic [SumWidth-1:0] shortfall_sum;
+  logic [SumWidth-1:0] held_sum;
+  logic [BufferWidth:0] free_ones;
+  logic reserve;
+
+  assign reserve = reserve_valid_i && can_reserve_o[reserve_partition_i];
+
+  // Count what the settings and the free list imply
+  always_comb begin
+    reserve_sum = '0;
+    shortfall_sum = '0;
+    held_sum = '0;
+    owned = '0;
+    free_ones = '0;
+    for (int p = 0; p < NumPartitions; p++) begin
+      shortfall[p] = (reserve_i[p] > held[p]) ? reserve_i[p] - held[p] : '0;
+      reserve_sum = reserve_sum + SumWidth'(reserve_i[p]);
+      shortfall_sum = shortfall_sum + SumWidth'(shortfall[p]);
+      held_sum = held_sum + SumWidth'(held[p]);
+    end
+    for (int b = 0; b < NumBuffers; b++) begin
+      free_ones = free_ones + (BufferWidth + 1)'(free[b]);
+    end
+    for (int p = 0; p < NumPartitions; p++) begin
+      for (int b = 0; b < NumBuffers; b++) begin
+        owned[p] = owned[p] + QuotaWidth'(!free[b] && owner[b] == partition_t'(p));
+      end
+    end
+  end
+
+  // Start in reset
+  logic initialized = 1'b0;
+
+  always @(posedge clk_i) initialized <= 1'b1;
+
+  always_comb begin
+    if (!initialized) begin
+      InitialReset : assume (!rst_ni);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quota_q   <= '0;
+      reserve_q <= '0;
+    end else begin
+      quota_q   <= quota_i;
+      reserve_q <= reserve_i;
+    end
+  end
+
+  // Keep to the apply rules and the release rule
+  always_comb begin
+    if (rst_ni) begin
+      ReserveSum : assume (reserve_sum <= SumWidth'(NumBuffers));
+      ReleaseHeld : assume ((release_i & free) == '0);
+    end
+  end
+
+  // Apply settings only to a partition without buffers, or, where QUIESCENT_APPLY is defined, only
+  // while no partition holds one
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_settings
+    always_comb begin
+      if (rst_ni) begin
+        ReserveWithinQuota : assume (reserve_i[p] <= quota_i[p]);
+`ifdef QUIESCENT_APPLY
+        if (free_count != (BufferWidth + 1)'(NumBuffers)) begin
+`else
+        if (held[p] != '0) begin
+`endif
+          SettingsHeld : assume (quota_i[p] == quota_q[p] && reserve_i[p] == reserve_q[p]);
+        end
+      end
+    end
+  end
+
+`ifndef CHECK_RESERVE
+  // Check the free list in the run of partition 0, and take it as proven in the others
+  localparam partition_t Watched = partition_t'(`WATCHED);
+
+  if (Watched == '0) begin : gen_free_list
+    always_comb begin
+      if (rst_ni) begin
+        FreeCount : assert (free_count == free_ones);
+        NoMismatch : assert (!tmr_mismatch_o);
+        if (reserve) begin
+          ReserveFree : assert (free[reserve_buffer_o]);
+          ReserveNotReleased : assert (!release_i[reserve_buffer_o]);
+        end
+      end
+    end
+  end else begin : gen_free_list_proven
+    always_comb begin
+      if (rst_ni) begin
+        FreeCountProven : assume (free_count == free_ones);
+      end
+    end
+  end
+
+  // Check the counts of one partition, chosen by the WATCHED define, against its quota. One
+  // partition per run keeps the counting argument small enough for the solver.
+  always_comb begin
+    if (rst_ni) begin
+      HeldCount : assert (held[Watched] == owned[Watched]);
+      WithinQuota : assert (held[Watched] <= quota_i[Watched]);
+      if (can_reserve_o[Watched]) begin
+        GrantBelowQuota :
+        assert (enable_i && partition_enable_i[Watched] && held[Watched] < quota_i[Watched]);
+      end
+    end
+  end
+`else
+  // Take two consequences of the counts proven per partition as given. Every buffer that is not
+  // free has one owner, so the held counts add up to the buffers in use, and a partition never
+  // releases more buffers than it owns. Assuming these instead of the counts themselves keeps the
+  // solver away from sixteen-way population counts.
+  always_comb begin
+    if (rst_ni) begin
+      HeldSumProven : assume (SumWidth'(free_count) + held_sum == SumWidth'(NumBuffers));
+      ReservesCovered : assert (SumWidth'(free_count) >= shortfall_sum);
+    end
+  end
+
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_reserve
+    always_comb begin
+      if (rst_ni) begin
+        ReleaseOwnedProven : assume (released[p] <= held[p]);
+        if (enable_i && partition_enable_i[p] && held[p] < reserve_i[p]) begin
+          ReserveHonoured : assert (can_reserve_o[p]);
+        end
+      end
+    end
+  end
+`endif
+
+  // Reach a partition at its quota
+  always_comb begin
+    if (rst_ni) begin
+      CoverQuarterHeld : cover (free_count == (BufferWidth + 1)'(NumBuffers - 4));
+      CoverAtQuota : cover (reserve_valid_i && held[reserve_partition_i] >= QuotaWidth'(2) &&
+                            held[reserve_partition_i] == quota_i[reserve_partition_i]);
+      CoverQuotaRefused : cover (reserve_valid_i && !can_reserve_o[reserve_partition_i] &&
+                                 held[reserve_partition_i] < quota_i[reserve_partition_i]);
+      CoverReleaseAndReserve : cover (reserve && release_i != '0);
+    end
+  end
+
+endmodule
+
+bind pgh_llr_quota pgh_llr_quota_props u_props (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .enable_i           (enable_i),
+    .partition_enable_i (partition_enable_i),
+    .quota_i            (quota_i),
+    .reserve_i          (reserve_i),
+    .can_reserve_o      (can_reserve_o),
+    .reserve_valid_i    (reserve_valid_i),
+    .reserve_partition_i(reserve_partition_i),
+    .reserve_buffer_o   (reserve_buffer_o),
+    .release_i          (release_i),
+    .tmr_mismatch_o     (tmr_mismatch_o),
+    .free               (state_q.free),
+    .owner              (state_q.owner),
+    .held               (state_q.held),
+    .free_count         (state_q.free_count),
+    .released           (released)
+);

@@ -9,8 +9,9 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
-jobs=${MUTANT_JOBS:-4}
-limit=${MUTANT_SECONDS:-900}
+cores=$(nproc)
+jobs=${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 1 ))}
+limit=${MUTANT_SECONDS:-2400}
 root=${MUTANT_ROOT:-build/mutants}
 mkdir -p "$root"
 

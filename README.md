@@ -40,7 +40,8 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Registers with shadowed settings and apply checks, descriptor prefetch, in-order completion with 0xFF fill | built |
 | SECDED on every RAM with clearing sweep and scrubber, TMR control registers | built in the shared wrappers and used by every unit |
 | Top level with every unit of the main path, end-to-end tests against the model | built |
-| Patrol scrub scheduler, safety counters unit, formal proofs, coverage, layout | not built yet |
+| Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | five of seven property sets proven, see the known issues |
+| Patrol scrub scheduler, safety counters unit, coverage, layout | not built yet |
 
 ## Measured results
 
@@ -70,7 +71,11 @@ as OK, from the first doorbell to the last completion.
 | `make elab` | Yosys elaboration of every file list, and the TMR preservation check |
 | `make test-tmr-netlist` | synthesis of triplicated registers to gates and upsets flipped in the netlist (part of `make test`) |
 | `make mutants` | the committed mutant table against each unit's test |
-| `bash .ci/run` | everything above, as CI runs it |
+| `make throughput` | the throughput target at the top level (part of `make test`) |
+| `make isolation` | the isolation stress target at the top level (not part of `make test`) |
+| `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
+| `make formal` | SymbiYosys proofs (not part of `make test`) |
+| `bash .ci/run` | lint, test, elab and mutants, as CI runs them |
 
 You need Verilator 5.052 or newer, slang, Yosys with `read_slang`, Python 3 with
 NumPy, SciPy, galois and pytest. `.ci/run` installs the Python packages.
@@ -89,5 +94,8 @@ scheduling, the wrappers, the testbench models and the design review.
 | Head descriptor of each partition in `pgh_regs` | the three queued behind it are in the SECDED prefetch RAM, but the one at the head waits in a plain 81-bit register, so an upset there while admission is blocked hands out a wrong descriptor |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges only 257 slots, nearly all with one possible pair, because the engines are busy most of the time. The 98% figure over 100,000 matrices rests on `make test-match`. `match-top` is not part of `make test` |
-| Formal proofs, coverage, synthesis timing and layout | not run yet |
+| `make formal`, set `reserve-apply` | fails with a counterexample: after one partition holds a buffer above its reserve, an apply can raise the other reserves to 16 in total, and a partition below its reserve is then refused until that buffer is released. `make formal` is not part of CI |
+| `make formal`, set `reserve-quiescent` | undecided, the induction times out at 300 seconds, which counts as a failure |
+| Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
+| Coverage, synthesis timing and layout | not run yet |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -18,13 +18,14 @@ Decision slot
 
 ``start`` is a 3-bit counter that is 0 after reset and increments by one after every
 slot. A buffer is ready from the ladder's decode verdict until a slot grants it, and a
-partition has a ready buffer when any channel holds one for it. A slot runs these
-steps in order.
+partition has a ready buffer when any channel holds one for it. A partition is
+backlogged when it has a ready buffer or its ``in_flight_i`` bit is set, which the
+ladder asserts while the partition has a host context between admission and
+retirement or its patrol context is busy. A slot runs these steps in order.
 
-1. Every partition without a ready buffer loses its credit: ``D = min(D, 0)``.
+1. Every partition that is not backlogged loses its credit: ``D = min(D, 0)``.
 2. When some partition has a ready buffer and none of those partitions has a rank
-   above zero, every partition with a ready buffer gains ``weight * 16,384``
-   (saturating).
+   above zero, every backlogged partition gains ``weight * 16,384`` (saturating).
 3. Requests and values are formed.
 4. Every engine grants one requesting channel.
 5. Surplus grants are passed for up to eight steps.
@@ -32,7 +33,18 @@ steps in order.
 7. Accepted pairs are committed and sent to the buffer unit as ``load_command_t``.
 
 Ready verdicts and usage reports that arrive before a slot samples are part of that
-slot. Ranks used in steps 3 to 6 are those after steps 1 and 2.
+slot, and ``in_flight_i`` is sampled with them. Ranks used in steps 3 to 6 are those
+after steps 1 and 2.
+
+Credit is kept and granted by backlog rather than by a ready buffer because a busy
+partition spends most of its time without one. With two buffers and about 3,000 cycles
+from read issue to load end, its buffers are ready for only a few hundred cycles of
+each read. If credit went only to partitions with a ready buffer at that instant, a
+partition whose buffers are always waiting (for example one in soft decode) would
+collect nearly every replenish and the weights of the others would have no effect.
+Only partitions with a ready buffer decide when the replenish happens, so a backlogged
+partition that cannot read (for example behind a full completion ring) does not hold
+up the others. Its credit grows up to the saturation limit in the meantime.
 
 Requests and values
 ~~~~~~~~~~~~~~~~~~~
@@ -233,8 +245,9 @@ matcher slot by slot. Lines are read in this order.
      - Meaning
    * - ``config <p> <mask hex> <weight> <hard_limit> <soft_limit>``
      - Settings of partition ``p``, 8 lines before the first slot
-   * - ``slot <k> <engine_free hex>``
-     - Start of slot ``k`` and the ``engine_free_i`` value it samples
+   * - ``slot <k> <engine_free hex> <in_flight hex>``
+     - Start of slot ``k`` and the ``engine_free_i`` and ``in_flight_i`` values it
+       samples
    * - ``ready <buffer> <channel> <partition> <context> <step>``
      - A decode verdict, delivered in file order before the slot samples
    * - ``usage <engine> <partition> <limit> <cycles>``
@@ -249,7 +262,8 @@ matcher slot by slot. Lines are read in this order.
 An engine granted in slot ``k`` stays low in ``engine_free`` for the 160 cycles of its
 load and while both input halves are full. The mixed run (8,000 slots) has bursty
 partitions with different masks and weights, partition 0 in soft decode through its
-middle half, idle stretches in which every engine frees up, replenishes and lost
-credit. The asymmetric run (20,000 slots) keeps partition 0 (weight 15, engine 0 only)
-and partition 1 (weight 1, all engines) backlogged, so partition 1's deficit sits on
-the floor for most of the run.
+middle half, and idle stretches in which every engine frees up and every partition
+that holds no buffer drops out of the backlog. It must see replenishes, lost credit,
+and credit kept or granted without a ready buffer. The asymmetric run (20,000 slots)
+keeps partition 0 (weight 15, engine 0 only) and partition 1 (weight 1, all engines)
+backlogged, so partition 1's deficit sits on the floor for most of the run.

@@ -174,7 +174,7 @@ class MixedTraffic:
 
     settings = MIXED_SETTINGS
     per_partition = 4
-    needed = ("grants", "multiple", "replenish", "credit_lost")
+    needed = ("grants", "multiple", "replenish", "credit_lost", "credit_kept", "credited_in_flight")
 
     def __init__(self, slots):
         self.slots = slots
@@ -207,6 +207,14 @@ class MixedTraffic:
                 wanted.append((p, step))
         return wanted
 
+    def in_flight(self, k, in_use):
+        # Let every active partition go idle through the drain stretches
+        mask = 0
+        for p in range(NUM_PARTITIONS):
+            if in_use[p] or (self.active[p] and k % 400 >= 40):
+                mask |= 1 << p
+        return mask
+
 
 class AsymmetricTraffic:
     """Partition 0 on engine 0 only against partition 1 on all engines, both backlogged."""
@@ -224,6 +232,9 @@ class AsymmetricTraffic:
     def arrivals(self, rng, k, in_use):
         return [(p, 0) for p in (0, 1) if in_use[p] < self.per_partition]
 
+    def in_flight(self, k, in_use):
+        return 0x3
+
 
 def write_slots(path, slots, seed, traffic):
     rng = np.random.default_rng(seed)
@@ -235,7 +246,8 @@ def write_slots(path, slots, seed, traffic):
     buffer_release = []
     in_use = [0] * NUM_PARTITIONS
     granted_last = 0
-    stats = {"grants": 0, "multiple": 0, "replenish": 0, "credit_lost": 0, "floored": 0}
+    stats = {"grants": 0, "multiple": 0, "replenish": 0, "credit_lost": 0, "credit_kept": 0,
+             "credited_in_flight": 0, "floored": 0}
 
     with open(path, "w") as out:
         for p, s in enumerate(settings):
@@ -278,9 +290,15 @@ def write_slots(path, slots, seed, traffic):
                 if engine.free(cycle):
                     engine_free |= 1 << e
             assert engine_free & granted_last == 0
-            commands, events = model.slot(engine_free)
+            in_flight = traffic.in_flight(k, in_use)
+            waiting = {b.partition for b in model.ready}
+            commands, events = model.slot(engine_free, in_flight)
+            if events.replenished:
+                stats["credited_in_flight"] += sum(
+                    1 for p in range(NUM_PARTITIONS) if (in_flight >> p) & 1 and p not in waiting)
             stats["replenish"] += events.replenished
             stats["credit_lost"] += len(events.credit_lost)
+            stats["credit_kept"] += len(events.credit_kept)
             stats["multiple"] += len(commands) > 1
             stats["grants"] += len(commands)
 
@@ -292,7 +310,7 @@ def write_slots(path, slots, seed, traffic):
                 engines[c.engine].start_job(cycle, c.partition, c.limit, cycles)
                 buffer_release.append((cycle + LOAD_CYCLES, c.buffer, c.context, c.partition))
 
-            out.write(f"slot {k} {engine_free:x}\n")
+            out.write(f"slot {k} {engine_free:x} {in_flight:x}\n")
             out.writelines(ready_lines)
             out.writelines(usage_lines)
             for c in commands:
@@ -302,7 +320,9 @@ def write_slots(path, slots, seed, traffic):
 
     print(f"wrote {slots} slots to {path}: {stats['grants']} grants, "
           f"{stats['multiple']} slots with several grants, {stats['replenish']} replenishes, "
-          f"{stats['credit_lost']} credit drops, {stats['floored']} debts floored")
+          f"{stats['credit_lost']} credit drops, {stats['credit_kept']} credits kept and "
+          f"{stats['credited_in_flight']} granted without a ready buffer, "
+          f"{stats['floored']} debts floored")
     missing = [name for name in traffic.needed if not stats[name]]
     assert not missing, f"slot run never saw: {', '.join(missing)}"
 

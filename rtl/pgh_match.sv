@@ -12,6 +12,7 @@ module pgh_match
     input logic ready_valid_i,
     output logic ready_ready_o,
     input read_verdict_t ready_i,
+    input logic [NumPartitions-1:0] in_flight_i,
     input logic [Engines-1:0] engine_free_i,
     input logic [Engines-1:0] engine_load_start_i,
     input logic [Engines-1:0] usage_valid_i,
@@ -170,9 +171,10 @@ module pgh_match
     end
   end
 
-  // Find partitions with a ready buffer
+  // Find partitions with a ready buffer or a context in flight
   logic [Entries-1:0] entry_valid;
   logic [NumPartitions-1:0] has_ready;
+  logic [NumPartitions-1:0] backlog;
 
   always_comb begin
     has_ready = '0;
@@ -181,6 +183,8 @@ module pgh_match
       if (entry_valid[b]) has_ready[table_q[b].partition] = 1'b1;
     end
   end
+
+  assign backlog = has_ready | in_flight_i;
 
   // Charge usage, then apply the slot rule
   wide_t [NumPartitions-1:0] deficit_used;
@@ -211,8 +215,8 @@ module pgh_match
     for (int p = 0; p < NumPartitions; p++) begin
       wide_t deficit_next;
       deficit_next = deficit_used[p];
-      if (sample && !has_ready[p] && deficit_used[p] > 0) deficit_next = '0;
-      if (sample && has_ready[p] && replenish) deficit_next = deficit_credited[p];
+      if (sample && !backlog[p] && deficit_used[p] > 0) deficit_next = '0;
+      if (sample && backlog[p] && replenish) deficit_next = deficit_credited[p];
       deficit_d[p] = deficit_t'(deficit_next);
       rank_snapshot_d[p] = rank_t'(deficit_next - booking_used[p]);
     end
@@ -610,6 +614,7 @@ module pgh_match
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition_checks
     `PGH_ASSERT(DeficitBounds,
                 int'(deficit_q[p]) >= DeficitFloor && int'(deficit_q[p]) <= DeficitMax)
+    `PGH_ASSERT(IdleCreditDropped, sample && !backlog[p] |=> int'(deficit_q[p]) <= 0)
     `PGH_ASSERT(BookingNoUnderflow, usage_cost_q[p] <= SumWidth'(booking_q[p]))
     `PGH_ASSERT(BookingNoOverflow, booking_used[p] + wide_t'(booked[p]) <= wide_t'(BookingMax))
   end

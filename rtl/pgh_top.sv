@@ -379,6 +379,7 @@ module pgh_top
     .ready_valid_i      (ready_valid),
     .ready_ready_o      (ready_ready),
     .ready_i            (ready),
+    .in_flight_i        (in_flight),
     .engine_free_i      (engine_free),
     .engine_load_start_i(engine_load_start),
     .usage_valid_i      (usage_valid),

@@ -44,6 +44,7 @@ module tb_pgh_match;
   typedef struct {
     int index;
     int engine_free;
+    int in_flight;
     ready_line_t readies[$];
     usage_line_t usages[$];
     int rank[NumPartitions];
@@ -55,6 +56,7 @@ module tb_pgh_match;
   logic ready_valid;
   logic ready_ready;
   read_verdict_t verdict;
+  logic [NumPartitions-1:0] in_flight;
   logic [Engines-1:0] engine_free;
   logic [Engines-1:0] engine_load_start;
   logic [Engines-1:0] usage_valid;
@@ -93,6 +95,7 @@ module tb_pgh_match;
       .ready_valid_i(ready_valid),
       .ready_ready_o(ready_ready),
       .ready_i(verdict),
+      .in_flight_i(in_flight),
       .engine_free_i(engine_free),
       .engine_load_start_i(engine_load_start),
       .usage_valid_i(usage_valid),
@@ -273,10 +276,11 @@ module tb_pgh_match;
         pending_settings[a].soft_limit = iteration_t'(e);
         settings_pending = 1'b1;
       end else if (kind == "slot") begin
-        fields = $sscanf(line, "slot %d %h", a, b);
-        if (fields != 2) fail({"bad slot line: ", line});
+        fields = $sscanf(line, "slot %d %h %h", a, b, c);
+        if (fields != 3) fail({"bad slot line: ", line});
         slot.index = a;
         slot.engine_free = b;
+        slot.in_flight = c;
         in_slot = 1'b1;
       end else if (kind == "ready" && in_slot) begin
         fields = $sscanf(line, "ready %d %d %d %d %d", a, b, c, d, e);
@@ -450,6 +454,7 @@ module tb_pgh_match;
       end
       drive_usages(current);
       engine_free = Engines'(current.engine_free);
+      in_flight   = NumPartitions'(current.in_flight);
 
       // Check the previous slot's ranks in the sample cycle
       wait_cycle(sample);
@@ -481,6 +486,7 @@ module tb_pgh_match;
     wait_cycle(sample - 1);
     if (!decision) fail($sformatf("slot %0d: no decision_o in its commit cycle", k - 1));
     engine_free = '0;
+    in_flight   = '0;
     wait_cycle(sample);
     check_rank(previous);
     wait_cycle(sample + DrainCycles);
@@ -504,6 +510,7 @@ module tb_pgh_match;
     settings_pending = 1'b0;
     ready_valid = 1'b0;
     verdict = '0;
+    in_flight = '0;
     engine_free = '0;
     usage_valid = '0;
     usage = '0;

@@ -190,6 +190,7 @@ class LoadCommand:
 class SlotEvents:
     replenished: bool = False
     credit_lost: list = field(default_factory=list)
+    credit_kept: list = field(default_factory=list)
     floored: list = field(default_factory=list)
 
 
@@ -233,25 +234,30 @@ class SlotMatcher:
     def _eligible(self, buffer, engine):
         return (self.settings[buffer.partition].engine_mask >> engine) & 1
 
-    def slot(self, engine_free):
+    def slot(self, engine_free, in_flight=0):
         events = SlotEvents()
         has_ready = [False] * self.partitions
         for b in self.ready:
             has_ready[b.partition] = True
+        backlog = [has_ready[p] or bool((in_flight >> p) & 1) for p in range(self.partitions)]
 
         # Drop credit of idle partitions
         for p in range(self.partitions):
-            if not has_ready[p] and self.deficit[p] > 0:
-                self.deficit[p] = 0
-                events.credit_lost.append(p)
+            if self.deficit[p] > 0:
+                if not backlog[p]:
+                    self.deficit[p] = 0
+                    events.credit_lost.append(p)
+                elif not has_ready[p]:
+                    events.credit_kept.append(p)
 
-        # Replenish when nobody waiting has credit
+        # Replenish every backlogged partition when nobody waiting has credit
         waiting = [p for p in range(self.partitions) if has_ready[p]]
         if waiting and all(self.rank(p) <= 0 for p in waiting):
             events.replenished = True
-            for p in waiting:
-                self.deficit[p] = _saturate_deficit(
-                    self.deficit[p] + self.settings[p].weight * QUANTUM)
+            for p in range(self.partitions):
+                if backlog[p]:
+                    self.deficit[p] = _saturate_deficit(
+                        self.deficit[p] + self.settings[p].weight * QUANTUM)
 
         # Build requests and values
         engine_free &= ~self.pending

@@ -190,6 +190,125 @@ def test_credit_dropped_without_ready_buffer():
     assert model.deficit == [0, QUANTUM]
 
 
+def test_credit_kept_while_in_flight():
+    model = SlotMatcher([PartitionSettings(0xF, 2, 8, 20), PartitionSettings(0xF, 1, 8, 20)])
+    model.add_ready(0, 0, 0, 0, 0)
+    model.add_ready(1, 1, 1, 1, 0)
+    model.slot(0, in_flight=0x3)
+    model.slot(0x1, in_flight=0x3)
+    model.slot(0x2, in_flight=0x3)
+    assert model.deficit == [2 * QUANTUM, QUANTUM]
+
+    # Only partition 1 waits, so the replenish also credits partition 0 in flight
+    model.usage(1, 8, 2 * QUANTUM)
+    model.add_ready(2, 2, 1, 2, 0)
+    _, events = model.slot(0, in_flight=0x3)
+    assert events.replenished
+    assert events.credit_kept == [0]
+    assert model.deficit == [4 * QUANTUM, 0]
+
+    # Partition 0 goes idle and loses its credit
+    _, events = model.slot(0, in_flight=0x2)
+    assert events.credit_lost == [0]
+    assert model.deficit[0] == 0
+
+
+def isolation_run(in_flight, slots=34000, warm=100000, window=100000, read=2900, seed=1):
+    """Partition 0 fails every step down to soft decode, the rest read ordinary pages.
+
+    Every partition holds two buffers, and a buffer goes back to a read at its load end.
+    Returns the lowest weighted share of every partition over the windows and the
+    engine cycles one partition can supply with two buffers.
+    """
+    rng = np.random.default_rng(seed)
+    weights = [4, 1, 2, 4, 8, 1, 2, 4]
+    partitions = len(weights)
+    settings = [PartitionSettings(0xF, weights[0], 8, 60)]
+    settings += [PartitionSettings(0xF, w, 20, 20) for w in weights[1:]]
+    model = SlotMatcher(settings)
+    load = 160
+    windows = (slots * 12 - warm) // window
+    busy = np.zeros((windows, partitions))
+    load_end = [-1] * NUM_ENGINES
+    jobs = [[] for _ in range(NUM_ENGINES)]
+    reads = []
+    releases = []
+    held = [0] * partitions
+    idle_contexts = list(range(8))
+    next_step = [0] * 8
+    context_of = {}
+    buffer = 0
+    for k in range(slots):
+        cycle = 12 * k
+
+        # Free buffers at load end and report finished decodes
+        for p in [r[1] for r in releases if r[0] <= cycle]:
+            held[p] -= 1
+        releases = [r for r in releases if r[0] > cycle]
+        for e in range(NUM_ENGINES):
+            for p, limit, begin, end, context, step in [j for j in jobs[e] if j[3] <= cycle]:
+                model.usage(p, limit, end - begin)
+                if p == 0:
+                    next_step[context] = {7: 8, 9: 0}.get(step, step + 1)
+                    idle_contexts.append(context)
+            jobs[e] = [j for j in jobs[e] if j[3] > cycle]
+
+        # Issue reads into free buffers and deliver finished ones
+        for p in range(partitions):
+            while held[p] < 2 and (p or idle_contexts):
+                context = idle_contexts.pop(0) if p == 0 else -1
+                held[p] += 1
+                reads.append((cycle + read, p, next_step[context] if p == 0 else 0, context))
+        for _, p, step, context in [r for r in reads if r[0] <= cycle]:
+            buffer += 1
+            context_of[buffer] = context
+            model.add_ready(buffer, int(rng.integers(NUM_CHANNELS)), p, buffer % 128, step)
+        reads = [r for r in reads if r[0] > cycle]
+
+        # Decide and queue the decodes
+        free = 0
+        for e in range(NUM_ENGINES):
+            if cycle >= load_end[e] and len(jobs[e]) < 2:
+                free |= 1 << e
+        commands, _ = model.slot(free, in_flight)
+        for c in commands:
+            if c.partition == 0:
+                cycles = {8: 60 * 304 + 40, 9: 200}.get(c.step, 8 * 304 + 40)
+            else:
+                cycles = int(rng.integers(2, 6)) * 304 + int(rng.integers(20, 60))
+            load_end[c.engine] = cycle + load
+            begin = max([load_end[c.engine]] + [j[3] for j in jobs[c.engine]])
+            jobs[c.engine].append((c.partition, c.limit, begin, begin + cycles,
+                                   context_of[c.buffer], c.step))
+            releases.append((cycle + load, c.partition))
+            for w in range(windows):
+                low, high = warm + w * window, warm + (w + 1) * window
+                busy[w][c.partition] += max(0, min(high, begin + cycles) - max(low, begin))
+
+    share = busy / (np.array(weights) / sum(weights) * busy.sum(axis=1, keepdims=True))
+    supply = 2 * window / (read + load) * (3.5 * 304 + 40)
+    return share.min(axis=0), busy.min(axis=0), supply
+
+
+def test_isolation_credit_kept_through_reads():
+    old, _, _ = isolation_run(in_flight=0)
+    new, cycles, supply = isolation_run(in_flight=0xFF)
+    print("lowest share, ready buffers only:", " ".join(f"{s:.2f}" for s in old))
+    print("lowest share, contexts in flight:", " ".join(f"{s:.2f}" for s in new))
+    print(f"partition 4 supplies at most {supply:.0f} cycles a window, got {cycles[4]:.0f}")
+
+    # Credit lost in every read leaves the weights without effect
+    assert old[0] > 1.5
+    assert max(old[3], old[4], old[7]) < 0.8
+
+    # Kept credit meets every share that two buffers can supply
+    assert new[0] < old[0] - 0.3
+    for p in (1, 2, 3, 5, 6, 7):
+        assert new[p] >= 0.95
+    assert new[4] < 0.95
+    assert cycles[4] >= 0.85 * supply
+
+
 def test_oldest_buffer_of_best_partition():
     settings = [PartitionSettings(0xF, 1, 8, 20), PartitionSettings(0xF, 4, 8, 20)]
     model = SlotMatcher(settings)

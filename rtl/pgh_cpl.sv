@@ -488,6 +488,10 @@ module pgh_cpl
   assign tmr_mismatch_o = reply_mismatch || flags_mismatch || (|source_mismatch) ||
       writer_mismatch || (|retire_mismatch) || retire_mismatch_out;
 
+  // Lookup arbitration
+  `PGH_ASSERT(LookupPointerValid, {1'b0, lookup_pointer_q} < (LookupWidth + 1)'(NumLookups))
+  `PGH_ASSERT(LookupGrantRequested, lookup_grant_valid |-> lookup_request[lookup_winner])
+
   // Slot protocol
   `PGH_ASSERT(OneHostRetirePerCycle, $onehot0(host_retire))
   `PGH_ASSERT(OpenFreeSlot, open_handshake |-> !flags_q[open_i.context_id].finished)

@@ -86,12 +86,16 @@ module pgh_cpl_retire
     record_next[15:0] = lookup_open_i.tag;
     record_next[19:16] = status;
     record_next[23:20] = lookup_finish_i.step;
-    record_next[29:24] = lookup_finish_i.iterations;
     record_next[30] = lookup_finish_i.refresh;
     record_next[31] = phase;
-    record_next[46:32] = lookup_finish_i.ldpc_corrected;
-    record_next[51:48] = lookup_finish_i.bch_corrected;
     record_next[95:64] = lookup_open_i.destination;
+
+    // Report decode counts only for a sector that was delivered
+    if (status == StatusOk) begin
+      record_next[29:24] = lookup_finish_i.iterations;
+      record_next[46:32] = lookup_finish_i.ldpc_corrected;
+      record_next[51:48] = lookup_finish_i.bch_corrected;
+    end
   end
 
   logic unused_partition;

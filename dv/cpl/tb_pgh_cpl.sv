@@ -14,6 +14,10 @@ module tb_pgh_cpl;
   localparam logic [31:0] RingSpace = 32'h2000_0000;
   localparam logic [31:0] ErrorSectorSpace = 32'h3000_0000;
   localparam logic [31:0] ErrorRingSpace = 32'h4000_0000;
+  localparam int unsigned NumLookups = NumBch + 1 + NumPartitions;
+  localparam int unsigned NumTmrRegisters = 5 + NumBch + 1 + NumPartitions;
+  localparam int unsigned FinishStatusLow = $bits(pgh_cpl_pkg::slot_finish_entry_t) -
+      $bits(cpl_status_e);
 
   // Kinds of finished reads
   localparam int KindOk = 0;
@@ -21,6 +25,7 @@ module tb_pgh_cpl;
   localparam int KindUncorrectable = 2;
   localparam int KindDescriptorError = 3;
   localparam int KindChannelError = 4;
+  localparam int KindBusError = 5;
   localparam int KindMemoryError = 6;
 
   // Stages of a descriptor in the ladder model
@@ -166,6 +171,8 @@ module tb_pgh_cpl;
   int d_acked[int];
   bit d_early[int];
   bit d_streamed[int];
+  bit d_memory_error[int];
+  bit d_sector_dropped[int];
 
   int open_queue[$];
   int finish_queue[$];
@@ -185,6 +192,13 @@ module tb_pgh_cpl;
   int bus_errors_seen;
   int record_errors_seen;
   int early_seen;
+
+  // Safety monitors
+  bit upset_expected;
+  int tmr_cycles;
+  int corrected_cycles;
+  int uncorrectable_cycles;
+  int lookup_waits[NumLookups];
 
   // Stream drivers
   int stream_uid[NumBch];
@@ -247,7 +261,7 @@ module tb_pgh_cpl;
   endfunction
 
   function automatic bit has_sector(int uid);
-    return !d_patrol[uid] &&
+    return !d_patrol[uid] && !d_sector_dropped[uid] &&
         (d_kind[uid] == KindOk || d_kind[uid] == KindUncorrectable || d_kind[uid] == KindErased);
   endfunction
 
@@ -256,7 +270,8 @@ module tb_pgh_cpl;
   endfunction
 
   function automatic int expected_status(int uid);
-    if (has_sector(uid) && d_bus_error[uid]) return 5;
+    if (d_memory_error[uid]) return KindMemoryError;
+    if (has_sector(uid) && d_bus_error[uid]) return KindBusError;
     return d_kind[uid];
   endfunction
 
@@ -343,6 +358,8 @@ module tb_pgh_cpl;
     d_acked[uid] = 0;
     d_early[uid] = percent(early_finish_percent);
     d_streamed[uid] = 1'b0;
+    d_memory_error[uid] = 1'b0;
+    d_sector_dropped[uid] = 1'b0;
     ring_tail[p] = (ring_tail[p] == RegionSize - 1) ? 0 : ring_tail[p] + 1;
     ring_count[p]++;
     order_queue[p].push_back(uid);
@@ -373,6 +390,8 @@ module tb_pgh_cpl;
     d_acked[uid] = 0;
     d_early[uid] = 1'b0;
     d_streamed[uid] = 1'b0;
+    d_memory_error[uid] = 1'b0;
+    d_sector_dropped[uid] = 1'b0;
     patrol_uid[p] = uid;
   endtask
 
@@ -527,11 +546,13 @@ module tb_pgh_cpl;
     expected[15:0] = 16'(d_tag[uid]);
     expected[19:16] = 4'(expected_status(uid));
     expected[23:20] = 4'(d_step[uid]);
-    expected[29:24] = 6'(d_iterations[uid]);
     expected[30] = d_refresh[uid];
     expected[31] = ((records_written[p] >> ring_log2[p]) % 2) == 0;
-    expected[46:32] = 15'(d_ldpc[uid]);
-    expected[51:48] = 4'(d_bch[uid]);
+    if (expected_status(uid) == int'(StatusOk)) begin
+      expected[29:24] = 6'(d_iterations[uid]);
+      expected[46:32] = 15'(d_ldpc[uid]);
+      expected[51:48] = 4'(d_bch[uid]);
+    end
     expected[95:64] = d_dest[uid];
     if (record !== expected) begin
       fail($sformatf("partition %0d record %0d: got %h expected %h", p, records_written[p], record,
@@ -571,7 +592,30 @@ module tb_pgh_cpl;
   task automatic observe();
     seen_aw_accept = 1'b0;
     seen_mid_w = 1'b0;
-    if (!rst_n) return;
+    if (!rst_n) begin
+      for (int r = 0; r < NumLookups; r++) lookup_waits[r] = 0;
+      return;
+    end
+
+    // Count safety events, which only an injected upset may raise
+    if (tmr_mismatch) tmr_cycles++;
+    if (ecc_corrected) corrected_cycles++;
+    if (ecc_uncorrectable) uncorrectable_cycles++;
+    if ((tmr_mismatch || ecc_corrected || ecc_uncorrectable) && !upset_expected) begin
+      fail("safety event without an injected upset");
+    end
+
+    // Serve every waiting lookup within one round of the other requesters
+    for (int r = 0; r < NumLookups; r++) begin
+      if (!dut.lookup_request[r] || dut.lookup_grant[r]) begin
+        lookup_waits[r] = 0;
+      end else if (dut.lookup_grant_valid) begin
+        lookup_waits[r]++;
+        if (lookup_waits[r] == NumLookups) begin
+          fail($sformatf("lookup requester %0d passed over %0d times", r, lookup_waits[r]));
+        end
+      end
+    end
 
     // Fail when a clock edge passed that the model did not see
     for (int channel = 0; channel < 3; channel++) begin
@@ -1006,6 +1050,287 @@ module tb_pgh_cpl;
     finish_test(name, errors_before);
   endtask
 
+  // Create a host descriptor with chosen kind and zero decode counts
+  task automatic create_directed(int p, int kind, output int uid);
+    create_host(p);
+    uid = next_uid - 1;
+    d_kind[uid] = kind;
+    d_bus_error[uid] = 1'b0;
+    d_dest[uid] = SectorSpace + 32'(uid) * 32'h1000 + 32'($urandom % 128) * 16;
+    d_step[uid] = (kind == KindUncorrectable) ? 9 : 2;
+    d_iterations[uid] = 0;
+    d_ldpc[uid] = 0;
+    d_bch[uid] = 0;
+    d_refresh[uid] = 1'b0;
+    d_early[uid] = 1'b0;
+  endtask
+
+  // Flip one stored bit of a slot RAM word
+  task automatic flip_open_bit(int context_index, int bit_index);
+    dut.u_open_ram.u_array.words_q[context_index][bit_index] =
+        ~dut.u_open_ram.u_array.words_q[context_index][bit_index];
+  endtask
+
+  task automatic flip_finish_bit(int context_index, int bit_index);
+    dut.u_finish_ram.u_array.words_q[context_index][bit_index] =
+        ~dut.u_finish_ram.u_array.words_q[context_index][bit_index];
+  endtask
+
+  // Run until a descriptor reaches a stage, then let the write of that clock edge land
+  task automatic wait_stage(int uid, int stage, string name);
+    int waited;
+    waited = 0;
+    while (d_stage[uid] != stage && waited < 5000) begin
+      run_cycle();
+      waited++;
+    end
+    if (d_stage[uid] != stage) begin
+      fail($sformatf("%s: descriptor %0d stuck in stage %0d", name, uid, d_stage[uid]));
+    end
+    run_cycle();
+  endtask
+
+  task automatic start_safety_case(int p);
+    set_defaults();
+    patrol_percent = 0;
+    bus_error_percent = 0;
+    issue_per_mille = 5;
+    partition_active[p] = 1'b0;
+    upset_expected = 1'b1;
+    tmr_cycles = 0;
+    corrected_cycles = 0;
+    uncorrectable_cycles = 0;
+  endtask
+
+  function automatic int other_records(int p);
+    int total;
+    total = 0;
+    for (int q = 0; q < NumPartitions; q++) if (q != p) total += records_written[q];
+    return total;
+  endfunction
+
+  // Double error in the open word seen by the sector lookup only
+  task automatic test_open_memory_error();
+    int errors_before;
+    int uid;
+    int next;
+    int others;
+    int waited;
+    localparam int P = 2;
+    errors_before = errors;
+    $display("memory error in the open slot word during the sector lookup, partition %0d", P);
+    start_safety_case(P);
+    others = other_records(P);
+    create_directed(P, KindOk, uid);
+    create_directed(P, KindOk, next);
+    d_time[uid] = cycle + 300;
+    d_memory_error[uid] = 1'b1;
+    d_sector_dropped[uid] = 1'b1;
+    wait_stage(uid, StageWork, "open memory error");
+    flip_open_bit(d_context[uid], 4);
+    flip_open_bit(d_context[uid], 5);
+
+    // Repair the word once the sector has passed, so only the sector lookup saw it
+    waited = 0;
+    while (!d_streamed[uid] && waited < 5000) begin
+      run_cycle();
+      waited++;
+    end
+    if (!d_streamed[uid]) fail("sector of the upset slot never taken");
+    flip_open_bit(d_context[uid], 4);
+    flip_open_bit(d_context[uid], 5);
+    $display("  sector taken after %0d cycles, word repaired before its finish", waited);
+
+    partition_active = '0;
+    drain(40000, "open memory error");
+    $display("  %0d uncorrectable cycles, %0d records on other partitions", uncorrectable_cycles,
+             other_records(P) - others);
+    if (uncorrectable_cycles == 0) fail("uncorrectable error not reported");
+    if (corrected_cycles != 0) fail("double error reported as corrected");
+    if (other_records(P) == others) fail("other partitions stopped");
+    upset_expected = 1'b0;
+    finish_test("open slot memory error", errors_before);
+  endtask
+
+  // Double error in the finish word seen by the record lookup
+  task automatic test_finish_memory_error();
+    int errors_before;
+    int head;
+    int uid;
+    int others;
+    localparam int P = 6;
+    errors_before = errors;
+    $display("memory error in the finish slot word before the record, partition %0d", P);
+    start_safety_case(P);
+    others = other_records(P);
+    hold_head[P] = 1'b1;
+    create_directed(P, KindOk, head);
+    create_directed(P, KindOk, uid);
+    d_memory_error[uid] = 1'b1;
+    wait_stage(uid, StageRetire, "finish memory error");
+    flip_finish_bit(d_context[uid], FinishStatusLow);
+    flip_finish_bit(d_context[uid], FinishStatusLow + 1);
+    hold_head[P] = 1'b0;
+    partition_active = '0;
+    drain(40000, "finish memory error");
+    $display("  %0d uncorrectable cycles, %0d records on other partitions", uncorrectable_cycles,
+             other_records(P) - others);
+    if (uncorrectable_cycles == 0) fail("uncorrectable error not reported");
+    if (corrected_cycles != 0) fail("double error reported as corrected");
+    if (other_records(P) == others) fail("other partitions stopped");
+
+    // Restore the stale word so no later lookup counts it
+    flip_finish_bit(d_context[uid], FinishStatusLow);
+    flip_finish_bit(d_context[uid], FinishStatusLow + 1);
+    upset_expected = 1'b0;
+    finish_test("finish slot memory error", errors_before);
+  endtask
+
+  // Single errors in both slot words are corrected
+  task automatic test_corrected_error();
+    int errors_before;
+    int head;
+    int uid;
+    localparam int P = 4;
+    errors_before = errors;
+    $display("single bit errors in both slot words, partition %0d", P);
+    start_safety_case(P);
+    hold_head[P] = 1'b1;
+    create_directed(P, KindOk, head);
+    create_directed(P, KindOk, uid);
+    d_iterations[uid] = 7;
+    d_ldpc[uid] = 123;
+    d_bch[uid] = 3;
+    d_time[uid] = cycle + 300;
+    wait_stage(uid, StageWork, "corrected error");
+    flip_open_bit(d_context[uid], 8);
+    wait_stage(uid, StageRetire, "corrected error");
+    flip_finish_bit(d_context[uid], FinishStatusLow);
+    hold_head[P] = 1'b0;
+    partition_active = '0;
+    drain(40000, "corrected error");
+    $display("  %0d corrected cycles", corrected_cycles);
+    if (corrected_cycles == 0) fail("corrected error not reported");
+    if (uncorrectable_cycles != 0) fail("single error reported as uncorrectable");
+
+    // Restore both words so no later lookup counts them
+    flip_open_bit(d_context[uid], 8);
+    flip_finish_bit(d_context[uid], FinishStatusLow);
+    upset_expected = 1'b0;
+    finish_test("corrected slot errors", errors_before);
+  endtask
+
+  // Invert copy b of one triplicated register for one cycle
+  task automatic upset_register(int index, output string name);
+    unique case (index)
+      0: begin
+        name = "u_reply";
+        dut.u_reply.u_copy_b.copy_q = ~dut.u_reply.u_copy_b.copy_q;
+      end
+      1: begin
+        name = "u_retire_out";
+        dut.u_retire_out.u_copy_b.copy_q = ~dut.u_retire_out.u_copy_b.copy_q;
+      end
+      2: begin
+        name = "u_flags";
+        dut.u_flags.u_copy_b.copy_q = ~dut.u_flags.u_copy_b.copy_q;
+      end
+      3: begin
+        name = "u_writer.u_address";
+        dut.u_writer.u_address.u_copy_b.copy_q = ~dut.u_writer.u_address.u_copy_b.copy_q;
+      end
+      4: begin
+        name = "u_writer.u_beat";
+        dut.u_writer.u_beat.u_copy_b.copy_q = ~dut.u_writer.u_beat.u_copy_b.copy_q;
+      end
+      5: begin
+        name = "gen_source[0].u_source.u_state";
+        dut.gen_source[0].u_source.u_state.u_copy_b.copy_q =
+            ~dut.gen_source[0].u_source.u_state.u_copy_b.copy_q;
+      end
+      6: begin
+        name = "gen_source[1].u_source.u_state";
+        dut.gen_source[1].u_source.u_state.u_copy_b.copy_q =
+            ~dut.gen_source[1].u_source.u_state.u_copy_b.copy_q;
+      end
+      7: begin
+        name = "gen_source[2].u_source.u_state";
+        dut.gen_source[2].u_source.u_state.u_copy_b.copy_q =
+            ~dut.gen_source[2].u_source.u_state.u_copy_b.copy_q;
+      end
+      8: begin
+        name = "gen_retire[0].u_retire.u_state";
+        dut.gen_retire[0].u_retire.u_state.u_copy_b.copy_q =
+            ~dut.gen_retire[0].u_retire.u_state.u_copy_b.copy_q;
+      end
+      9: begin
+        name = "gen_retire[1].u_retire.u_state";
+        dut.gen_retire[1].u_retire.u_state.u_copy_b.copy_q =
+            ~dut.gen_retire[1].u_retire.u_state.u_copy_b.copy_q;
+      end
+      10: begin
+        name = "gen_retire[2].u_retire.u_state";
+        dut.gen_retire[2].u_retire.u_state.u_copy_b.copy_q =
+            ~dut.gen_retire[2].u_retire.u_state.u_copy_b.copy_q;
+      end
+      11: begin
+        name = "gen_retire[3].u_retire.u_state";
+        dut.gen_retire[3].u_retire.u_state.u_copy_b.copy_q =
+            ~dut.gen_retire[3].u_retire.u_state.u_copy_b.copy_q;
+      end
+      12: begin
+        name = "gen_retire[4].u_retire.u_state";
+        dut.gen_retire[4].u_retire.u_state.u_copy_b.copy_q =
+            ~dut.gen_retire[4].u_retire.u_state.u_copy_b.copy_q;
+      end
+      13: begin
+        name = "gen_retire[5].u_retire.u_state";
+        dut.gen_retire[5].u_retire.u_state.u_copy_b.copy_q =
+            ~dut.gen_retire[5].u_retire.u_state.u_copy_b.copy_q;
+      end
+      14: begin
+        name = "gen_retire[6].u_retire.u_state";
+        dut.gen_retire[6].u_retire.u_state.u_copy_b.copy_q =
+            ~dut.gen_retire[6].u_retire.u_state.u_copy_b.copy_q;
+      end
+      default: begin
+        name = "gen_retire[7].u_retire.u_state";
+        dut.gen_retire[7].u_retire.u_state.u_copy_b.copy_q =
+            ~dut.gen_retire[7].u_retire.u_state.u_copy_b.copy_q;
+      end
+    endcase
+  endtask
+
+  // One upset per triplicated register under traffic
+  task automatic test_tmr();
+    int errors_before;
+    int pulses;
+    string name;
+    errors_before = errors;
+    $display("one-cycle upset of each triplicated register under traffic");
+    set_defaults();
+    issue_per_mille = 8;
+    run_cycles(500);
+    for (int index = 0; index < NumTmrRegisters; index++) begin
+      run_cycles(20 + $urandom % 60);
+      tmr_cycles = 0;
+      upset_expected = 1'b1;
+
+      // Flip just after the edge, so the vote has a whole cycle to see it
+      @(posedge clk);
+      #1;
+      upset_register(index, name);
+      run_cycles(4);
+      upset_expected = 1'b0;
+      pulses = tmr_cycles;
+      $display("  %s: %0d mismatch cycles", name, pulses);
+      if (pulses != 1) fail($sformatf("upset of %s raised %0d mismatch cycles", name, pulses));
+    end
+    partition_active = '0;
+    drain(40000, "TMR upsets");
+    finish_test("TMR upsets", errors_before);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     open_valid = 1'b0;
@@ -1026,6 +1351,7 @@ module tb_pgh_cpl;
     retired_total = 0;
     record_aw_count = 0;
     bursts_accepted = 0;
+    upset_expected = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 32'd20240611;
     $display("seed %0d", seed);
     void'($urandom(seed));
@@ -1047,6 +1373,10 @@ module tb_pgh_cpl;
     test_reset(0, "reset after AW accepted");
     test_reset(1, "reset in mid-W");
     test_reset(2, "reset while waiting for B");
+    test_open_memory_error();
+    test_finish_memory_error();
+    test_corrected_error();
+    test_tmr();
 
     $display("%0d records, %0d bursts, %0d cycles", retired_total, bursts_accepted, cycle);
     $display("%0d passed, %0d failed", passed, failed);

@@ -151,3 +151,52 @@ also listed in the known issues of the README.
        and the floor applies only to the deficit, which is charged with actual cycles.
      - ``test_matcher.py`` case ``test_refund_after_floor_gives_no_credit``,
        ``test-match`` slot runs against the model.
+
+Findings of verification
+------------------------
+
+Later runs found the following faults. Each row gives the failing case as it was seen,
+the fix or the reason for none, and the run that shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``opt_dff -sat`` or ``abc -dff`` merges the three copies of a triplicated
+       register into one flip-flop although every copy carries ``keep``.
+     - high
+     - Each copy is a kept ``pgh_tmr_copy`` module. This holds when synthesis reads
+       the design with its hierarchy kept. A flat read is listed in the README.
+     - ``make elab`` and ``make test-tmr-netlist`` (75 flip-flops for 25 bits after
+       both passes).
+   * - Partition 1 (reserve 0) holds a buffer, then the other partitions apply
+       reserves that add up to 16. Fifteen buffers are free against 16 owed, so a
+       partition below its reserve is refused until that buffer is released.
+     - low
+     - None yet. The wait ends at the next release of the buffer, so nothing hangs,
+       but the reserve guarantee in the scheduling chapter holds only when reserves
+       change while no buffer is held above a reserve.
+     - ``make formal`` set ``reserve-apply`` (counterexample in 2 cycles).
+   * - A sector write ends with a bus error, or a slot word has an uncorrectable
+       error, and the record still carries the decode's iteration and corrected
+       counts, where the record layout gives zero for every status other than OK.
+     - low
+     - The completion unit fills the counts only for status OK.
+     - ``test-cpl`` random traffic (bus errors) and the memory error cases.
+   * - Partition 0 in soft decode always has a ready buffer. Partitions 1 to 7, with
+       two buffers each and about 3,000 cycles from read issue to load end, rarely
+       have one when a slot samples, so they lose their credit every slot and
+       partition 0 collects nearly every replenish. Seen in ``make isolation``:
+       partitions 3, 4 and 7 at 60%, 33% and 59% of their weighted share, partition 0
+       at 189% to 263% of its own.
+     - high
+     - Credit is kept and granted by backlog, a ready buffer or a context in flight.
+       Only partitions with a ready buffer decide when the replenish happens.
+     - ``test_matcher.py`` cases ``test_credit_kept_while_in_flight`` and
+       ``test_isolation_credit_kept_through_reads``, ``test-match`` slot runs.
+       ``make isolation`` now gives 92.0%, 50.0% and 93.7% and still fails, see the
+       README.

@@ -50,7 +50,7 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Corrected user bits per cycle, eight partitions, all channels streaming | at least 47 | 58.3 (63.5 after start-up) | `make throughput` |
 | Corrected user bits per cycle, one partition | at least 47 | 58.6 (63.7 after start-up) | `make throughput` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.984% | `make test-match` |
-| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode | at least 95% | 32.9% (fails) | `make isolation` |
+| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode | at least 95% | 50.0% (fails, see the known issues) | `make isolation` |
 | Decision slots at maximum size in the top-level runs (slots with a request) | at least 98% | 100% (257 of 257, 244 of them with a maximum of one pair) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
@@ -87,10 +87,12 @@ scheduling, the wrappers, the testbench models and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation stress target (95% of the weighted share per 100,000-cycle window) | fails: `make isolation` (seed 1, partition 0 on a dead die in soft decode, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4) gives partitions 3, 4 and 7 a lowest share of 60.2%, 32.9% and 58.9%, while partition 0 takes 189% to 263% of its own. The test is not part of `make test` |
+| Isolation stress target (95% of the weighted share per 100,000-cycle window) | fails: `make isolation` (seed 1, partition 0 on a dead die in soft decode, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, every partition at quota 4 and reserve 2) gives partitions 3, 4 and 7 a lowest share of 92.0%, 50.0% and 93.7%. With every reserve at 2, each partition holds two buffers, which supply about 62,000 engine cycles per window, below the 117,000 that partition 4 (weight 8) needs. The test has not yet been run with quotas that let every partition reach its share. The first run, before credit was kept by backlog, gave 60.2%, 32.9% and 58.9%. The test is not part of `make test` |
+| Replenish quantum | one round of replenishes (16,384 per unit of weight) is longer than the 100,000-cycle window at the weights above, and a model run in which every share is reachable gives weight-1 partitions 78% in their worst window (96% with a quantum of 4,096). The quantum is unchanged |
 | Patrol scrub (`pgh_scrub`) and its budget test | not built yet. Patrol inputs of the ladder are tied off in `pgh_top` |
 | Safety unit (`pgh_safe`) and the upset campaign | not built yet. Events are counted in `pgh_regs` |
 | Upsets inside the RAM wrappers' sweep state and the FIFO pointers | corrected by the vote or not triplicated, and not counted, because those wrappers have no mismatch output |
+| Slot lookups in `pgh_cpl` | a sector lookup also reads the finish word of its slot, so a stale uncorrectable finish word left in a reused slot is counted as an uncorrectable error although no codeword uses it |
 | Head descriptor of each partition in `pgh_regs` | the three queued behind it are in the SECDED prefetch RAM, but the one at the head waits in a plain 81-bit register, so an upset there while admission is blocked hands out a wrong descriptor |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges only 257 slots, nearly all with one possible pair, because the engines are busy most of the time. The 98% figure over 100,000 matrices rests on `make test-match`. `match-top` is not part of `make test` |

@@ -32,6 +32,10 @@ PROGRESS_DESCRIPTORS = 500
 WORN_RETRIES = [20, 24, 28, 31, 2, 4, 6]
 DAMAGED_SOFT_OFFSET = 26
 
+# Buffer quotas and reserves of the isolation run by weight (weights 4, 1, 2, 4, 8, 1, 2, 4)
+ISOLATION_QUOTAS = [2, 2, 3, 4, 6, 2, 3, 4]
+ISOLATION_RESERVES = [1, 1, 1, 2, 4, 1, 1, 2]
+
 # Partition 0 of the isolation run reads die 7 of every channel, marked dead
 ISOLATION_DIE = 7
 ISOLATION_AGGRESSOR_PAGES = 64
@@ -432,7 +436,7 @@ def throughput(seed, partition_count, per_channel):
                     slack_cycles=400_000)
 
 
-def isolation(seed, per_weight):
+def isolation(seed, per_weight, weighted_quotas=False):
     """Partition 0 on dead dies in soft decode, partitions 1 to 7 backlogged with ordinary pages."""
     rng = np.random.default_rng(seed)
     kind, _ = operating_class()
@@ -444,6 +448,12 @@ def isolation(seed, per_weight):
                               reserve=2, ring_log2=5, cpl_log2=8,
                               settings=standard_settings(hard_limit=20))
         partitions.append(partition)
+
+    # Size buffer quotas and reserves by weight so that every partition can supply its share
+    if weighted_quotas:
+        for partition, quota, reserve in zip(partitions, ISOLATION_QUOTAS, ISOLATION_RESERVES):
+            partition.quota = quota
+            partition.reserve = reserve
 
     # Fail every hard step and the soft step, at the largest booked cost
     aggressor = partitions[0]
@@ -514,6 +524,8 @@ def main():
     parser.add_argument("--count", type=int, default=64)
     parser.add_argument("--per-channel", type=int, default=24)
     parser.add_argument("--per-weight", type=int, default=40)
+    parser.add_argument("--weighted-quotas", action="store_true",
+                        help="isolation: buffer quotas and reserves by weight")
     arguments = parser.parse_args()
     code = Code.from_file(TABLE_PATH)
     assert NUM_COLUMNS * CIRCULANT == CODE_BITS
@@ -529,7 +541,8 @@ def main():
         "ringfull": lambda: full_ring(arguments.seed),
         "throughput8": lambda: throughput(arguments.seed, 8, arguments.per_channel),
         "throughput1": lambda: throughput(arguments.seed, 1, arguments.per_channel),
-        "isolation": lambda: isolation(arguments.seed, arguments.per_weight),
+        "isolation": lambda: isolation(arguments.seed, arguments.per_weight,
+                                       arguments.weighted_quotas),
     }
     if arguments.scenario == "bfm":
         bfm_reads(code, arguments.output, arguments.seed)

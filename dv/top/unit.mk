@@ -66,3 +66,17 @@ isolation: build-top $(TOP_VECTORS)/isolation.txt
 
 UNIT_TESTS += test-top
 UNIT_TESTS += throughput
+
+# The same run with buffer quotas and reserves sized by weight
+TOP_WEIGHTED := $(TOP_BUILD)/vectors_weighted
+
+$(TOP_WEIGHTED)/isolation.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
+	@mkdir -p $(TOP_WEIGHTED)
+	$(PYTHON) model/write_top_vectors.py isolation --weighted-quotas $@
+
+.PHONY: isolation-weighted
+isolation-weighted: build-top $(TOP_WEIGHTED)/isolation.txt
+	@mkdir -p $(TOP_BUILD)/runs
+	@set -o pipefail; $(TOP_BUILD)/obj/tb_pgh_top +dir=$(TOP_WEIGHTED) +tests=isolation 2>&1 \
+	  | tee $(TOP_BUILD)/runs/isolation_weighted.log
+	@$(call TOP_RESULT,$(TOP_BUILD)/runs/isolation_weighted.log)

@@ -198,5 +198,5 @@ the fix or the reason for none, and the run that shows it.
        Only partitions with a ready buffer decide when the replenish happens.
      - ``test_matcher.py`` cases ``test_credit_kept_while_in_flight`` and
        ``test_isolation_credit_kept_through_reads``, ``test-match`` slot runs.
-       ``make isolation`` now gives 92.0%, 50.0% and 93.7% and still fails, see the
-       README.
+       ``make isolation`` now gives 92.0%, 50.0% and 93.7% and still fails, and
+       ``make isolation-weighted`` gives at least 80.5%, see the README.

@@ -102,4 +102,5 @@ scheduling, the wrappers, the testbench models and the design review.
 | `make formal`, set `reserve-quiescent` | undecided, the induction times out at 300 seconds, which counts as a failure |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Coverage, synthesis timing and layout | not run yet |
+| CI duration | `bash .ci/run` took 38 minutes on an 8-core machine (205 CPU-minutes), against an aim of ten. Most of it is the C++ compile of each unit testbench, once for the tests and once for every mutant. On a 2-core machine expect well over an hour |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -9,6 +9,7 @@ rtl/pgh_ram_decoder.sv
 rtl/pgh_ram_sweep.sv
 rtl/pgh_ram_array_1r1w.sv
 rtl/pgh_ram_1r1w.sv
+rtl/pgh_ladder_arbiter.sv
 rtl/pgh_regs_pkg.sv
 rtl/pgh_regs_apply.sv
 rtl/pgh_regs_fetch.sv

@@ -57,40 +57,34 @@ module pgh_regs_fetch
 
   request_t request_d;
   request_t request_q;
-  partition_t pointer_q;
   logic active_q;
   logic load;
   logic pick_valid;
   partition_t pick;
-  partition_t candidate;
   partition_t store_partition;
   logic [NumPartitions-1:0] read_candidates;
-  partition_t read_pointer_q;
   logic read_pick_valid;
   partition_t read_pick;
-  partition_t read_candidate;
   logic ram_write;
   logic [PrefetchAddressWidth-1:0] ram_write_address;
   logic [PrefetchAddressWidth-1:0] ram_read_address;
   logic ram_uncorrectable;
   descriptor_t store_descriptor;
 
-  // Round robin from the partition after the last grant
-  always_comb begin
-    pick_valid = 1'b0;
-    pick = '0;
-    candidate = '0;
-    for (int offset = NumPartitions - 1; offset >= 0; offset--) begin
-      candidate = pointer_q + partition_t'(offset);
-      if (request_i[candidate]) begin
-        pick_valid = 1'b1;
-        pick = candidate;
-      end
-    end
-  end
-
   // Load the address register once it is free
   assign load = active_q && (!request_q.valid || axi_arready_i);
+
+  // Round robin from the partition after the last grant
+  pgh_ladder_arbiter #(
+      .Width(NumPartitions)
+  ) u_fetch_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(request_i),
+      .advance_i(load && pick_valid),
+      .valid_o  (pick_valid),
+      .index_o  (pick)
+  );
 
   always_comb begin
     request_d = request_q;
@@ -113,13 +107,9 @@ module pgh_regs_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pointer_q <= '0;
-      active_q  <= 1'b0;
+      active_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
-      if (load && pick_valid) begin
-        pointer_q <= pick + 1'b1;
-      end
     end
   end
 
@@ -153,26 +143,16 @@ module pgh_regs_fetch
   // Serve refills after a take first, so that a partition can hand out one per cycle
   assign read_candidates = (|read_urgent_i) ? read_urgent_i : read_request_i;
 
-  always_comb begin
-    read_pick_valid = 1'b0;
-    read_pick = '0;
-    read_candidate = '0;
-    for (int offset = NumPartitions - 1; offset >= 0; offset--) begin
-      read_candidate = read_pointer_q + partition_t'(offset);
-      if (read_candidates[read_candidate]) begin
-        read_pick_valid = 1'b1;
-        read_pick = read_candidate;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_pointer_q <= '0;
-    end else if (read_pick_valid) begin
-      read_pointer_q <= read_pick + 1'b1;
-    end
-  end
+  pgh_ladder_arbiter #(
+      .Width(NumPartitions)
+  ) u_read_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(read_candidates),
+      .advance_i(read_pick_valid),
+      .valid_o  (read_pick_valid),
+      .index_o  (read_pick)
+  );
 
   always_comb begin
     read_grant_o = '0;

@@ -36,11 +36,12 @@ $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/c
 	@mkdir -p $(TOP_VECTORS)
 	$(PYTHON) model/write_top_vectors.py $(if $(filter random%,$*),random --seed $(patsubst random%,%,$*) --count $(if $(filter random1,$*),64,32),$*) $@
 
-# Run tests side by side, one process each, then add up their result lines
+# Run tests side by side, one process each, then add up their result lines; the vector
+# folder defaults to $(TOP_VECTORS)
 define TOP_RUN
 	@mkdir -p $(TOP_BUILD)/runs
 	@for test in $(1); do \
-	  { $(TOP_BUILD)/obj/tb_pgh_top +dir=$(TOP_VECTORS) +tests=$$test 2>&1 \
+	  { $(TOP_BUILD)/obj/tb_pgh_top +dir=$(or $(2),$(TOP_VECTORS)) +tests=$$test 2>&1 \
 	    | tee $(TOP_BUILD)/runs/$$test.log | sed "s/^/[$$test] /"; } & \
 	done; wait
 	@passed=0; failed=0; \
@@ -76,7 +77,4 @@ $(TOP_WEIGHTED)/isolation.txt: model/write_top_vectors.py model/pgh_model/*.py d
 
 .PHONY: isolation-weighted
 isolation-weighted: build-top $(TOP_WEIGHTED)/isolation.txt
-	@mkdir -p $(TOP_BUILD)/runs
-	@set -o pipefail; $(TOP_BUILD)/obj/tb_pgh_top +dir=$(TOP_WEIGHTED) +tests=isolation 2>&1 \
-	  | tee $(TOP_BUILD)/runs/isolation_weighted.log
-	@$(call TOP_RESULT,$(TOP_BUILD)/runs/isolation_weighted.log)
+	$(call TOP_RUN,isolation,$(TOP_WEIGHTED))

@@ -377,9 +377,11 @@ Registers
 
 Registers are 32 bits wide at word-aligned addresses. An access to an unmapped
 address or a write with ``apb_pstrb_i`` not all ones completes with ``PSLVERR`` and
-has no effect. Reserved bits read as zero. The global registers are at 0x000 and
-partition ``p`` has its registers at ``0x100 + 0x80 * p``. The C header
-``sw/pgh_regs.h`` gives every offset and field.
+has no effect. Reserved bits read as zero. The register space has three windows:
+the global and partition registers from 0x000 to 0x7FF, the patrol scrub registers
+from 0x800 to 0xBFF and the safety registers from 0xC00 to 0xFFF. The global
+registers are at 0x000 and partition ``p`` has its registers at
+``0x100 + 0x80 * p``. The C header ``sw/pgh_regs.h`` gives every offset and field.
 
 .. list-table:: Global registers
    :header-rows: 1

@@ -90,6 +90,13 @@ package pgh_pkg;
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
 
+  // APB windows: registers and prefetch, patrol scrub, safety
+  localparam int unsigned NumApbWindows = 3;
+  localparam logic [NumApbWindows-1:0][ApbAddrWidth-1:0] ApbWindowBase = {12'hC00, 12'h800, 12'h000};
+  localparam int unsigned ApbWindowRegs = 0;
+  localparam int unsigned ApbWindowScrub = 1;
+  localparam int unsigned ApbWindowSafe = 2;
+
   // Deficit scheduling
   localparam int unsigned DeficitWidth = 20;
   localparam int unsigned BookingWidth = 18;
@@ -355,6 +362,13 @@ package pgh_pkg;
     logic reason_step;
     logic reason_corrected;
   } refresh_request_t;
+
+  // Event of one protected RAM, to the safety and scrub units
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+    logic scrub_pass;
+  } ram_event_t;
 
   // Maximum engine cost booked for one decode
   function automatic logic [CycleCountWidth+1:0] max_cost(input iteration_t limit);

@@ -56,4 +56,5 @@ rtl/pgh_regs_apply.sv
 rtl/pgh_regs_fetch.sv
 rtl/pgh_regs_partition.sv
 rtl/pgh_regs.sv
+rtl/pgh_apb_split.sv
 rtl/pgh_top.sv

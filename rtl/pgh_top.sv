@@ -66,6 +66,12 @@ module pgh_top
 
   logic rst_n;
 
+  // APB windows
+  logic [NumApbWindows-1:0] apb_window_psel;
+  logic [NumApbWindows-1:0] apb_window_pready;
+  logic [NumApbWindows-1:0][ApbDataWidth-1:0] apb_window_prdata;
+  logic [NumApbWindows-1:0] apb_window_pslverr;
+
   // Settings and status
   partition_config_t [NumPartitions-1:0] config_active;
   completion_ring_t [NumPartitions-1:0] completion_ring;
@@ -196,20 +202,44 @@ module pgh_top
     .rst_no(rst_n)
   );
 
+  // Split the register space into windows
+  pgh_apb_split #(
+    .NumWindows(NumApbWindows)
+  ) u_apb_split (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .psel_i   (apb_psel_i),
+    .paddr_i  (apb_paddr_i),
+    .pready_o (apb_pready_o),
+    .prdata_o (apb_prdata_o),
+    .pslverr_o(apb_pslverr_o),
+    .psel_o   (apb_window_psel),
+    .pready_i (apb_window_pready),
+    .prdata_i (apb_window_prdata),
+    .pslverr_i(apb_window_pslverr)
+  );
+
+  // Answer the scrub and safety windows as unmapped
+  for (genvar window = 1; window < NumApbWindows; window++) begin : g_apb_unmapped
+    assign apb_window_pready[window] = apb_window_psel[window] && apb_penable_i;
+    assign apb_window_prdata[window] = '0;
+    assign apb_window_pslverr[window] = 1'b1;
+  end
+
   // Registers and descriptor prefetch
   pgh_regs u_regs (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
-    .apb_psel_i           (apb_psel_i),
+    .apb_psel_i           (apb_window_psel[ApbWindowRegs]),
     .apb_penable_i        (apb_penable_i),
     .apb_pwrite_i         (apb_pwrite_i),
     .apb_paddr_i          (apb_paddr_i),
     .apb_pwdata_i         (apb_pwdata_i),
     .apb_pstrb_i          (apb_pstrb_i),
     .apb_pprot_i          (apb_pprot_i),
-    .apb_pready_o         (apb_pready_o),
-    .apb_prdata_o         (apb_prdata_o),
-    .apb_pslverr_o        (apb_pslverr_o),
+    .apb_pready_o         (apb_window_pready[ApbWindowRegs]),
+    .apb_prdata_o         (apb_window_prdata[ApbWindowRegs]),
+    .apb_pslverr_o        (apb_window_pslverr[ApbWindowRegs]),
     .axi_arvalid_o        (axi_arvalid_o),
     .axi_arready_i        (axi_arready_i),
     .axi_arid_o           (axi_arid_o),

@@ -4,12 +4,48 @@ SHELL := /bin/bash
 BUILD ?= build
 PYTHON ?= python3
 VERILATOR ?= verilator
-VERILATOR_FLAGS ?= --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 -j 4 -Irtl
+VERILATOR_FLAGS ?= --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 -Irtl
 UNIT_TESTS :=
 
 .PHONY: all lint test elab model-test clean
 
 all: lint test elab
+
+# Compiler optimization of the testbench builds
+# A testbench that runs for a second or two sets SIM_OPT_<top module> := -O0 in its unit.mk,
+# because at -Os its compile takes a hundred times longer than its run.
+SIM_OPT ?= -Os
+sim_opt = $(or $(SIM_OPT_$(1)),$(SIM_OPT))
+
+# Use ccache when it is installed
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
+
+# Verilate a testbench and compile it within make's own job slots
+#   $(call VERILATE,<object folder>,<top module>,<sources and options>)
+# leaves the executable <object folder>/<top module> and the logs verilate.log and compile.log
+# beside it. Every unit.mk builds its testbenches this way, so that make -j sizes the whole run.
+define VERILATE
+	@mkdir -p $(1)
+	@echo "== $(2): verilating"
+	@$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --main --timing \
+	  --top-module $(2) --Mdir $(1) -o $(2) $(3) > $(1)/verilate.log 2>&1 \
+	  || { cat $(1)/verilate.log; echo "$(2): verilation FAILED"; exit 1; }
+	@echo "== $(2): compiling at $(call sim_opt,$(2))"
+	+@mkdir -p $(1) && $(MAKE) --no-print-directory -C $(1) -f V$(2).mk OPT_FAST=$(call sim_opt,$(2)) \
+	  > $(1)/compile.log 2>&1 \
+	  || { tail -n 40 $(1)/compile.log; echo "$(2): compile FAILED"; exit 1; }
+endef
+
+# Arguments of every testbench run
+# The seed fixes the random initial state that --x-initial unique leaves to run time, so
+# every figure repeats exactly. Override SIM_SEED to draw another initial state.
+SIM_SEED ?= 1
+SIM_ARGS = +verilator+seed+$(SIM_SEED) +verilator+rand+reset+2
 
 # Pull in lint, elaboration and each unit's test rules
 include syn/lint.mk
@@ -20,6 +56,11 @@ model-test:
 	$(PYTHON) -m pytest -q model/tests
 
 test: model-test $(UNIT_TESTS)
+
+# Name every check that CI runs, one a line
+.PHONY: checks
+checks:
+	@printf '%s\n' $(LINT_CHECKS) model-test $(UNIT_TESTS) $(ELAB_CHECKS)
 
 clean:
 	rm -rf $(BUILD)

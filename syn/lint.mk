@@ -22,24 +22,27 @@ LINT_TOPS_pgh_bch := pgh_bch pgh_bch_arb
 lint_tops = $(or $(LINT_TOPS_$(basename $(notdir $(1)))),$(basename $(notdir $(1))))
 lint_pairs = $(foreach list,$(RTL_LISTS),$(foreach top,$(call lint_tops,$(list)),$(list)@$(top)))
 
-.PHONY: lint
-lint:
+lint_list = $(firstword $(foreach pair,$(lint_pairs),$(if $(filter %@$(1),$(pair)),$(pair:%@$(1)=%))))
+LINT_CHECKS := $(foreach pair,$(lint_pairs),lint-$(lastword $(subst @, ,$(pair))))
+
+.PHONY: lint $(LINT_CHECKS)
+lint: $(LINT_CHECKS)
+
+# Lint one top with both tools, so that make -j runs the tops side by side
+$(LINT_CHECKS): lint-%:
 	@command -v $(VERILATOR) > /dev/null || { echo "lint: $(VERILATOR) not found"; exit 1; }
 	@command -v $(SLANG) > /dev/null || { echo "lint: $(SLANG) not found"; exit 1; }
 	@mkdir -p $(LINT_BUILD)
-	@failed=0; \
-	for pair in $(lint_pairs); do \
-	  list=$${pair%@*}; top=$${pair#*@}; \
-	  if $(VERILATOR) --lint-only -Wall -Irtl syn/verilator_waivers.vlt -f $$list --top-module $$top \
-	      > $(LINT_BUILD)/$$top.verilator.log 2>&1; then \
-	    echo "lint $$top ($$list): verilator clean"; \
-	  else \
-	    cat $(LINT_BUILD)/$$top.verilator.log; echo "lint $$top ($$list): verilator FAILED"; failed=1; \
-	  fi; \
-	  if $(SLANG) -q -Werror -Irtl -f $$list --top $$top > $(LINT_BUILD)/$$top.slang.log 2>&1; then \
-	    echo "lint $$top ($$list): slang clean"; \
-	  else \
-	    cat $(LINT_BUILD)/$$top.slang.log; echo "lint $$top ($$list): slang FAILED"; failed=1; \
-	  fi; \
-	done; \
+	@failed=0; list=$(call lint_list,$*); \
+	if $(VERILATOR) --lint-only -Wall -Irtl syn/verilator_waivers.vlt -f $$list --top-module $* \
+	    > $(LINT_BUILD)/$*.verilator.log 2>&1; then \
+	  echo "lint $* ($$list): verilator clean"; \
+	else \
+	  cat $(LINT_BUILD)/$*.verilator.log; echo "lint $* ($$list): verilator FAILED"; failed=1; \
+	fi; \
+	if $(SLANG) -q -Werror -Irtl -f $$list --top $* > $(LINT_BUILD)/$*.slang.log 2>&1; then \
+	  echo "lint $* ($$list): slang clean"; \
+	else \
+	  cat $(LINT_BUILD)/$*.slang.log; echo "lint $* ($$list): slang FAILED"; failed=1; \
+	fi; \
 	test $$failed -eq 0

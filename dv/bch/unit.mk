@@ -3,6 +3,8 @@
 BCH_BUILD := $(BUILD)/bch
 BCH_TESTS := tb_pgh_bch tb_pgh_bch_arb
 BCH_CASES := $(BCH_BUILD)/bch_cases.txt
+SIM_OPT_tb_pgh_bch := -O0
+SIM_OPT_tb_pgh_bch_arb := -O0
 
 .PHONY: test-bch
 test-bch: $(addprefix $(BCH_BUILD)/,$(addsuffix /run.log,$(BCH_TESTS)))
@@ -17,12 +19,9 @@ $(BCH_CASES): model/write_bch_vectors.py $(wildcard model/pgh_model/*.py)
 
 # Build one testbench
 $(BCH_BUILD)/%/sim: $(shell cat rtl/pgh_bch.f) rtl/pgh_assert.svh dv/bch/*.sv dv/bch/tb_waivers.vlt syn/verilator_waivers.vlt
-	@echo "== $*: building"
-	@mkdir -p $(BCH_BUILD)/$*
-	$(VERILATOR) $(VERILATOR_FLAGS) syn/verilator_waivers.vlt dv/bch/tb_waivers.vlt \
-	  -f rtl/pgh_bch.f dv/bch/bch_cases_pkg.sv dv/bch/$*.sv --top-module $* \
-	  --Mdir $(BCH_BUILD)/$* -o sim > $(BCH_BUILD)/$*/build.log 2>&1 \
-	  || { cat $(BCH_BUILD)/$*/build.log; exit 1; }
+	$(call VERILATE,$(BCH_BUILD)/$*/obj,$*,syn/verilator_waivers.vlt dv/bch/tb_waivers.vlt \
+	  -f rtl/pgh_bch.f dv/bch/bch_cases_pkg.sv dv/bch/$*.sv)
+	@ln -sf obj/$* $@
 
 .PRECIOUS: $(BCH_BUILD)/%/sim
 .PHONY: build-bch
@@ -31,7 +30,7 @@ build-bch: $(addprefix $(BCH_BUILD)/,$(addsuffix /sim,$(BCH_TESTS)))
 # Run one testbench; the log keeps the pass/fail line
 $(BCH_BUILD)/%/run.log: $(BCH_BUILD)/%/sim $(BCH_CASES)
 	@echo "== $*: running"
-	@set -o pipefail; $(BCH_BUILD)/$*/sim +cases=$(BCH_CASES) 2>&1 | tee $(BCH_BUILD)/$*/sim.log
+	@set -o pipefail; $(BCH_BUILD)/$*/sim $(SIM_ARGS) +cases=$(BCH_CASES) 2>&1 | tee $(BCH_BUILD)/$*/sim.log
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BCH_BUILD)/$*/sim.log > $(BCH_BUILD)/$*/result.txt \
 	  || { echo "$*: no result line"; exit 1; }
 	@grep -q ' 0 failed$$' $(BCH_BUILD)/$*/result.txt

@@ -6,16 +6,14 @@ CPL_SEED ?=
 
 .PHONY: build-cpl test-cpl
 
-$(CPL_BUILD)/Vtb_pgh_cpl: $(CPL_SOURCES) rtl/pgh_cpl.f
-	@mkdir -p $(CPL_BUILD)
-	$(VERILATOR) $(VERILATOR_FLAGS) --timescale 1ns/1ps --top-module tb_pgh_cpl \
-	  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
-	  --Mdir $(CPL_BUILD)/obj -o ../Vtb_pgh_cpl $(CPL_SOURCES)
+$(CPL_BUILD)/obj/tb_pgh_cpl: $(CPL_SOURCES) rtl/pgh_cpl.f
+	$(call VERILATE,$(CPL_BUILD)/obj,tb_pgh_cpl,--timescale 1ns/1ps -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
+	  $(CPL_SOURCES))
 
-build-cpl: $(CPL_BUILD)/Vtb_pgh_cpl
+build-cpl: $(CPL_BUILD)/obj/tb_pgh_cpl
 
 # Run with the built-in seed, or another one with CPL_SEED=<n>
-test-cpl: $(CPL_BUILD)/Vtb_pgh_cpl
-	$(CPL_BUILD)/Vtb_pgh_cpl $(if $(CPL_SEED),+seed=$(CPL_SEED))
+test-cpl: $(CPL_BUILD)/obj/tb_pgh_cpl
+	$(CPL_BUILD)/obj/tb_pgh_cpl $(SIM_ARGS) $(if $(CPL_SEED),+seed=$(CPL_SEED))
 
 UNIT_TESTS += test-cpl

@@ -10,16 +10,14 @@ $(LADDER_CASES): dv/ladder/make_cases.py $(wildcard model/pgh_model/*.py)
 	$(PYTHON) dv/ladder/make_cases.py --out $@
 
 # Unused package parameters and the assertion macros' use of rst_ni are common to every unit
-$(LADDER_BUILD)/Vtb_ladder: $(LADDER_SOURCES) dv/ladder/tb_ladder_scrub.svh rtl/pgh_ladder.f
-	mkdir -p $(LADDER_BUILD)
-	$(VERILATOR) $(VERILATOR_FLAGS) -Idv/ladder --top-module tb_ladder \
-	  --timescale 1ns/1ps -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
-	  --Mdir $(LADDER_BUILD)/obj -o ../Vtb_ladder $(LADDER_SOURCES)
+$(LADDER_BUILD)/obj/tb_ladder: $(LADDER_SOURCES) dv/ladder/tb_ladder_scrub.svh rtl/pgh_ladder.f
+	$(call VERILATE,$(LADDER_BUILD)/obj,tb_ladder,-Idv/ladder --timescale 1ns/1ps \
+	  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET $(LADDER_SOURCES))
 
-test-ladder: $(LADDER_BUILD)/Vtb_ladder $(LADDER_CASES)
-	$(LADDER_BUILD)/Vtb_ladder +cases=$(LADDER_CASES)
+test-ladder: $(LADDER_BUILD)/obj/tb_ladder $(LADDER_CASES)
+	$(LADDER_BUILD)/obj/tb_ladder $(SIM_ARGS) +cases=$(LADDER_CASES)
 
 UNIT_TESTS += test-ladder
 
 .PHONY: build-ladder
-build-ladder: $(LADDER_BUILD)/Vtb_ladder
+build-ladder: $(LADDER_BUILD)/obj/tb_ladder

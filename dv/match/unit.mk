@@ -12,16 +12,14 @@ MATCH_LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET
 UNIT_TESTS += test-match
 
 $(MATCH_BUILD)/core/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv
-	mkdir -p $(MATCH_BUILD)/core
-	$(VERILATOR) $(VERILATOR_FLAGS) $(MATCH_LINT_WAIVERS) $(MATCH_SOURCES) \
-	  dv/match/tb_pgh_match_core.sv --top-module tb_pgh_match_core \
-	  -Mdir $(MATCH_BUILD)/core -o tb
+	$(call VERILATE,$(MATCH_BUILD)/core/obj,tb_pgh_match_core,$(MATCH_LINT_WAIVERS) $(MATCH_SOURCES) \
+	  dv/match/tb_pgh_match_core.sv)
+	@ln -sf obj/tb_pgh_match_core $@
 
 $(MATCH_BUILD)/slot/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match.sv
-	mkdir -p $(MATCH_BUILD)/slot
-	$(VERILATOR) $(VERILATOR_FLAGS) $(MATCH_LINT_WAIVERS) $(MATCH_SOURCES) \
-	  dv/match/tb_pgh_match.sv --top-module tb_pgh_match \
-	  -Mdir $(MATCH_BUILD)/slot -o tb
+	$(call VERILATE,$(MATCH_BUILD)/slot/obj,tb_pgh_match,$(MATCH_LINT_WAIVERS) $(MATCH_SOURCES) \
+	  dv/match/tb_pgh_match.sv)
+	@ln -sf obj/tb_pgh_match $@
 
 $(MATCH_VECTORS) &: model/write_match_vectors.py $(wildcard model/pgh_model/*.py)
 	mkdir -p $(MATCH_BUILD)
@@ -33,17 +31,17 @@ $(MATCH_BUILD)/match_directed_cases.txt: dv/tests/cases/match_directed.txt dv/ma
 
 test-match: $(MATCH_BUILD)/core/tb $(MATCH_BUILD)/slot/tb $(MATCH_VECTORS) $(MATCH_BUILD)/match_directed_cases.txt
 	@echo "matcher core: random cases"
-	$(MATCH_BUILD)/core/tb +cases=$(MATCH_BUILD)/match_core_cases.txt \
+	$(MATCH_BUILD)/core/tb $(SIM_ARGS) +cases=$(MATCH_BUILD)/match_core_cases.txt \
 	  +results=$(MATCH_BUILD)/match_core_results.txt
 	$(PYTHON) model/judge_matching.py $(MATCH_BUILD)/match_core_cases.txt \
 	  $(MATCH_BUILD)/match_core_results.txt
 	@echo "matcher core: directed cases"
-	$(MATCH_BUILD)/core/tb +cases=$(MATCH_BUILD)/match_directed_cases.txt \
+	$(MATCH_BUILD)/core/tb $(SIM_ARGS) +cases=$(MATCH_BUILD)/match_directed_cases.txt \
 	  +results=$(MATCH_BUILD)/match_directed_results.txt
 	$(PYTHON) model/judge_matching.py $(MATCH_BUILD)/match_directed_cases.txt \
 	  $(MATCH_BUILD)/match_directed_results.txt
 	@echo "matcher: slot-level run"
-	$(MATCH_BUILD)/slot/tb +slots=$(MATCH_BUILD)/match_slot_cases.txt \
+	$(MATCH_BUILD)/slot/tb $(SIM_ARGS) +slots=$(MATCH_BUILD)/match_slot_cases.txt \
 	  +asymmetric=$(MATCH_BUILD)/match_slot_asymmetric_cases.txt
 
 lint-match:

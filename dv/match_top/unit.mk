@@ -12,11 +12,9 @@ build-match-top: $(MATCH_TOP_BUILD)/obj/tb_pgh_top
 $(MATCH_TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) \
   rtl/pgh_assert.svh $(wildcard dv/top/*.sv) dv/top/tb_waivers.vlt syn/verilator_waivers.vlt \
   dv/match_top/pgh_match_monitor.sv
-	@mkdir -p $(MATCH_TOP_BUILD)
-	$(VERILATOR) $(TOP_FLAGS) syn/verilator_waivers.vlt dv/top/tb_waivers.vlt -f rtl/pgh_top.f \
-	  $(TOP_MODELS) dv/top/tb_pgh_top.sv dv/match_top/pgh_match_monitor.sv \
-	  --top-module tb_pgh_top --Mdir $(MATCH_TOP_BUILD)/obj -o tb_pgh_top \
-	  > $(MATCH_TOP_BUILD)/build.log 2>&1 || { cat $(MATCH_TOP_BUILD)/build.log; exit 1; }
+	$(call VERILATE,$(MATCH_TOP_BUILD)/obj,tb_pgh_top,$(TOP_FLAGS) syn/verilator_waivers.vlt \
+	  dv/top/tb_waivers.vlt -f rtl/pgh_top.f $(TOP_MODELS) dv/top/tb_pgh_top.sv \
+	  dv/match_top/pgh_match_monitor.sv)
 
 # Run the scenarios side by side, then judge every slot file
 match-top: build-match-top
@@ -24,7 +22,7 @@ match-top: build-match-top
 	@mkdir -p $(MATCH_TOP_BUILD)/runs
 	@rm -f $(addprefix $(MATCH_TOP_BUILD)/runs/,$(addsuffix .slots,$(MATCH_TOP_TESTS)))
 	@for test in $(MATCH_TOP_TESTS); do \
-	  { $(MATCH_TOP_BUILD)/obj/tb_pgh_top +dir=$(TOP_VECTORS) +tests=$$test \
+	  { $(MATCH_TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(TOP_VECTORS) +tests=$$test \
 	    +match_slots=$(MATCH_TOP_BUILD)/runs/$$test.slots 2>&1 \
 	    | tee $(MATCH_TOP_BUILD)/runs/$$test.log | sed "s/^/[$$test] /"; } & \
 	done; wait

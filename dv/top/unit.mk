@@ -2,7 +2,7 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_VECTORS := $(TOP_BUILD)/vectors
-TOP_FLAGS := $(VERILATOR_FLAGS) -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Idv/top
+TOP_FLAGS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Idv/top
 TOP_MODELS := dv/top/pgh_die_pkg.sv dv/top/pgh_vector_pkg.sv dv/top/pgh_apb_master.sv \
   dv/top/pgh_axi_memory.sv dv/top/pgh_nand_channel.sv
 TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall ringfull
@@ -11,14 +11,19 @@ TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -
 
 .PHONY: build-top test-top test-top-models throughput isolation
 
+SIM_OPT_tb_pgh_bfm := -O0
+
 # Model self-test, runs without the block
-test-top-models:
+$(TOP_BUILD)/models/bfm.txt: model/write_top_vectors.py model/pgh_model/*.py
 	@mkdir -p $(TOP_BUILD)/models
-	$(PYTHON) model/write_top_vectors.py bfm $(TOP_BUILD)/models/bfm.txt
-	$(VERILATOR) $(TOP_FLAGS) dv/top/tb_waivers.vlt rtl/pgh_pkg.sv $(TOP_MODELS) \
-	  dv/top/tb_pgh_bfm.sv --top-module tb_pgh_bfm --Mdir $(TOP_BUILD)/models/obj -o tb_pgh_bfm \
-	  > $(TOP_BUILD)/models/build.log 2>&1 || { cat $(TOP_BUILD)/models/build.log; exit 1; }
-	@set -o pipefail; $(TOP_BUILD)/models/obj/tb_pgh_bfm +vectors=$(TOP_BUILD)/models/bfm.txt \
+	$(PYTHON) model/write_top_vectors.py bfm $@
+
+$(TOP_BUILD)/models/obj/tb_pgh_bfm: rtl/pgh_pkg.sv $(TOP_MODELS) dv/top/tb_pgh_bfm.sv dv/top/tb_waivers.vlt
+	$(call VERILATE,$(TOP_BUILD)/models/obj,tb_pgh_bfm,$(TOP_FLAGS) dv/top/tb_waivers.vlt rtl/pgh_pkg.sv \
+	  $(TOP_MODELS) dv/top/tb_pgh_bfm.sv)
+
+test-top-models: $(TOP_BUILD)/models/obj/tb_pgh_bfm $(TOP_BUILD)/models/bfm.txt
+	@set -o pipefail; $(TOP_BUILD)/models/obj/tb_pgh_bfm $(SIM_ARGS) +vectors=$(TOP_BUILD)/models/bfm.txt \
 	  2>&1 | tee $(TOP_BUILD)/models/sim.log
 	@$(call TOP_RESULT,$(TOP_BUILD)/models/sim.log)
 
@@ -26,10 +31,8 @@ build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
 $(TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) rtl/pgh_assert.svh \
   $(TOP_MODELS) dv/top/tb_pgh_top.sv dv/top/tb_waivers.vlt syn/verilator_waivers.vlt
-	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR) $(TOP_FLAGS) syn/verilator_waivers.vlt dv/top/tb_waivers.vlt -f rtl/pgh_top.f \
-	  $(TOP_MODELS) dv/top/tb_pgh_top.sv --top-module tb_pgh_top --Mdir $(TOP_BUILD)/obj \
-	  -o tb_pgh_top > $(TOP_BUILD)/build.log 2>&1 || { cat $(TOP_BUILD)/build.log; exit 1; }
+	$(call VERILATE,$(TOP_BUILD)/obj,tb_pgh_top,$(TOP_FLAGS) syn/verilator_waivers.vlt dv/top/tb_waivers.vlt \
+	  -f rtl/pgh_top.f $(TOP_MODELS) dv/top/tb_pgh_top.sv)
 
 # Write the vectors of every scenario
 $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
@@ -41,7 +44,7 @@ $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/c
 define TOP_RUN
 	@mkdir -p $(TOP_BUILD)/runs
 	@for test in $(1); do \
-	  { $(TOP_BUILD)/obj/tb_pgh_top +dir=$(or $(2),$(TOP_VECTORS)) +tests=$$test 2>&1 \
+	  { $(TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(or $(2),$(TOP_VECTORS)) +tests=$$test 2>&1 \
 	    | tee $(TOP_BUILD)/runs/$$test.log | sed "s/^/[$$test] /"; } & \
 	done; wait
 	@passed=0; failed=0; \

@@ -85,12 +85,14 @@ module tb_pgh_tmr_reg;
     check(q == expected, $sformatf("q %h after the edge, expected %h", q, expected));
   endtask
 
-  // Count the cycles in which mismatch is seen at the clock edge
+  // Count the cycles out of reset in which mismatch is seen at the clock edge
+  // Skip the reset cycles, because the copies start from random state and reset starts low,
+  // so they keep that state until the first edge.
   initial begin
     mismatch_cycles = 0;
     forever begin
       @(posedge clk);
-      if (mismatch) mismatch_cycles++;
+      if (mismatch && rst_n) mismatch_cycles++;
     end
   end
 

@@ -9,18 +9,32 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
-cores=$(nproc)
-jobs=${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 1 ))}
+jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_SECONDS:-2400}
-root=${MUTANT_ROOT:-build/mutants}
+root=$(realpath -m "${MUTANT_ROOT:-build/mutants}")
 mkdir -p "$root"
+
+# Share the compiler cache of the main build, so that a mutant recompiles only what it changed
+if command -v ccache > /dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+fi
+
+# Keep each mutant build to one job, because the mutants themselves fill the cores
+unset MAKEFLAGS MFLAGS MAKELEVEL
 
 run_one() {
   local id=$1 class=$2 unit=$3 file=$4 line=$5 old=$6 new=$7 test=$8
-  local dir=$root/$id
+  local dir=$root/$id start=$SECONDS
   rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r rtl dv model syn Makefile "$dir"/
+  mkdir -p "$dir/build"
+  cp -a rtl dv model syn Makefile "$dir"/
+
+  # Start from the unit's own build, so that its vectors are reused. Copies keep their
+  # timestamps, so make rebuilds only what depends on the mutated file.
+  if [ -d "build/$unit" ]; then
+    cp -a "build/$unit" "$dir/build/"
+  fi
+
   if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
     echo "$id gone"
     return
@@ -45,6 +59,7 @@ PYTHON
   else
     echo "$id survived"
   fi
+  echo "$id $((SECONDS - start))" >> "$root/seconds.txt"
 }
 export -f run_one
 export root limit
@@ -56,10 +71,21 @@ fi
 
 # Optionally keep the rows of some units only (MUTANT_UNITS="ldpc chan")
 rows=$(grep '^M' "$table")
-if [ -n "${MUTANT_UNITS:-}" ]; then
+if [ -n "${MUTANT_UNITS+set}" ]; then
   rows=$(awk -F'\t' -v units=" ${MUTANT_UNITS} " 'index(units, " " $3 " ")' <<<"$rows")
 fi
+if [ -z "$rows" ]; then
+  echo "no mutants selected"
+  echo "0 passed, 0 failed"
+  exit 0
+fi
 
+# Start the slowest units first, so that no long run is left for the end
+order=${MUTANT_ORDER:-cpl bch match ldpc}
+rows=$(awk -F'\t' -v order=" $order " '{ key = index(order, " " $3 " "); print (key ? key : 999) "\t" $0 }' \
+  <<<"$rows" | sort -t$'\t' -k1,1n -s | cut -f2-)
+
+rm -f "$root/seconds.txt"
 echo "running $(grep -c '^M' <<<"$rows") mutants, $jobs at a time"
 grep '^M' <<<"$rows" | while IFS=$'\t' read -r id class unit file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$class" "$unit" "$file" "$line" "$old" "$new" "$test"
@@ -77,6 +103,13 @@ while read -r id outcome; do
     bad=$((bad + 1))
   fi
 done < "$root/results.txt"
+# Count a mutant without an outcome as failed
+expected=$(grep -c '^M' <<<"$rows")
+reported=$(wc -l < "$root/results.txt")
+if [ "$reported" -ne "$expected" ]; then
+  echo "$((expected - reported)) mutants gave no outcome"
+  bad=$((bad + expected - reported))
+fi
 # Allow at most two waivers
 waived=$(grep -c '^M' "$waivers" 2>/dev/null || true)
 if [ "${waived:-0}" -gt 2 ]; then

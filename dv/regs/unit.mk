@@ -2,6 +2,7 @@
 
 REGS_BUILD := $(BUILD)/regs
 REGS_SOURCES := $(shell cat rtl/pgh_regs.f) dv/regs/tb_pgh_regs.sv
+SIM_OPT_tb_pgh_regs := -O0
 
 .PHONY: build-regs test-regs
 

@@ -58,9 +58,13 @@ model-test:
 test: model-test $(UNIT_TESTS)
 
 # Name every check that CI runs, one a line
+# The longest chains come first, because make -j starts jobs in the order of its goals.
+CHECKS_FIRST := test-top throughput test-cpl lint-pgh_top
+ALL_CHECKS = $(LINT_CHECKS) model-test $(UNIT_TESTS) $(ELAB_CHECKS)
 .PHONY: checks
 checks:
-	@printf '%s\n' $(LINT_CHECKS) model-test $(UNIT_TESTS) $(ELAB_CHECKS)
+	@printf '%s\n' $(foreach check,$(CHECKS_FIRST),$(filter $(check),$(ALL_CHECKS))) \
+	  $(filter-out $(CHECKS_FIRST),$(ALL_CHECKS))
 
 clean:
 	rm -rf $(BUILD)

@@ -12,9 +12,10 @@ UNIT_TESTS :=
 all: lint test elab
 
 # Compiler optimization of the testbench builds
-# A testbench that runs for a second or two sets SIM_OPT_<top module> := -O0 in its unit.mk,
-# because at -Os its compile takes a hundred times longer than its run.
-SIM_OPT ?= -Os
+# -O1 compiles faster than Verilator's default -Os and runs as fast or faster. A testbench
+# that runs for a second or two sets SIM_OPT_<top module> := -O0 in its unit.mk, because
+# its compile takes far longer than its run.
+SIM_OPT ?= -O1
 sim_opt = $(or $(SIM_OPT_$(1)),$(SIM_OPT))
 
 # Use ccache when it is installed

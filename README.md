@@ -79,8 +79,23 @@ as OK, from the first doorbell to the last completion.
 | `make formal` | SymbiYosys proofs (not part of `make test`) |
 | `bash .ci/run` | lint, test, elab and mutants, as CI runs them |
 
-You need Verilator 5.052 or newer, slang, Yosys with `read_slang`, Python 3 with
-NumPy, SciPy, galois and pytest. `.ci/run` installs the Python packages.
+You need Verilator 5.052 or newer, slang, Yosys with `read_slang`, Icarus Verilog, g++,
+Python 3 with NumPy, SciPy, galois and pytest, and preferably ccache. `.ci/run` installs
+ccache, g++ and make with apt-get and the Python packages with pip. The EDA tools must
+already be on `PATH`.
+
+Run make with `-j` and the number of cores, for example `make -j$(nproc) test`. Every
+testbench compiles its C++ inside make's own job slots, so one `-j` sizes the whole run.
+When ccache is installed, builds share a compiler cache in `build/ccache`, so that a
+mutant recompiles only the files its change touches. `make mutants` runs one mutant per
+core and starts each one from the unit build that `make test` left.
+
+Every testbench run starts from a random initial state drawn from a fixed Verilator
+seed, so each run and each figure repeats exactly. `make test SIM_SEED=7` draws another
+initial state (the default is 1).
+
+`bash .ci/run` runs lint, test and elab as one `make -j$(nproc)`, then the mutants of
+every unit whose own tests passed, and ends with a count of passed and failed checks.
 
 The documents are in `doc/`: the interface specification, the code and decoder, engine
 scheduling, the wrappers, the testbench models and the design review.

@@ -47,8 +47,8 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Corrected user bits per cycle, eight partitions, all channels streaming | at least 47 | 58.3 (63.5 after start-up) | `make throughput` |
-| Corrected user bits per cycle, one partition | at least 47 | 58.6 (63.7 after start-up) | `make throughput` |
+| Corrected user bits per cycle, eight partitions, all channels streaming | at least 47 | 57.8 (62.8 after start-up) | `make throughput` |
+| Corrected user bits per cycle, one partition | at least 47 | 58.4 (63.5 after start-up) | `make throughput` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.984% | `make test-match` |
 | Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode | at least 95% | 50.0% (missed, see the known issues) | `make isolation` |
 | The same, with buffer quotas and reserves sized by weight | at least 95% | 80.5% (missed) | `make isolation-weighted` |
@@ -90,9 +90,9 @@ When ccache is installed, builds share a compiler cache in `build/ccache`, so th
 mutant recompiles only the files its change touches. `make mutants` runs one mutant per
 core and starts each one from the unit build that `make test` left.
 
-Every testbench run starts from a random initial state drawn from a fixed Verilator
-seed, so each run and each figure repeats exactly. `make test SIM_SEED=7` draws another
-initial state (the default is 1).
+Every testbench run uses a fixed Verilator seed (`SIM_SEED`, 1 by default) and starts
+from a zero initial state (`SIM_INIT=0`), so each run and each figure repeats exactly.
+`make test SIM_SEED=7 SIM_INIT=2` runs from a random initial state drawn from seed 7.
 
 `bash .ci/run` runs lint, test and elab as one `make -j$(nproc)`, then the mutants of
 every unit whose own tests passed, and ends with a count of passed and failed checks.

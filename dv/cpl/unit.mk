@@ -3,6 +3,7 @@
 CPL_BUILD := $(BUILD)/cpl
 CPL_SOURCES := $(shell cat rtl/pgh_cpl.f) dv/cpl/tb_pgh_cpl.sv
 CPL_SEED ?=
+SIM_OPT_tb_pgh_cpl := -O0
 
 .PHONY: build-cpl test-cpl
 

@@ -81,7 +81,7 @@ if [ -z "$rows" ]; then
 fi
 
 # Start the slowest units first, so that no long run is left for the end
-order=${MUTANT_ORDER:-cpl bch match ldpc}
+order=${MUTANT_ORDER:-cpl match ldpc ladder}
 rows=$(awk -F'\t' -v order=" $order " '{ key = index(order, " " $3 " "); print (key ? key : 999) "\t" $0 }' \
   <<<"$rows" | sort -t$'\t' -k1,1n -s | cut -f2-)
 

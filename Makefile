@@ -29,7 +29,9 @@ endif
 # Verilate a testbench and compile it within make's own job slots
 #   $(call VERILATE,<object folder>,<top module>,<sources and options>)
 # leaves the executable <object folder>/<top module> and the logs verilate.log and compile.log
-# beside it. Every unit.mk builds its testbenches this way, so that make -j sizes the whole run.
+# beside it. Every unit.mk builds its testbenches this way, so that make -j sizes the whole run,
+# and passes $(SIM_ARGS) to every run. A unit with mutants also names a build-<unit> target
+# and keeps its vectors under $(BUILD)/<unit>, where the mutants start from.
 define VERILATE
 	@mkdir -p $(1)
 	@echo "== $(2): verilating"

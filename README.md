@@ -117,5 +117,5 @@ scheduling, the wrappers, the testbench models and the design review.
 | `make formal`, set `reserve-quiescent` | undecided, the induction times out at 300 seconds, which counts as a failure |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Coverage, synthesis timing and layout | not run yet |
-| CI duration | `bash .ci/run` took 38 minutes on an 8-core machine (205 CPU-minutes), against an aim of ten. Most of it is the C++ compile of each unit testbench, once for the tests and once for every mutant. On a 2-core machine expect well over an hour |
+| CI duration | not yet timed end to end after the build changes. The sum of per-target CPU times, measured on a shared and heavily loaded machine, is about 40 CPU-minutes for lint, test and elab and about 18 for the mutants, against 205 CPU-minutes for the last full `bash .ci/run` before them. That points to about 12 minutes on 8 cores, where the top-level build and its runs are the longest chain, and about 30 minutes under `taskset -c 0,1`. Time both with `bash .ci/run` on an idle machine before relying on them |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -10,7 +10,10 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from pgh_model.matcher import (  # noqa: E402
+    BOOKING_MAX,
     DECISION_PERIOD,
+    DEFICIT_MAX,
+    DEFICIT_MIN,
     NUM_CHANNELS,
     NUM_ENGINES,
     NUM_PARTITIONS,
@@ -21,8 +24,8 @@ from pgh_model.matcher import (  # noqa: E402
     max_cost,
 )
 
-RANK_MIN = -(1 << 18) - (1 << 14) + 1
-RANK_MAX = (1 << 19) - 1
+RANK_MIN = DEFICIT_MIN - BOOKING_MAX
+RANK_MAX = DEFICIT_MAX
 LOAD_CYCLES = 148 + 12
 MAX_READY_PER_SLOT = 3
 
@@ -279,7 +282,7 @@ def write_slots(path, slots, seed, traffic):
             usage_lines = []
             for e, engine in enumerate(engines):
                 for job in engine.finished(cycle - DECISION_PERIOD, cycle):
-                    if model.usage(job["partition"], job["limit"], job["cycles"]):
+                    if model.usage(e, job["partition"], job["limit"], job["cycles"]):
                         stats["floored"] += 1
                     usage_lines.append(
                         f"usage {e} {job['partition']} {job['limit']} {job['cycles']}\n")

@@ -42,6 +42,11 @@ module pgh_match
   localparam int unsigned SumWidth = CostWidth + $clog2(Engines + 1);
   localparam int unsigned BookingSumWidth = CostWidth + $clog2(Channels + 1);
   localparam int unsigned CounterWidth = 32;
+  localparam int unsigned QuantumShift = $clog2(Quantum);
+  localparam int unsigned WeightSumWidth = WeightWidth + $clog2(NumPartitions);
+  localparam int unsigned RoundWidth = WeightSumWidth + QuantumShift + 1;
+  localparam int unsigned RoundStep = Engines * DecisionPeriod;
+  localparam int unsigned JobCountWidth = 2;
 
   localparam logic [PhaseWidth-1:0] SamplePhase = 0;
   localparam logic [PhaseWidth-1:0] ValuePhase = 1;
@@ -49,9 +54,8 @@ module pgh_match
   localparam logic [PhaseWidth-1:0] CommitPhase = PhaseWidth'(DecisionPeriod - 1);
 
   localparam int DeficitMax = (1 << (DeficitWidth - 1)) - 1;
-  localparam int DeficitFloor = -int'(Quantum);
+  localparam int DeficitFloor = -int'(Engines * LargestCost);
   localparam int BookingMax = (1 << BookingWidth) - 1;
-  localparam int unsigned QuantumShift = $clog2(Quantum);
 
   typedef logic [ChannelIndexWidth-1:0] channel_index_t;
   typedef logic [EngineIndexWidth-1:0] engine_index_t;
@@ -60,6 +64,7 @@ module pgh_match
   typedef logic [BookingWidth-1:0] booking_t;
   typedef logic signed [RankWidth-1:0] rank_t;
   typedef logic signed [WideWidth-1:0] wide_t;
+  typedef logic [RoundWidth-1:0] round_t;
 
   typedef struct packed {
     logic valid;
@@ -68,6 +73,7 @@ module pgh_match
     partition_t partition;
     context_t context_id;
     step_t step;
+    logic long_decode;
   } entry_t;
 
   typedef struct packed {
@@ -77,6 +83,9 @@ module pgh_match
     logic [Engines-1:0] pending;
     logic [QueueCountWidth-1:0] command_count;
     load_command_t [Engines-1:0] commands;
+    round_t round;
+    logic [Engines-1:0][JobCountWidth-1:0] job_count;
+    logic [Engines-1:0][1:0] job_long;
   } control_t;
 
   typedef struct packed {
@@ -95,7 +104,10 @@ module pgh_match
       start: '0,
       pending: '0,
       command_count: '0,
-      commands: '0
+      commands: '0,
+      round: '0,
+      job_count: '0,
+      job_long: '0
   };
 
   entry_t [Entries-1:0] table_d;
@@ -186,29 +198,41 @@ module pgh_match
 
   assign backlog = has_ready | in_flight_i;
 
-  // Charge usage, then apply the slot rule
+  // Charge usage
   wide_t [NumPartitions-1:0] deficit_used;
   wide_t [NumPartitions-1:0] booking_used;
-  wide_t [NumPartitions-1:0] rank_used;
   wide_t [NumPartitions-1:0] deficit_credited;
-  logic replenish;
 
   always_comb begin
-    logic positive;
-    positive = 1'b0;
     for (int p = 0; p < NumPartitions; p++) begin
       wide_t charged;
       charged = wide_t'(deficit_q[p]) - wide_t'(usage_cycles_q[p]);
       deficit_used[p] = (charged < wide_t'(DeficitFloor)) ? wide_t'(DeficitFloor) : charged;
       booking_used[p] = wide_t'(booking_q[p]) - wide_t'(usage_cost_q[p]);
       if (booking_used[p] < 0) booking_used[p] = '0;
-      rank_used[p] = deficit_used[p] - booking_used[p];
-      if (has_ready[p] && rank_used[p] > 0) positive = 1'b1;
 
       deficit_credited[p] = deficit_used[p] + wide_t'({config_i[p].weight, QuantumShift'(0)});
       if (deficit_credited[p] > wide_t'(DeficitMax)) deficit_credited[p] = wide_t'(DeficitMax);
     end
-    replenish = (|has_ready) && !positive;
+  end
+
+  // Advance the round clock by the engine cycles of one slot
+  logic [WeightSumWidth-1:0] weight_sum;
+  round_t round_cycles;
+  round_t round_clamped;
+  round_t round_next;
+  logic replenish;
+
+  always_comb begin
+    weight_sum = '0;
+    for (int p = 0; p < NumPartitions; p++) begin
+      if (backlog[p]) weight_sum = weight_sum + WeightSumWidth'(config_i[p].weight);
+    end
+    round_cycles = RoundWidth'({weight_sum, QuantumShift'(0)});
+    round_clamped = ((control_q.round < round_cycles) ? control_q.round : round_cycles) +
+        RoundWidth'(RoundStep);
+    replenish = (weight_sum != '0) && (round_clamped >= round_cycles);
+    round_next = replenish ? round_clamped - round_cycles : round_clamped;
   end
 
   always_comb begin
@@ -230,13 +254,38 @@ module pgh_match
     end
   end
 
+  // Scale each rank down by the leading power of two of its weight
+  logic [NumPartitions-1:0] positive;
+  rank_t [NumPartitions-1:0] priority_value;
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      logic [1:0] shift;
+      logic [WeightWidth-1:1] weight_high;
+      weight_high = config_i[p].weight[WeightWidth-1:1];
+      shift = weight_high[3] ? 2'd3 : weight_high[2] ? 2'd2 : weight_high[1] ? 2'd1 : 2'd0;
+      positive[p] = !rank_snapshot_q[p][RankWidth-1] && (rank_snapshot_q[p] != '0);
+      priority_value[p] = $signed(rank_snapshot_q[p]) >>> shift;
+    end
+  end
+
+  // Long decodes wait for credit, short ones may also use engines that credit leaves idle
+  logic [Entries-1:0] allowed;
+
+  always_comb begin
+    for (int b = 0; b < Entries; b++) begin
+      allowed[b] = decision_q.in_slot[b] &&
+          (positive[table_q[b].partition] || !table_q[b].long_decode);
+    end
+  end
+
   // Find each channel's ready partitions
   logic [Channels-1:0][NumPartitions-1:0] present;
 
   always_comb begin
     present = '0;
     for (int b = 0; b < Entries; b++) begin
-      if (decision_q.in_slot[b] && int'(table_q[b].channel) < Channels) begin
+      if (allowed[b] && int'(table_q[b].channel) < Channels) begin
         present[table_q[b].channel][table_q[b].partition] = 1'b1;
       end
     end
@@ -263,9 +312,7 @@ module pgh_match
         for (int p = 0; p < NumPartitions; p++) begin
           eligible[p] = present[i][p] && config_i[p].engine_mask[j];
           partition_key[p] = {
-            ~rank_snapshot_q[p][RankWidth-1],
-            rank_snapshot_q[p][RankWidth-2:0],
-            partition_priority[p]
+            ~priority_value[p][RankWidth-1], priority_value[p][RankWidth-2:0], partition_priority[p]
           };
         end
       end
@@ -282,16 +329,16 @@ module pgh_match
 
       assign request_d[i][j] = decision_q.free[j] && found;
       assign best_partition_d[i][j] = best;
-      assign value_d[i][j] = rank_snapshot_q[best];
+      assign value_d[i][j] = priority_value[best];
     end
   end
 
-  // Mark the oldest entry of every channel and partition
+  // Mark the oldest allowed entry of every channel and partition
   always_comb begin
     for (int b = 0; b < Entries; b++) begin
-      oldest_d[b] = decision_q.in_slot[b];
+      oldest_d[b] = allowed[b];
       for (int a = 0; a < Entries; a++) begin
-        if (a != b && decision_q.in_slot[a] && older_q[a][b] &&
+        if (a != b && allowed[a] && older_q[a][b] &&
             table_q[a].channel == table_q[b].channel &&
             table_q[a].partition == table_q[b].partition) begin
           oldest_d[b] = 1'b0;
@@ -300,12 +347,21 @@ module pgh_match
     end
   end
 
+  // Keep the spare input half of an engine empty while it runs a long decode
+  logic [Engines-1:0] long_busy;
+
+  always_comb begin
+    for (int e = 0; e < Engines; e++) begin
+      long_busy[e] = (control_q.job_count[e] != '0) && control_q.job_long[e][0];
+    end
+  end
+
   // Snapshot the ready set and free engines, then the values
   always_comb begin
     decision_d = decision_q;
     if (sample) begin
       decision_d.in_slot = entry_valid;
-      decision_d.free = engine_free_i & ~control_q.pending;
+      decision_d.free = engine_free_i & ~control_q.pending & ~long_busy;
     end
     if (value_load) begin
       decision_d.request = request_d;
@@ -348,10 +404,12 @@ module pgh_match
   logic [Channels-1:0][CostWidth-1:0] commit_cost;
   logic [Entries-1:0] commit_entry;
   logic [Engines-1:0] commit_engine;
+  logic [Engines-1:0] commit_long;
 
   always_comb begin
     commit_entry  = '0;
     commit_engine = '0;
+    commit_long   = '0;
     for (int i = 0; i < Channels; i++) begin
       partition_t partition;
       iteration_t limit;
@@ -372,6 +430,8 @@ module pgh_match
       limit = step_limit(config_i[partition].hard_limit, config_i[partition].soft_limit,
                          commit_source[i].step);
       commit_cost[i] = max_cost(limit);
+      if (commit_valid[i] && int'(commit_cost[i]) > int'(LongCost))
+        commit_long[accept_engine[i]] = 1'b1;
       commit_command[i].buffer = commit_source[i].buffer;
       commit_command[i].engine = engine_t'(accept_engine[i]);
       commit_command[i].job.context_id = commit_source[i].context_id;
@@ -403,7 +463,13 @@ module pgh_match
   // Take ready verdicts into the first free entry
   logic table_full;
   logic insert;
+  logic insert_long;
   entry_index_t insert_index;
+  iteration_t insert_limit;
+
+  assign insert_limit = step_limit(config_i[ready_i.partition].hard_limit,
+                                   config_i[ready_i.partition].soft_limit, ready_i.step);
+  assign insert_long = int'(max_cost(insert_limit)) > int'(LongCost);
 
   always_comb begin
     table_full   = &entry_valid;
@@ -432,6 +498,7 @@ module pgh_match
       table_d[insert_index].partition = ready_i.partition;
       table_d[insert_index].context_id = ready_i.context_id;
       table_d[insert_index].step = ready_i.step;
+      table_d[insert_index].long_decode = insert_long;
       for (int b = 0; b < Entries; b++) begin
         older_d[b][insert_index] = entry_valid[b];
         older_d[insert_index][b] = 1'b0;
@@ -467,6 +534,26 @@ module pgh_match
     control_d.command_count = QueueCountWidth'(tail);
 
     control_d.pending = (control_q.pending & ~engine_load_start_i) | commit_engine;
+
+    if (sample) control_d.round = round_next;
+
+    // Track the decodes booked into each engine, oldest first
+    for (int e = 0; e < Engines; e++) begin
+      logic [JobCountWidth-1:0] count;
+      logic [1:0] long_flags;
+      count = control_q.job_count[e];
+      long_flags = control_q.job_long[e];
+      if (usage_valid_i[e] && count != '0) begin
+        count = count - 1'b1;
+        long_flags = {1'b0, long_flags[1]};
+      end
+      if (commit_engine[e]) begin
+        long_flags[count[0]] = commit_long[e];
+        count = count + 1'b1;
+      end
+      control_d.job_count[e] = count;
+      control_d.job_long[e]  = long_flags;
+    end
 
     if (core_done) begin
       control_d.start = (int'(control_q.start) == Channels - 1) ? '0 : control_q.start + 1'b1;
@@ -591,6 +678,9 @@ module pgh_match
   for (genvar j = 0; j < Engines; j++) begin : gen_engine_checks
     `PGH_ASSERT(LoadStartPending, engine_load_start_i[j] |-> control_q.pending[j])
     `PGH_ASSERT(CommitFreeEngine, commit_engine[j] |-> decision_q.free[j] && !control_q.pending[j])
+    `PGH_ASSERT(UsageHasJob, usage_valid_i[j] |-> control_q.job_count[j] != '0)
+    `PGH_ASSERT(CommitJobRoom,
+                commit_engine[j] |-> int'(control_q.job_count[j]) - int'(usage_valid_i[j]) < 2)
   end
 
   // Matching validity

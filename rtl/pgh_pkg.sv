@@ -50,6 +50,7 @@ package pgh_pkg;
   localparam int unsigned CorrectedWidth = 15;
   localparam int unsigned CostPerIteration = 320;
   localparam int unsigned CostFill = 64;
+  localparam int unsigned LargestCost = (2 ** IterationWidth) * CostPerIteration + CostFill;
   localparam int unsigned CleanLayersToStop = NumLayers;
 
   // Word k of a layer is written back WritebackLatency + k cycles after the
@@ -100,7 +101,9 @@ package pgh_pkg;
   // Deficit scheduling
   localparam int unsigned DeficitWidth = 20;
   localparam int unsigned BookingWidth = 18;
-  localparam int unsigned Quantum = 16384;
+  localparam int unsigned WeightWidth = 4;
+  localparam int unsigned Quantum = 256;
+  localparam int unsigned LongCost = 8192;
   localparam int unsigned DecisionPeriod = 12;
   localparam int unsigned PassSteps = 8;
 
@@ -220,7 +223,7 @@ package pgh_pkg;
     context_t region_base;
     logic [ContextWidth:0] region_size;
     engine_mask_t engine_mask;
-    logic [3:0] weight;
+    logic [WeightWidth-1:0] weight;
     logic [QuotaWidth-1:0] quota;
     logic [QuotaWidth-1:0] reserve;
     iteration_t hard_limit;

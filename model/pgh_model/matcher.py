@@ -8,13 +8,16 @@ NUM_PARTITIONS = 8
 PASS_STEPS = 8
 DECISION_PERIOD = 12
 
-QUANTUM = 16384
-DEFICIT_MAX = (1 << 19) - 1
-DEFICIT_MIN = -QUANTUM
-BOOKING_MAX = (1 << 18) - 1
-
 COST_PER_ITERATION = 320
 COST_FILL = 64
+ITERATION_MAX = 63
+
+QUANTUM = 256
+ROUND_STEP = NUM_ENGINES * DECISION_PERIOD
+DEFICIT_MAX = (1 << 19) - 1
+DEFICIT_MIN = -NUM_ENGINES * ((ITERATION_MAX + 1) * COST_PER_ITERATION + COST_FILL)
+BOOKING_MAX = (1 << 18) - 1
+LONG_COST = 8192
 
 STEP_SOFT = 8
 STEP_RAW = 9
@@ -22,6 +25,10 @@ STEP_RAW = 9
 
 def max_cost(limit):
     return (limit + 1) * COST_PER_ITERATION + COST_FILL
+
+
+def weight_shift(weight):
+    return max(weight.bit_length() - 1, 0)
 
 
 def grant_pointer(start, engine, channels, engines):
@@ -173,6 +180,7 @@ class ReadyBuffer:
     context: int
     step: int
     order: int = 0
+    long: bool = False
 
 
 @dataclass
@@ -194,10 +202,6 @@ class SlotEvents:
     floored: list = field(default_factory=list)
 
 
-def _saturate_deficit(x):
-    return max(DEFICIT_MIN, min(DEFICIT_MAX, x))
-
-
 class SlotMatcher:
     """Deficits, bookings and one decision per slot, as pgh_match keeps them."""
 
@@ -212,24 +216,39 @@ class SlotMatcher:
         self.ready = []
         self.arrivals = 0
         self.pending = 0
+        self.clock = 0
+        self.jobs = [[] for _ in range(engines)]
 
     def rank(self, p):
         return self.deficit[p] - self.booking[p]
+
+    def value(self, p):
+        return self.rank(p) >> weight_shift(self.settings[p].weight)
+
+    def _allowed(self, buffer):
+        return self.rank(buffer.partition) > 0 or not buffer.long
 
     def ranks(self):
         return [self.rank(p) for p in range(self.partitions)]
 
     def add_ready(self, buffer, channel, partition, context, step):
-        self.ready.append(ReadyBuffer(buffer, channel, partition, context, step, self.arrivals))
+        long = max_cost(self.settings[partition].limit(step)) > LONG_COST
+        self.ready.append(ReadyBuffer(buffer, channel, partition, context, step, self.arrivals,
+                                      long))
         self.arrivals += 1
 
-    def usage(self, partition, limit, cycles):
+    def usage(self, engine, partition, limit, cycles):
         cost = max_cost(limit)
         assert self.booking[partition] >= cost, "usage report without a booking"
+        assert self.jobs[engine], f"usage report from engine {engine} without a load"
+        self.jobs[engine].pop(0)
         self.booking[partition] -= cost
         floored = self.deficit[partition] - cycles < DEFICIT_MIN
         self.deficit[partition] = max(self.deficit[partition] - cycles, DEFICIT_MIN)
         return floored
+
+    def long_busy(self):
+        return sum(1 << e for e in range(self.engines) if self.jobs[e] and self.jobs[e][0])
 
     def _eligible(self, buffer, engine):
         return (self.settings[buffer.partition].engine_mask >> engine) & 1
@@ -250,23 +269,28 @@ class SlotMatcher:
                 elif not has_ready[p]:
                     events.credit_kept.append(p)
 
-        # Replenish every backlogged partition when nobody waiting has credit
-        waiting = [p for p in range(self.partitions) if has_ready[p]]
-        if waiting and all(self.rank(p) <= 0 for p in waiting):
+        # Credit every backlogged partition once per round of engine cycles
+        round_cycles = QUANTUM * sum(self.settings[p].weight for p in range(self.partitions)
+                                     if backlog[p])
+        self.clock = min(self.clock, round_cycles) + ROUND_STEP
+        if round_cycles and self.clock >= round_cycles:
+            self.clock -= round_cycles
             events.replenished = True
             for p in range(self.partitions):
                 if backlog[p]:
-                    self.deficit[p] = _saturate_deficit(
-                        self.deficit[p] + self.settings[p].weight * QUANTUM)
+                    self.deficit[p] = min(self.deficit[p] + self.settings[p].weight * QUANTUM,
+                                          DEFICIT_MAX)
 
         # Build requests and values
-        engine_free &= ~self.pending
+        engine_free &= ~self.pending & ~self.long_busy()
         request = [[0] * self.engines for _ in range(self.channels)]
         value = [[0] * self.engines for _ in range(self.channels)]
         for b in self.ready:
+            if not self._allowed(b):
+                continue
             for j in range(self.engines):
                 if (engine_free >> j) & 1 and self._eligible(b, j):
-                    r = self.rank(b.partition)
+                    r = self.value(b.partition)
                     if not request[b.channel][j] or r > value[b.channel][j]:
                         value[b.channel][j] = r
                     request[b.channel][j] = 1
@@ -288,6 +312,8 @@ class SlotMatcher:
         for c in commands:
             self.booking[c.partition] += max_cost(c.limit)
             assert self.booking[c.partition] <= BOOKING_MAX
+            assert len(self.jobs[c.engine]) < 2
+            self.jobs[c.engine].append(max_cost(c.limit) > LONG_COST)
             self.ready = [b for b in self.ready if b.buffer != c.buffer]
 
         self.pending = 0
@@ -297,12 +323,13 @@ class SlotMatcher:
         return commands, events
 
     def _pick(self, channel, engine):
-        candidates = [b for b in self.ready if b.channel == channel and self._eligible(b, engine)]
+        candidates = [b for b in self.ready if b.channel == channel and self._eligible(b, engine)
+                      and self._allowed(b)]
         best_partition = None
         for n in range(self.partitions):
             p = (self.start + n) % self.partitions
             if any(b.partition == p for b in candidates):
-                if best_partition is None or self.rank(p) > self.rank(best_partition):
+                if best_partition is None or self.value(p) > self.value(best_partition):
                     best_partition = p
         return min((b for b in candidates if b.partition == best_partition),
                    key=lambda b: b.order)

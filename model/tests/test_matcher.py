@@ -5,6 +5,7 @@ import pytest
 
 from judge_matching import maximum_sizes
 from pgh_model.matcher import (
+    DEFICIT_MAX,
     DEFICIT_MIN,
     NUM_CHANNELS,
     NUM_ENGINES,
@@ -15,6 +16,7 @@ from pgh_model.matcher import (
     decide,
     decide_adjacent,
     max_cost,
+    weight_shift,
 )
 
 
@@ -144,7 +146,7 @@ def backlog_run(settings, slots, decode, channels_of=None, seed=0):
         for e in range(NUM_ENGINES):
             if running[e] and busy_until[e] <= cycle:
                 p, cycles = running[e]
-                model.usage(p, settings[p].hard_limit, cycles)
+                model.usage(e, p, settings[p].hard_limit, cycles)
                 served[p] += cycles
                 running[e] = None
             if running[e] is None:
@@ -177,136 +179,107 @@ def test_debt_floor_with_private_engines():
     assert served[0] > 0.2 * sum(served)
 
 
-def test_credit_dropped_without_ready_buffer():
+def test_round_clock():
+    # Weights 2 and 1 make a round of 768 engine cycles, 48 of which pass every slot
     model = SlotMatcher([PartitionSettings(0xF, 2, 8, 20), PartitionSettings(0xF, 1, 8, 20)])
-    model.add_ready(0, 0, 0, 0, 0)
-    model.add_ready(1, 1, 1, 1, 0)
-    model.slot(0)
-    assert model.deficit == [2 * QUANTUM, QUANTUM]
-    model.slot(0x1)
-    assert model.deficit == [2 * QUANTUM, QUANTUM]
-    assert model.booking == [max_cost(8), 0]
-    model.slot(0)
-    assert model.deficit == [0, QUANTUM]
+    credited = []
+    for k in range(160):
+        _, events = model.slot(0, in_flight=0x3)
+        if events.replenished:
+            credited.append(k)
+    print(f"replenished in slots {credited}")
+    assert credited == [16 * n + 15 for n in range(10)]
+    assert model.deficit == [20 * QUANTUM, 10 * QUANTUM]
 
 
-def test_credit_kept_while_in_flight():
+def test_credit_dropped_when_idle():
     model = SlotMatcher([PartitionSettings(0xF, 2, 8, 20), PartitionSettings(0xF, 1, 8, 20)])
-    model.add_ready(0, 0, 0, 0, 0)
-    model.add_ready(1, 1, 1, 1, 0)
-    model.slot(0, in_flight=0x3)
-    model.slot(0x1, in_flight=0x3)
-    model.slot(0x2, in_flight=0x3)
+    for _ in range(16):
+        model.slot(0, in_flight=0x3)
     assert model.deficit == [2 * QUANTUM, QUANTUM]
 
-    # Only partition 1 waits, so the replenish also credits partition 0 in flight
-    model.usage(1, 8, 2 * QUANTUM)
-    model.add_ready(2, 2, 1, 2, 0)
-    _, events = model.slot(0, in_flight=0x3)
-    assert events.replenished
-    assert events.credit_kept == [0]
-    assert model.deficit == [4 * QUANTUM, 0]
-
-    # Partition 0 goes idle and loses its credit
+    # Partition 0 drops out of the backlog and the round shrinks to partition 1 alone
     _, events = model.slot(0, in_flight=0x2)
     assert events.credit_lost == [0]
-    assert model.deficit[0] == 0
+    assert model.deficit == [0, QUANTUM]
+    for _ in range(5):
+        model.slot(0, in_flight=0x2)
+    assert model.deficit == [0, 2 * QUANTUM]
 
 
-def isolation_run(in_flight, slots=34000, warm=100000, window=100000, read=2900, seed=1):
-    """Partition 0 fails every step down to soft decode, the rest read ordinary pages.
+def test_debt_kept_when_idle():
+    model = SlotMatcher([PartitionSettings(0xF, 1, 8, 20)])
+    model.add_ready(0, 0, 0, 0, 0)
+    model.slot(0x1)
+    model.usage(0, 0, 8, 3000)
+    model.slot(0)
+    assert model.deficit == [-3000]
 
-    Every partition holds two buffers, and a buffer goes back to a read at its load end.
-    Returns the lowest weighted share of every partition over the windows and the
-    engine cycles one partition can supply with two buffers.
-    """
-    rng = np.random.default_rng(seed)
-    weights = [4, 1, 2, 4, 8, 1, 2, 4]
-    partitions = len(weights)
-    settings = [PartitionSettings(0xF, weights[0], 8, 60)]
-    settings += [PartitionSettings(0xF, w, 20, 20) for w in weights[1:]]
+
+def test_saturation():
+    # A partition in flight that never has a ready buffer collects credit up to the limit
+    model = SlotMatcher([PartitionSettings(0xF, 15, 8, 20)])
+    slots = 0
+    while model.deficit[0] < DEFICIT_MAX:
+        model.slot(0, in_flight=0x1)
+        slots += 1
+        assert slots < 20000
+    print(f"saturated after {slots} slots")
+    model.slot(0, in_flight=0x1)
+    assert model.deficit == [DEFICIT_MAX]
+
+
+def test_long_decode_waits_for_credit():
+    settings = [PartitionSettings(0xF, 1, 8, 60), PartitionSettings(0xF, 1, 8, 60)]
     model = SlotMatcher(settings)
-    load = 160
-    windows = (slots * 12 - warm) // window
-    busy = np.zeros((windows, partitions))
-    load_end = [-1] * NUM_ENGINES
-    jobs = [[] for _ in range(NUM_ENGINES)]
-    reads = []
-    releases = []
-    held = [0] * partitions
-    idle_contexts = list(range(8))
-    next_step = [0] * 8
-    context_of = {}
-    buffer = 0
-    for k in range(slots):
-        cycle = 12 * k
+    model.add_ready(0, 0, 0, 0, 8)
+    model.add_ready(1, 1, 0, 1, 0)
+    commands, _ = model.slot(0x1)
+    assert [(c.buffer, c.limit) for c in commands] == [(1, 8)]
 
-        # Free buffers at load end and report finished decodes
-        for p in [r[1] for r in releases if r[0] <= cycle]:
-            held[p] -= 1
-        releases = [r for r in releases if r[0] > cycle]
-        for e in range(NUM_ENGINES):
-            for p, limit, begin, end, context, step in [j for j in jobs[e] if j[3] <= cycle]:
-                model.usage(p, limit, end - begin)
-                if p == 0:
-                    next_step[context] = {7: 8, 9: 0}.get(step, step + 1)
-                    idle_contexts.append(context)
-            jobs[e] = [j for j in jobs[e] if j[3] > cycle]
-
-        # Issue reads into free buffers and deliver finished ones
-        for p in range(partitions):
-            while held[p] < 2 and (p or idle_contexts):
-                context = idle_contexts.pop(0) if p == 0 else -1
-                held[p] += 1
-                reads.append((cycle + read, p, next_step[context] if p == 0 else 0, context))
-        for _, p, step, context in [r for r in reads if r[0] <= cycle]:
-            buffer += 1
-            context_of[buffer] = context
-            model.add_ready(buffer, int(rng.integers(NUM_CHANNELS)), p, buffer % 128, step)
-        reads = [r for r in reads if r[0] > cycle]
-
-        # Decide and queue the decodes
-        free = 0
-        for e in range(NUM_ENGINES):
-            if cycle >= load_end[e] and len(jobs[e]) < 2:
-                free |= 1 << e
-        commands, _ = model.slot(free, in_flight)
-        for c in commands:
-            if c.partition == 0:
-                cycles = {8: 60 * 304 + 40, 9: 200}.get(c.step, 8 * 304 + 40)
-            else:
-                cycles = int(rng.integers(2, 6)) * 304 + int(rng.integers(20, 60))
-            load_end[c.engine] = cycle + load
-            begin = max([load_end[c.engine]] + [j[3] for j in jobs[c.engine]])
-            jobs[c.engine].append((c.partition, c.limit, begin, begin + cycles,
-                                   context_of[c.buffer], c.step))
-            releases.append((cycle + load, c.partition))
-            for w in range(windows):
-                low, high = warm + w * window, warm + (w + 1) * window
-                busy[w][c.partition] += max(0, min(high, begin + cycles) - max(low, begin))
-
-    share = busy / (np.array(weights) / sum(weights) * busy.sum(axis=1, keepdims=True))
-    supply = 2 * window / (read + load) * (3.5 * 304 + 40)
-    return share.min(axis=0), busy.min(axis=0), supply
+    # The soft decode goes out after the replenish that makes the rank positive
+    waited = 0
+    while True:
+        commands, _ = model.slot(0x2)
+        if commands:
+            break
+        waited += 1
+        assert model.rank(0) <= 0
+    assert [(c.buffer, c.limit) for c in commands] == [(0, 60)]
+    assert model.rank(0) + max_cost(60) > 0
+    print(f"soft decode waited {waited} slots")
 
 
-def test_isolation_credit_kept_through_reads():
-    old, _, _ = isolation_run(in_flight=0)
-    new, cycles, supply = isolation_run(in_flight=0xFF)
-    print("lowest share, ready buffers only:", " ".join(f"{s:.2f}" for s in old))
-    print("lowest share, contexts in flight:", " ".join(f"{s:.2f}" for s in new))
-    print(f"partition 4 supplies at most {supply:.0f} cycles a window, got {cycles[4]:.0f}")
+def test_spare_half_empty_behind_long_decode():
+    settings = [PartitionSettings(0x1, 4, 8, 60), PartitionSettings(0x1, 1, 8, 20)]
+    model = SlotMatcher(settings)
+    model.deficit = [4 * QUANTUM + max_cost(60), 0]
+    model.add_ready(0, 0, 0, 0, 8)
+    commands, _ = model.slot(0x1)
+    assert [c.limit for c in commands] == [60]
 
-    # Credit lost in every read leaves the weights without effect
-    assert old[0] > 1.5
-    assert max(old[3], old[4], old[7]) < 0.8
+    # Engine 0 reports a free half, but a short decode must not queue behind the long one
+    model.add_ready(1, 1, 1, 1, 0)
+    for _ in range(3):
+        commands, _ = model.slot(0x1)
+        assert commands == []
+    model.usage(0, 0, 60, 60 * 304 + 40)
+    commands, _ = model.slot(0x1)
+    assert [(c.buffer, c.engine) for c in commands] == [(1, 0)]
 
-    # Kept credit meets every share that two buffers can supply
-    assert new[0] < old[0] - 0.3
-    for p in (1, 2, 3, 5, 6, 7):
-        assert new[p] >= 0.95
-    assert new[4] < 0.95
-    assert cycles[4] >= 0.85 * supply
+
+def test_value_scaled_by_weight():
+    settings = [PartitionSettings(0x1, 8, 8, 20), PartitionSettings(0x1, 1, 8, 20)]
+    model = SlotMatcher(settings)
+    model.deficit = [8000, 1500]
+    model.add_ready(0, 0, 0, 0, 0)
+    model.add_ready(1, 1, 1, 1, 0)
+    assert (model.value(0), model.value(1)) == (1000, 1500)
+    commands, _ = model.slot(0x1)
+    assert [c.partition for c in commands] == [1]
+    assert weight_shift(15) == 3
+    assert weight_shift(4) == 2
+    assert weight_shift(1) == 0
 
 
 def test_oldest_buffer_of_best_partition():
@@ -316,8 +289,8 @@ def test_oldest_buffer_of_best_partition():
     model.add_ready(6, 2, 1, 11, 0)
     model.add_ready(7, 2, 1, 12, 8)
     model.add_ready(8, 2, 0, 13, 0)
-    commands, events = model.slot(0x1)
-    assert events.replenished
+    model.deficit = [QUANTUM, 16 * QUANTUM]
+    commands, _ = model.slot(0x1)
     assert [(c.buffer, c.partition, c.limit) for c in commands] == [(6, 1, 8)]
     commands, _ = model.slot(0x2)
     assert [(c.buffer, c.partition, c.limit) for c in commands] == [(7, 1, 20)]
@@ -330,10 +303,10 @@ def test_bookings_refunded():
     model.add_ready(1, 1, 0, 1, 9)
     commands, _ = model.slot(0x3)
     assert model.booking == [max_cost(20) + max_cost(0)]
-    model.usage(0, 20, 1000)
-    model.usage(0, 0, 40)
+    model.usage(commands[0].engine, 0, 20, 1000)
+    model.usage(commands[1].engine, 0, 0, 40)
     assert model.booking == [0]
-    assert model.deficit == [QUANTUM - 1040]
+    assert model.deficit == [-1040]
 
 
 def test_judge_flags_bad_results(tmp_path):
@@ -372,18 +345,17 @@ def test_judge_flags_bad_results(tmp_path):
 def test_refund_after_floor_gives_no_credit():
     # Two soft decodes booked near the debt floor stop early; the refund must leave the
     # partition charged with exactly the cycles it used, never with credit
-    settings = [PartitionSettings(0xF, 1, 8, 30), PartitionSettings(0xF, 1, 8, 30)]
+    settings = [PartitionSettings(0xF, 1, 8, 20), PartitionSettings(0xF, 1, 8, 20)]
     model = SlotMatcher(settings)
     model.deficit = [DEFICIT_MIN + 384, QUANTUM]
     model.add_ready(0, 0, 0, 0, 8)
     model.add_ready(1, 1, 0, 1, 8)
-    commands, events = model.slot(0x3)
-    assert events.replenished
+    commands, _ = model.slot(0x3)
     assert [c.partition for c in commands] == [0, 0]
-    assert model.booking[0] == 2 * max_cost(30)
+    assert model.booking[0] == 2 * max_cost(20)
     charged = model.deficit[0]
-    model.usage(0, 30, 1560)
-    model.usage(0, 30, 1560)
+    model.usage(commands[0].engine, 0, 20, 1560)
+    model.usage(commands[1].engine, 0, 20, 1560)
     assert model.booking[0] == 0
-    assert model.deficit[0] == charged - 2 * 1560
+    assert model.deficit[0] == max(charged - 2 * 1560, DEFICIT_MIN)
     assert model.rank(0) < 0

@@ -1,0 +1,321 @@
+# System scheduling model
+
+import heapq
+from collections import deque
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .matcher import DECISION_PERIOD, NUM_ENGINES, STEP_RAW, STEP_SOFT, PartitionSettings, \
+    SlotMatcher
+from .quota import NUM_BUFFERS, BufferPool, Release
+
+NUM_CHANNELS = 8
+NUM_PARTITIONS = 8
+
+SENSE_CYCLES = 1600
+TRANSFER_CYCLES = 1184
+SOFT_SENSES = 3
+OUTSTANDING_READS = 2
+VERDICT_CYCLES = 24
+LOAD_CYCLES = 148
+ITERATION_CYCLES = 304
+DECODE_FILL = 40
+RETIRE_CYCLES = 1200
+
+WARMUP = 100_000
+WINDOW = 100_000
+WINDOW_STEP = 10_000
+BIN = WINDOW_STEP
+
+
+@dataclass
+class PartitionSetup:
+    weight: int = 1
+    mask: int = 0xF
+    quota: int = 2
+    reserve: int = 1
+    contexts: int = 16
+    hard_limit: int = 20
+    soft_limit: int = 60
+    dead: bool = False
+    retries: int = 7
+    enabled: bool = True
+
+
+@dataclass
+class Change:
+    """A mid-run event: idle from start to stop, or a new weight applied at start."""
+    partition: int
+    start: int
+    stop: int = 0
+    weight: int = 0
+
+
+@dataclass
+class Scenario:
+    name: str
+    partitions: list
+    changes: list = field(default_factory=list)
+    windows: int = 20
+    seed: int = 1
+
+
+@dataclass
+class Context:
+    partition: int
+    channel: int
+    step: int = 0
+
+
+class Engine:
+    def __init__(self):
+        self.decoding = None
+        self.decode_end = 0
+        self.loading = False
+        self.waiting = deque()
+
+    def free(self):
+        held = (self.decoding is not None) + len(self.waiting)
+        return not self.loading and held < 2
+
+
+class System:
+    """Channels, buffers, engines and the ladder around one SlotMatcher, slot by slot."""
+
+    def __init__(self, scenario):
+        self.scenario = scenario
+        self.setups = scenario.partitions
+        self.rng = np.random.default_rng(scenario.seed)
+        self.settings = [PartitionSettings(s.mask, s.weight, s.hard_limit, s.soft_limit)
+                         for s in self.setups]
+        self.matcher = SlotMatcher(self.settings)
+        self.pool = BufferPool([s.quota for s in self.setups], [s.reserve for s in self.setups],
+                               [s.enabled for s in self.setups])
+        self.engines = [Engine() for _ in range(NUM_ENGINES)]
+        self.queues = [[deque() for _ in range(NUM_PARTITIONS)] for _ in range(NUM_CHANNELS)]
+        self.outstanding = [0] * NUM_CHANNELS
+        self.bus_free = [0] * NUM_CHANNELS
+        self.pointer = [0] * NUM_CHANNELS
+        self.events = []
+        self.sequence = 0
+        self.contexts = [0] * NUM_PARTITIONS
+        self.next_channel = [p for p in range(NUM_PARTITIONS)]
+        self.buffers = {}
+        self.active = [s.enabled for s in self.setups]
+        self.busy_bins = {}
+        self.idle_bins = {}
+        self.weight_bins = {}
+        self.cycle = 0
+
+    # Event queue
+    def post(self, time, kind, *data):
+        heapq.heappush(self.events, (time, self.sequence, kind, data))
+        self.sequence += 1
+
+    def admit(self, p):
+        while self.active[p] and self.contexts[p] < self.setups[p].contexts:
+            channel = self.next_channel[p] % NUM_CHANNELS
+            self.next_channel[p] += 1
+            self.contexts[p] += 1
+            self.queues[channel][p].append(Context(p, channel))
+
+    # Issue reads round-robin among partitions that can reserve
+    def issue_reads(self):
+        for c in range(NUM_CHANNELS):
+            while self.outstanding[c] < OUTSTANDING_READS:
+                chosen = None
+                for n in range(NUM_PARTITIONS):
+                    p = (self.pointer[c] + n) % NUM_PARTITIONS
+                    if self.queues[c][p] and self.pool.can_reserve(p):
+                        chosen = p
+                        break
+                if chosen is None:
+                    break
+                self.pointer[c] = (chosen + 1) % NUM_PARTITIONS
+                context = self.queues[c][chosen].popleft()
+                senses = SOFT_SENSES if context.step == STEP_SOFT else 1
+                self.outstanding[c] += 1
+                self.transfer(c, context, self.pool.reserve_buffer(chosen),
+                              self.cycle + senses * SENSE_CYCLES)
+
+    def transfer(self, c, context, buffer, sensed):
+        senses = SOFT_SENSES if context.step == STEP_SOFT else 1
+        start = max(sensed, self.bus_free[c])
+        self.bus_free[c] = start + senses * TRANSFER_CYCLES
+        self.post(self.bus_free[c] + VERDICT_CYCLES, "verdict", buffer, context)
+
+    def decode_cycles(self, context, limit):
+        if context.step == STEP_RAW:
+            return 0
+        if self.setups[context.partition].dead:
+            return limit * ITERATION_CYCLES + DECODE_FILL
+        iterations = int(self.rng.choice([3, 4, 5], p=[0.2, 0.76, 0.04]))
+        return min(iterations, limit) * ITERATION_CYCLES + DECODE_FILL
+
+    def count_busy(self, p, start, end):
+        bin_index = start // BIN
+        while start < end:
+            stop = min(end, (bin_index + 1) * BIN)
+            self.busy_bins.setdefault(bin_index, [0] * NUM_PARTITIONS)[p] += stop - start
+            start = stop
+            bin_index += 1
+
+    def start_decode(self, e):
+        engine = self.engines[e]
+        if engine.decoding is not None or not engine.waiting:
+            return
+        context, limit = engine.waiting.popleft()
+        cycles = self.decode_cycles(context, limit)
+        engine.decoding = (context, limit, cycles)
+        engine.decode_end = self.cycle + cycles
+        self.count_busy(context.partition, self.cycle, self.cycle + cycles)
+        self.post(self.cycle + cycles, "decoded", e)
+
+    # Handle one event
+    def handle(self, kind, data):
+        if kind == "verdict":
+            buffer, context = data
+            self.outstanding[context.channel] -= 1
+            self.buffers[buffer] = context
+            self.matcher.add_ready(buffer, context.channel, context.partition, 0, context.step)
+        elif kind == "loaded":
+            e, buffer, context, limit = data
+            self.pool.release(buffer, Release.LOAD_END)
+            self.engines[e].loading = False
+            self.engines[e].waiting.append((context, limit))
+            self.start_decode(e)
+        elif kind == "decoded":
+            e, = data
+            engine = self.engines[e]
+            context, limit, cycles = engine.decoding
+            engine.decoding = None
+            self.matcher.usage(e, context.partition, limit, cycles)
+            self.next_step(context)
+            self.start_decode(e)
+        elif kind == "retired":
+            p, = data
+            self.contexts[p] -= 1
+            self.admit(p)
+
+    # Move a context up the ladder or retire it
+    def next_step(self, context):
+        p = context.partition
+        if self.setups[p].dead and context.step < STEP_RAW:
+            context.step = STEP_SOFT if context.step == self.setups[p].retries else context.step + 1
+            self.queues[context.channel][p].append(context)
+        else:
+            self.post(self.cycle + RETIRE_CYCLES, "retired", p)
+
+    def apply_changes(self):
+        for change in self.scenario.changes:
+            p = change.partition
+            if change.weight and self.cycle == change.start:
+                self.active[p] = False
+                self.pending_weight = (p, change.weight)
+            elif not change.weight and self.cycle == change.start:
+                self.active[p] = False
+            elif not change.weight and self.cycle == change.stop:
+                self.active[p] = True
+                self.admit(p)
+
+        # Apply a pending weight once its partition has nothing in flight
+        pending = getattr(self, "pending_weight", None)
+        if pending and self.contexts[pending[0]] == 0:
+            p, weight = pending
+            self.settings[p].weight = weight
+            self.setups[p].weight = weight
+            self.active[p] = True
+            self.admit(p)
+            self.pending_weight = None
+
+    def in_flight(self):
+        return sum(1 << p for p in range(NUM_PARTITIONS) if self.contexts[p] > 0)
+
+    def run(self, cycles):
+        for p in range(NUM_PARTITIONS):
+            self.admit(p)
+        end = self.cycle + cycles
+        while self.cycle < end:
+            self.apply_changes()
+            while self.events and self.events[0][0] <= self.cycle:
+                _, _, kind, data = heapq.heappop(self.events)
+                self.handle(kind, data)
+            self.issue_reads()
+
+            # Record who is backlogged and with which weight
+            in_flight = self.in_flight()
+            bin_index = self.cycle // BIN
+            has_ready = set(b.partition for b in self.matcher.ready)
+            idle = self.idle_bins.setdefault(bin_index, [False] * NUM_PARTITIONS)
+            weights = self.weight_bins.setdefault(bin_index, [set() for _ in range(NUM_PARTITIONS)])
+            for p in range(NUM_PARTITIONS):
+                if (in_flight >> p) & 1 or p in has_ready:
+                    weights[p].add(self.settings[p].weight)
+                else:
+                    idle[p] = True
+
+            # Run one decision slot
+            free = sum(1 << e for e, engine in enumerate(self.engines) if engine.free())
+            commands, _ = self.matcher.slot(free, in_flight)
+            for command in commands:
+                context = self.buffers.pop(command.buffer)
+                self.engines[command.engine].loading = True
+                self.post(self.cycle + DECISION_PERIOD + LOAD_CYCLES, "loaded", command.engine,
+                          command.buffer, context, command.limit)
+            self.cycle += DECISION_PERIOD
+
+    # Weighted shares per window
+    def windows(self, count=None):
+        results = []
+        k = 0
+        while True:
+            first = WARMUP + k * WINDOW_STEP
+            if first + WINDOW > self.cycle or (count is not None and k >= count):
+                break
+            bins = range(first // BIN, (first + WINDOW) // BIN)
+            busy = [sum(self.busy_bins.get(b, [0] * NUM_PARTITIONS)[p] for b in bins)
+                    for p in range(NUM_PARTITIONS)]
+            judged = []
+            weights = []
+            for p in range(NUM_PARTITIONS):
+                seen = set().union(*(self.weight_bins.get(b, [set()] * NUM_PARTITIONS)[p]
+                                     for b in bins))
+                idle = any(self.idle_bins.get(b, [True] * NUM_PARTITIONS)[p] for b in bins)
+                if seen and (idle or len(seen) > 1):
+                    judged = None
+                    break
+                if seen:
+                    judged.append(p)
+                    weights.append(seen.pop())
+            if judged is not None:
+                total = sum(busy)
+                weight_sum = sum(weights)
+                shares = {p: busy[p] / (w / weight_sum * total) if total else 0.0
+                          for p, w in zip(judged, weights)}
+                results.append((k, first, busy, shares))
+            else:
+                results.append((k, first, busy, None))
+            k += 1
+        return results
+
+
+def simulate(scenario):
+    system = System(scenario)
+    cycles = WARMUP + WINDOW + (scenario.windows - 1) * WINDOW_STEP
+    for change in scenario.changes:
+        cycles = max(cycles, change.start + WARMUP + WINDOW + (scenario.windows - 1) * WINDOW_STEP)
+    system.run(cycles)
+    return system, system.windows()
+
+
+def lowest_shares(results, partitions=range(1, NUM_PARTITIONS)):
+    """Lowest share of every partition and the window where it fell."""
+    lowest = {}
+    for k, first, _, shares in results:
+        if shares is None:
+            continue
+        for p, share in shares.items():
+            if p in partitions and (p not in lowest or share < lowest[p][0]):
+                lowest[p] = (share, k)
+    return lowest

@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+# Isolation scenarios in the system scheduling model
+
+import argparse
+import math
+import sys
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from pgh_model.schedule import (  # noqa: E402
+    NUM_PARTITIONS, WARMUP, WINDOW, WINDOW_STEP, Change, PartitionSetup, Scenario, lowest_shares,
+    simulate)
+
+WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
+HOLD_CYCLES = 3600
+DECODE_CYCLES = 1200
+NUM_BUFFERS = 16
+NUM_ENGINES = 4
+TARGET = 0.95
+
+
+def supply(weights, masks):
+    """Quotas and reserves sized by weight, as the buffer supply rule gives them."""
+    total = sum(weights)
+    reserves = []
+    for weight, mask in zip(weights, masks):
+        engines = min(bin(mask).count("1"), NUM_ENGINES * weight / total)
+        reserves.append(max(1, math.ceil(engines * HOLD_CYCLES / DECODE_CYCLES)))
+    assert sum(reserves) <= NUM_BUFFERS, f"reserves {reserves} exceed {NUM_BUFFERS} buffers"
+    return [reserve + 1 for reserve in reserves], reserves
+
+
+def build(name, seed, windows):
+    weights = [4] * 8 if name == "equal" else list(WEIGHTS)
+    masks = [0xF] * 8
+    if name == "mask":
+        masks[0] = 0x3
+    quotas, reserves = supply(weights, masks)
+    if name == "fixed":
+        quotas, reserves = [4] * 8, [2] * 8
+    partitions = []
+    for p in range(NUM_PARTITIONS):
+        partitions.append(PartitionSetup(
+            weight=weights[p], mask=masks[p], quota=quotas[p], reserve=reserves[p],
+            contexts=4 if p == 0 else 16, hard_limit=8 if p == 0 else 20, soft_limit=60,
+            dead=p == 0, retries=0))
+    changes = []
+    if name == "idle":
+        changes.append(Change(partition=4, start=WARMUP + 150_000, stop=WARMUP + 300_000))
+    if name == "weight":
+        changes.append(Change(partition=4, start=WARMUP + 150_000, weight=1))
+        changes.append(Change(partition=5, start=WARMUP + 150_000, weight=8))
+    return Scenario(name, partitions, changes, windows, seed)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Weighted engine shares with partition 0 in soft decode")
+    parser.add_argument("scenarios", nargs="*",
+                        default=["weighted", "equal", "mask", "idle", "weight", "fixed"])
+    parser.add_argument("--seeds", type=int, default=3)
+    parser.add_argument("--windows", type=int, default=20)
+    args = parser.parse_args()
+
+    failed = 0
+    for name in args.scenarios:
+        for seed in range(1, args.seeds + 1):
+            begun = time.time()
+            scenario = build(name, seed, args.windows)
+            system, results = simulate(scenario)
+            judged = sum(1 for result in results if result[3] is not None)
+            lowest = lowest_shares(results)
+            print(f"{name} seed {seed}: {judged} of {len(results)} windows judged, "
+                  f"{time.time() - begun:.1f} s", flush=True)
+            worst = min(share for share, _ in lowest.values())
+            for p, (share, window) in sorted(lowest.items()):
+                first = WARMUP + window * WINDOW_STEP
+                print(f"  partition {p} weight {scenario.partitions[p].weight:2d}: lowest share "
+                      f"{100 * share:5.1f}% in window {window} (cycles {first} to "
+                      f"{first + WINDOW})")
+            if name != "fixed" and (worst < TARGET or judged < 10):
+                failed += 1
+    print(f"{failed} scenario runs below {100 * TARGET:.0f}%")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -126,6 +126,16 @@ ASYMMETRIC_SETTINGS = [
     PartitionSettings(engine_mask=0x1, weight=15, hard_limit=8, soft_limit=20),
     PartitionSettings(engine_mask=0xF, weight=1, hard_limit=8, soft_limit=20),
 ] + [PartitionSettings(engine_mask=0xF, weight=1, hard_limit=8, soft_limit=20)] * 6
+RULES_SETTINGS = [
+    PartitionSettings(engine_mask=0xF, weight=4, hard_limit=8, soft_limit=60),
+    PartitionSettings(engine_mask=0x1, weight=6, hard_limit=8, soft_limit=20),
+    PartitionSettings(engine_mask=0xF, weight=15, hard_limit=8, soft_limit=20),
+    PartitionSettings(engine_mask=0xF, weight=1, hard_limit=8, soft_limit=20),
+    PartitionSettings(engine_mask=0x6, weight=3, hard_limit=6, soft_limit=30),
+    PartitionSettings(engine_mask=0xF, weight=2, hard_limit=28, soft_limit=12),
+    PartitionSettings(engine_mask=0x8, weight=1, hard_limit=9, soft_limit=18),
+    PartitionSettings(engine_mask=0xA, weight=5, hard_limit=7, soft_limit=40),
+]
 SOFT_PARTITION = 0
 BUFFERS = 16
 CONTEXTS = 128
@@ -239,6 +249,58 @@ class AsymmetricTraffic:
         return 0x3
 
 
+class RulesTraffic:
+    """Credit saturation and the debt floor first, then a weight change and idle spells."""
+
+    settings = RULES_SETTINGS
+    per_partition = 4
+    needed = ("grants", "replenish", "credit_lost", "saturated", "floored", "weight_changes",
+              "long_held", "held_back", "uncredited")
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.switch = slots * 3 // 4
+        self.active = [True] * NUM_PARTITIONS
+
+    def clean(self, k):
+        return False
+
+    def changes(self, k):
+        if k != self.switch:
+            return []
+        base = RULES_SETTINGS
+        return [(2, PartitionSettings(base[2].engine_mask, 2, base[2].hard_limit,
+                                      base[2].soft_limit)),
+                (3, PartitionSettings(base[3].engine_mask, 8, base[3].hard_limit,
+                                      base[3].soft_limit))]
+
+    def arrivals(self, rng, k, in_use):
+        # Saturate partition 2 in flight while partition 3 runs into the floor
+        if k < self.switch:
+            return [(3, 0)] if in_use[3] < self.per_partition else []
+
+        # Then toggle partitions 4 to 7 between idle and backlogged
+        for p in range(4, NUM_PARTITIONS):
+            if rng.random() < 0.01:
+                self.active[p] = not self.active[p]
+        wanted = []
+        for p in rng.permutation(NUM_PARTITIONS).tolist():
+            if p < 4 or self.active[p]:
+                if in_use[p] < self.per_partition and rng.random() < 0.2:
+                    step = 8 if p in (0, 5) and rng.random() < 0.5 else hard_step(rng)
+                    wanted.append((p, step))
+        return wanted
+
+    def in_flight(self, k, in_use):
+        if k < self.switch:
+            return 0x4 | (0x8 if in_use[3] else 0)
+        mask = 0
+        for p in range(NUM_PARTITIONS):
+            if in_use[p] or p < 4 or (self.active[p] and k % 300 >= 30):
+                mask |= 1 << p
+        return mask
+
+
 def write_slots(path, slots, seed, traffic):
     rng = np.random.default_rng(seed)
     settings = traffic.settings
@@ -250,7 +312,8 @@ def write_slots(path, slots, seed, traffic):
     in_use = [0] * NUM_PARTITIONS
     granted_last = 0
     stats = {"grants": 0, "multiple": 0, "replenish": 0, "credit_lost": 0, "credit_kept": 0,
-             "credited_in_flight": 0, "floored": 0}
+             "credited_in_flight": 0, "floored": 0, "saturated": 0, "weight_changes": 0,
+             "long_held": 0, "held_back": 0, "uncredited": 0}
 
     with open(path, "w") as out:
         for p, s in enumerate(settings):
@@ -258,6 +321,13 @@ def write_slots(path, slots, seed, traffic):
 
         for k in range(slots):
             cycle = k * DECISION_PERIOD
+
+            # Apply new settings ahead of the slot
+            for p, new in getattr(traffic, "changes", lambda k: [])(k):
+                model.settings[p] = new
+                stats["weight_changes"] += 1
+                out.write(f"config {p} {new.engine_mask:x} {new.weight} {new.hard_limit} "
+                          f"{new.soft_limit}\n")
 
             # Return buffers whose load has ended
             for entry in [e for e in buffer_release if e[0] <= cycle]:
@@ -295,7 +365,12 @@ def write_slots(path, slots, seed, traffic):
             assert engine_free & granted_last == 0
             in_flight = traffic.in_flight(k, in_use)
             waiting = {b.partition for b in model.ready}
+            if engine_free & ~granted_last & model.long_busy():
+                stats["long_held"] += 1
             commands, events = model.slot(engine_free, in_flight)
+            stats["saturated"] += DEFICIT_MAX in model.deficit
+            stats["held_back"] += len(events.held_back)
+            stats["uncredited"] += len(events.uncredited)
             if events.replenished:
                 stats["credited_in_flight"] += sum(
                     1 for p in range(NUM_PARTITIONS) if (in_flight >> p) & 1 and p not in waiting)
@@ -325,7 +400,9 @@ def write_slots(path, slots, seed, traffic):
           f"{stats['multiple']} slots with several grants, {stats['replenish']} replenishes, "
           f"{stats['credit_lost']} credit drops, {stats['credit_kept']} credits kept and "
           f"{stats['credited_in_flight']} granted without a ready buffer, "
-          f"{stats['floored']} debts floored")
+          f"{stats['floored']} debts floored, {stats['saturated']} slots with a saturated "
+          f"deficit, {stats['long_held']} slots with a spare half held, {stats['held_back']} "
+          f"long decodes held back, {stats['uncredited']} grants without credit")
     missing = [name for name in traffic.needed if not stats[name]]
     assert not missing, f"slot run never saw: {', '.join(missing)}"
 
@@ -335,6 +412,7 @@ def main():
     parser.add_argument("--count", type=int, default=10000, help="random core cases")
     parser.add_argument("--slots", type=int, default=8000, help="slots of the mixed run")
     parser.add_argument("--asymmetric-slots", type=int, default=20000)
+    parser.add_argument("--rules-slots", type=int, default=16000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="build/match")
     args = parser.parse_args()
@@ -345,6 +423,8 @@ def main():
                 MixedTraffic(args.slots))
     write_slots(os.path.join(args.out, "match_slot_asymmetric_cases.txt"), args.asymmetric_slots,
                 args.seed, AsymmetricTraffic(args.asymmetric_slots))
+    write_slots(os.path.join(args.out, "match_slot_rules_cases.txt"), args.rules_slots,
+                args.seed, RulesTraffic(args.rules_slots))
 
 
 if __name__ == "__main__":

@@ -498,6 +498,7 @@ module tb_pgh_match;
   initial begin
     string slots_path;
     string asymmetric_path;
+    string rules_path;
     bit stopped;
 
     passed = 0;
@@ -549,6 +550,11 @@ module tb_pgh_match;
     // Run the asymmetric-mask file
     if ($value$plusargs("asymmetric=%s", asymmetric_path)) begin
       run_file(asymmetric_path, 0, stopped);
+    end
+
+    // Run the deficit-rule file with its weight change
+    if ($value$plusargs("rules=%s", rules_path)) begin
+      run_file(rules_path, 0, stopped);
     end
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -3,7 +3,7 @@
 MATCH_BUILD := $(BUILD)/match
 MATCH_SOURCES := $(shell cat rtl/pgh_match.f)
 MATCH_VECTORS := $(MATCH_BUILD)/match_core_cases.txt $(MATCH_BUILD)/match_slot_cases.txt \
-  $(MATCH_BUILD)/match_slot_asymmetric_cases.txt
+  $(MATCH_BUILD)/match_slot_asymmetric_cases.txt $(MATCH_BUILD)/match_slot_rules_cases.txt
 MATCH_CORE_COUNT ?= 100000
 MATCH_LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET
 
@@ -44,7 +44,8 @@ test-match: $(MATCH_BUILD)/core/tb $(MATCH_BUILD)/slot/tb $(MATCH_VECTORS) $(MAT
 	  $(MATCH_BUILD)/match_directed_results.txt
 	@echo "matcher: slot-level run"
 	$(MATCH_BUILD)/slot/tb +slots=$(MATCH_BUILD)/match_slot_cases.txt \
-	  +asymmetric=$(MATCH_BUILD)/match_slot_asymmetric_cases.txt
+	  +asymmetric=$(MATCH_BUILD)/match_slot_asymmetric_cases.txt \
+	  +rules=$(MATCH_BUILD)/match_slot_rules_cases.txt
 
 lint-match:
 	$(VERILATOR) --lint-only -Wall $(MATCH_LINT_WAIVERS) -Irtl $(MATCH_SOURCES) --top-module pgh_match

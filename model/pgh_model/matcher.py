@@ -200,6 +200,8 @@ class SlotEvents:
     credit_lost: list = field(default_factory=list)
     credit_kept: list = field(default_factory=list)
     floored: list = field(default_factory=list)
+    held_back: list = field(default_factory=list)
+    uncredited: list = field(default_factory=list)
 
 
 class SlotMatcher:
@@ -287,6 +289,7 @@ class SlotMatcher:
         value = [[0] * self.engines for _ in range(self.channels)]
         for b in self.ready:
             if not self._allowed(b):
+                events.held_back.append(b.buffer)
                 continue
             for j in range(self.engines):
                 if (engine_free >> j) & 1 and self._eligible(b, j):
@@ -310,6 +313,8 @@ class SlotMatcher:
             commands.append(LoadCommand(i, j, buffer.buffer, buffer.partition,
                                         buffer.context, buffer.step, limit))
         for c in commands:
+            if self.rank(c.partition) <= 0:
+                events.uncredited.append(c.partition)
             self.booking[c.partition] += max_cost(c.limit)
             assert self.booking[c.partition] <= BOOKING_MAX
             assert len(self.jobs[c.engine]) < 2

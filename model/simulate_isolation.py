@@ -50,8 +50,9 @@ def build(name, seed, windows):
     if name == "idle":
         changes.append(Change(partition=4, start=WARMUP + 150_000, stop=WARMUP + 300_000))
     if name == "weight":
-        changes.append(Change(partition=4, start=WARMUP + 150_000, weight=1))
-        changes.append(Change(partition=5, start=WARMUP + 150_000, weight=8))
+        for p, q in ((4, 5), (5, 4)):
+            changes.append(Change(partition=p, start=WARMUP + 150_000, weight=weights[q],
+                                  quota=quotas[q], reserve=reserves[q]))
     return Scenario(name, partitions, changes, windows, seed)
 
 

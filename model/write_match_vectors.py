@@ -234,7 +234,7 @@ class AsymmetricTraffic:
 
     settings = ASYMMETRIC_SETTINGS
     per_partition = 8
-    needed = ("grants", "multiple", "replenish", "floored")
+    needed = ("grants", "multiple", "replenish", "uncredited")
 
     def __init__(self, slots):
         self.slots = slots
@@ -254,8 +254,8 @@ class RulesTraffic:
 
     settings = RULES_SETTINGS
     per_partition = 4
-    needed = ("grants", "replenish", "credit_lost", "saturated", "floored", "weight_changes",
-              "long_held", "held_back", "uncredited")
+    needed = ("grants", "replenish", "credit_lost", "saturated", "weight_changes", "long_held",
+              "held_back", "uncredited")
 
     def __init__(self, slots):
         self.slots = slots

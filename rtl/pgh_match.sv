@@ -86,6 +86,7 @@ module pgh_match
     round_t round;
     logic [Engines-1:0][JobCountWidth-1:0] job_count;
     logic [Engines-1:0][1:0] job_long;
+    logic [Engines-1:0][1:0] job_uncredited;
   } control_t;
 
   typedef struct packed {
@@ -107,7 +108,8 @@ module pgh_match
       commands: '0,
       round: '0,
       job_count: '0,
-      job_long: '0
+      job_long: '0,
+      job_uncredited: '0
   };
 
   entry_t [Entries-1:0] table_d;
@@ -132,6 +134,8 @@ module pgh_match
   logic signed [Channels-1:0][Engines-1:0][RankWidth-1:0] value_q;
   logic [NumPartitions-1:0][SumWidth-1:0] usage_cycles_d;
   logic [NumPartitions-1:0][SumWidth-1:0] usage_cycles_q;
+  logic [NumPartitions-1:0][SumWidth-1:0] usage_free_d;
+  logic [NumPartitions-1:0][SumWidth-1:0] usage_free_q;
   logic [NumPartitions-1:0][SumWidth-1:0] usage_cost_d;
   logic [NumPartitions-1:0][SumWidth-1:0] usage_cost_q;
   logic [NumPartitions-1:0][CounterWidth-1:0] engine_cycles_q;
@@ -158,15 +162,20 @@ module pgh_match
   assign core_start = control_q.sampled && (control_q.phase == GrantPhase);
   assign decision_o = core_done;
 
-  // Sum usage reports per partition
+  // Sum usage reports per partition, apart for decodes granted without credit
   always_comb begin
     for (int p = 0; p < NumPartitions; p++) begin
       usage_cycles_d[p] = '0;
+      usage_free_d[p]   = '0;
       usage_cost_d[p]   = '0;
       for (int e = 0; e < Engines; e++) begin
         if (usage_valid_i[e] && usage_i[e].partition == partition_t'(p)) begin
-          usage_cycles_d[p] = usage_cycles_d[p] + SumWidth'(usage_i[e].cycles);
-          usage_cost_d[p]   = usage_cost_d[p] + SumWidth'(max_cost(usage_i[e].iteration_limit));
+          if (control_q.job_uncredited[e][0]) begin
+            usage_free_d[p] = usage_free_d[p] + SumWidth'(usage_i[e].cycles);
+          end else begin
+            usage_cycles_d[p] = usage_cycles_d[p] + SumWidth'(usage_i[e].cycles);
+          end
+          usage_cost_d[p] = usage_cost_d[p] + SumWidth'(max_cost(usage_i[e].iteration_limit));
         end
       end
     end
@@ -176,9 +185,11 @@ module pgh_match
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       usage_cycles_q <= '0;
+      usage_free_q   <= '0;
       usage_cost_q   <= '0;
     end else begin
       usage_cycles_q <= usage_cycles_d;
+      usage_free_q   <= usage_free_d;
       usage_cost_q   <= usage_cost_d;
     end
   end
@@ -198,7 +209,8 @@ module pgh_match
 
   assign backlog = has_ready | in_flight_i;
 
-  // Charge usage
+  // Charge usage, and charge decodes granted without credit at most down to zero
+  wide_t [NumPartitions-1:0] deficit_charged;
   wide_t [NumPartitions-1:0] deficit_used;
   wide_t [NumPartitions-1:0] booking_used;
   wide_t [NumPartitions-1:0] deficit_credited;
@@ -206,8 +218,13 @@ module pgh_match
   always_comb begin
     for (int p = 0; p < NumPartitions; p++) begin
       wide_t charged;
+      wide_t free_charged;
+      wide_t free_limit;
       charged = wide_t'(deficit_q[p]) - wide_t'(usage_cycles_q[p]);
-      deficit_used[p] = (charged < wide_t'(DeficitFloor)) ? wide_t'(DeficitFloor) : charged;
+      deficit_charged[p] = (charged < wide_t'(DeficitFloor)) ? wide_t'(DeficitFloor) : charged;
+      free_charged = deficit_charged[p] - wide_t'(usage_free_q[p]);
+      free_limit = (deficit_charged[p] < 0) ? deficit_charged[p] : '0;
+      deficit_used[p] = (free_charged < free_limit) ? free_limit : free_charged;
       booking_used[p] = wide_t'(booking_q[p]) - wide_t'(usage_cost_q[p]);
       if (booking_used[p] < 0) booking_used[p] = '0;
 
@@ -405,11 +422,13 @@ module pgh_match
   logic [Entries-1:0] commit_entry;
   logic [Engines-1:0] commit_engine;
   logic [Engines-1:0] commit_long;
+  logic [Engines-1:0] commit_uncredited;
 
   always_comb begin
-    commit_entry  = '0;
+    commit_entry = '0;
     commit_engine = '0;
-    commit_long   = '0;
+    commit_long = '0;
+    commit_uncredited = '0;
     for (int i = 0; i < Channels; i++) begin
       partition_t partition;
       iteration_t limit;
@@ -432,6 +451,7 @@ module pgh_match
       commit_cost[i] = max_cost(limit);
       if (commit_valid[i] && int'(commit_cost[i]) > int'(LongCost))
         commit_long[accept_engine[i]] = 1'b1;
+      if (commit_valid[i] && !positive[partition]) commit_uncredited[accept_engine[i]] = 1'b1;
       commit_command[i].buffer = commit_source[i].buffer;
       commit_command[i].engine = engine_t'(accept_engine[i]);
       commit_command[i].job.context_id = commit_source[i].context_id;
@@ -541,18 +561,23 @@ module pgh_match
     for (int e = 0; e < Engines; e++) begin
       logic [JobCountWidth-1:0] count;
       logic [1:0] long_flags;
+      logic [1:0] uncredited_flags;
       count = control_q.job_count[e];
       long_flags = control_q.job_long[e];
+      uncredited_flags = control_q.job_uncredited[e];
       if (usage_valid_i[e] && count != '0) begin
         count = count - 1'b1;
         long_flags = {1'b0, long_flags[1]};
+        uncredited_flags = {1'b0, uncredited_flags[1]};
       end
       if (commit_engine[e]) begin
         long_flags[count[0]] = commit_long[e];
+        uncredited_flags[count[0]] = commit_uncredited[e];
         count = count + 1'b1;
       end
       control_d.job_count[e] = count;
-      control_d.job_long[e]  = long_flags;
+      control_d.job_long[e] = long_flags;
+      control_d.job_uncredited[e] = uncredited_flags;
     end
 
     if (core_done) begin
@@ -704,6 +729,8 @@ module pgh_match
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition_checks
     `PGH_ASSERT(DeficitBounds,
                 int'(deficit_q[p]) >= DeficitFloor && int'(deficit_q[p]) <= DeficitMax)
+    `PGH_ASSERT(FloorNeverReached,
+                wide_t'(deficit_q[p]) - wide_t'(usage_cycles_q[p]) > wide_t'(DeficitFloor))
     `PGH_ASSERT(IdleCreditDropped, sample && !backlog[p] |=> int'(deficit_q[p]) <= 0)
     `PGH_ASSERT(BookingNoUnderflow, usage_cost_q[p] <= SumWidth'(booking_q[p]))
     `PGH_ASSERT(BookingNoOverflow, booking_used[p] + wide_t'(booked[p]) <= wide_t'(BookingMax))

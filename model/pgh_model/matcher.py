@@ -220,6 +220,7 @@ class SlotMatcher:
         self.pending = 0
         self.clock = 0
         self.jobs = [[] for _ in range(engines)]
+        self.free_charge = [0] * self.partitions
 
     def rank(self, p):
         return self.deficit[p] - self.booking[p]
@@ -243,14 +244,17 @@ class SlotMatcher:
         cost = max_cost(limit)
         assert self.booking[partition] >= cost, "usage report without a booking"
         assert self.jobs[engine], f"usage report from engine {engine} without a load"
-        self.jobs[engine].pop(0)
+        _, credited = self.jobs[engine].pop(0)
         self.booking[partition] -= cost
+        if not credited:
+            self.free_charge[partition] += cycles
+            return False
         floored = self.deficit[partition] - cycles < DEFICIT_MIN
         self.deficit[partition] = max(self.deficit[partition] - cycles, DEFICIT_MIN)
         return floored
 
     def long_busy(self):
-        return sum(1 << e for e in range(self.engines) if self.jobs[e] and self.jobs[e][0])
+        return sum(1 << e for e in range(self.engines) if self.jobs[e] and self.jobs[e][0][0])
 
     def _eligible(self, buffer, engine):
         return (self.settings[buffer.partition].engine_mask >> engine) & 1
@@ -261,6 +265,11 @@ class SlotMatcher:
         for b in self.ready:
             has_ready[b.partition] = True
         backlog = [has_ready[p] or bool((in_flight >> p) & 1) for p in range(self.partitions)]
+
+        # Charge decodes granted without credit, at most down to zero
+        for p in range(self.partitions):
+            self.deficit[p] = max(self.deficit[p] - self.free_charge[p], min(self.deficit[p], 0))
+            self.free_charge[p] = 0
 
         # Drop credit of idle partitions
         for p in range(self.partitions):
@@ -312,13 +321,14 @@ class SlotMatcher:
             limit = self.settings[buffer.partition].limit(buffer.step)
             commands.append(LoadCommand(i, j, buffer.buffer, buffer.partition,
                                         buffer.context, buffer.step, limit))
+        credited = [self.rank(p) > 0 for p in range(self.partitions)]
         for c in commands:
-            if self.rank(c.partition) <= 0:
+            if not credited[c.partition]:
                 events.uncredited.append(c.partition)
             self.booking[c.partition] += max_cost(c.limit)
             assert self.booking[c.partition] <= BOOKING_MAX
             assert len(self.jobs[c.engine]) < 2
-            self.jobs[c.engine].append(max_cost(c.limit) > LONG_COST)
+            self.jobs[c.engine].append((max_cost(c.limit) > LONG_COST, credited[c.partition]))
             self.ready = [b for b in self.ready if b.buffer != c.buffer]
 
         self.pending = 0

@@ -23,7 +23,7 @@ ITERATION_CYCLES = 304
 DECODE_FILL = 40
 RETIRE_CYCLES = 1200
 
-WARMUP = 100_000
+WARMUP = 50_000
 WINDOW = 100_000
 WINDOW_STEP = 10_000
 BIN = WINDOW_STEP
@@ -45,11 +45,13 @@ class PartitionSetup:
 
 @dataclass
 class Change:
-    """A mid-run event: idle from start to stop, or a new weight applied at start."""
+    """A mid-run event: idle from start to stop, or new settings applied at start."""
     partition: int
     start: int
     stop: int = 0
     weight: int = 0
+    quota: int = 0
+    reserve: int = 0
 
 
 @dataclass
@@ -107,6 +109,7 @@ class System:
         self.idle_bins = {}
         self.weight_bins = {}
         self.cycle = 0
+        self.pending = []
 
     # Event queue
     def post(self, time, kind, *data):
@@ -210,24 +213,24 @@ class System:
     def apply_changes(self):
         for change in self.scenario.changes:
             p = change.partition
-            if change.weight and self.cycle == change.start:
+            if self.cycle <= change.start < self.cycle + DECISION_PERIOD:
                 self.active[p] = False
-                self.pending_weight = (p, change.weight)
-            elif not change.weight and self.cycle == change.start:
-                self.active[p] = False
-            elif not change.weight and self.cycle == change.stop:
+                if change.weight:
+                    self.pending.append(change)
+            if not change.weight and self.cycle <= change.stop < self.cycle + DECISION_PERIOD:
                 self.active[p] = True
                 self.admit(p)
 
-        # Apply a pending weight once its partition has nothing in flight
-        pending = getattr(self, "pending_weight", None)
-        if pending and self.contexts[pending[0]] == 0:
-            p, weight = pending
-            self.settings[p].weight = weight
-            self.setups[p].weight = weight
+        # Apply new settings once the partition has nothing in flight
+        for change in [c for c in self.pending if self.contexts[c.partition] == 0]:
+            p = change.partition
+            self.settings[p].weight = change.weight
+            self.setups[p].weight = change.weight
+            self.pool.quota[p] = change.quota
+            self.pool.reserve[p] = change.reserve
             self.active[p] = True
             self.admit(p)
-            self.pending_weight = None
+            self.pending.remove(change)
 
     def in_flight(self):
         return sum(1 << p for p in range(NUM_PARTITIONS) if self.contexts[p] > 0)

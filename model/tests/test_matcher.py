@@ -170,12 +170,13 @@ def test_weighted_share():
     assert abs(share - 0.75) < 0.03
 
 
-def test_debt_floor_with_private_engines():
-    # Partition 1 alone uses engines 1 to 3, so only the floor keeps its debt bounded
+def test_private_engines_leave_no_debt():
+    # Partition 1 alone uses engines 1 to 3, without credit, so those decodes cost it nothing
     settings = [PartitionSettings(0x1, 15, 8, 20), PartitionSettings(0xF, 1, 8, 20)]
     served, lowest, _ = backlog_run(settings, 20000, lambda rng, p: 900, channels_of=[0, 1])
     print(f"served {served}, lowest deficits {lowest}")
-    assert lowest[1] == DEFICIT_MIN
+    assert lowest[1] > -4 * max_cost(8)
+    assert lowest[0] > DEFICIT_MIN
     assert served[0] > 0.2 * sum(served)
 
 
@@ -209,11 +210,31 @@ def test_credit_dropped_when_idle():
 
 def test_debt_kept_when_idle():
     model = SlotMatcher([PartitionSettings(0xF, 1, 8, 20)])
+    model.deficit = [500]
     model.add_ready(0, 0, 0, 0, 0)
     model.slot(0x1)
-    model.usage(0, 0, 8, 3000)
+    model.usage(0, 0, 8, 2900)
     model.slot(0)
-    assert model.deficit == [-3000]
+    assert model.deficit == [-2400]
+
+
+def test_uncredited_decode_costs_no_debt():
+    model = SlotMatcher([PartitionSettings(0xF, 1, 8, 20), PartitionSettings(0xF, 1, 8, 20)])
+    model.deficit = [300, -5000]
+    model.booking = [max_cost(8), 0]
+    model.jobs[3] = [(False, True)]
+    model.add_ready(0, 0, 0, 0, 0)
+    model.add_ready(1, 1, 1, 1, 0)
+    commands, events = model.slot(0x3)
+    assert sorted(events.uncredited) == [0, 1]
+    model.usage(3, 0, 8, 200)
+    for c in commands:
+        model.usage(c.engine, c.partition, 8, 1500)
+    model.slot(0)
+
+    # The credited decode is charged in full, the others only down to zero
+    assert model.deficit == [0, -5000]
+    assert model.booking == [0, 0]
 
 
 def test_saturation():
@@ -301,12 +322,13 @@ def test_bookings_refunded():
     model = SlotMatcher(settings)
     model.add_ready(0, 0, 0, 0, 8)
     model.add_ready(1, 1, 0, 1, 9)
+    model.deficit = [20 * QUANTUM]
     commands, _ = model.slot(0x3)
     assert model.booking == [max_cost(20) + max_cost(0)]
     model.usage(commands[0].engine, 0, 20, 1000)
     model.usage(commands[1].engine, 0, 0, 40)
     assert model.booking == [0]
-    assert model.deficit == [-1040]
+    assert model.deficit == [20 * QUANTUM - 1040]
 
 
 def test_judge_flags_bad_results(tmp_path):
@@ -342,20 +364,18 @@ def test_judge_flags_bad_results(tmp_path):
     assert summary == f"{len(lines) - 3} passed, 3 failed"
 
 
-def test_refund_after_floor_gives_no_credit():
-    # Two soft decodes booked near the debt floor stop early; the refund must leave the
-    # partition charged with exactly the cycles it used, never with credit
-    settings = [PartitionSettings(0xF, 1, 8, 20), PartitionSettings(0xF, 1, 8, 20)]
+def test_floor_never_reached():
+    # Four long decodes granted on the smallest credit use at most the booked cost each
+    settings = [PartitionSettings(0xF, 1, 8, 63)]
     model = SlotMatcher(settings)
-    model.deficit = [DEFICIT_MIN + 384, QUANTUM]
-    model.add_ready(0, 0, 0, 0, 8)
-    model.add_ready(1, 1, 0, 1, 8)
-    commands, _ = model.slot(0x3)
-    assert [c.partition for c in commands] == [0, 0]
-    assert model.booking[0] == 2 * max_cost(20)
-    charged = model.deficit[0]
-    model.usage(commands[0].engine, 0, 20, 1560)
-    model.usage(commands[1].engine, 0, 20, 1560)
-    assert model.booking[0] == 0
-    assert model.deficit[0] == max(charged - 2 * 1560, DEFICIT_MIN)
+    model.deficit = [1]
+    for n in range(4):
+        model.add_ready(n, n, 0, n, 8)
+    commands, _ = model.slot(0xF)
+    assert len(commands) == 4
+    for c in commands:
+        assert not model.usage(c.engine, 0, 63, max_cost(63))
+    model.slot(0)
+    assert model.deficit[0] == 1 - 4 * max_cost(63)
+    assert model.deficit[0] > DEFICIT_MIN
     assert model.rank(0) < 0

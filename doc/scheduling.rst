@@ -23,38 +23,93 @@ backlogged when it has a ready buffer or its ``in_flight_i`` bit is set, which t
 ladder asserts while the partition has a host context between admission and
 retirement or its patrol context is busy. A slot runs these steps in order.
 
-1. Every partition that is not backlogged loses its credit: ``D = min(D, 0)``.
-2. When some partition has a ready buffer and none of those partitions has a rank
-   above zero, every backlogged partition gains ``weight * 16,384`` (saturating).
-3. Requests and values are formed.
-4. Every engine grants one requesting channel.
-5. Surplus grants are passed for up to eight steps.
-6. Every channel holding a grant accepts one and picks the buffer to send.
-7. Accepted pairs are committed and sent to the buffer unit as ``load_command_t``.
+1. Usage reports are charged (see Deficits and bookings).
+2. Every partition that is not backlogged loses its credit: ``D = min(D, 0)``.
+3. The round clock advances, and at the end of a round every backlogged partition
+   gains ``weight * 256`` (saturating).
+4. Requests and values are formed.
+5. Every engine grants one requesting channel.
+6. Surplus grants are passed for up to eight steps.
+7. Every channel holding a grant accepts one and picks the buffer to send.
+8. Accepted pairs are committed and sent to the buffer unit as ``load_command_t``.
 
 Ready verdicts and usage reports that arrive before a slot samples are part of that
-slot, and ``in_flight_i`` is sampled with them. Ranks used in steps 3 to 6 are those
-after steps 1 and 2.
+slot, and ``in_flight_i`` is sampled with them. Ranks used in steps 4 to 7 are those
+after steps 1 to 3.
 
-Credit is kept and granted by backlog rather than by a ready buffer because a busy
-partition spends most of its time without one. With two buffers and about 3,000 cycles
-from read issue to load end, its buffers are ready for only a few hundred cycles of
-each read. If credit went only to partitions with a ready buffer at that instant, a
-partition whose buffers are always waiting (for example one in soft decode) would
-collect nearly every replenish and the weights of the others would have no effect.
-Only partitions with a ready buffer decide when the replenish happens, so a backlogged
-partition that cannot read (for example behind a full completion ring) does not hold
-up the others. Its credit grows up to the saturation limit in the meantime.
+Round clock
+~~~~~~~~~~~
+
+Credit is handed out at the rate at which the engines deliver cycles, so that a
+partition's credit tracks the share it is owed in real time. The round clock ``R``
+is 0 after reset. At every slot the matcher forms ``L = 256 * W``, where ``W`` sums the
+weights of the backlogged partitions, and sets ``R = min(R, L) + 48`` (four engines
+times 12 cycles). When ``W`` is not zero and ``R >= L``, every backlogged partition
+gains ``weight * 256`` and ``R`` drops by ``L``. With the weights 4, 1, 2, 4, 8, 1,
+2, 4 a round is 6,656 engine cycles, which the engines deliver in 1,664 cycles.
+
+The clamp to ``L`` keeps a shrinking backlog from releasing a burst of rounds that
+were timed for a larger one. Credit is kept by backlog rather than by a ready buffer
+because a busy partition spends most of its time without one. With two buffers and
+about 3,000 cycles from read issue to load end, its buffers are ready for only a few
+hundred cycles of each read.
+
+Earlier versions replenished when no partition with a ready buffer had a positive
+rank. That made the round length depend on bookings and on which partitions happened
+to wait, so a light partition could wait two rounds of about 7,000 cycles for its
+next decode. At the earlier quantum of 16,384 one round was also longer than the
+measurement window.
+
+Credited and uncredited decodes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A partition whose rank is above zero at the sample has credit, and every decode it is
+granted in that slot is charged in full when it ends. A partition without credit may
+still take an engine that no partition with credit requests, because its values are
+lower, but two limits apply.
+
+* A buffer whose booked cost is above 8,192 cycles (a long decode, for example a soft
+  decode with a limit of 25 or more) is not offered until its partition has credit.
+  The ready verdict records this when it enters the table, from the partition's limits
+  at that time.
+* A decode granted without credit is charged only down to zero,
+  ``D = max(D - cycles, min(D, 0))``. It neither adds debt nor removes debt that was
+  already there.
+
+The second limit lets a partition use engines that would otherwise idle, such as
+engines in its mask that no other partition may use, without paying for them later.
+When such decodes ran the partition into debt, it was starved while it paid the debt
+back after the others returned. The first limit keeps the soft decodes of a partition
+in trouble, which hold an engine for about 18,000 cycles each, inside its credit.
+
+Long decodes and the spare input half
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The matcher keeps, per engine, the loads it committed whose usage report has not yet
+arrived (at most two, oldest first), each marked long or short and credited or not.
+An engine whose oldest such load is long counts as not free, even when
+``engine_free_i`` is high. Its spare input half stays empty until the long decode
+ends, and the engine then idles for one load (about 160 cycles). Without this rule a
+short decode granted into that half would wait behind the long one for up to 18,000
+cycles, and its partition would lose that much of its share in the window.
 
 Requests and values
 ~~~~~~~~~~~~~~~~~~~
 
-Channel ``i`` requests engine ``j`` when it holds a ready buffer whose partition has
-bit ``j`` set in its engine mask and engine ``j`` is free. An engine is free when its
-``engine_free_i`` is high and no load command for it was committed in an earlier slot
-whose load has not started. An engine granted in one slot is therefore never free in
-the next slot. The value of a request is the highest rank among the partitions of
-channel ``i``'s ready buffers that may use engine ``j``.
+A ready buffer is offered when its partition has credit or the buffer is not long.
+Channel ``i`` requests engine ``j`` when it holds an offered buffer whose partition
+has bit ``j`` set in its engine mask and engine ``j`` is free. An engine is free when
+its ``engine_free_i`` is high, no load command for it was committed in an earlier slot
+whose load has not started, and its oldest outstanding load is not long. An engine
+granted in one slot is therefore never free in the next slot.
+
+The value of a partition is ``(D - floor(B / 2)) >>> s``, where ``s`` is 3 for weights
+8 to 15, 2 for 4 to 7, 1 for 2 and 3, and 0 otherwise. The value of a request is the
+highest value among the partitions of channel ``i``'s offered buffers that may use
+engine ``j``. The shift by the leading power of two of the weight compares partitions
+in rounds of credit rather than in cycles, so that a light partition with credit is
+not held back behind a heavy one that holds more cycles of it. Half of each booking is
+counted because a booked decode usually uses a fraction of its booked cost.
 
 Grant
 ~~~~~
@@ -99,16 +154,17 @@ Accept and buffer choice
 
 Every channel holding at least one grant accepts the engine with the highest value.
 Ties go to the first in engine order from ``start mod 4``. The channel then considers
-its ready buffers that may use the accepted engine, picks the partition with the
-highest rank among them (ties go to the first partition in order from ``start``) and
-sends that partition's oldest buffer, which is the one whose verdict arrived first.
+its offered buffers that may use the accepted engine, picks the partition with the
+highest value among them (ties go to the first partition in order from ``start``) and
+sends that partition's oldest offered buffer, which is the one whose verdict arrived
+first.
 
 Commit
 ~~~~~~
 
-For every accepted pair the partition's bookings grow by the decode's maximum cost and
-a load command is sent. The buffer leaves the ready set. Load commands of one slot
-leave in channel order.
+For every accepted pair the partition's bookings grow by the decode's maximum cost, the
+engine records the load, and a load command is sent. The buffer leaves the ready set.
+Load commands of one slot leave in channel order.
 
 .. list-table:: Iteration limit and booked cost of a load
    :header-rows: 1
@@ -139,7 +195,8 @@ Deficits and bookings
      - Behaviour
    * - ``D``
      - signed, 20 bits
-     - Reset to 0. Additions saturate at 524,287. Subtractions stop at -16,384.
+     - Reset to 0. Additions saturate at 524,287. Subtractions stop at -82,176, which
+       the rules never reach.
    * - ``B``
      - unsigned, 18 bits
      - Reset to 0. Grows at commit, shrinks at the usage report. Never below zero.
@@ -149,12 +206,18 @@ Deficits and bookings
 
 An engine sends a usage report when a decode stops. It carries the partition, the
 iteration limit of the job and the engine cycles from decode start to decode end. The
-report takes the booked cost back out of ``B`` and charges the cycles actually used to
-``D``: ``D = max(D - cycles, -16,384)``. Booking the full cost at the grant matters
-because a grant fills an engine's spare input half long before the decode starts, and a
-partition must not collect further grants on credit it has already spent. The floor
-forgives debt that a partition ran up on engines that no other partition could use,
-so that it is not starved later.
+report takes the booked cost back out of ``B`` at once. Its cycles are charged to
+``D`` in the next cycle, first the sum over credited decodes,
+``D = max(D - cycles, -82,176)``, then the sum over uncredited ones,
+``D = max(D - cycles, min(D, 0))``. Booking the full cost at the grant matters because
+a grant fills an engine's spare input half long before the decode starts, and a
+partition must not collect further grants on credit it has already spent.
+
+The floor is four times the largest booked cost, ``4 * (64 * 320 + 64)``. A partition
+is granted a credited decode only while ``D > B``, and ``B`` covers every decode it has
+in flight, so at most the decodes of one slot (four, each at most 20,544 cycles) can
+take ``D`` below zero before it has credit again. The floor is therefore a guard, and
+the assertion ``FloorNeverReached`` in ``pgh_match`` checks that no charge reaches it.
 
 The engine-cycle counters (``ENGINE_CYCLES[p]``) are kept apart from the deficits.
 Every cycle, each counter adds the number of engines whose busy output names its

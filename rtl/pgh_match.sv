@@ -130,6 +130,8 @@ module pgh_match
 
   rank_t [NumPartitions-1:0] rank_snapshot_d;
   rank_t [NumPartitions-1:0] rank_snapshot_q;
+  rank_t [NumPartitions-1:0] estimate_snapshot_d;
+  rank_t [NumPartitions-1:0] estimate_snapshot_q;
   logic signed [Channels-1:0][Engines-1:0][RankWidth-1:0] value_d;
   logic signed [Channels-1:0][Engines-1:0][RankWidth-1:0] value_q;
   logic [NumPartitions-1:0][SumWidth-1:0] usage_cycles_d;
@@ -260,18 +262,21 @@ module pgh_match
       if (sample && backlog[p] && replenish) deficit_next = deficit_credited[p];
       deficit_d[p] = deficit_t'(deficit_next);
       rank_snapshot_d[p] = rank_t'(deficit_next - booking_used[p]);
+      estimate_snapshot_d[p] = rank_t'(deficit_next - (booking_used[p] >>> 1));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rank_snapshot_q <= '0;
+      estimate_snapshot_q <= '0;
     end else if (sample) begin
       rank_snapshot_q <= rank_snapshot_d;
+      estimate_snapshot_q <= estimate_snapshot_d;
     end
   end
 
-  // Scale each rank down by the leading power of two of its weight
+  // Count half of each booking and scale down by the leading power of two of the weight
   logic [NumPartitions-1:0] positive;
   rank_t [NumPartitions-1:0] priority_value;
 
@@ -282,7 +287,7 @@ module pgh_match
       weight_high = config_i[p].weight[WeightWidth-1:1];
       shift = weight_high[3] ? 2'd3 : weight_high[2] ? 2'd2 : weight_high[1] ? 2'd1 : 2'd0;
       positive[p] = !rank_snapshot_q[p][RankWidth-1] && (rank_snapshot_q[p] != '0);
-      priority_value[p] = $signed(rank_snapshot_q[p]) >>> shift;
+      priority_value[p] = $signed(estimate_snapshot_q[p]) >>> shift;
     end
   end
 

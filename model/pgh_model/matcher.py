@@ -226,7 +226,7 @@ class SlotMatcher:
         return self.deficit[p] - self.booking[p]
 
     def value(self, p):
-        return self.rank(p) >> weight_shift(self.settings[p].weight)
+        return (self.deficit[p] - (self.booking[p] >> 1)) >> weight_shift(self.settings[p].weight)
 
     def _allowed(self, buffer):
         return self.rank(buffer.partition) > 0 or not buffer.long

@@ -243,6 +243,99 @@ both paths are assertion failures. Because the reserves add up to at most 16, th
 buffers always cover every outstanding reserve, so a partition below its reserve is
 refused only by its own quota.
 
+Isolation measurement
+---------------------
+
+The isolation target is judged on engine cycles. The share of partition ``p`` in a
+window is
+
+``share[p] = E[p] / ((w[p] / W) * E)``
+
+where ``E[p]`` is the growth of ``ENGINE_CYCLES[p]`` over the window, ``E`` is the
+growth summed over every partition, ``w[p]`` is the weight of ``p`` and ``W`` sums the
+weights of the partitions that are backlogged in the window. Windows are 100,000 cycles
+long. The first starts 50,000 cycles after the first doorbell, and a new one starts
+every 10,000 cycles after that. A run must judge at least ten windows.
+
+A partition counts as backlogged in a window when it is backlogged (as defined under
+Decision slot) in every cycle of the window and keeps one weight throughout. A window
+in which some partition is backlogged for only part of the time, or changes weight,
+is printed but not judged. The target is met when, in every judged window, every
+backlogged partition except the one forced into soft decode reaches at least 95%.
+
+The target is judged with quotas and reserves sized by weight as the buffer supply
+rule gives them. A run with other settings (for example every quota at 4 and every
+reserve at 2) is printed as a figure and does not judge the target.
+
+System model
+~~~~~~~~~~~~
+
+``model/pgh_model/schedule.py`` runs the matcher model of this chapter inside a model
+of the channels, the buffer quotas, the engines and the ladder, slot by slot, and
+measures the shares as above. ``model/simulate_isolation.py`` runs the scenarios of
+the isolation target, each with seeds 1 to 3 and 20 windows, and takes about five
+seconds per run. Partition 0 reads a dead die with weight 4, one hard step at limit 8
+and a soft step at limit 60, and partitions 1 to 7 read good dies at a hard limit of
+20. The model uses these figures.
+
+.. list-table:: System model settings
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Item
+     - Value
+   * - Sense, transfer per sense
+     - 1,600 and 1,184 cycles, three senses for a soft read
+   * - Reads outstanding per channel
+     - 2, issued round-robin among partitions that can reserve
+   * - Buffer held
+     - from read issue to load end (about 3,000 cycles)
+   * - Engine load
+     - 148 cycles after the slot
+   * - Hard decode on a good die
+     - 3, 4 or 5 iterations (mean 3.84) of 304 cycles, plus 40
+   * - Contexts
+     - 4 for partition 0, 16 for the others
+   * - Quotas and reserves
+     - reserve ``max(1, ceil(4 * w / W_all * 3,600 / 1,200))``, quota one more
+
+.. list-table:: Lowest share of a judged partition over seeds 1 to 3 (python3 model/simulate_isolation.py)
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Scenario
+     - Lowest share
+     - Where
+   * - Weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7
+     - 94.2%
+     - partition 6 (weight 2), seed 3, window 16
+   * - All weights 4
+     - 95.9%
+     - partition 6, seed 2, window 0
+   * - Partition 0 on engines 0 and 1 only
+     - 92.6%
+     - partitions 1, 5 and 6, windows 14 to 17
+   * - Partition 4 idle from cycle 200,000 to 350,000
+     - 75.0%
+     - partition 4 (weight 8), seed 2, window 30 (first window after its return)
+   * - Weights and quotas of partitions 4 and 5 swapped at cycle 200,000
+     - 91.8%
+     - partition 5 (weight 8 after the swap), seed 1, window 24
+   * - Every quota 4 and every reserve 2 (figure only)
+     - 56.2%
+     - partition 4 (weight 8), seed 1, window 7
+
+The model therefore misses the target in every scenario but the equal-weight one. The
+remaining shortfall of the weighted runs comes from partitions of weight 1 and 2.
+Their share in a window is about 15,000 and 30,000 engine cycles, so one hard decode
+of about 1,250 cycles started just inside or just outside a window moves the share by
+4 to 8%. With the old rules the same model gives 82.1% in the weighted run.
+
+After an idle spell, partition 4 needs about 70,000 cycles to reach its share. While it
+was away, the partitions whose buffers could not feed their larger share kept the
+credit they could not spend, and they spend it once partition 4 returns. Capping that
+credit at 4 to 64 rounds did not help in the model, and the cap is not built.
+
 Measured matching quality
 -------------------------
 
@@ -271,14 +364,14 @@ rules are exercised. The model gives the following figures.
 
 Each figure is over 100,000 matrices (``judge_matching.py --figures 100000``). The
 vector file of the matcher unit test, with 56 directed and 100,000 random cases,
-reaches 99.984% (16 misses). As a check of the model, a single iteration with random
+reaches 99.990% (10 misses). As a check of the model, a single iteration with random
 grant and accept and no passing matches 0.683 of the ports at N = 4 and 0.656 at
 N = 8, against 1 - (1 - 1/N)^N = 0.684 and 0.656.
 
 Test vectors
 ------------
 
-``model/write_match_vectors.py`` writes three files into ``build/match`` (``--out``
+``model/write_match_vectors.py`` writes four files into ``build/match`` (``--out``
 changes the folder). ``--count`` sets the number of random decision cases (CI uses
 100,000, which takes about 10 seconds).
 
@@ -297,8 +390,8 @@ maximum-size fraction of the RTL's own results with the first 20 misses as matri
 and ends with ``N passed, M failed``. It exits nonzero when a check fails or the
 fraction is below 0.98. ``--model`` judges the model's column instead.
 
-``match_slot_cases.txt`` and ``match_slot_asymmetric_cases.txt`` drive the whole
-matcher slot by slot. Lines are read in this order.
+``match_slot_cases.txt``, ``match_slot_asymmetric_cases.txt`` and
+``match_slot_rules_cases.txt`` drive the whole matcher slot by slot. Lines are read in this order.
 
 .. list-table:: Slot file lines
    :header-rows: 1
@@ -307,7 +400,8 @@ matcher slot by slot. Lines are read in this order.
    * - Line
      - Meaning
    * - ``config <p> <mask hex> <weight> <hard_limit> <soft_limit>``
-     - Settings of partition ``p``, 8 lines before the first slot
+     - Settings of partition ``p``, 8 lines before the first slot. A line between
+       slots takes effect when the next slot samples
    * - ``slot <k> <engine_free hex> <in_flight hex>``
      - Start of slot ``k`` and the ``engine_free_i`` and ``in_flight_i`` values it
        samples
@@ -329,4 +423,15 @@ middle half, and idle stretches in which every engine frees up and every partiti
 that holds no buffer drops out of the backlog. It must see replenishes, lost credit,
 and credit kept or granted without a ready buffer. The asymmetric run (20,000 slots)
 keeps partition 0 (weight 15, engine 0 only) and partition 1 (weight 1, all engines)
-backlogged, so partition 1's deficit sits on the floor for most of the run.
+backlogged, so partition 1 runs on engines 1 to 3 without credit and partition 0's
+deficit saturates.
+
+The rules run (16,000 slots) first keeps partition 2 (weight 15) in flight without a
+ready buffer until its deficit saturates, while partition 3 (weight 1) takes every
+engine without credit. In its last quarter a weight change gives partition 2 weight 2
+and partition 3 weight 8, partition 0 sends soft decodes at limit 60, partition 5
+sends decodes at limit 28, and partitions 4 to 7 switch between idle and backlogged.
+It must see replenishes, lost credit, a saturated deficit, the weight change, an
+engine held behind a long decode, long decodes held back for credit and grants
+without credit. The debt floor cannot be reached by these rules, so no run sees it,
+and the assertion ``FloorNeverReached`` checks every charge instead.

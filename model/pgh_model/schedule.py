@@ -8,7 +8,7 @@ import numpy as np
 
 from .matcher import DECISION_PERIOD, NUM_ENGINES, STEP_RAW, STEP_SOFT, PartitionSettings, \
     SlotMatcher
-from .quota import NUM_BUFFERS, BufferPool, Release
+from .quota import BufferPool, Release
 
 NUM_CHANNELS = 8
 NUM_PARTITIONS = 8
@@ -73,7 +73,6 @@ class Context:
 class Engine:
     def __init__(self):
         self.decoding = None
-        self.decode_end = 0
         self.loading = False
         self.waiting = deque()
 
@@ -142,6 +141,7 @@ class System:
                 self.transfer(c, context, self.pool.reserve_buffer(chosen),
                               self.cycle + senses * SENSE_CYCLES)
 
+    # Queue the transfer behind the channel's previous one
     def transfer(self, c, context, buffer, sensed):
         senses = SOFT_SENSES if context.step == STEP_SOFT else 1
         start = max(sensed, self.bus_free[c])
@@ -171,7 +171,6 @@ class System:
         context, limit = engine.waiting.popleft()
         cycles = self.decode_cycles(context, limit)
         engine.decoding = (context, limit, cycles)
-        engine.decode_end = self.cycle + cycles
         self.count_busy(context.partition, self.cycle, self.cycle + cycles)
         self.post(self.cycle + cycles, "decoded", e)
 
@@ -210,6 +209,7 @@ class System:
         else:
             self.post(self.cycle + RETIRE_CYCLES, "retired", p)
 
+    # Start and end idle spells and weight changes
     def apply_changes(self):
         for change in self.scenario.changes:
             p = change.partition
@@ -269,12 +269,12 @@ class System:
             self.cycle += DECISION_PERIOD
 
     # Weighted shares per window
-    def windows(self, count=None):
+    def windows(self):
         results = []
         k = 0
         while True:
             first = WARMUP + k * WINDOW_STEP
-            if first + WINDOW > self.cycle or (count is not None and k >= count):
+            if first + WINDOW > self.cycle:
                 break
             bins = range(first // BIN, (first + WINDOW) // BIN)
             busy = [sum(self.busy_bins.get(b, [0] * NUM_PARTITIONS)[p] for b in bins)

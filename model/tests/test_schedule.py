@@ -1,0 +1,65 @@
+# System scheduling model checks
+
+from pgh_model.schedule import (
+    BIN,
+    NUM_PARTITIONS,
+    WARMUP,
+    WINDOW,
+    PartitionSetup,
+    Scenario,
+    System,
+    lowest_shares,
+    simulate,
+)
+
+
+def synthetic(busy, weights, idle_partition=None):
+    system = System(Scenario("synthetic", [PartitionSetup(weight=w) for w in weights]))
+    bins = range(WARMUP // BIN, (WARMUP + WINDOW) // BIN)
+    for b in bins:
+        system.busy_bins[b] = [cycles // len(bins) for cycles in busy]
+        system.idle_bins[b] = [False] * NUM_PARTITIONS
+        system.weight_bins[b] = [{w} if w else set() for w in weights]
+    if idle_partition is not None:
+        system.idle_bins[bins[3]][idle_partition] = True
+    system.cycle = WARMUP + WINDOW
+    return system.windows()
+
+
+def test_share_arithmetic():
+    # Partition 7 is never backlogged, so its weight stays out of W
+    weights = [4, 1, 2, 4, 8, 1, 2, 0]
+    busy = [60000, 20000, 30000, 60000, 110000, 10000, 30000, 0]
+    (k, first, counted, shares), = synthetic(busy, weights)
+    assert (k, first, counted) == (0, WARMUP, busy)
+    total = sum(busy)
+    for p in range(7):
+        assert abs(shares[p] - busy[p] / (weights[p] / 22 * total)) < 1e-12
+    assert 7 not in shares
+    assert abs(shares[1] - 20000 / (total / 22)) < 1e-12
+
+
+def test_partly_backlogged_window_not_judged():
+    weights = [4, 1, 2, 4, 8, 1, 2, 4]
+    (_, _, _, shares), = synthetic([10000] * 8, weights, idle_partition=4)
+    assert shares is None
+
+
+def test_weighted_run_adds_up():
+    scenario = Scenario("weighted", [
+        PartitionSetup(weight=w, quota=r + 1, reserve=r, contexts=4 if p == 0 else 16,
+                       hard_limit=8 if p == 0 else 20, dead=p == 0, retries=0)
+        for p, (w, r) in enumerate(zip([4, 1, 2, 4, 8, 1, 2, 4], [2, 1, 1, 2, 4, 1, 1, 2]))],
+        windows=10)
+    system, results = simulate(scenario)
+    judged = [r for r in results if r[3] is not None]
+    assert len(judged) == 10
+
+    # The weighted shares of one window always sum to the weight of the backlog
+    for _, _, busy, shares in judged:
+        total = sum(scenario.partitions[p].weight * shares[p] for p in shares)
+        assert abs(total - 26) < 1e-9
+        assert busy[0] > 0
+    lowest = lowest_shares(results)
+    print(" ".join(f"{p}: {100 * share:.1f}% (window {k})" for p, (share, k) in lowest.items()))
+    assert set(lowest) == set(range(1, NUM_PARTITIONS))

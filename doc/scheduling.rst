@@ -6,9 +6,10 @@ the four LDPC engines. Every 12 cycles it runs one decision slot. A slot is a si
 request-grant-accept iteration followed by up to eight steps of grant passing around
 the ring of eight channels, after the scheme in "A fast scheduling scheme for
 hundred-percent-throughput input-buffered ATM switch", section 5.1. Each partition
-carries a deficit counter and a booking counter, and their difference (the rank)
-decides which channel an engine grants and which buffer a channel sends. The buffer
-unit (``pgh_llr``) limits how many buffers each partition holds.
+carries a deficit counter and a booking counter. Their difference (the rank) decides
+whether the partition has credit, and a value formed from both decides which channel
+an engine grants and which buffer a channel sends. The buffer unit (``pgh_llr``)
+limits how many buffers each partition holds.
 
 The model in ``model/pgh_model/matcher.py`` and ``model/pgh_model/quota.py`` follows
 this chapter exactly, and the RTL must match it bit for bit.

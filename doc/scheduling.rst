@@ -332,6 +332,12 @@ Their share in a window is about 15,000 and 30,000 engine cycles, so one hard de
 of about 1,250 cycles started just inside or just outside a window moves the share by
 4 to 8%. With the old rules the same model gives 82.1% in the weighted run.
 
+At the top level, ``make isolation-weighted`` (quotas 2, 2, 3, 4, 6, 2, 3, 4, reserves
+1, 1, 1, 2, 4, 1, 1, 2, partition 0 through seven retries, four windows 100,000 cycles
+apart) gives a lowest share of 92.4% (partition 1, second window) with these rules,
+where the earlier rules gave 80.5%. Partition 0 takes 96.2% to 110.8% of its share,
+and ``make throughput`` still gives 58.4 and 57.8 bits per cycle.
+
 After an idle spell, partition 4 needs about 70,000 cycles to reach its share. While it
 was away, the partitions whose buffers could not feed their larger share kept the
 credit they could not spend, and they spend it once partition 4 returns. Capping that

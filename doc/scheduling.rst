@@ -330,7 +330,8 @@ The model therefore misses the target in every scenario but the equal-weight one
 remaining shortfall of the weighted runs comes from partitions of weight 1 and 2.
 Their share in a window is about 15,000 and 30,000 engine cycles, so one hard decode
 of about 1,250 cycles started just inside or just outside a window moves the share by
-4 to 8%. With the old rules the same model gives 82.1% in the weighted run.
+4 to 8%. With the earlier rules (quantum 16,384, replenish when no waiting partition
+had credit, floor at one quantum) the same model gives 45.2% in the weighted run.
 
 At the top level, ``make isolation-weighted`` (quotas 2, 2, 3, 4, 6, 2, 3, 4, reserves
 1, 1, 1, 2, 4, 1, 1, 2, partition 0 through seven retries, four windows 100,000 cycles

@@ -6,9 +6,10 @@ the four LDPC engines. Every 12 cycles it runs one decision slot. A slot is a si
 request-grant-accept iteration followed by up to eight steps of grant passing around
 the ring of eight channels, after the scheme in "A fast scheduling scheme for
 hundred-percent-throughput input-buffered ATM switch", section 5.1. Each partition
-carries a deficit counter and a booking counter, and their difference (the rank)
-decides which channel an engine grants and which buffer a channel sends. The buffer
-unit (``pgh_llr``) limits how many buffers each partition holds.
+carries a deficit counter and a booking counter. Their difference (the rank) decides
+whether the partition has credit, and a value formed from both decides which channel
+an engine grants and which buffer a channel sends. The buffer unit (``pgh_llr``)
+limits how many buffers each partition holds.
 
 The model in ``model/pgh_model/matcher.py`` and ``model/pgh_model/quota.py`` follows
 this chapter exactly, and the RTL must match it bit for bit.
@@ -23,38 +24,93 @@ backlogged when it has a ready buffer or its ``in_flight_i`` bit is set, which t
 ladder asserts while the partition has a host context between admission and
 retirement or its patrol context is busy. A slot runs these steps in order.
 
-1. Every partition that is not backlogged loses its credit: ``D = min(D, 0)``.
-2. When some partition has a ready buffer and none of those partitions has a rank
-   above zero, every backlogged partition gains ``weight * 16,384`` (saturating).
-3. Requests and values are formed.
-4. Every engine grants one requesting channel.
-5. Surplus grants are passed for up to eight steps.
-6. Every channel holding a grant accepts one and picks the buffer to send.
-7. Accepted pairs are committed and sent to the buffer unit as ``load_command_t``.
+1. Usage reports are charged (see Deficits and bookings).
+2. Every partition that is not backlogged loses its credit: ``D = min(D, 0)``.
+3. The round clock advances, and at the end of a round every backlogged partition
+   gains ``weight * 256`` (saturating).
+4. Requests and values are formed.
+5. Every engine grants one requesting channel.
+6. Surplus grants are passed for up to eight steps.
+7. Every channel holding a grant accepts one and picks the buffer to send.
+8. Accepted pairs are committed and sent to the buffer unit as ``load_command_t``.
 
 Ready verdicts and usage reports that arrive before a slot samples are part of that
-slot, and ``in_flight_i`` is sampled with them. Ranks used in steps 3 to 6 are those
-after steps 1 and 2.
+slot, and ``in_flight_i`` is sampled with them. Ranks used in steps 4 to 7 are those
+after steps 1 to 3.
 
-Credit is kept and granted by backlog rather than by a ready buffer because a busy
-partition spends most of its time without one. With two buffers and about 3,000 cycles
-from read issue to load end, its buffers are ready for only a few hundred cycles of
-each read. If credit went only to partitions with a ready buffer at that instant, a
-partition whose buffers are always waiting (for example one in soft decode) would
-collect nearly every replenish and the weights of the others would have no effect.
-Only partitions with a ready buffer decide when the replenish happens, so a backlogged
-partition that cannot read (for example behind a full completion ring) does not hold
-up the others. Its credit grows up to the saturation limit in the meantime.
+Round clock
+~~~~~~~~~~~
+
+Credit is handed out at the rate at which the engines deliver cycles, so that a
+partition's credit tracks the share it is owed in real time. The round clock ``R``
+is 0 after reset. At every slot the matcher forms ``L = 256 * W``, where ``W`` sums the
+weights of the backlogged partitions, and sets ``R = min(R, L) + 48`` (four engines
+times 12 cycles). When ``W`` is not zero and ``R >= L``, every backlogged partition
+gains ``weight * 256`` and ``R`` drops by ``L``. With the weights 4, 1, 2, 4, 8, 1,
+2, 4 a round is 6,656 engine cycles, which the engines deliver in 1,664 cycles.
+
+The clamp to ``L`` keeps a shrinking backlog from releasing a burst of rounds that
+were timed for a larger one. Credit is kept by backlog rather than by a ready buffer
+because a busy partition spends most of its time without one. With two buffers and
+about 3,000 cycles from read issue to load end, its buffers are ready for only a few
+hundred cycles of each read.
+
+Earlier versions replenished when no partition with a ready buffer had a positive
+rank. That made the round length depend on bookings and on which partitions happened
+to wait, so a light partition could wait two rounds of about 7,000 cycles for its
+next decode. At the earlier quantum of 16,384 one round was also longer than the
+measurement window.
+
+Credited and uncredited decodes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A partition whose rank is above zero at the sample has credit, and every decode it is
+granted in that slot is charged in full when it ends. A partition without credit may
+still take an engine that no partition with credit requests, because its values are
+lower, but two limits apply.
+
+* A buffer whose booked cost is above 8,192 cycles (a long decode, for example a soft
+  decode with a limit of 25 or more) is not offered until its partition has credit.
+  The ready verdict records this when it enters the table, from the partition's limits
+  at that time.
+* A decode granted without credit is charged only down to zero,
+  ``D = max(D - cycles, min(D, 0))``. It neither adds debt nor removes debt that was
+  already there.
+
+The second limit lets a partition use engines that would otherwise idle, such as
+engines in its mask that no other partition may use, without paying for them later.
+When such decodes ran the partition into debt, it was starved while it paid the debt
+back after the others returned. The first limit keeps the soft decodes of a partition
+in trouble, which hold an engine for about 18,000 cycles each, inside its credit.
+
+Long decodes and the spare input half
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The matcher keeps, per engine, the loads it committed whose usage report has not yet
+arrived (at most two, oldest first), each marked long or short and credited or not.
+An engine whose oldest such load is long counts as not free, even when
+``engine_free_i`` is high. Its spare input half stays empty until the long decode
+ends, and the engine then idles for one load (about 160 cycles). Without this rule a
+short decode granted into that half would wait behind the long one for up to 18,000
+cycles, and its partition would lose that much of its share in the window.
 
 Requests and values
 ~~~~~~~~~~~~~~~~~~~
 
-Channel ``i`` requests engine ``j`` when it holds a ready buffer whose partition has
-bit ``j`` set in its engine mask and engine ``j`` is free. An engine is free when its
-``engine_free_i`` is high and no load command for it was committed in an earlier slot
-whose load has not started. An engine granted in one slot is therefore never free in
-the next slot. The value of a request is the highest rank among the partitions of
-channel ``i``'s ready buffers that may use engine ``j``.
+A ready buffer is offered when its partition has credit or the buffer is not long.
+Channel ``i`` requests engine ``j`` when it holds an offered buffer whose partition
+has bit ``j`` set in its engine mask and engine ``j`` is free. An engine is free when
+its ``engine_free_i`` is high, no load command for it was committed in an earlier slot
+whose load has not started, and its oldest outstanding load is not long. An engine
+granted in one slot is therefore never free in the next slot.
+
+The value of a partition is ``(D - floor(B / 2)) >>> s``, where ``s`` is 3 for weights
+8 to 15, 2 for 4 to 7, 1 for 2 and 3, and 0 otherwise. The value of a request is the
+highest value among the partitions of channel ``i``'s offered buffers that may use
+engine ``j``. The shift by the leading power of two of the weight compares partitions
+in rounds of credit rather than in cycles, so that a light partition with credit is
+not held back behind a heavy one that holds more cycles of it. Half of each booking is
+counted because a booked decode usually uses a fraction of its booked cost.
 
 Grant
 ~~~~~
@@ -99,16 +155,17 @@ Accept and buffer choice
 
 Every channel holding at least one grant accepts the engine with the highest value.
 Ties go to the first in engine order from ``start mod 4``. The channel then considers
-its ready buffers that may use the accepted engine, picks the partition with the
-highest rank among them (ties go to the first partition in order from ``start``) and
-sends that partition's oldest buffer, which is the one whose verdict arrived first.
+its offered buffers that may use the accepted engine, picks the partition with the
+highest value among them (ties go to the first partition in order from ``start``) and
+sends that partition's oldest offered buffer, which is the one whose verdict arrived
+first.
 
 Commit
 ~~~~~~
 
-For every accepted pair the partition's bookings grow by the decode's maximum cost and
-a load command is sent. The buffer leaves the ready set. Load commands of one slot
-leave in channel order.
+For every accepted pair the partition's bookings grow by the decode's maximum cost, the
+engine records the load, and a load command is sent. The buffer leaves the ready set.
+Load commands of one slot leave in channel order.
 
 .. list-table:: Iteration limit and booked cost of a load
    :header-rows: 1
@@ -139,7 +196,8 @@ Deficits and bookings
      - Behaviour
    * - ``D``
      - signed, 20 bits
-     - Reset to 0. Additions saturate at 524,287. Subtractions stop at -16,384.
+     - Reset to 0. Additions saturate at 524,287. Subtractions stop at -82,176, which
+       the rules never reach.
    * - ``B``
      - unsigned, 18 bits
      - Reset to 0. Grows at commit, shrinks at the usage report. Never below zero.
@@ -149,12 +207,18 @@ Deficits and bookings
 
 An engine sends a usage report when a decode stops. It carries the partition, the
 iteration limit of the job and the engine cycles from decode start to decode end. The
-report takes the booked cost back out of ``B`` and charges the cycles actually used to
-``D``: ``D = max(D - cycles, -16,384)``. Booking the full cost at the grant matters
-because a grant fills an engine's spare input half long before the decode starts, and a
-partition must not collect further grants on credit it has already spent. The floor
-forgives debt that a partition ran up on engines that no other partition could use,
-so that it is not starved later.
+report takes the booked cost back out of ``B`` at once. Its cycles are charged to
+``D`` in the next cycle, first the sum over credited decodes,
+``D = max(D - cycles, -82,176)``, then the sum over uncredited ones,
+``D = max(D - cycles, min(D, 0))``. Booking the full cost at the grant matters because
+a grant fills an engine's spare input half long before the decode starts, and a
+partition must not collect further grants on credit it has already spent.
+
+The floor is four times the largest booked cost, ``4 * (64 * 320 + 64)``. A partition
+is granted a credited decode only while ``D > B``, and ``B`` covers every decode it has
+in flight, so at most the decodes of one slot (four, each at most 20,544 cycles) can
+take ``D`` below zero before it has credit again. The floor is therefore a guard, and
+the assertion ``FloorNeverReached`` in ``pgh_match`` checks that no charge reaches it.
 
 The engine-cycle counters (``ENGINE_CYCLES[p]``) are kept apart from the deficits.
 Every cycle, each counter adds the number of engines whose busy output names its
@@ -179,6 +243,106 @@ verdict from the ladder. A release of a free buffer, a second release and a rele
 both paths are assertion failures. Because the reserves add up to at most 16, the free
 buffers always cover every outstanding reserve, so a partition below its reserve is
 refused only by its own quota.
+
+Isolation measurement
+---------------------
+
+The isolation target is judged on engine cycles. The share of partition ``p`` in a
+window is
+
+``share[p] = E[p] / ((w[p] / W) * E)``
+
+where ``E[p]`` is the growth of ``ENGINE_CYCLES[p]`` over the window, ``E`` is the
+growth summed over every partition, ``w[p]`` is the weight of ``p`` and ``W`` sums the
+weights of the partitions that are backlogged in the window. Windows are 100,000 cycles
+long. The first starts 50,000 cycles after the first doorbell, and a new one starts
+every 10,000 cycles after that. A run must judge at least ten windows.
+
+A partition counts as backlogged in a window when it is backlogged (as defined under
+Decision slot) in every cycle of the window and keeps one weight throughout. A window
+in which some partition is backlogged for only part of the time, or changes weight,
+is printed but not judged. The target is met when, in every judged window, every
+backlogged partition except the one forced into soft decode reaches at least 95%.
+
+The target is judged with quotas and reserves sized by weight as the buffer supply
+rule gives them. A run with other settings (for example every quota at 4 and every
+reserve at 2) is printed as a figure and does not judge the target.
+
+System model
+~~~~~~~~~~~~
+
+``model/pgh_model/schedule.py`` runs the matcher model of this chapter inside a model
+of the channels, the buffer quotas, the engines and the ladder, slot by slot, and
+measures the shares as above. ``model/simulate_isolation.py`` runs the scenarios of
+the isolation target, each with seeds 1 to 3 and 20 windows, and takes about five
+seconds per run. Partition 0 reads a dead die with weight 4, one hard step at limit 8
+and a soft step at limit 60, and partitions 1 to 7 read good dies at a hard limit of
+20. The model uses these figures.
+
+.. list-table:: System model settings
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Item
+     - Value
+   * - Sense, transfer per sense
+     - 1,600 and 1,184 cycles, three senses for a soft read
+   * - Reads outstanding per channel
+     - 2, issued round-robin among partitions that can reserve
+   * - Buffer held
+     - from read issue to load end (about 3,000 cycles)
+   * - Engine load
+     - 148 cycles after the slot
+   * - Hard decode on a good die
+     - 3, 4 or 5 iterations (mean 3.84) of 304 cycles, plus 40
+   * - Contexts
+     - 4 for partition 0, 16 for the others
+   * - Quotas and reserves
+     - reserve ``max(1, ceil(4 * w / W_all * 3,600 / 1,200))``, quota one more
+
+.. list-table:: Lowest share of a judged partition over seeds 1 to 3 (python3 model/simulate_isolation.py)
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Scenario
+     - Lowest share
+     - Where
+   * - Weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7
+     - 94.2%
+     - partition 6 (weight 2), seed 3, window 16
+   * - All weights 4
+     - 95.9%
+     - partition 6, seed 2, window 0
+   * - Partition 0 on engines 0 and 1 only
+     - 92.6%
+     - partitions 1, 5 and 6, windows 14 to 17
+   * - Partition 4 idle from cycle 200,000 to 350,000
+     - 75.0%
+     - partition 4 (weight 8), seed 2, window 30 (first window after its return)
+   * - Weights and quotas of partitions 4 and 5 swapped at cycle 200,000
+     - 91.8%
+     - partition 5 (weight 8 after the swap), seed 1, window 24
+   * - Every quota 4 and every reserve 2 (figure only)
+     - 56.2%
+     - partition 4 (weight 8), seed 1, window 7
+
+The model therefore misses the target in every scenario but the equal-weight one. The
+remaining shortfall of the weighted runs comes from partitions of weight 1 and 2.
+Their share in a window is about 15,000 and 30,000 engine cycles, so one hard decode
+of about 1,250 cycles started just inside or just outside a window moves the share by
+4 to 8%. With the earlier rules (quantum 16,384, replenish when no waiting partition
+had credit, floor at one quantum) the same model gives 45.2% in the weighted run.
+
+At the top level, ``make isolation-weighted`` (quotas 2, 2, 3, 4, 6, 2, 3, 4, reserves
+1, 1, 1, 2, 4, 1, 1, 2, partition 0 through seven retries, four windows 100,000 cycles
+apart) gives a lowest share of 92.4% (partition 1, second window) with these rules,
+where the earlier rules gave 80.5%. Partition 0 takes 96.2% to 110.8% of its share,
+and ``make throughput`` still gives 58.4 and 57.8 bits per cycle.
+
+After an idle spell, partition 4 needs about 70,000 cycles to reach its share. While it
+was away, the partitions whose buffers could not feed their larger share kept the
+credit they could not spend, and they spend it once partition 4 returns. Capping that
+credit at 4 to 64 rounds did not help in the model, and the cap is not built.
 
 Measured matching quality
 -------------------------
@@ -208,14 +372,14 @@ rules are exercised. The model gives the following figures.
 
 Each figure is over 100,000 matrices (``judge_matching.py --figures 100000``). The
 vector file of the matcher unit test, with 56 directed and 100,000 random cases,
-reaches 99.984% (16 misses). As a check of the model, a single iteration with random
+reaches 99.990% (10 misses). As a check of the model, a single iteration with random
 grant and accept and no passing matches 0.683 of the ports at N = 4 and 0.656 at
 N = 8, against 1 - (1 - 1/N)^N = 0.684 and 0.656.
 
 Test vectors
 ------------
 
-``model/write_match_vectors.py`` writes three files into ``build/match`` (``--out``
+``model/write_match_vectors.py`` writes four files into ``build/match`` (``--out``
 changes the folder). ``--count`` sets the number of random decision cases (CI uses
 100,000, which takes about 10 seconds).
 
@@ -234,8 +398,8 @@ maximum-size fraction of the RTL's own results with the first 20 misses as matri
 and ends with ``N passed, M failed``. It exits nonzero when a check fails or the
 fraction is below 0.98. ``--model`` judges the model's column instead.
 
-``match_slot_cases.txt`` and ``match_slot_asymmetric_cases.txt`` drive the whole
-matcher slot by slot. Lines are read in this order.
+``match_slot_cases.txt``, ``match_slot_asymmetric_cases.txt`` and
+``match_slot_rules_cases.txt`` drive the whole matcher slot by slot. Lines are read in this order.
 
 .. list-table:: Slot file lines
    :header-rows: 1
@@ -244,7 +408,8 @@ matcher slot by slot. Lines are read in this order.
    * - Line
      - Meaning
    * - ``config <p> <mask hex> <weight> <hard_limit> <soft_limit>``
-     - Settings of partition ``p``, 8 lines before the first slot
+     - Settings of partition ``p``, 8 lines before the first slot. A line between
+       slots takes effect when the next slot samples
    * - ``slot <k> <engine_free hex> <in_flight hex>``
      - Start of slot ``k`` and the ``engine_free_i`` and ``in_flight_i`` values it
        samples
@@ -266,4 +431,15 @@ middle half, and idle stretches in which every engine frees up and every partiti
 that holds no buffer drops out of the backlog. It must see replenishes, lost credit,
 and credit kept or granted without a ready buffer. The asymmetric run (20,000 slots)
 keeps partition 0 (weight 15, engine 0 only) and partition 1 (weight 1, all engines)
-backlogged, so partition 1's deficit sits on the floor for most of the run.
+backlogged, so partition 1 runs on engines 1 to 3 without credit and partition 0's
+deficit saturates.
+
+The rules run (16,000 slots) first keeps partition 2 (weight 15) in flight without a
+ready buffer until its deficit saturates, while partition 3 (weight 1) takes every
+engine without credit. In its last quarter a weight change gives partition 2 weight 2
+and partition 3 weight 8, partition 0 sends soft decodes at limit 60, partition 5
+sends decodes at limit 28, and partitions 4 to 7 switch between idle and backlogged.
+It must see replenishes, lost credit, a saturated deficit, the weight change, an
+engine held behind a long decode, long decodes held back for credit and grants
+without credit. The debt floor cannot be reached by these rules, so no run sees it,
+and the assertion ``FloorNeverReached`` checks every charge instead.

@@ -14,6 +14,7 @@ all: lint test elab
 # Pull in lint, elaboration and each unit's test rules
 include syn/lint.mk
 include syn/elab.mk
+include syn/synth.mk
 include $(sort $(wildcard dv/*/unit.mk))
 
 model-test:

@@ -14,19 +14,328 @@ module pgh_ram_array_1r1w #(
     input  logic [       Width-1:0] write_data_i
 );
 
+  `include "pgh_assert.svh"
+
+  // Declared here so that testbenches can reach the words by one name
   logic [Width-1:0] words_q[Depth];
   logic [Width-1:0] read_data_q;
 
-  // Read the old word on an address collision
-  always_ff @(posedge clk_i) begin
-    if (write_request_i) begin
-      words_q[write_address_i] <= write_data_i;
-    end
-    if (read_request_i) begin
-      read_data_q <= words_q[read_address_i];
-    end
-  end
+  // Macro catalog (area in square microns)
+  localparam int unsigned Kinds = 6;
+  localparam int unsigned KindDepth[Kinds] = '{64, 256, 256, 512, 512, 1024};
+  localparam int unsigned KindWidth[Kinds] = '{32, 16, 32, 16, 32, 32};
+  localparam int unsigned KindArea[Kinds] = '{52621, 57521, 96267, 88482, 150651, 264168};
 
-  assign read_data_o = read_data_q;
+  // Pick the tiling of least macro area
+  function automatic int unsigned cheapest_kind();
+    int unsigned best = 0;
+    int unsigned best_area = '1;
+    for (int unsigned kind = 0; kind < Kinds; kind++) begin
+      int unsigned rows = (Depth + KindDepth[kind] - 1) / KindDepth[kind];
+      int unsigned columns = (Width + KindWidth[kind] - 1) / KindWidth[kind];
+      int unsigned area = rows * columns * KindArea[kind];
+      if (area < best_area) begin
+        best = kind;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef PGH_SRAM_MACROS
+  localparam bit UseMacros = Width * Depth > 4096;
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  if (UseMacros) begin : gen_macros
+    localparam int unsigned Kind = cheapest_kind();
+    localparam int unsigned TileDepth = KindDepth[Kind];
+    localparam int unsigned TileWidth = KindWidth[Kind];
+    localparam int unsigned TileAddressWidth = $clog2(TileDepth);
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [Columns*TileWidth-1:0] padded_write_data;
+    logic [Rows-1:0][Columns*TileWidth-1:0] row_read_data;
+    logic [RowWidth-1:0] read_row;
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] read_row_q;
+
+    // Split the addresses into row and tile address
+    if (Rows > 1) begin : gen_row
+      assign read_row  = RowWidth'(read_address_i >> TileAddressWidth);
+      assign write_row = RowWidth'(write_address_i >> TileAddressWidth);
+    end else begin : gen_single_row
+      assign read_row  = '0;
+      assign write_row = '0;
+    end
+
+    assign padded_write_data = (Columns * TileWidth)'(write_data_i);
+
+    // Remember the row of the last read for the output select
+    always_ff @(posedge clk_i) begin
+      if (read_request_i) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    // The macros have no collision handling, so a read of the word being written returns
+    // undefined data. Callers must never read and write one address in the same cycle.
+    `PGH_ASSERT(no_collision_a,
+                read_request_i && write_request_i |-> read_address_i != write_address_i, clk_i,
+                1'b1)
+
+    for (genvar tile_row = 0; tile_row < Rows; tile_row++) begin : gen_row_tiles
+      for (genvar column = 0; column < Columns; column++) begin : gen_column_tiles
+        logic tile_read;
+        logic tile_write;
+        logic [TileAddressWidth-1:0] tile_read_address;
+        logic [TileAddressWidth-1:0] tile_write_address;
+        logic [TileWidth-1:0] tile_write_data;
+        logic [TileWidth-1:0] tile_read_data;
+
+        assign tile_read = read_request_i && (read_row == RowWidth'(tile_row));
+        assign tile_write = write_request_i && (write_row == RowWidth'(tile_row));
+        assign tile_read_address = TileAddressWidth'(read_address_i);
+        assign tile_write_address = TileAddressWidth'(write_address_i);
+        assign tile_write_data = padded_write_data[column*TileWidth+:TileWidth];
+        assign row_read_data[tile_row][column*TileWidth+:TileWidth] = tile_read_data;
+
+        case (Kind)
+          0: begin : gen_64x32
+            RM_IHPSG13_2P_64x32_c2 u_macro (
+                .A_CLK (clk_i),
+                .A_MEN (tile_write),
+                .A_WEN (1'b1),
+                .A_REN (1'b0),
+                .A_ADDR(tile_write_address),
+                .A_DIN (tile_write_data),
+                .A_DLY (1'b1),
+                .A_DOUT(),
+                .B_CLK (clk_i),
+                .B_MEN (tile_read),
+                .B_WEN (1'b0),
+                .B_REN (1'b1),
+                .B_ADDR(tile_read_address),
+                .B_DIN ('0),
+                .B_DLY (1'b1),
+                .B_DOUT(tile_read_data)
+            );
+          end
+          1: begin : gen_256x16
+            RM_IHPSG13_2P_256x16_c2_bm_bist u_macro (
+                .A_CLK      (clk_i),
+                .A_MEN      (tile_write),
+                .A_WEN      (1'b1),
+                .A_REN      (1'b0),
+                .A_ADDR     (tile_write_address),
+                .A_DIN      (tile_write_data),
+                .A_DLY      (1'b1),
+                .A_DOUT     (),
+                .A_BM       ('1),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR('0),
+                .A_BIST_DIN ('0),
+                .A_BIST_BM  ('0),
+                .B_CLK      (clk_i),
+                .B_MEN      (tile_read),
+                .B_WEN      (1'b0),
+                .B_REN      (1'b1),
+                .B_ADDR     (tile_read_address),
+                .B_DIN      ('0),
+                .B_DLY      (1'b1),
+                .B_DOUT     (tile_read_data),
+                .B_BM       ('0),
+                .B_BIST_CLK (1'b0),
+                .B_BIST_EN  (1'b0),
+                .B_BIST_MEN (1'b0),
+                .B_BIST_WEN (1'b0),
+                .B_BIST_REN (1'b0),
+                .B_BIST_ADDR('0),
+                .B_BIST_DIN ('0),
+                .B_BIST_BM  ('0)
+            );
+          end
+          2: begin : gen_256x32
+            RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
+                .A_CLK      (clk_i),
+                .A_MEN      (tile_write),
+                .A_WEN      (1'b1),
+                .A_REN      (1'b0),
+                .A_ADDR     (tile_write_address),
+                .A_DIN      (tile_write_data),
+                .A_DLY      (1'b1),
+                .A_DOUT     (),
+                .A_BM       ('1),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR('0),
+                .A_BIST_DIN ('0),
+                .A_BIST_BM  ('0),
+                .B_CLK      (clk_i),
+                .B_MEN      (tile_read),
+                .B_WEN      (1'b0),
+                .B_REN      (1'b1),
+                .B_ADDR     (tile_read_address),
+                .B_DIN      ('0),
+                .B_DLY      (1'b1),
+                .B_DOUT     (tile_read_data),
+                .B_BM       ('0),
+                .B_BIST_CLK (1'b0),
+                .B_BIST_EN  (1'b0),
+                .B_BIST_MEN (1'b0),
+                .B_BIST_WEN (1'b0),
+                .B_BIST_REN (1'b0),
+                .B_BIST_ADDR('0),
+                .B_BIST_DIN ('0),
+                .B_BIST_BM  ('0)
+            );
+          end
+          3: begin : gen_512x16
+            RM_IHPSG13_2P_512x16_c2_bm_bist u_macro (
+                .A_CLK      (clk_i),
+                .A_MEN      (tile_write),
+                .A_WEN      (1'b1),
+                .A_REN      (1'b0),
+                .A_ADDR     (tile_write_address),
+                .A_DIN      (tile_write_data),
+                .A_DLY      (1'b1),
+                .A_DOUT     (),
+                .A_BM       ('1),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR('0),
+                .A_BIST_DIN ('0),
+                .A_BIST_BM  ('0),
+                .B_CLK      (clk_i),
+                .B_MEN      (tile_read),
+                .B_WEN      (1'b0),
+                .B_REN      (1'b1),
+                .B_ADDR     (tile_read_address),
+                .B_DIN      ('0),
+                .B_DLY      (1'b1),
+                .B_DOUT     (tile_read_data),
+                .B_BM       ('0),
+                .B_BIST_CLK (1'b0),
+                .B_BIST_EN  (1'b0),
+                .B_BIST_MEN (1'b0),
+                .B_BIST_WEN (1'b0),
+                .B_BIST_REN (1'b0),
+                .B_BIST_ADDR('0),
+                .B_BIST_DIN ('0),
+                .B_BIST_BM  ('0)
+            );
+          end
+          4: begin : gen_512x32
+            RM_IHPSG13_2P_512x32_c2_bm_bist u_macro (
+                .A_CLK      (clk_i),
+                .A_MEN      (tile_write),
+                .A_WEN      (1'b1),
+                .A_REN      (1'b0),
+                .A_ADDR     (tile_write_address),
+                .A_DIN      (tile_write_data),
+                .A_DLY      (1'b1),
+                .A_DOUT     (),
+                .A_BM       ('1),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR('0),
+                .A_BIST_DIN ('0),
+                .A_BIST_BM  ('0),
+                .B_CLK      (clk_i),
+                .B_MEN      (tile_read),
+                .B_WEN      (1'b0),
+                .B_REN      (1'b1),
+                .B_ADDR     (tile_read_address),
+                .B_DIN      ('0),
+                .B_DLY      (1'b1),
+                .B_DOUT     (tile_read_data),
+                .B_BM       ('0),
+                .B_BIST_CLK (1'b0),
+                .B_BIST_EN  (1'b0),
+                .B_BIST_MEN (1'b0),
+                .B_BIST_WEN (1'b0),
+                .B_BIST_REN (1'b0),
+                .B_BIST_ADDR('0),
+                .B_BIST_DIN ('0),
+                .B_BIST_BM  ('0)
+            );
+          end
+          5: begin : gen_1024x32
+            RM_IHPSG13_2P_1024x32_c2_bm_bist u_macro (
+                .A_CLK      (clk_i),
+                .A_MEN      (tile_write),
+                .A_WEN      (1'b1),
+                .A_REN      (1'b0),
+                .A_ADDR     (tile_write_address),
+                .A_DIN      (tile_write_data),
+                .A_DLY      (1'b1),
+                .A_DOUT     (),
+                .A_BM       ('1),
+                .A_BIST_CLK (1'b0),
+                .A_BIST_EN  (1'b0),
+                .A_BIST_MEN (1'b0),
+                .A_BIST_WEN (1'b0),
+                .A_BIST_REN (1'b0),
+                .A_BIST_ADDR('0),
+                .A_BIST_DIN ('0),
+                .A_BIST_BM  ('0),
+                .B_CLK      (clk_i),
+                .B_MEN      (tile_read),
+                .B_WEN      (1'b0),
+                .B_REN      (1'b1),
+                .B_ADDR     (tile_read_address),
+                .B_DIN      ('0),
+                .B_DLY      (1'b1),
+                .B_DOUT     (tile_read_data),
+                .B_BM       ('0),
+                .B_BIST_CLK (1'b0),
+                .B_BIST_EN  (1'b0),
+                .B_BIST_MEN (1'b0),
+                .B_BIST_WEN (1'b0),
+                .B_BIST_REN (1'b0),
+                .B_BIST_ADDR('0),
+                .B_BIST_DIN ('0),
+                .B_BIST_BM  ('0)
+            );
+          end
+          default:
+          begin : gen_unknown
+            $error("pgh_ram_array_1r1w: no macro kind %0d", Kind);
+          end
+        endcase
+      end
+    end
+
+    assign read_data_o = row_read_data[read_row_q][Width-1:0];
+
+  end else begin : gen_flops
+    // Read the old word on an address collision
+    always_ff @(posedge clk_i) begin
+      if (write_request_i) begin
+        words_q[write_address_i] <= write_data_i;
+      end
+      if (read_request_i) begin
+        read_data_q <= words_q[read_address_i];
+      end
+    end
+
+    assign read_data_o = read_data_q;
+  end
 
 endmodule

@@ -1,8 +1,10 @@
 # Shared wrapper tests
 
 COMMON_BUILD := $(BUILD)/common
-COMMON_TESTS := tb_pgh_ram tb_pgh_tmr_reg tb_pgh_fifo tb_pgh_rst_sync
+COMMON_TESTS := tb_pgh_ram tb_pgh_ram_macros tb_pgh_tmr_reg tb_pgh_fifo tb_pgh_rst_sync
 COMMON_SOURCES_tb_pgh_ram := dv/common/pgh_ram_bench.sv dv/common/tb_pgh_ram.sv
+COMMON_SOURCES_tb_pgh_ram_macros := +define+PGH_SRAM_MACROS dv/sram/pgh_sram_models.sv \
+  dv/common/tb_pgh_ram_macros.sv
 COMMON_SOURCES_tb_pgh_tmr_reg := dv/common/tb_pgh_tmr_reg.sv
 COMMON_SOURCES_tb_pgh_fifo := dv/common/pgh_fifo_bench.sv dv/common/tb_pgh_fifo.sv
 COMMON_SOURCES_tb_pgh_rst_sync := dv/common/tb_pgh_rst_sync.sv
@@ -14,7 +16,7 @@ test-common: $(addprefix $(COMMON_BUILD)/,$(addsuffix /run.log,$(COMMON_TESTS)))
 	done
 
 # Build and run one testbench; the log keeps the pass/fail line
-$(COMMON_BUILD)/%/run.log: $(shell cat rtl/pgh_common.f) rtl/pgh_assert.svh dv/common/*.sv dv/common/tb_waivers.vlt syn/verilator_waivers.vlt
+$(COMMON_BUILD)/%/run.log: $(shell cat rtl/pgh_common.f) rtl/pgh_assert.svh dv/common/*.sv dv/sram/*.sv dv/common/tb_waivers.vlt syn/verilator_waivers.vlt
 	@echo "== $*: building"
 	@mkdir -p $(COMMON_BUILD)/$*
 	$(VERILATOR) $(VERILATOR_FLAGS) syn/verilator_waivers.vlt dv/common/tb_waivers.vlt \

@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Per-unit table of a make synth run."""
+
+import json
+import re
+import sys
+from collections import Counter
+
+
+def module_key(name):
+    return name.lstrip("\\")
+
+
+def load(prefix):
+    with open(prefix + ".stat.json") as handle:
+        modules = {module_key(k): v for k, v in json.load(handle)["modules"].items()}
+    return modules
+
+
+def totals(modules, name, memo):
+    # Sum leaf cells, flops, macros and TMR copy area below one module
+    if name in memo:
+        return memo[name]
+    cells = 0
+    flops = 0
+    tmr_area = 0.0
+    macros = Counter()
+    for cell_type, count in modules[name]["num_cells_by_type"].items():
+        cell_type = module_key(cell_type)
+        if cell_type in modules:
+            child = totals(modules, cell_type, memo)
+            cells += count * child["cells"]
+            flops += count * child["flops"]
+            tmr_area += count * child["tmr_area"]
+            if cell_type.startswith("pgh_tmr_copy"):
+                tmr_area += count * modules[cell_type]["area"]
+            for macro, number in child["macros"].items():
+                macros[macro] += count * number
+        elif cell_type.startswith("RM_IHPSG13_"):
+            macros[cell_type] += count
+        else:
+            cells += count
+            if re.match(r"sg13g2_s?df", cell_type):
+                flops += count
+    memo[name] = {"cells": cells, "flops": flops, "tmr_area": tmr_area, "macros": macros,
+                  "area": modules[name]["area"]}
+    return memo[name]
+
+
+def endpoint_slacks(prefix):
+    # Worst slack and failing endpoints per top-level instance
+    worst = {}
+    failing = Counter()
+    pattern = re.compile(r"^(\S+) \(\S+\)\s+-?[\d.]+\s+-?[\d.]+\s+(-?[\d.]+) \((?:MET|VIOLATED)\)")
+    with open(prefix + ".endpoints.txt") as handle:
+        for line in handle:
+            match = pattern.match(line)
+            if not match:
+                continue
+            endpoint, slack = match.group(1).replace("\\", ""), float(match.group(2))
+            if "/" not in endpoint:
+                instance = "(ports)"
+            elif endpoint.count("/") == 1:
+                instance = "(own logic)"
+            else:
+                instance = endpoint.split("/")[0]
+            worst[instance] = min(worst.get(instance, slack), slack)
+            if slack < 0:
+                failing[instance] += 1
+    return worst, failing
+
+
+def instance_types(modules, top):
+    # Map each instance below the top to its module
+    types = {}
+    for name in modules:
+        match = re.match(r"(\w+)\$" + re.escape(top) + r"\.(.+)$", name)
+        if match and match.group(1) != "pgh_tmr_copy":
+            types[match.group(2)] = name
+    return types
+
+
+def main():
+    if len(sys.argv) < 2:
+        sys.exit("usage: synth_report.py <run prefix>...")
+    print(f"{'instance':<28} {'cells':>9} {'flops':>7} {'area um2':>12} {'TMR um2':>10} "
+          f"{'worst ns':>9} {'fail':>6}  macros")
+    for prefix in sys.argv[1:]:
+        top = prefix.rstrip("/").split("/")[-1]
+        print(f"# {top}")
+        modules = load(prefix)
+        worst, failing = endpoint_slacks(prefix)
+        memo = {}
+        rows = sorted(instance_types(modules, top).items()) + [("(whole " + top + ")", top)]
+        rows += [(name, None) for name in ("(own logic)", "(ports)") if name in worst]
+        for instance, module in rows:
+            if module is None:
+                print(f"{instance:<28} {'':>9} {'':>7} {'':>12} {'':>10} {worst[instance]:>9.3f} "
+                      f"{failing.get(instance, 0):>6}")
+                continue
+            total = totals(modules, module, memo)
+            slack_key = instance if not instance.startswith("(whole") else None
+            if slack_key is None:
+                slack = min(worst.values()) if worst else float("nan")
+                fails = sum(failing.values())
+            else:
+                slack = worst.get(slack_key, float("nan"))
+                fails = failing.get(slack_key, 0)
+            macro_text = ", ".join(f"{count} {name.replace('RM_IHPSG13_', '')}"
+                                   for name, count in sorted(total["macros"].items()))
+            print(f"{instance:<28} {total['cells']:>9} {total['flops']:>7} {total['area']:>12.0f} "
+                  f"{total['tmr_area']:>10.0f} {slack:>9.3f} {fails:>6}  {macro_text}")
+
+
+if __name__ == "__main__":
+    main()

@@ -95,6 +95,7 @@ module pgh_ram_array_1r1w #(
         logic [TileAddressWidth-1:0] tile_write_address;
         logic [TileWidth-1:0] tile_write_data;
         logic [TileWidth-1:0] tile_read_data;
+        logic [TileWidth-1:0] unused_write_port_data;
 
         assign tile_read = read_request_i && (read_row == RowWidth'(tile_row));
         assign tile_write = write_request_i && (write_row == RowWidth'(tile_row));
@@ -113,7 +114,7 @@ module pgh_ram_array_1r1w #(
                 .A_ADDR(tile_write_address),
                 .A_DIN (tile_write_data),
                 .A_DLY (1'b1),
-                .A_DOUT(),
+                .A_DOUT(unused_write_port_data),
                 .B_CLK (clk_i),
                 .B_MEN (tile_read),
                 .B_WEN (1'b0),
@@ -133,7 +134,7 @@ module pgh_ram_array_1r1w #(
                 .A_ADDR     (tile_write_address),
                 .A_DIN      (tile_write_data),
                 .A_DLY      (1'b1),
-                .A_DOUT     (),
+                .A_DOUT     (unused_write_port_data),
                 .A_BM       ('1),
                 .A_BIST_CLK (1'b0),
                 .A_BIST_EN  (1'b0),
@@ -171,7 +172,7 @@ module pgh_ram_array_1r1w #(
                 .A_ADDR     (tile_write_address),
                 .A_DIN      (tile_write_data),
                 .A_DLY      (1'b1),
-                .A_DOUT     (),
+                .A_DOUT     (unused_write_port_data),
                 .A_BM       ('1),
                 .A_BIST_CLK (1'b0),
                 .A_BIST_EN  (1'b0),
@@ -209,7 +210,7 @@ module pgh_ram_array_1r1w #(
                 .A_ADDR     (tile_write_address),
                 .A_DIN      (tile_write_data),
                 .A_DLY      (1'b1),
-                .A_DOUT     (),
+                .A_DOUT     (unused_write_port_data),
                 .A_BM       ('1),
                 .A_BIST_CLK (1'b0),
                 .A_BIST_EN  (1'b0),
@@ -247,7 +248,7 @@ module pgh_ram_array_1r1w #(
                 .A_ADDR     (tile_write_address),
                 .A_DIN      (tile_write_data),
                 .A_DLY      (1'b1),
-                .A_DOUT     (),
+                .A_DOUT     (unused_write_port_data),
                 .A_BM       ('1),
                 .A_BIST_CLK (1'b0),
                 .A_BIST_EN  (1'b0),
@@ -285,7 +286,7 @@ module pgh_ram_array_1r1w #(
                 .A_ADDR     (tile_write_address),
                 .A_DIN      (tile_write_data),
                 .A_DLY      (1'b1),
-                .A_DOUT     (),
+                .A_DOUT     (unused_write_port_data),
                 .A_BM       ('1),
                 .A_BIST_CLK (1'b0),
                 .A_BIST_EN  (1'b0),

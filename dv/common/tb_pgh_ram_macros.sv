@@ -19,13 +19,15 @@ module pgh_ram_macro_bench #(
   logic request;
   logic write;
   logic [AddressWidth-1:0] address;
+  logic both;
   logic [AddressWidth-1:0] write_address;
   logic [Width-1:0] write_data;
   logic [Width-1:0] read_data;
   logic [Width-1:0] expected_q[Depth];
   logic [Width-1:0] pending_q;
-  logic pending_valid_q = 1'b0;
-  int mismatches = 0;
+  logic pending_valid_q;
+  int mismatches;
+  logic started;
 
   // Device under test
   if (TwoPort) begin : gen_dut
@@ -34,7 +36,7 @@ module pgh_ram_macro_bench #(
         .Depth(Depth)
     ) u_array (
         .clk_i,
-        .read_request_i (request && !write),
+        .read_request_i (request && (!write || both)),
         .read_address_i (address),
         .read_data_o    (read_data),
         .write_request_i(request && write),
@@ -42,6 +44,9 @@ module pgh_ram_macro_bench #(
         .write_data_i   (write_data)
     );
   end else begin : gen_dut
+    logic unused_write_address;
+    assign unused_write_address = ^write_address;
+
     pgh_ram_array_1p #(
         .Width(Width),
         .Depth(Depth)
@@ -55,8 +60,6 @@ module pgh_ram_macro_bench #(
     );
   end
 
-  assign write_address = address;
-
   function automatic logic [Width-1:0] random_word();
     logic [Width-1:0] word;
     for (int bit_index = 0; bit_index < Width; bit_index += 32) begin
@@ -65,16 +68,19 @@ module pgh_ram_macro_bench #(
     return word;
   endfunction
 
-  // Compare every read one cycle later
+  // Compare every read one cycle later, expecting the old word on a collision
   always_ff @(posedge clk_i) begin
-    pending_valid_q <= request && !write;
-    if (request && !write) begin
+    if (!started) begin
+      mismatches <= 0;
+    end
+    pending_valid_q <= request && (!write || both);
+    if (request && (!write || both)) begin
       pending_q <= expected_q[address];
     end
     if (request && write) begin
-      expected_q[address] <= write_data;
+      expected_q[write_address] <= write_data;
     end
-    if (pending_valid_q && read_data !== pending_q) begin
+    if (started && pending_valid_q && read_data !== pending_q) begin
       mismatches <= mismatches + 1;
       if (mismatches < 5) begin
         $display("[%s] read %h, expected %h", Name, read_data, pending_q);
@@ -84,13 +90,18 @@ module pgh_ram_macro_bench #(
 
   initial begin
     done_o = 1'b0;
+    started = 1'b0;
     passed_o = 0;
     failed_o = 0;
     request = 1'b0;
     write = 1'b0;
     address = '0;
+    both = 1'b0;
+    write_address = '0;
     write_data = '0;
     void'($urandom(Seed));
+    @(negedge clk_i);
+    started = 1'b1;
 
     // Fill every word
     for (int word = 0; word < Depth; word++) begin
@@ -98,16 +109,21 @@ module pgh_ram_macro_bench #(
       request = 1'b1;
       write = 1'b1;
       address = AddressWidth'(word);
+      write_address = AddressWidth'(word);
       write_data = random_word();
     end
     $display("[%s] filled %0d words", Name, Depth);
 
-    // Mix random reads and writes over every row of tiles
+    // Mix random reads and writes over every row of tiles, often on a few words only
     for (int operation = 0; operation < Operations; operation++) begin
+      int window;
+      window = ($urandom_range(3) == 0) ? 3 : Depth;
       @(negedge clk_i);
       request = $urandom_range(3) != 0;
       write = $urandom_range(1) == 1;
-      address = AddressWidth'($urandom_range(Depth - 1));
+      both = TwoPort && ($urandom_range(1) == 1);
+      address = AddressWidth'($urandom_range(window - 1));
+      write_address = both ? AddressWidth'($urandom_range(window - 1)) : address;
       write_data = random_word();
     end
     @(negedge clk_i);

@@ -113,14 +113,11 @@ module pgh_sram_model_2p #(
   logic unused_clock;
   assign unused_clock = b_clk_i;
 
-  // Check the tie-offs and flag collisions
+  // Check the tie-offs
   always_ff @(posedge a_clk_i) begin
     if ((a_enable_i || b_enable_i) && (a_delay_i !== 1'b1 || b_delay_i !== 1'b1 ||
                                        a_bist_i !== 1'b0 || b_bist_i !== 1'b0)) begin
       $error("SRAM model: delay must be tied high and BIST off");
-    end
-    if ((a_writes && b_reads || b_writes && a_reads) && same_address) begin
-      $error("SRAM model: read and write of one address in one cycle");
     end
   end
 

@@ -3,7 +3,12 @@
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
 
-# Read the slow corner and the netlist
+# Read the cells, the slow corner and the netlist
+read_lef $::env(TECH_LEF)
+read_lef $::env(STDCELL_LEF)
+foreach lef [split [string trim $::env(SRAM_LEFS)]] {
+  read_lef $lef
+}
 read_liberty $::env(STDCELL_LIB)
 foreach lib [split [string trim $::env(SRAM_LIBS)]] {
   read_liberty $lib
@@ -11,6 +16,10 @@ foreach lib [split [string trim $::env(SRAM_LIBS)]] {
 read_verilog $out.v
 link_design $top
 source syn/pgh.sdc
+
+# Buffer the nets that fan out across unit boundaries, which ABC cannot see, as the
+# layout flow does before placement. Wires count as zero length here.
+repair_design
 
 # Time data pins only, because the reset nets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0

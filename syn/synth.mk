@@ -1,30 +1,33 @@
 # Gate-level synthesis and slow-corner timing (outside CI)
 
 SYNTH_BUILD := $(BUILD)/synth
-STA ?= sta
+OPENROAD ?= openroad
 PDK_ROOT ?= /opt/pdk
 CLOCK_PERIOD_NS := 15.625
 SYNTH_STDCELL_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SYNTH_SRAM_LIBS := $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib))
+SYNTH_TECH_LEF := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_tech.lef
+SYNTH_STDCELL_LEF := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+SYNTH_SRAM_LEFS := $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_*.lef))
 
 # The four engines are identical, so pgh_ldpc is built once and is a black box in the top
-SYNTH_UNITS_pgh_ldpc := pgh_ldpc_input pgh_ldpc_issue pgh_ldpc_app pgh_ldpc_check pgh_ldpc_queue \
-  pgh_ldpc_update pgh_ldpc_hard pgh_ldpc_control
+SYNTH_UNITS_pgh_ldpc :=
 SYNTH_UNITS_pgh_top := pgh_rst_sync pgh_apb_split pgh_regs pgh_ladder pgh_chan pgh_llr pgh_match \
   pgh_bch_arb pgh_bch pgh_cpl
 SYNTH_LIST_pgh_ldpc := rtl/pgh_ldpc.f
 SYNTH_LIST_pgh_top := rtl/pgh_top.f
 SYNTH_BLACKBOX_pgh_top := pgh_ldpc
 
-.PHONY: synth synth-pgh_ldpc synth-pgh_top
+.PHONY: synth synth-pgh_ldpc synth-pgh_top sta-pgh_ldpc sta-pgh_top
 synth: synth-pgh_ldpc synth-pgh_top
 	@$(PYTHON) syn/synth_report.py $(SYNTH_BUILD)/pgh_ldpc $(SYNTH_BUILD)/pgh_top | tee $(SYNTH_BUILD)/report.txt
 
 synth-pgh_ldpc synth-pgh_top: synth-%:
 	@command -v $(YOSYS) > /dev/null || { echo "synth: $(YOSYS) not found"; exit 1; }
-	@command -v $(STA) > /dev/null || { echo "synth: $(STA) not found"; exit 1; }
+	@command -v $(OPENROAD) > /dev/null || { echo "synth: $(OPENROAD) not found"; exit 1; }
 	@test -f $(SYNTH_STDCELL_LIB) || { echo "synth: $(SYNTH_STDCELL_LIB) not found"; exit 1; }
 	@test -n "$(SYNTH_SRAM_LIBS)" || { echo "synth: no SRAM Liberty under $(PDK_ROOT)"; exit 1; }
+	@test -n "$(SYNTH_SRAM_LEFS)" || { echo "synth: no SRAM LEF under $(PDK_ROOT)"; exit 1; }
 	@mkdir -p $(SYNTH_BUILD)
 	@echo "== synth $*: yosys (log in $(SYNTH_BUILD)/$*.yosys.log)"
 	@SYNTH_TOP=$* SYNTH_LIST=$(SYNTH_LIST_$*) SYNTH_OUT=$(SYNTH_BUILD)/$* \
@@ -32,9 +35,16 @@ synth-pgh_ldpc synth-pgh_top: synth-%:
 	  STDCELL_LIB=$(SYNTH_STDCELL_LIB) SRAM_LIBS="$(SYNTH_SRAM_LIBS)" CLOCK_PERIOD_NS=$(CLOCK_PERIOD_NS) \
 	  TMPDIR=$${TMPDIR:-/tmp} $(YOSYS) -q -l $(SYNTH_BUILD)/$*.yosys.log -c syn/synth.tcl > /dev/null \
 	  || { tail -20 $(SYNTH_BUILD)/$*.yosys.log; echo "synth $*: yosys FAILED"; exit 1; }
-	@echo "== synth $*: sta at $(CLOCK_PERIOD_NS) ns, slow corner"
+	@$(MAKE) --no-print-directory sta-$*
+
+# Time a netlist again without synthesizing it
+sta-pgh_ldpc sta-pgh_top: sta-%:
+	@command -v $(OPENROAD) > /dev/null || { echo "synth: $(OPENROAD) not found"; exit 1; }
+	@test -f $(SYNTH_BUILD)/$*.v || { echo "synth: no netlist $(SYNTH_BUILD)/$*.v"; exit 1; }
+	@echo "== synth $*: buffering and timing at $(CLOCK_PERIOD_NS) ns, slow corner"
 	@SYNTH_TOP=$* SYNTH_OUT=$(SYNTH_BUILD)/$* STDCELL_LIB=$(SYNTH_STDCELL_LIB) \
-	  SRAM_LIBS="$(SYNTH_SRAM_LIBS)" CLOCK_PERIOD_NS=$(CLOCK_PERIOD_NS) \
-	  $(STA) -no_init -exit syn/sta.tcl > $(SYNTH_BUILD)/$*.sta.log 2>&1 \
+	  SRAM_LIBS="$(SYNTH_SRAM_LIBS)" TECH_LEF=$(SYNTH_TECH_LEF) STDCELL_LEF=$(SYNTH_STDCELL_LEF) \
+	  SRAM_LEFS="$(SYNTH_SRAM_LEFS)" CLOCK_PERIOD_NS=$(CLOCK_PERIOD_NS) \
+	  $(OPENROAD) -no_init -exit syn/sta.tcl > $(SYNTH_BUILD)/$*.sta.log 2>&1 \
 	  || { tail -20 $(SYNTH_BUILD)/$*.sta.log; echo "synth $*: sta FAILED"; exit 1; }
 	@grep -E '^(worst slack|tns)' $(SYNTH_BUILD)/$*.sta.log

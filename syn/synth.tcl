@@ -28,7 +28,7 @@ foreach unit $::env(SYNTH_UNITS) {
 }
 
 # Map to generic gates, then to the standard cells
-yosys synth -flatten -top $top
+yosys synth -flatten -noabc -top $top
 yosys opt_clean -purge
 yosys dfflibmap -liberty $stdcell_lib
 yosys opt_clean

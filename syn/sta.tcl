@@ -17,9 +17,9 @@ read_verilog $out.v
 link_design $top
 source syn/pgh.sdc
 
-# Buffer the nets that fan out across unit boundaries, which ABC cannot see, as the
-# layout flow does before placement. Wires count as zero length here.
-repair_design
+# Buffer by gain before placement, because ABC cannot see the fanout of a net that leaves
+# its module and plain repair_design leaves unplaced nets as they are. Wires count as zero.
+repair_design -pre_placement -buffer_gain 4.0
 
 # Time data pins only, because the reset nets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0

@@ -11,7 +11,8 @@ SYNTH_STDCELL_LEF := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_s
 SYNTH_SRAM_LEFS := $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_*.lef))
 
 # The four engines are identical, so pgh_ldpc is built once and is a black box in the top
-SYNTH_UNITS_pgh_ldpc :=
+SYNTH_UNITS_pgh_ldpc := pgh_ldpc_input pgh_ldpc_issue pgh_ldpc_app pgh_ldpc_check pgh_ldpc_queue \
+  pgh_ldpc_update pgh_ldpc_hard pgh_ldpc_control
 SYNTH_UNITS_pgh_top := pgh_rst_sync pgh_apb_split pgh_regs pgh_ladder pgh_chan pgh_llr pgh_match \
   pgh_bch_arb pgh_bch pgh_cpl
 SYNTH_LIST_pgh_ldpc := rtl/pgh_ldpc.f

@@ -67,6 +67,8 @@ def endpoint_slacks(prefix):
             worst[instance] = min(worst.get(instance, slack), slack)
             if slack < 0:
                 failing[instance] += 1
+    if not worst:
+        sys.exit(f"synth_report: no endpoint parsed in {prefix}.endpoints.txt")
     return worst, failing
 
 

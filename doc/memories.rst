@@ -58,3 +58,157 @@ Verilator flags, for example::
 
 Note that testbenches that flip stored bits through ``u_array.words_q`` reach nothing in
 this build, so their memory error cases fail there.
+
+RAM table
+---------
+
+The table lists every RAM instance of ``pgh_top`` with its stored word (data and SECDED
+check bits), its ports and the macros it maps onto. Area is the macro area from the
+slow-corner Liberty, per instance and for all instances of the row. Arrays of 4,096
+bits or fewer stay as flip-flops. ``make synth`` reports the same macro counts.
+
+.. list-table:: RAM instances
+   :header-rows: 1
+
+   * - Unit
+     - Instance
+     - Count
+     - Ports
+     - Words x stored bits
+     - Macros per instance
+     - mm2 each
+     - mm2 total
+   * - ``pgh_ldpc``
+     - ``u_app.gen_bank[*].u_ram``
+     - 8
+     - 1R1W
+     - 74 x 1296
+     - 41 x 2P 256x32
+     - 3.947
+     - 31.58
+   * - ``pgh_ldpc``
+     - ``u_check.u_summary``
+     - 4
+     - 1R1W
+     - 18 x 2448
+     - 77 x 2P 64x32
+     - 4.052
+     - 16.21
+   * - ``pgh_ldpc``
+     - ``u_queue.u_ram``
+     - 4
+     - 1R1W
+     - 32 x 2349
+     - 74 x 2P 64x32
+     - 3.894
+     - 15.58
+   * - ``pgh_ldpc``
+     - ``u_input.gen_half[*].gen_bank[*].u_ram``
+     - 16
+     - 1
+     - 74 x 576
+     - 9 x 1P 256x64
+     - 0.839
+     - 13.42
+   * - ``pgh_ldpc``
+     - ``u_check.u_sign``
+     - 4
+     - 1R1W
+     - 304 x 288
+     - 9 x 2P 512x32
+     - 1.356
+     - 5.42
+   * - ``pgh_ldpc``
+     - ``u_hard.gen_half[*].gen_bank[*].u_ram``
+     - 16
+     - 1
+     - 65 x 144
+     - 3 x 1P 256x48
+     - 0.213
+     - 3.40
+   * - ``pgh_ldpc``
+     - ``u_issue.u_table``
+     - 4
+     - 1
+     - 304 x 38
+     - 3 x 1P 512x16
+     - 0.136
+     - 0.54
+   * - ``pgh_llr``
+     - ``g_buffer[*].g_plane[*].u_ram``
+     - 32
+     - 1
+     - 148 x 144
+     - 3 x 1P 256x48
+     - 0.213
+     - 6.80
+   * - ``pgh_chan``
+     - ``g_port[*].u_port.u_merge``
+     - 8
+     - 1
+     - 148 x 144
+     - 3 x 1P 256x48
+     - 0.213
+     - 1.70
+   * - ``pgh_bch``
+     - ``u_buffer``
+     - 2
+     - 1R1W
+     - 258 x 144
+     - 5 x 2P 512x32
+     - 0.753
+     - 1.51
+   * - ``pgh_cpl``
+     - ``u_open_ram``
+     - 1
+     - 1R1W
+     - 128 x 58
+     - 2 x 2P 256x32
+     - 0.193
+     - 0.19
+   * - ``pgh_cpl``
+     - ``u_finish_ram``
+     - 1
+     - 1R1W
+     - 128 x 41
+     - 3 x 2P 256x16
+     - 0.173
+     - 0.17
+   * - ``pgh_ladder``
+     - ``u_descriptor_ram``
+     - 1
+     - 1R1W
+     - 128 x 35
+     - 3 x 2P 256x16
+     - 0.173
+     - 0.17
+   * - ``pgh_ladder``
+     - ``u_queues.u_link_ram``
+     - 1
+     - 1R1W
+     - 128 x 12
+     - flip-flops
+     -
+     -
+   * - ``pgh_regs``
+     - ``u_fetch.u_ram``
+     - 1
+     - 1R1W
+     - 32 x 89
+     - flip-flops
+     -
+     -
+
+The macros add up to 96.7 mm2, of which the four engines take 86.2 mm2. Three arrays
+map badly, because they are shallow and wide while the two-port macros are at most 32
+bits wide and at least 64 words deep. The APP banks fill 74 of 256 words, the check
+summaries 18 of 64 and the message queues 32 of 64. Together they take 63.4 mm2.
+They are not reshaped yet. The ways out keep one access per cycle and change the engine:
+
+* The check summary of a layer is read for every word of the layer. A register that
+  holds the summary of the current and the next layer would let the RAM be read over
+  several cycles, for example 8 reads of 306 bits into 2P 256x32 macros (about 1 mm2
+  per engine instead of 4.05 mm2).
+* The APP banks and the message queue need their full width in every cycle. They can
+  only shrink if the words are split over more banks that are read in turn, which the
+  schedule of 304 cycles per iteration must allow.

@@ -77,13 +77,16 @@ as OK, from the first doorbell to the last completion.
 | `make isolation-weighted` | the same run with buffer quotas and reserves sized by weight (not part of `make test`) |
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
 | `make formal` | SymbiYosys proofs (not part of `make test`) |
+| `make synth` | Yosys synthesis to SG13G2 cells and SRAM macros, and slow-corner timing at 64 MHz with OpenROAD (not part of `make test`) |
 | `bash .ci/run` | lint, test, elab and mutants, as CI runs them |
 
 You need Verilator 5.052 or newer, slang, Yosys with `read_slang`, Python 3 with
-NumPy, SciPy, galois and pytest. `.ci/run` installs the Python packages.
+NumPy, SciPy, galois and pytest. `.ci/run` installs the Python packages. `make synth`
+also needs OpenROAD and the IHP SG13G2 PDK under `$PDK_ROOT`.
 
 The documents are in `doc/`: the interface specification, the code and decoder, engine
-scheduling, the wrappers, the testbench models and the design review.
+scheduling, the wrappers, memories and synthesis, the testbench models and the design
+review.
 
 ## Known issues
 

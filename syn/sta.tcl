@@ -13,6 +13,9 @@ read_liberty $::env(STDCELL_LIB)
 foreach lib [split [string trim $::env(SRAM_LIBS)]] {
   read_liberty $lib
 }
+if {[file exists $out.blackbox.v]} {
+  read_verilog $out.blackbox.v
+}
 read_verilog $out.v
 link_design $top
 source syn/pgh.sdc

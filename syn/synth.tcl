@@ -46,3 +46,16 @@ yosys opt_clean -purge
 yosys tee -q -o $out.stat.json stat -json -liberty $stdcell_lib {*}[concat {*}[lmap lib $sram_libs {list -liberty $lib}]]
 yosys tee -o $out.stat.txt stat -liberty $stdcell_lib {*}[concat {*}[lmap lib $sram_libs {list -liberty $lib}]]
 yosys write_verilog -noattr -noexpr -nohex -nodec $out.v
+
+# Drop the parameters of black-box instances, which the timing reader cannot parse, and
+# give it an empty module to link against
+if {$blackbox ne ""} {
+  set handle [open $out.v r]
+  set netlist [read $handle]
+  close $handle
+  regsub -all "\n  $blackbox #\\(\[^;\]*?\n  \\) " $netlist "\n  $blackbox " netlist
+  set handle [open $out.v w]
+  puts -nonewline $handle $netlist
+  close $handle
+  exec python3 syn/blackbox_stub.py $out.v $blackbox $out.blackbox.v
+}

@@ -212,3 +212,26 @@ They are not reshaped yet. The ways out keep one access per cycle and change the
 * The APP banks and the message queue need their full width in every cycle. They can
   only shrink if the words are split over more banks that are read in turn, which the
   schedule of 304 cycles per iteration must allow.
+
+Synthesis and timing
+--------------------
+
+``make synth`` runs outside CI. It synthesizes ``pgh_ldpc`` once on its own, because the
+four engines are identical, and then ``pgh_top`` with ``pgh_ldpc`` as a black box. Yosys
+reads the design with ``read_slang --keep-hierarchy`` and ``PGH_SRAM_MACROS`` defined,
+keeps every unit below the top (and every block below ``pgh_ldpc``) as its own module,
+and keeps each ``pgh_tmr_copy``, so that the TMR copies stay apart. ABC maps to the
+SG13G2 standard cells of the slow corner (1.08 V, 125 C) with a delay target of one
+clock period and buffers the nets it can see.
+
+OpenROAD then times each netlist at 15.625 ns (64 MHz) with the slow-corner Liberty of
+the cells and of the SRAM macros. A net that leaves its module is not buffered by ABC,
+so ``repair_design -pre_placement`` buffers the netlist by gain first. Wires count as
+zero length, and only data pins are timed, because the reset nets are not buffered
+before placement (``rst_ni`` is a false path and recovery checks are off). A third of
+the period is budgeted on each side of every port of the unit that is timed. There is
+no other timing exception.
+
+The results are in ``build/synth``: ``report.txt`` holds the table below, and
+``<top>.paths.txt`` the worst paths. You can time a netlist again without synthesizing
+it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.

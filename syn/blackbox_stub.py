@@ -41,7 +41,7 @@ def main():
     match = re.search(r"\n  " + module + r" \S+\s*\((.*?)\n  \);", text, re.S)
     if not match:
         sys.exit(f"blackbox_stub: no instance of {module} in {netlist}")
-    ports = re.findall(r"\.(\w+)\((.*?)\)(?:,\n|\n)", match.group(1), re.S)
+    ports = re.findall(r"\.(\w+)\((.*?)\)(?:,\n|\n|$)", match.group(1), re.S)
     lines = [f"module {module} ("]
     lines.append(",\n".join(f"  {name}" for name, _ in ports))
     lines.append(");")

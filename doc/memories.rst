@@ -235,3 +235,87 @@ no other timing exception.
 The results are in ``build/synth``: ``report.txt`` holds the table below, and
 ``<top>.paths.txt`` the worst paths. You can time a netlist again without synthesizing
 it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
+
+.. list-table:: ``make synth`` results, slow corner, 64 MHz, before placement
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Flip-flops
+     - Area (mm2)
+     - Macros
+     - Worst slack (ns)
+   * - ``pgh_ldpc`` (one engine)
+     - 284,615
+     - 47,037
+     - 26.86
+     - 12 1P 256x48, 36 1P 256x64, 3 1P 512x16, 82 2P 256x32, 9 2P 512x32, 151 2P 64x32
+     - 0.301
+   * - ``pgh_top`` without the engines
+     - 470,790
+     - 68,408
+     - 18.28
+     - 120 1P 256x48, 6 2P 256x16, 2 2P 256x32, 10 2P 512x32
+     - -8.015
+   * - ``u_ladder``
+     - 95,284
+     - 20,687
+     - 1.91
+     - 3 2P 256x16
+     - -4.132
+   * - ``u_regs``
+     - 66,995
+     - 16,510
+     - 1.34
+     -
+     - -8.015
+   * - ``u_chan``
+     - 32,575
+     - 6,062
+     - 2.30
+     - 24 1P 256x48
+     - -3.416
+   * - ``u_llr``
+     - 114,941
+     - 8,672
+     - 8.50
+     - 96 1P 256x48
+     - -3.140
+   * - ``g_bch[0].u_bch``
+     - 28,690
+     - 2,900
+     - 1.19
+     - 5 2P 512x32
+     - -2.766
+   * - ``u_match``
+     - 71,505
+     - 5,117
+     - 0.92
+     -
+     - -1.432
+   * - ``u_cpl``
+     - 31,132
+     - 5,534
+     - 0.92
+     - 3 2P 256x16, 2 2P 256x32
+     - 5.474
+
+Cells and area are counted after Yosys, before the buffers of ``repair_design`` (1.6% of
+the area of ``pgh_ldpc``, 5.9% of the rest). Area includes the macros. The slack of a
+unit is the worst slack at its own endpoints. With four engines the design holds about
+126 mm2 of cells and macros.
+
+The engine meets 64 MHz. Its worst path runs from a sign RAM macro (6.6 ns from clock to
+data at the slow corner) through the SECDED decoder to the ECC event output. The rest of
+the top does not. Its worst paths start at a context entry of ``pgh_ladder`` and pass
+through about 93 cell levels of the ladder before they reach ``pgh_regs`` (-8.0 ns),
+the ladder link RAM sweep (-4.1 ns), the channel port control (-3.4 ns) and the BCH
+output control (-2.8 ns). The other failing paths stay inside one unit: within
+``pgh_regs`` (-5.7 ns), from the load control to the quota state of ``pgh_llr``
+(-3.1 ns), and from the control to the booking state of ``pgh_match`` (-1.4 ns).
+
+The context state of the ladder (128 entries of 38 bits, three copies) takes 14,592
+flip-flops and 0.71 mm2 in its kept copies. The iteration count and the corrected count
+are 21 of the 38 bits, or 0.39 mm2 of the copies. In a SECDED RAM they would need 128
+words of 27 bits, which is below 4,096 bits and stays as flip-flops (about 0.17 mm2),
+so the move would save about 0.2 mm2 before the read multiplexer. It is not done.

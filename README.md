@@ -57,6 +57,9 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
+| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.301 ns | `make synth` |
+| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | -8.015 ns (missed, see the known issues) | `make synth` |
+| Cell and macro area of four engines and the rest of the top, before placement | none given | 126 mm2, of which 96.7 mm2 are SRAM macros | `make synth` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 
 The throughput runs use pages at the operating point's bit error rate, where the
@@ -104,6 +107,10 @@ review.
 | `make formal`, set `reserve-apply` | fails with a counterexample: after one partition holds a buffer above its reserve, an apply can raise the other reserves to 16 in total, and a partition below its reserve is then refused until that buffer is released. `make formal` is not part of CI |
 | `make formal`, set `reserve-quiescent` | undecided, the induction times out at 300 seconds, which counts as a failure |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
-| Coverage, synthesis timing and layout | not run yet |
+| Coverage and layout | not run yet |
+| Timing at 64 MHz outside the engines | `make synth` gives -8.015 ns and 20,814 failing endpoints. The worst paths start at a context entry of `pgh_ladder` and cross about 93 cell levels of the ladder into `pgh_regs`, the link RAM sweep, the channel port control and the BCH output control. Paths inside `pgh_regs` (-5.7 ns), `pgh_llr` (-3.1 ns) and `pgh_match` (-1.4 ns) fail as well. None is fixed yet |
+| RAM shapes | the APP banks (74 x 1296), check summaries (18 x 2448) and message queues (32 x 2349) of the engines fill a small part of each two-port macro and take 63.4 of the 96.7 mm2 of macros. They are not reshaped |
+| Two-port macros | the macros have no collision handling, so each two-port array holds its writes for one cycle, which costs two words of flip-flops per array (about 15,000 flip-flops per engine) |
+| Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes phases 1 and 2 (304.00 cycles per iteration, bit-exact) and fails 4 checks of phase 3, because the testbench flips stored bits through `u_array.words_q`, which the macro build does not use |
 | CI duration | `bash .ci/run` took 38 minutes on an 8-core machine (205 CPU-minutes), against an aim of ten. Most of it is the C++ compile of each unit testbench, once for the tests and once for every mutant. On a 2-core machine expect well over an hour |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

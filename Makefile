@@ -56,6 +56,7 @@ SIM_ARGS = +verilator+seed+$(SIM_SEED) +verilator+rand+reset+$(SIM_INIT)
 # Pull in lint, elaboration and each unit's test rules
 include syn/lint.mk
 include syn/elab.mk
+include syn/synth.mk
 include $(sort $(wildcard dv/*/unit.mk))
 
 model-test:

@@ -1,0 +1,321 @@
+Memories and synthesis
+======================
+
+Every RAM in the design is a wrapper (``pgh_ram_1p`` or ``pgh_ram_1r1w``) around a storage
+array (``pgh_ram_array_1p`` or ``pgh_ram_array_1r1w``). The array holds the stored word,
+data and SECDED check bits together. In simulation and in every lint and elaboration run
+the array is a plain register array. When you define ``PGH_SRAM_MACROS``, an array of
+more than 4,096 bits is built from IHP SG13G2 SRAM macros instead, and smaller arrays
+stay as flip-flops. ``make synth`` defines it. The macros are read from
+``$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram`` and are never copied into the repository.
+
+Macro tiling
+------------
+
+The array picks one macro type and tiles it in width and depth. Columns of macros share
+the address and cover the word, with the top bits of the last column unused. Rows of
+macros split the address, and a registered row select picks the read data of the row
+that was read. Among the types in the table below, the array takes the tiling of least
+total macro area, as given by the slow-corner Liberty of each macro.
+
+.. list-table:: Macro types used for tiling
+   :header-rows: 1
+
+   * - Ports
+     - Types (words x bits)
+   * - One port (``pgh_ram_array_1p``)
+     - 64x64, 256x48, 256x64, 512x16, 512x32, 512x64, 1024x32, 1024x64, 2048x64
+   * - Two ports (``pgh_ram_array_1r1w``)
+     - 64x32, 256x16, 256x32, 512x16, 512x32, 1024x32
+
+Every macro has ``A_DLY`` (and ``B_DLY``) tied high and its BIST inputs tied off. A
+two-port array writes on port A and reads on port B, so that both ports run in every
+cycle.
+
+The two-port macros have no collision handling. A read of the word that port A writes in
+the same cycle returns undefined data. Because the wrapper promises the old word on a
+collision (and the scrubber reads while your writes go on), the array holds every write
+in a register for one cycle before it reaches the macros. A read of the held address is
+answered from that register. This costs two words of flip-flops and one address per
+two-port array, and it adds one multiplexer after the macro output.
+
+Simulation models
+-----------------
+
+``dv/sram/pgh_sram_models.sv`` contains behavioural models of the macro types above, with
+the port names of the PDK. They write through on a one-port write with read enabled, as
+the datasheet gives, return ``X`` on a two-port collision and flag a macro whose delay
+input is not tied high or whose BIST is enabled. ``tb_pgh_ram_macros`` (part of
+``make test-common``) runs random reads and writes, with collisions on the two-port
+arrays, against a reference copy for four shapes that cover several columns, several
+rows and padded columns.
+
+You can run any unit test on the macros by adding the define and the models to the
+Verilator flags, for example::
+
+    make test-ldpc BUILD=build/macro_ldpc VERILATOR_FLAGS="--binary --timing --assert \
+      -Wall -Wno-fatal -O2 -j 2 -Irtl +define+PGH_SRAM_MACROS dv/sram/pgh_sram_models.sv"
+
+Note that testbenches that flip stored bits through ``u_array.words_q`` reach nothing in
+this build, so their memory error cases fail there.
+
+RAM table
+---------
+
+The table lists every RAM instance of ``pgh_top`` with its stored word (data and SECDED
+check bits), its ports and the macros it maps onto. Area is the macro area from the
+slow-corner Liberty, per instance and for all instances of the row. Arrays of 4,096
+bits or fewer stay as flip-flops. ``make synth`` reports the same macro counts.
+
+.. list-table:: RAM instances
+   :header-rows: 1
+
+   * - Unit
+     - Instance
+     - Count
+     - Ports
+     - Words x stored bits
+     - Macros per instance
+     - mm2 each
+     - mm2 total
+   * - ``pgh_ldpc``
+     - ``u_app.gen_bank[*].u_ram``
+     - 8
+     - 1R1W
+     - 74 x 1296
+     - 41 x 2P 256x32
+     - 3.947
+     - 31.58
+   * - ``pgh_ldpc``
+     - ``u_check.u_summary``
+     - 4
+     - 1R1W
+     - 18 x 2448
+     - 77 x 2P 64x32
+     - 4.052
+     - 16.21
+   * - ``pgh_ldpc``
+     - ``u_queue.u_ram``
+     - 4
+     - 1R1W
+     - 32 x 2349
+     - 74 x 2P 64x32
+     - 3.894
+     - 15.58
+   * - ``pgh_ldpc``
+     - ``u_input.gen_half[*].gen_bank[*].u_ram``
+     - 16
+     - 1
+     - 74 x 576
+     - 9 x 1P 256x64
+     - 0.839
+     - 13.42
+   * - ``pgh_ldpc``
+     - ``u_check.u_sign``
+     - 4
+     - 1R1W
+     - 304 x 288
+     - 9 x 2P 512x32
+     - 1.356
+     - 5.42
+   * - ``pgh_ldpc``
+     - ``u_hard.gen_half[*].gen_bank[*].u_ram``
+     - 16
+     - 1
+     - 65 x 144
+     - 3 x 1P 256x48
+     - 0.213
+     - 3.40
+   * - ``pgh_ldpc``
+     - ``u_issue.u_table``
+     - 4
+     - 1
+     - 304 x 38
+     - 3 x 1P 512x16
+     - 0.136
+     - 0.54
+   * - ``pgh_llr``
+     - ``g_buffer[*].g_plane[*].u_ram``
+     - 32
+     - 1
+     - 148 x 144
+     - 3 x 1P 256x48
+     - 0.213
+     - 6.80
+   * - ``pgh_chan``
+     - ``g_port[*].u_port.u_merge``
+     - 8
+     - 1
+     - 148 x 144
+     - 3 x 1P 256x48
+     - 0.213
+     - 1.70
+   * - ``pgh_bch``
+     - ``u_buffer``
+     - 2
+     - 1R1W
+     - 258 x 144
+     - 5 x 2P 512x32
+     - 0.753
+     - 1.51
+   * - ``pgh_cpl``
+     - ``u_open_ram``
+     - 1
+     - 1R1W
+     - 128 x 58
+     - 2 x 2P 256x32
+     - 0.193
+     - 0.19
+   * - ``pgh_cpl``
+     - ``u_finish_ram``
+     - 1
+     - 1R1W
+     - 128 x 41
+     - 3 x 2P 256x16
+     - 0.173
+     - 0.17
+   * - ``pgh_ladder``
+     - ``u_descriptor_ram``
+     - 1
+     - 1R1W
+     - 128 x 35
+     - 3 x 2P 256x16
+     - 0.173
+     - 0.17
+   * - ``pgh_ladder``
+     - ``u_queues.u_link_ram``
+     - 1
+     - 1R1W
+     - 128 x 12
+     - flip-flops
+     -
+     -
+   * - ``pgh_regs``
+     - ``u_fetch.u_ram``
+     - 1
+     - 1R1W
+     - 32 x 89
+     - flip-flops
+     -
+     -
+
+The macros add up to 96.7 mm2, of which the four engines take 86.2 mm2. Three arrays
+map badly, because they are shallow and wide while the two-port macros are at most 32
+bits wide and at least 64 words deep. The APP banks fill 74 of 256 words, the check
+summaries 18 of 64 and the message queues 32 of 64. Together they take 63.4 mm2.
+They are not reshaped yet. The ways out keep one access per cycle and change the engine:
+
+* The check summary of a layer is read for every word of the layer. A register that
+  holds the summary of the current and the next layer would let the RAM be read over
+  several cycles, for example 8 reads of 306 bits into 2P 256x32 macros (about 1 mm2
+  per engine instead of 4.05 mm2).
+* The APP banks and the message queue need their full width in every cycle. They can
+  only shrink if the words are split over more banks that are read in turn, which the
+  schedule of 304 cycles per iteration must allow.
+
+Synthesis and timing
+--------------------
+
+``make synth`` runs outside CI. It synthesizes ``pgh_ldpc`` once on its own, because the
+four engines are identical, and then ``pgh_top`` with ``pgh_ldpc`` as a black box. Yosys
+reads the design with ``read_slang --keep-hierarchy`` and ``PGH_SRAM_MACROS`` defined,
+keeps every unit below the top (and every block below ``pgh_ldpc``) as its own module,
+and keeps each ``pgh_tmr_copy``, so that the TMR copies stay apart. ABC maps to the
+SG13G2 standard cells of the slow corner (1.08 V, 125 C) with a delay target of one
+clock period and buffers the nets it can see.
+
+OpenROAD then times each netlist at 15.625 ns (64 MHz) with the slow-corner Liberty of
+the cells and of the SRAM macros. A net that leaves its module is not buffered by ABC,
+so ``repair_design -pre_placement`` buffers the netlist by gain first. Wires count as
+zero length, and only data pins are timed, because the reset nets are not buffered
+before placement (``rst_ni`` is a false path and recovery checks are off). A third of
+the period is budgeted on each side of every port of the unit that is timed. There is
+no other timing exception.
+
+The results are in ``build/synth``: ``report.txt`` holds the table below, and
+``<top>.paths.txt`` the worst paths. You can time a netlist again without synthesizing
+it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
+
+.. list-table:: ``make synth`` results, slow corner, 64 MHz, before placement
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Flip-flops
+     - Area (mm2)
+     - Macros
+     - Worst slack (ns)
+   * - ``pgh_ldpc`` (one engine)
+     - 284,615
+     - 47,037
+     - 26.86
+     - 12 1P 256x48, 36 1P 256x64, 3 1P 512x16, 82 2P 256x32, 9 2P 512x32, 151 2P 64x32
+     - 0.301
+   * - ``pgh_top`` without the engines
+     - 470,790
+     - 68,408
+     - 18.28
+     - 120 1P 256x48, 6 2P 256x16, 2 2P 256x32, 10 2P 512x32
+     - -8.015
+   * - ``u_ladder``
+     - 95,284
+     - 20,687
+     - 1.91
+     - 3 2P 256x16
+     - -4.132
+   * - ``u_regs``
+     - 66,995
+     - 16,510
+     - 1.34
+     -
+     - -8.015
+   * - ``u_chan``
+     - 32,575
+     - 6,062
+     - 2.30
+     - 24 1P 256x48
+     - -3.416
+   * - ``u_llr``
+     - 114,941
+     - 8,672
+     - 8.50
+     - 96 1P 256x48
+     - -3.140
+   * - ``g_bch[0].u_bch``
+     - 28,690
+     - 2,900
+     - 1.19
+     - 5 2P 512x32
+     - -2.766
+   * - ``u_match``
+     - 71,505
+     - 5,117
+     - 0.92
+     -
+     - -1.432
+   * - ``u_cpl``
+     - 31,132
+     - 5,534
+     - 0.92
+     - 3 2P 256x16, 2 2P 256x32
+     - 5.474
+
+Cells and area are counted after Yosys, before the buffers of ``repair_design`` (1.6% of
+the area of ``pgh_ldpc``, 5.9% of the rest). Area includes the macros. The slack of a
+unit is the worst slack at its own endpoints. With four engines the design holds about
+126 mm2 of cells and macros.
+
+The engine meets 64 MHz. Its worst path runs from a sign RAM macro (6.6 ns from clock to
+data at the slow corner) through the SECDED decoder to the ECC event output. The rest of
+the top does not. Its worst paths start at a context entry of ``pgh_ladder`` and pass
+through about 93 cell levels of the ladder before they reach ``pgh_regs`` (-8.0 ns),
+the ladder link RAM sweep (-4.1 ns), the channel port control (-3.4 ns) and the BCH
+output control (-2.8 ns). The other failing paths stay inside one unit: within
+``pgh_regs`` (-5.7 ns), from the load control to the quota state of ``pgh_llr``
+(-3.1 ns), and from the control to the booking state of ``pgh_match`` (-1.4 ns).
+
+The context state of the ladder (128 entries of 38 bits, three copies) takes 14,592
+flip-flops and 0.71 mm2 in its kept copies. The iteration count and the corrected count
+are 21 of the 38 bits, or 0.39 mm2 of the copies. In a SECDED RAM they would need 128
+words of 27 bits, which is below 4,096 bits and stays as flip-flops (about 0.17 mm2),
+so the move would save about 0.2 mm2 before the read multiplexer. It is not done.

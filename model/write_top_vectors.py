@@ -2,6 +2,7 @@
 # Top-level test vectors
 
 import argparse
+import math
 import sys
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -32,14 +33,36 @@ PROGRESS_DESCRIPTORS = 500
 WORN_RETRIES = [20, 24, 28, 31, 2, 4, 6]
 DAMAGED_SOFT_OFFSET = 26
 
-# Buffer quotas and reserves of the isolation run by weight (weights 4, 1, 2, 4, 8, 1, 2, 4)
-ISOLATION_QUOTAS = [2, 2, 3, 4, 6, 2, 3, 4]
-ISOLATION_RESERVES = [1, 1, 1, 2, 4, 1, 1, 2]
-
-# Partition 0 of the isolation run reads die 7 of every channel, marked dead
+# Partition 0 of the isolation runs reads die 7 of every channel, marked dead
 ISOLATION_DIE = 7
-ISOLATION_AGGRESSOR_PAGES = 64
-ISOLATION_EVEN_PAGES = 240
+ISOLATION_WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
+ISOLATION_WARMUP = 50_000
+ISOLATION_STEP = 10_000
+ISOLATION_SPAN = 10
+ISOLATION_WINDOWS = {"isolation": 10, "isolation_equal": 10, "isolation_mask": 10,
+                     "isolation_fixed": 10, "isolation_idle": 30, "isolation_weight": 30}
+ISOLATION_IDLE_PARTITION = 4
+ISOLATION_SWAP = (4, 5)
+
+# Buffer supply rule of the scheduling chapter
+NUM_BUFFERS = 16
+NUM_ENGINES = 4
+SUPPLY_HOLD_CYCLES = 3_600
+SUPPLY_DECODE_CYCLES = 1_200
+AGGRESSOR_DECODE_CYCLES = 21_000
+
+
+def buffer_supply(weights, masks, hold=SUPPLY_HOLD_CYCLES, decode_cycles=SUPPLY_DECODE_CYCLES):
+    """Quotas and reserves that let every partition feed its weighted engine share."""
+    total = sum(weights)
+    reserves = []
+    for weight, mask in zip(weights, masks):
+        engines = min(bin(mask).count("1"), NUM_ENGINES * weight / total)
+        reserves.append(max(1, math.ceil(engines * hold / decode_cycles)))
+    if sum(reserves) > NUM_BUFFERS:
+        raise ValueError(f"reserves {reserves} need more than {NUM_BUFFERS} buffers")
+    quotas = [min(NUM_BUFFERS, reserve + 1) for reserve in reserves]
+    return quotas, reserves
 
 
 @dataclass
@@ -436,40 +459,51 @@ def throughput(seed, partition_count, per_channel):
                     slack_cycles=400_000)
 
 
-def isolation(seed, per_weight, weighted_quotas=False):
+def isolation(name, seed):
     """Partition 0 on dead dies in soft decode, partitions 1 to 7 backlogged with ordinary pages."""
     rng = np.random.default_rng(seed)
     kind, _ = operating_class()
-    weights = [4, 1, 2, 4, 8, 1, 2, 4]
+    weights = [4] * 8 if name == "isolation_equal" else list(ISOLATION_WEIGHTS)
+    masks = [0xF] * 8
+    if name == "isolation_mask":
+        masks[0] = 0x3
+    quotas, reserves = buffer_supply(weights, masks)
+    if name == "isolation_fixed":
+        quotas, reserves = [4] * 8, [2] * 8
+    print(f"{name}: weights {weights}, quotas {quotas}, reserves {reserves}", flush=True)
     partitions = []
     for p, weight in enumerate(weights):
         partition = Partition(index=p, region_base=0 if p == 0 else 8 + 16 * (p - 1),
-                              region_size=8 if p == 0 else 16, weight=weight, quota=4,
-                              reserve=2, ring_log2=5, cpl_log2=8,
+                              region_size=4 if p == 0 else 16, weight=weight, mask=masks[p],
+                              quota=quotas[p], reserve=reserves[p], ring_log2=4, cpl_log2=8,
                               settings=standard_settings(hard_limit=20))
         partitions.append(partition)
 
-    # Size buffer quotas and reserves by weight so that every partition can supply its share
-    if weighted_quotas:
-        for partition, quota, reserve in zip(partitions, ISOLATION_QUOTAS, ISOLATION_RESERVES):
-            partition.quota = quota
-            partition.reserve = reserve
-
-    # Fail every hard step and the soft step, at the largest booked cost
+    # Fail the first hard step and the soft step, at the largest booked cost
     aggressor = partitions[0]
     aggressor.ring_log2 = 4
-    aggressor.settings = standard_settings(retry_count=7, hard_limit=8, soft_limit=60)
+    aggressor.settings = standard_settings(retry_count=0, hard_limit=8, soft_limit=60)
     die_map = {(c, d): kind for c in range(8) for d in range(NUM_DIES)}
     for c in range(8):
         die_map[(c, ISOLATION_DIE)] = die.DEAD
 
+    # Size every ring for the run with margin over the share it would get without partition 0
+    cycles = ISOLATION_WARMUP + ISOLATION_STEP * (ISOLATION_WINDOWS[name] + ISOLATION_SPAN - 1)
+    heavy = [w for p, w in enumerate(weights) if p > 0]
+    if name == "isolation_weight":
+        heavy[ISOLATION_SWAP[1] - 1] = weights[ISOLATION_SWAP[0]]
+    counts = {}
+    for p in range(1, 8):
+        share = min(bin(masks[p]).count("1"), NUM_ENGINES * heavy[p - 1] / sum(heavy))
+        counts[p] = math.ceil(1.2 * cycles * share / SUPPLY_DECODE_CYCLES) + (1 << 4)
+    share = NUM_ENGINES * weights[0] / sum(weights)
+    aggressor_pages = 4 + math.ceil(2 * cycles * share / AGGRESSOR_DECODE_CYCLES)
+
     # Spread every partition over all channels
     used = set()
     descriptors = []
-    for number in range(ISOLATION_AGGRESSOR_PAGES):
+    for number in range(aggressor_pages):
         descriptors.append(Descriptor(0, *random_address(rng, used, number % 8, ISOLATION_DIE)))
-    # Cover an even split of the engines as well as the weighted one
-    counts = {p: ISOLATION_EVEN_PAGES + per_weight * weights[p] for p in range(1, 8)}
     number = 0
     while any(counts.values()):
         for p in range(1, 8):
@@ -478,8 +512,7 @@ def isolation(seed, per_weight, weighted_quotas=False):
                 address = random_address(rng, used, number % 8, int(rng.integers(ISOLATION_DIE)))
                 descriptors.append(Descriptor(p, *address))
                 number += 1
-    return Scenario("isolation", seed, partitions, descriptors, die_map,
-                    slack_cycles=1_500_000)
+    return Scenario(name, seed, partitions, descriptors, die_map, slack_cycles=2 * cycles)
 
 
 def bfm_reads(code, out, seed):
@@ -518,14 +551,11 @@ def bfm_reads(code, out, seed):
 def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
-                        "throughput8, throughput1, isolation or bfm")
+                        "throughput8, throughput1, isolation, isolation_<variant> or bfm")
     parser.add_argument("output", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=64)
     parser.add_argument("--per-channel", type=int, default=24)
-    parser.add_argument("--per-weight", type=int, default=40)
-    parser.add_argument("--weighted-quotas", action="store_true",
-                        help="isolation: buffer quotas and reserves by weight")
     arguments = parser.parse_args()
     code = Code.from_file(TABLE_PATH)
     assert NUM_COLUMNS * CIRCULANT == CODE_BITS
@@ -541,9 +571,9 @@ def main():
         "ringfull": lambda: full_ring(arguments.seed),
         "throughput8": lambda: throughput(arguments.seed, 8, arguments.per_channel),
         "throughput1": lambda: throughput(arguments.seed, 1, arguments.per_channel),
-        "isolation": lambda: isolation(arguments.seed, arguments.per_weight,
-                                       arguments.weighted_quotas),
     }
+    for name in ISOLATION_WINDOWS:
+        builders[name] = lambda name=name: isolation(name, arguments.seed)
     if arguments.scenario == "bfm":
         bfm_reads(code, arguments.output, arguments.seed)
     elif arguments.scenario in builders:

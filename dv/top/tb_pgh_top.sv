@@ -14,12 +14,6 @@ module tb_pgh_top;
   localparam int TargetBitsPerCycle = 47;
   localparam int FullRingRecords = 4;
   localparam int ProgressCycles = 20_000;
-  localparam int IsolationWarmup = 100_000;
-  localparam int IsolationWindow = 100_000;
-  localparam int IsolationWindows = 4;
-  localparam int IsolationTargetPercent = 95;
-  localparam int IsolationGuard = 400;
-  localparam int SoftStep = 8;
 
   // Global registers
   localparam logic [11:0] RegId = 12'h000;
@@ -261,18 +255,12 @@ module tb_pgh_top;
   longint first_doorbell;
   int requests_seen[NumChannels];
   bit hold_consumer[NumPartitions];
+  bit hold_ring[NumPartitions];
   bit in_sweep = 1'b0;
   int sweep_transfers = 0;
   int reset_accepts = 0;
   int stray_requests = 0;
   bit known_address[logic [31:0]];
-
-  // Isolation windows
-  bit measuring = 1'b0;
-  int windows_done;
-  longint next_boundary;
-  logic [31:0] cycles_seen[NumPartitions];
-  real lowest_share[NumPartitions];
 
   function automatic logic [11:0] part_reg(input int p, input logic [11:0] offset);
     return PartitionBase + PartitionStride * 12'(p) + offset;
@@ -436,6 +424,7 @@ module tb_pgh_top;
       last_completion[p] = 0;
       record_writes[p] = 0;
       hold_consumer[p] = 1'b0;
+      hold_ring[p] = 1'b0;
     end
     known_address.delete();
     foreach (descriptors[i]) begin
@@ -471,7 +460,7 @@ module tb_pgh_top;
   // Publish every descriptor that fits in the ring
   task automatic post(input int p);
     int limit = retired[p] + ring_entries(p);
-    if (posted[p] >= order[p].size() || posted[p] >= limit) return;
+    if (hold_ring[p] || posted[p] >= order[p].size() || posted[p] >= limit) return;
     while (posted[p] < order[p].size() && posted[p] < limit) begin
       write_entry(p, posted[p]);
       posted[p]++;
@@ -555,14 +544,15 @@ module tb_pgh_top;
   endtask
 
   // Collect records until every descriptor has completed or the budget runs out
-  task automatic collect(input longint budget, input int target, output bit finished);
+  task automatic collect(input string kind, input longint budget, input int target,
+                         output bit finished);
     longint start = cycle;
     longint report = cycle;
     int total = 0;
     finished = 1'b0;
     while (!finished && total < target && cycle - start < budget) begin
       bit progress = 1'b0;
-      if (measuring) sample_window();
+      if (is_isolation(kind)) isolation_events(kind);
       finished = 1'b1;
       total = 0;
       for (int p = 0; p < NumPartitions; p++) begin
@@ -782,110 +772,7 @@ module tb_pgh_top;
           "%s: %.1f bits per cycle, target %0d", scenario_name, rate, TargetBitsPerCycle));
   endtask
 
-  function automatic int weight_of(input int p);
-    return int'(partition_words[p][5][11:8]);
-  endfunction
-
-  // Read the engine-cycle counters at a window boundary
-  task automatic read_engine_cycles(output longint growth[NumPartitions]);
-    logic [31:0] value;
-    for (int p = 0; p < NumPartitions; p++) begin
-      read_reg(RegEngineCycles + 12'(4 * p), value);
-      growth[p] = longint'(value - cycles_seen[p]);
-      cycles_seen[p] = value;
-    end
-  endtask
-
-  // Start the warm-up at the first doorbell with every ring full
-  task automatic start_isolation();
-    foreach (descriptors[i])
-      if (descriptors[i].partition == 0)
-        check(descriptors[i].step >= SoftStep, $sformatf(
-              "partition 0 descriptor %0d reaches the soft step in the model (step %0d)",
-              descriptors[i].index,
-              descriptors[i].step
-              ));
-    for (int p = 0; p < NumPartitions; p++) begin
-      cycles_seen[p]  = '0;
-      lowest_share[p] = 1.0e9;
-      if (!partition_used[p]) continue;
-      post(p);
-      $display("%s: partition %0d weight %0d engine mask %h", test_name, p, weight_of(p),
-               partition_words[p][5][3:0]);
-    end
-    windows_done = -1;
-    next_boundary = first_doorbell + longint'(IsolationWarmup);
-    measuring = 1'b1;
-    $display("%s: warm-up of %0d cycles from the first doorbell, then %0d windows of %0d cycles",
-             test_name, IsolationWarmup, IsolationWindows, IsolationWindow);
-    $display("%s: share of p = E[p] / (w[p] / W * E) in each window", test_name);
-    $display("%s:   E[p] growth of ENGINE_CYCLES[p], E growth summed over every partition,",
-             test_name);
-    $display("%s:   w[p] weight of p, W sum of the weights of the backlogged partitions",
-             test_name);
-  endtask
-
-  // Measure one window and stop refilling the rings after the last
-  task automatic sample_window();
-    longint growth[NumPartitions];
-    longint delivered = 0;
-    int weights = 0;
-    if (cycle + longint'(IsolationGuard) < next_boundary) return;
-    while (cycle < next_boundary) @(posedge clk);
-    read_engine_cycles(growth);
-    if (windows_done >= 0) begin
-      for (int p = 0; p < NumPartitions; p++) begin
-        if (!partition_used[p]) continue;
-        check(posted[p] < order[p].size(), $sformatf(
-              "partition %0d ran out of descriptors in window %0d", p, windows_done));
-        delivered += growth[p];
-        weights += weight_of(p);
-      end
-      $display("%s: window %0d ends at cycle %0d, %0d engine cycles delivered (%.1f%% busy)",
-               test_name, windows_done, cycle - first_doorbell, delivered,
-               100.0 * real'(delivered) / (4.0 * real'(IsolationWindow)));
-      for (int p = 0; p < NumPartitions; p++) begin
-        real fair;
-        real share;
-        if (!partition_used[p]) continue;
-        fair  = real'(delivered) * real'(weight_of(p)) / real'(weights);
-        share = real'(growth[p]) / fair;
-        if (share < lowest_share[p]) lowest_share[p] = share;
-        $display("%s:   partition %0d weight %2d: %7d engine cycles, weighted share %9.1f, %6.1f%%",
-                 test_name, p, weight_of(p), growth[p], fair, 100.0 * share);
-        if (p == 0)
-          check(growth[p] > 0, $sformatf("partition 0 decoded in window %0d", windows_done));
-        else
-          check(share * 100.0 >= real'(IsolationTargetPercent), $sformatf(
-                "partition %0d got %.1f%% of its weighted share in window %0d, target %0d%%",
-                p,
-                100.0 * share,
-                windows_done,
-                IsolationTargetPercent
-                ));
-      end
-    end
-    windows_done++;
-    next_boundary += longint'(IsolationWindow);
-    if (windows_done < IsolationWindows) return;
-
-    // Keep only the descriptors already published
-    measuring = 1'b0;
-    for (int p = 0; p < NumPartitions; p++) begin
-      while (order[p].size() > posted[p]) void'(order[p].pop_back());
-      $display("%s: partition %0d keeps its %0d published descriptors", test_name, p, posted[p]);
-    end
-  endtask
-
-  task automatic report_isolation();
-    check(windows_done == IsolationWindows, $sformatf(
-          "%0d of %0d isolation windows measured", windows_done, IsolationWindows));
-    for (int p = 0; p < NumPartitions; p++) begin
-      if (!partition_used[p]) continue;
-      $display("%s: partition %0d weight %2d, lowest share %.1f%%", test_name, p, weight_of(p),
-               100.0 * lowest_share[p]);
-    end
-  endtask
+  `include "tb_top_isolation.svh"
 
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
@@ -899,7 +786,7 @@ module tb_pgh_top;
       return;
     end
     case (kind)
-      "smoke", "throughput", "isolation": begin
+      "smoke", "throughput": begin
         percent = 100;
         gap = 0;
       end
@@ -912,7 +799,12 @@ module tb_pgh_top;
         percent = 35;
         gap = 40;
       end
-      default:   ;
+      default: begin
+        if (is_isolation(kind)) begin
+          percent = 100;
+          gap = 0;
+        end
+      end
     endcase
 
     for (int round = 0; round < rounds; round++) begin
@@ -930,13 +822,13 @@ module tb_pgh_top;
         continue;
       end
       if (kind == "stall") stall_writes();
-      if (kind == "isolation") start_isolation();
+      if (is_isolation(kind)) start_isolation(kind);
       if (round == 0 && kind == "quiesce") target = 3;
       if (round == 0 && kind == "ringfull") begin
         target = FullRingRecords + order[2].size();
         hold_consumer[1] = 1'b1;
       end
-      collect(longint'(slack_cycles), target, finished);
+      collect(kind, longint'(slack_cycles), target, finished);
       if (round == 0 && kind == "ringfull") begin
         release_full_ring();
         continue;
@@ -955,7 +847,7 @@ module tb_pgh_top;
             last_completion[1]
             ));
     if (kind == "throughput") report_throughput(finished);
-    if (kind == "isolation") report_isolation();
+    if (is_isolation(kind)) report_isolation(kind);
   endtask
 
   initial begin

@@ -9,7 +9,7 @@ TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
-.PHONY: build-top test-top test-top-models throughput isolation
+.PHONY: build-top test-top test-top-models throughput
 
 # Model self-test, runs without the block
 test-top-models:
@@ -25,7 +25,8 @@ test-top-models:
 build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
 $(TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) rtl/pgh_assert.svh \
-  $(TOP_MODELS) dv/top/tb_pgh_top.sv dv/top/tb_waivers.vlt syn/verilator_waivers.vlt
+  $(TOP_MODELS) dv/top/tb_pgh_top.sv $(wildcard dv/top/tb_top_*.svh) dv/top/tb_waivers.vlt \
+  syn/verilator_waivers.vlt
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) $(TOP_FLAGS) syn/verilator_waivers.vlt dv/top/tb_waivers.vlt -f rtl/pgh_top.f \
 	  $(TOP_MODELS) dv/top/tb_pgh_top.sv --top-module tb_pgh_top --Mdir $(TOP_BUILD)/obj \
@@ -61,20 +62,23 @@ test-top: test-top-models build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt
 throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.txt
 	$(call TOP_RUN,throughput8 throughput1)
 
-# Engine share of every partition while partition 0 sits in soft decode
-isolation: build-top $(TOP_VECTORS)/isolation.txt
-	$(call TOP_RUN,isolation)
-
 UNIT_TESTS += test-top
 UNIT_TESTS += throughput
 
-# The same run with buffer quotas and reserves sized by weight
-TOP_WEIGHTED := $(TOP_BUILD)/vectors_weighted
+# Weighted engine shares while partition 0 sits in soft decode. The target run with quotas
+# by the supply rule is part of make test, the other scenarios are not.
+ISOLATION_SCENARIOS := isolation_equal isolation_mask isolation_idle isolation_weight
+ISOLATION_FIGURES := isolation_fixed
 
-$(TOP_WEIGHTED)/isolation.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
-	@mkdir -p $(TOP_WEIGHTED)
-	$(PYTHON) model/write_top_vectors.py isolation --weighted-quotas $@
+.PHONY: isolation isolation-scenarios isolation-fixed
 
-.PHONY: isolation-weighted
-isolation-weighted: build-top $(TOP_WEIGHTED)/isolation.txt
-	$(call TOP_RUN,isolation,$(TOP_WEIGHTED))
+isolation: build-top $(TOP_VECTORS)/isolation.txt
+	$(call TOP_RUN,isolation)
+
+isolation-scenarios: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_SCENARIOS)))
+	$(call TOP_RUN,$(ISOLATION_SCENARIOS))
+
+isolation-fixed: build-top $(TOP_VECTORS)/isolation_fixed.txt
+	$(call TOP_RUN,$(ISOLATION_FIGURES))
+
+UNIT_TESTS += isolation

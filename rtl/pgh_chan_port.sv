@@ -58,6 +58,7 @@ module pgh_chan_port
     logic [CountWidth-1:0] requested;
     logic [CountWidth-1:0] finished;
     logic                  request_valid;
+    logic                  streaming;
     transfer_e             transfer;
     logic [BeatWidth-1:0]  beat;
     logic                  drop;
@@ -90,7 +91,7 @@ module pgh_chan_port
   logic merge_read_valid, merge_uncorrectable;
   logic [Circulant-1:0] merge_read_data;
 
-  logic receive_slot, tail_slot, receiving;
+  logic receive_slot, tail_slot, receiving, sensing;
   buffer_t   receive_buffer;
   transfer_e final_transfer;
   logic accept_command, request_fire, accept_beat;
@@ -124,9 +125,15 @@ module pgh_chan_port
         TransferCenter;
     lane_beat = control_q.beat[LaneBeatWidth-1:0];
 
+    // Take the next command only once no request is left sensing. Its buffer is reserved
+    // when the command is accepted, and the sequencer cannot start the next sense before
+    // the current one ends, so an earlier command would only hold the buffer idle.
+    sensing = control_q.request_valid ||
+        (control_q.requested != control_q.finished + CountWidth'(control_q.streaming));
+
     // Handshakes
     command_ready_o = control_q.running && (control_q.used < CountWidth'(MaxOutstandingReads)) &&
-        (!control_q.request_valid || req_ready_i);
+        !sensing;
     accept_command = command_valid_i && command_ready_o;
     request_fire = control_q.request_valid && req_ready_i;
     data_ready_o = control_q.running && receiving;
@@ -189,8 +196,14 @@ module pgh_chan_port
       end
     end
 
+    // Note the first beat of the final transfer
+    if (accept_beat && control_q.transfer == final_transfer) begin
+      control_d.streaming = 1'b1;
+    end
+
     // Close the read on its final last
     if (finish) begin
+      control_d.streaming = 1'b0;
       control_d.transfer = TransferCenter;
       control_d.channel_error = 1'b0;
       control_d.memory_error = 1'b0;
@@ -315,6 +328,7 @@ module pgh_chan_port
   `PGH_ASSERT(RequestedWithinUsed_A, control_q.requested <= control_q.used)
   `PGH_ASSERT(FinishedWithinRequested_A, control_q.finished <= control_q.requested)
   `PGH_ASSERT(RequestPending_A, control_q.request_valid == (control_q.requested != control_q.used))
+  `PGH_ASSERT(StreamingReceives_A, control_q.streaming |-> receiving)
   `PGH_ASSERT(PopOnlyFinished_A, done_pop_i |-> done_valid_o)
 
   // Handshakes

@@ -141,7 +141,7 @@
     isolation_steps = windows + IsolationSpan - 1;
     if (isolation_steps > IsolationMaxSteps) isolation_steps = IsolationMaxSteps;
     foreach (descriptors[i])
-      if (descriptors[i].partition == 0 && kind != "isolation_equal")
+      if (descriptors[i].partition == 0)
         check(descriptors[i].step >= SoftStep, $sformatf(
               "partition 0 descriptor %0d reaches the soft step in the model (step %0d)",
               descriptors[i].index,

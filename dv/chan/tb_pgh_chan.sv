@@ -226,6 +226,8 @@ module tb_pgh_chan
         if (command_ready[channel]) break;
         @(negedge clk);
       end
+      check(pending_request[channel].size() == 0 && sensing_reads(channel) == 0, $sformatf(
+            "channel %0d took a command while a request was still sensing", channel));
       pending_request[channel].push_back(item);
       active[channel].push_back(item);
       @(negedge clk);
@@ -446,6 +448,14 @@ module tb_pgh_chan
       end
     end
   end
+
+  // Count requests whose final transfer has not started
+  function automatic int sensing_reads(input int channel);
+    int total = 0;
+    foreach (owed[channel][index])
+      if (owed[channel][index].delivered[owed[channel][index].transfers-1] == 0) total++;
+    return total;
+  endfunction
 
   function automatic int reads_in_flight();
     int total = 0;

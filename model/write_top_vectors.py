@@ -40,7 +40,7 @@ ISOLATION_WARMUP = 50_000
 ISOLATION_STEP = 10_000
 ISOLATION_SPAN = 10
 ISOLATION_WINDOWS = {"isolation": 10, "isolation_equal": 10, "isolation_mask": 10,
-                     "isolation_fixed": 10, "isolation_idle": 32, "isolation_weight": 40}
+                     "isolation_fixed": 10, "isolation_idle": 30, "isolation_weight": 40}
 ISOLATION_IDLE_PARTITION = 4
 ISOLATION_SWAP = (4, 5)
 

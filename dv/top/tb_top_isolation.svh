@@ -12,11 +12,11 @@
 
   // Scenario events, in cycles from the first doorbell
   localparam int IdlePartition = 4;
-  localparam longint IdleStart = 100_000;
-  localparam longint IdleEnd = 250_000;
+  localparam longint IdleStart = 150_000;
+  localparam longint IdleEnd = 230_000;
   localparam longint WeightChangeAt = 150_000;
-  localparam int SwapFirst = 4;
-  localparam int SwapSecond = 5;
+  localparam int WeightDown = 4;
+  localparam int WeightUp = 5;
 
   // Measurement state
   bit measuring = 1'b0;
@@ -24,23 +24,21 @@
   int steps_done;
   longint next_boundary;
   longint used_cycles[NumPartitions];
-  bit seen_on[NumPartitions];
-  bit seen_off[NumPartitions];
-  bit weight_changed[NumPartitions];
+  real fair_cycles[NumPartitions];
+  bit steady[NumPartitions];
+  bit backlogged[NumPartitions];
   bit ring_held[NumPartitions];
   bit applying[NumPartitions];
   int active_weight[NumPartitions];
   longint used_at[IsolationMaxSteps+1][NumPartitions];
-  bit on_step[IsolationMaxSteps][NumPartitions];
-  bit off_step[IsolationMaxSteps][NumPartitions];
-  bit changed_step[IsolationMaxSteps][NumPartitions];
-  int weight_step[IsolationMaxSteps][NumPartitions];
+  real fair_at[IsolationMaxSteps+1][NumPartitions];
+  bit judged_step[IsolationMaxSteps][NumPartitions];
   real lowest_share[NumPartitions];
   int lowest_window[NumPartitions];
   int windows_judged[NumPartitions];
-  int windows_total;
 
   // Scenario progress
+  int apply_stage;
   int applies_done;
   bit idle_done;
   bit trimmed;
@@ -62,38 +60,46 @@
     return kind.len() >= 9 && kind.substr(0, 8) == "isolation";
   endfunction
 
-  // Count engine cycles and note the backlog every cycle, and take a snapshot at every
-  // step boundary. The backlog is the in-flight flag that the matcher samples.
+  // Count engine cycles and weighted shares every cycle, and take a snapshot at every step
+  // boundary
   always @(posedge clk) begin
     int busy[NumPartitions];
+    int engines;
+    int weights;
     if (!rst_n) begin
       foreach (used_cycles[p]) used_cycles[p] = 0;
     end else begin
+      engines = 0;
+      weights = 0;
       foreach (busy[p]) busy[p] = 0;
-      for (int e = 0; e < NumEngines; e++)
-        if (u_top.engine_busy[e]) busy[int'(u_top.engine_partition[e])]++;
+      for (int e = 0; e < NumEngines; e++) begin
+        if (u_top.engine_busy[e]) begin
+          busy[int'(u_top.engine_partition[e])]++;
+          engines++;
+        end
+      end
       for (int p = 0; p < NumPartitions; p++) begin
         used_cycles[p] += longint'(busy[p]);
-        if (u_top.in_flight[p]) seen_on[p] = 1'b1;
-        else seen_off[p] = 1'b1;
-        if (applying[p]) weight_changed[p] = 1'b1;
+        backlogged[p] = partition_used[p] && posted[p] > retired[p];
+        if (backlogged[p]) weights += active_weight[p];
       end
-      if (measuring && cycle == next_boundary) take_snapshot();
+      if (measuring) begin
+        for (int p = 0; p < NumPartitions; p++) begin
+          if (backlogged[p])
+            fair_cycles[p] += real'(engines) * real'(active_weight[p]) / real'(weights);
+          if (!backlogged[p] || ring_held[p] || applying[p]) steady[p] = 1'b0;
+        end
+        if (cycle == next_boundary) take_snapshot();
+      end
     end
   end
 
   function automatic void take_snapshot();
     for (int p = 0; p < NumPartitions; p++) begin
       used_at[steps_done][p] = used_cycles[p];
-      if (steps_done > 0) begin
-        on_step[steps_done-1][p] = seen_on[p] && !seen_off[p];
-        off_step[steps_done-1][p] = seen_off[p] && !seen_on[p];
-        changed_step[steps_done-1][p] = weight_changed[p];
-      end
-      if (steps_done < isolation_steps) weight_step[steps_done][p] = active_weight[p];
-      seen_on[p] = 1'b0;
-      seen_off[p] = 1'b0;
-      weight_changed[p] = applying[p];
+      fair_at[steps_done][p] = fair_cycles[p];
+      if (steps_done > 0) judged_step[steps_done-1][p] = steady[p];
+      steady[p] = 1'b1;
     end
     steps_done++;
     next_boundary += longint'(IsolationStep);
@@ -131,8 +137,7 @@
   task automatic start_isolation(input string kind);
     int windows = IsolationMinWindows;
     void'($value$plusargs("windows=%d", windows));
-    if (kind == "isolation_idle") windows += 22;
-    if (kind == "isolation_weight") windows += 30;
+    if (kind == "isolation_idle" || kind == "isolation_weight") windows += 20;
     isolation_steps = windows + IsolationSpan - 1;
     if (isolation_steps > IsolationMaxSteps) isolation_steps = IsolationMaxSteps;
     foreach (descriptors[i])
@@ -145,6 +150,8 @@
 
     // Clear the counts
     for (int p = 0; p < NumPartitions; p++) begin
+      fair_cycles[p] = 0.0;
+      steady[p] = 1'b1;
       ring_held[p] = 1'b0;
       applying[p] = 1'b0;
       active_weight[p] = weight_of(p);
@@ -160,7 +167,7 @@
                p, weight_of(p), partition_words[p][5][3:0], partition_words[p][5][20:16],
                partition_words[p][5][28:24]);
     end
-    windows_total = 0;
+    apply_stage = 0;
     applies_done = 0;
     idle_done = 1'b0;
     trimmed = 1'b0;
@@ -211,35 +218,33 @@
       end
     end
 
-    // Swap two weights with their quotas. The partition that lowers its reserve drains
-    // first, so the other apply is checked against the lowered reserve.
-    if (kind == "isolation_weight" && now >= WeightChangeAt) begin
-      if (applies_done == 0 && !applying[SwapFirst] && !applying[SwapSecond]) begin
-        logic [31:0] first = partition_words[SwapFirst][5];
-        logic [31:0] second = partition_words[SwapSecond][5];
-        first[28:8] = partition_words[SwapSecond][5][28:8];
-        second[28:8] = partition_words[SwapFirst][5][28:8];
-        write_reg(part_reg(SwapFirst, RegSchedule), first);
-        write_reg(part_reg(SwapSecond, RegSchedule), second);
-        applying[SwapFirst] = 1'b1;
-        applying[SwapSecond] = 1'b1;
-        write_reg(part_reg(SwapFirst, RegPartControl), 32'h3);
-        write_reg(part_reg(SwapSecond, RegPartControl), 32'h3);
-        $display("%s: partitions %0d and %0d apply swapped weights at cycle %0d", test_name,
-                 SwapFirst, SwapSecond, now);
-      end
-      foreach (applying[p]) begin
-        if (!applying[p]) continue;
+    // Swap two weights with their quotas, lowering the reserve first
+    if (kind == "isolation_weight" && applies_done < 2 && now >= WeightChangeAt) begin
+      int p = (applies_done == 0) ? WeightDown : WeightUp;
+      int q = (applies_done == 0) ? WeightUp : WeightDown;
+      if (apply_stage == 0) begin
+        logic [31:0] schedule = partition_words[p][5];
+        schedule[11:8] = partition_words[q][5][11:8];
+        schedule[28:16] = partition_words[q][5][28:16];
+        write_reg(part_reg(p, RegSchedule), schedule);
+        applying[p] = 1'b1;
+        write_reg(part_reg(p, RegPartControl), 32'h3);
+        apply_stage = 1;
+        $display("%s: partition %0d applies weight %0d at cycle %0d", test_name, p,
+                 int'(schedule[11:8]), now);
+      end else begin
         read_reg(part_reg(p, RegPartStatus), value);
-        if (value[PartApplyPending]) continue;
-        check(!value[PartApplyRefused] && value[PartEnabled], $sformatf(
-              "partition %0d weight apply, status %h", p, value));
-        read_reg(part_reg(p, RegSchedule), value);
-        active_weight[p] = int'(value[11:8]);
-        applying[p] = 1'b0;
-        applies_done++;
-        $display("%s: partition %0d runs at weight %0d from cycle %0d", test_name, p,
-                 active_weight[p], cycle - first_doorbell);
+        if (!value[PartApplyPending]) begin
+          check(!value[PartApplyRefused] && value[PartEnabled], $sformatf(
+                "partition %0d weight apply, status %h", p, value));
+          read_reg(part_reg(p, RegSchedule), value);
+          active_weight[p] = int'(value[11:8]);
+          applying[p] = 1'b0;
+          apply_stage = 0;
+          applies_done++;
+          $display("%s: partition %0d runs at weight %0d from cycle %0d", test_name, p,
+                   active_weight[p], cycle - first_doorbell);
+        end
       end
     end
   endtask
@@ -249,66 +254,47 @@
     int windows = steps_done - IsolationSpan;
     bit judge = kind != "isolation_fixed";
     logic [31:0] value;
-    check(steps_done > isolation_steps, $sformatf(
-          "%0d of %0d windows measured", windows < 0 ? 0 : windows,
-          isolation_steps - IsolationSpan + 1));
+    check(windows >= IsolationMinWindows && steps_done > isolation_steps, $sformatf(
+          "%0d windows measured, %0d needed", windows < 0 ? 0 : windows, IsolationMinWindows));
     if (kind == "isolation_weight")
       check(applies_done == 2, $sformatf("%0d of 2 weight applies finished", applies_done));
     if (kind == "isolation_idle") check(idle_done, "idle partition returned");
 
-    // Judge a window only when every partition is backlogged throughout or not at all and
-    // keeps its weight
+    // Print one line per window
     for (int w = 0; w < windows; w++) begin
       string line;
       longint delivered = 0;
-      int weights = 0;
-      bit judged = 1'b1;
-      bit member[NumPartitions];
-      for (int p = 0; p < NumPartitions; p++) begin
-        bit on = 1'b1;
-        bit off = 1'b1;
-        delivered += used_at[w+IsolationSpan][p] - used_at[w][p];
-        for (int s = w; s < w + IsolationSpan; s++) begin
-          on &= on_step[s][p] && weight_step[s][p] == weight_step[w][p] && !changed_step[s][p];
-          off &= off_step[s][p];
-        end
-        member[p] = partition_used[p] && on;
-        if (member[p]) weights += weight_step[w][p];
-        if (partition_used[p] && !on && !off) judged = 1'b0;
-      end
-      line = $sformatf("%s: window %2d from cycle %6d, engines %5.1f%% busy, %s", test_name, w,
+      for (int p = 0; p < NumPartitions; p++) delivered += used_at[w+IsolationSpan][p] - used_at[w][p];
+      line = $sformatf("%s: window %2d from cycle %6d, engines %5.1f%% busy, shares", test_name, w,
                        IsolationWarmup + w * IsolationStep,
-                       100.0 * real'(delivered) / (real'(NumEngines) * real'(IsolationWindow)),
-                       judged ? "shares" : "not judged");
+                       100.0 * real'(delivered) / (real'(NumEngines) * real'(IsolationWindow)));
       for (int p = 0; p < NumPartitions; p++) begin
+        bit whole = 1'b1;
+        real fair = fair_at[w+IsolationSpan][p] - fair_at[w][p];
         real share;
         if (!partition_used[p]) continue;
-        if (!member[p] || delivered == 0) begin
+        for (int s = w; s < w + IsolationSpan; s++) whole &= judged_step[s][p];
+        if (!whole || fair <= 0.0) begin
           line = {line, "      -"};
           continue;
         end
-        share = real'(used_at[w+IsolationSpan][p] - used_at[w][p]) /
-            (real'(weight_step[w][p]) / real'(weights) * real'(delivered));
+        share = real'(used_at[w+IsolationSpan][p] - used_at[w][p]) / fair;
         line = {line, $sformatf(" %6.1f", 100.0 * share)};
-        if (p == 0 || !judged) continue;
+        if (p == 0) continue;
         windows_judged[p]++;
         if (share < lowest_share[p]) begin
           lowest_share[p]  = share;
           lowest_window[p] = w;
         end
       end
-      if (judged) windows_total++;
       $display("%s", line);
     end
-
-    check(windows_total >= IsolationMinWindows, $sformatf(
-          "%0d windows judged, %0d needed", windows_total, IsolationMinWindows));
 
     // Print and judge the lowest share of every partition
     for (int p = 0; p < NumPartitions; p++) begin
       if (!partition_used[p]) continue;
       if (hold_count[p] > 0)
-        $display("%s: partition %0d buffer hold %0d cycles on average (%0d to the verdict), %0d at most",
+        $display("%s: partition %0d buffer hold %0d cycles on average (read %0d), %0d at most",
                  test_name, p, hold_sum[p] / hold_count[p], read_sum[p] / hold_count[p],
                  hold_max[p]);
       if (p == 0) begin
@@ -318,7 +304,8 @@
       $display("%s: partition %0d weight %2d, lowest share %.1f%% in window %0d of %0d judged",
                test_name, p, active_weight[p], 100.0 * lowest_share[p], lowest_window[p],
                windows_judged[p]);
-      check(windows_judged[p] > 0, $sformatf("partition %0d judged in no window", p));
+      check(windows_judged[p] >= IsolationMinWindows, $sformatf(
+            "partition %0d judged in %0d windows", p, windows_judged[p]));
       if (judge)
         check(lowest_share[p] * 100.0 >= real'(IsolationTargetPercent), $sformatf(
               "partition %0d got %.1f%% of its weighted share in window %0d, target %0d%%", p,

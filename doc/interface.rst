@@ -323,8 +323,10 @@ transfers in the order center, low and high, each of 1,184 beats. Every transfer
 ends with ``chan_data_last_i`` on its last beat. Beat ``k`` carries codeword bits
 ``16k`` to ``16k + 15``, with bit ``j`` of the beat holding codeword bit ``16k + j``.
 Transfers return in request order. The block keeps at most two requests outstanding
-per channel, so the sequencer can sense the next page while the current one is
-transferred.
+per channel, and it sends a request only after the first beat of the final transfer
+of every earlier request has arrived. The sequencer can therefore sense the next page
+while the current one is transferred, and never holds two requests that both wait for
+a sense.
 
 A transfer with ``chan_data_error_i`` on any beat, a last before beat 1,184 or no
 last on beat 1,184 fails the read with status channel error. After a missing last the
@@ -591,6 +593,76 @@ and ``apply_refused`` is set. Clearing ``enable`` stops admission. Contexts alre
 admitted finish normally. ``RING_BASE``, ``RING_SIZE``, ``CPL_BASE`` and ``CPL_SIZE``
 can be written only while the partition is disabled. Writes at other times are
 ignored.
+
+Buffer quotas and reserves
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A partition can only use the engine cycles for which it has a codeword buffer ready,
+so you size its quota and reserve from its weight. Every enabled partition ``p`` is
+owed ``e = min(n, 4 * w / W)`` engines, where ``w`` is its weight, ``W`` the sum of
+the weights of all enabled partitions and ``n`` the number of engines in its mask. To
+feed that share it needs ``b = e * H / C`` buffers, where ``H`` is the buffer hold
+time and ``C`` the engine cycles of one decode of the partition's pages. Both are
+given in the engine scheduling chapter (section Buffer supply). Use ``C`` of pages at
+the operating point unless you know that the partition's pages decode slower. Then
+set the reserve to ``ceil(b)``, at least 1, and the quota to the reserve plus one. The extra buffer lets a read of the partition be under way while its other
+buffers wait for an engine.
+
+The reserves must add up to 16 or less. If they do not, the weights ask for more than
+16 buffers can supply, and the partitions with the smallest ``C`` will fall short of
+their share. Reapply the settings of every partition when you change a weight, and
+lower the reserves that shrink before you raise the others, because every apply is
+checked against the reserves already active.
+
+.. list-table:: Quotas and reserves of the isolation runs
+   :header-rows: 1
+   :widths: 28 9 9 9 9 9 9 9 9
+
+   * - Partition
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - Weight
+     - 4
+     - 1
+     - 2
+     - 4
+     - 8
+     - 1
+     - 2
+     - 4
+   * - Buffers ``b``
+     - 1.85
+     - 0.46
+     - 0.92
+     - 1.85
+     - 3.69
+     - 0.46
+     - 0.92
+     - 1.85
+   * - Reserve
+     - 2
+     - 1
+     - 1
+     - 2
+     - 4
+     - 1
+     - 1
+     - 2
+   * - Quota
+     - 3
+     - 2
+     - 2
+     - 3
+     - 5
+     - 2
+     - 2
+     - 3
 
 Interrupts
 ~~~~~~~~~~

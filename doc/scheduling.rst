@@ -244,6 +244,59 @@ both paths are assertion failures. Because the reserves add up to at most 16, th
 buffers always cover every outstanding reserve, so a partition below its reserve is
 refused only by its own quota.
 
+Buffer supply
+-------------
+
+A partition can only use engine cycles for which it has a buffer ready, so its
+buffers must arrive at least as fast as its share of the engines consumes them. A
+buffer is held from the read issue, when it is reserved, until the end of its engine
+load. A partition owed ``e`` engines whose decodes take ``C`` engine cycles each
+finishes a decode every ``C / e`` cycles, so it holds ``e * H / C`` buffers on average,
+where ``H`` is the hold time. A hard decode at the operating point takes
+``C`` = 1,200 engine cycles (3.8 iterations of 304 cycles plus fill). The rule by which
+software sizes quotas and reserves from these figures is in the interface
+specification (section Buffer quotas and reserves).
+
+.. list-table:: Buffer hold of a hard read, partitions of weight 4 and 8 (make isolation)
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Part of the hold
+     - Cycles
+     - Unit
+   * - Sense of the page
+     - 1,600
+     - sequencer
+   * - Transfer of 1,184 beats and the verdict
+     - 1,190
+     - ``pgh_chan``, ``pgh_ladder``
+   * - Wait for an engine with a free input half
+     - 620 to 710
+     - ``pgh_match``
+   * - Engine load
+     - 148
+     - ``pgh_llr``
+   * - Hold ``H`` used for sizing
+     - 3,600
+     -
+
+Partitions of weight 1 and 2 wait longer for an engine (a mean hold of 3,900 to 7,500
+cycles in the same run), because their few buffers are often ready while partitions
+with more credit are granted first. The wait is part of the hold, so the sizing uses
+the hold of partitions that are served at their share.
+
+A channel port takes a new command only when none of its requests is still sensing,
+which is from the first beat of the final transfer of the read it is receiving. The
+sequencer senses one page at a time, so a command taken earlier would start its sense
+no sooner and would only hold its buffer idle for up to one more sense time. The next
+sense still runs while the current page is transferred, so the channel keeps its
+rate. The hold before this rule was not measured at the top level.
+
+Keeping all four engines busy with hard decodes takes ``4 * H / C`` = 12 buffers of
+the 16. The rest covers rounding each reserve up, the extra buffer of every quota, and
+partitions whose reads wait on a soft sense, which holds its buffer for three senses
+and three transfers.
+
 Isolation measurement
 ---------------------
 

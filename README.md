@@ -50,8 +50,13 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Corrected user bits per cycle, eight partitions, all channels streaming | at least 47 | 58.3 (63.5 after start-up) | `make throughput` |
 | Corrected user bits per cycle, one partition | at least 47 | 58.6 (63.7 after start-up) | `make throughput` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.984% | `make test-match` |
-| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode | at least 95% | 50.0% (missed, see the known issues) | `make isolation` |
-| The same, with buffer quotas and reserves sized by weight | at least 95% | 80.5% (missed) | `make isolation-weighted` |
+| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 91.4% (partition 6, window 7, missed, see the known issues) | `make isolation` |
+| The same with every weight 4 | at least 95% | 95.2% (partition 5, window 7) | `make isolation-scenarios` |
+| The same with partition 0 on engines 0 and 1 only | at least 95% | 90.8% (partition 2, window 6, missed) | `make isolation-scenarios` |
+| The same with partition 4 idle in mid-run | at least 95% | 81.9% (partition 2, window 5, while partition 4 drains), 83.4% for partition 4 in window 19, the first full window after its return (missed) | `make isolation-scenarios` |
+| The same with the weights and quotas of partitions 4 and 5 swapped in mid-run | at least 95% | 65.2% (partition 5 at its new weight 8, window 16, missed) | `make isolation-scenarios` |
+| The same with every quota 4 and reserve 2, outside the supply rule (figure only) | none | 49.9% (partition 4, window 6) | `make isolation-fixed` |
+| Buffer hold from reservation to load end, partitions of weight 4 and 8 | 3,600 used for sizing | 3,559 to 3,648 (2,790 of it to the verdict) | `make isolation` |
 | Decision slots at maximum size in the top-level runs (slots with a request) | at least 98% | 100% (257 of 257, 244 of them with a maximum of one pair) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
@@ -73,8 +78,9 @@ as OK, from the first doorbell to the last completion.
 | `make test-tmr-netlist` | synthesis of triplicated registers to gates and upsets flipped in the netlist (part of `make test`) |
 | `make mutants` | the committed mutant table against each unit's test |
 | `make throughput` | the throughput target at the top level (part of `make test`) |
-| `make isolation` | the isolation stress target at the top level (not part of `make test`) |
-| `make isolation-weighted` | the same run with buffer quotas and reserves sized by weight (not part of `make test`) |
+| `make isolation` | the isolation target run at the top level (not part of `make test` while it misses) |
+| `make isolation-scenarios` | the other isolation scenarios: equal weights, engine mask, idle partition, weight change (not part of `make test`) |
+| `make isolation-fixed` | the isolation run with every quota 4 and reserve 2, printed as a figure (not part of `make test`) |
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
 | `make formal` | SymbiYosys proofs (not part of `make test`) |
 | `bash .ci/run` | lint, test, elab and mutants, as CI runs them |
@@ -89,7 +95,8 @@ scheduling, the wrappers, the testbench models and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation stress target (95% of the weighted share per 100,000-cycle window) | missed after two attempts. `make isolation` (seed 1, partition 0 on a dead die in soft decode, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, every partition at quota 4 and reserve 2) gives partitions 3, 4 and 7 a lowest share of 92.0%, 50.0% and 93.7%. With every reserve at 2, each partition holds two buffers, which supply about 62,000 engine cycles per window, below the 117,000 that partition 4 needs. `make isolation-weighted` sizes quotas (2, 2, 3, 4, 6, 2, 3, 4) and reserves (1, 1, 1, 2, 4, 1, 1, 2) by weight. Its best figure is a lowest share of 80.5% (partition 1, weight 1), partition 4 reaches 91.2% and partition 0 takes 104% to 148%. In its last window partition 4 ran out of descriptors, so that run needs more pages. The first run, before credit was kept by backlog, gave 60.2%, 32.9% and 58.9%. Neither run is part of `make test` |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (seed 1, partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, warm-up 50,000 cycles, ten windows) gives partitions 6, 3 and 4 a lowest share of 91.4%, 91.7% (window 0) and 95.0% (just under 95 before rounding), while partitions 1 and 5 (weight 1) take 110% to 150%. Partitions of weight 4 and 8 waited 620 to 710 cycles for an engine on average, so their buffers supply the share on average, but when an engine frees, a partition with credit often has no buffer ready, and the engine goes to a weight-1 partition without credit, which is charged only down to zero. The run stays out of `make test` until it passes. `make isolation-scenarios` misses as well: 90.8% with partition 0 on two engines, 81.9% while partition 4 drains for an idle spell (quotas sized for all eight weights cannot feed the larger shares of the others then), and 83.4% for partition 4 in the first window after it returns, and 65.2% for partition 5 after the weight swap gives it weight 8, while partitions 1 and 4 at weight 1 take up to 226% and the engines are 94% busy. In that run partition 1 ran out of descriptors after window 20, and in `make isolation-fixed` partitions 1 and 5 ran out after four and five windows at about 200% of their share, so both runs fail their window count as well |
+| Isolation windows with a partial backlog | the top-level runs judge every partition that is backlogged throughout a window against the weights of the partitions that have descriptors published and not completed in each cycle, so they also judge windows in which another partition drains, returns or applies a new weight. The scheduling chapter judges no partition in such windows. The figures above are the stricter ones |
 | Replenish quantum | one round of replenishes (16,384 per unit of weight) is longer than the 100,000-cycle window at the weights above, and a model run in which every share is reachable gives weight-1 partitions 78% in their worst window (96% with a quantum of 4,096). The quantum is unchanged |
 | Patrol scrub (`pgh_scrub`) and its budget test | not built yet. Patrol inputs of the ladder are tied off in `pgh_top` |
 | Safety unit (`pgh_safe`) and the upset campaign | not built yet. Events are counted in `pgh_regs` |

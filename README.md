@@ -95,7 +95,7 @@ scheduling, the wrappers, the testbench models and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (seed 1, partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, warm-up 50,000 cycles, ten windows) gives partitions 6, 3 and 4 a lowest share of 91.4%, 91.7% (window 0) and 95.0% (just under 95 before rounding), while partitions 1 and 5 (weight 1) take 110% to 150%. Partitions of weight 4 and 8 waited 620 to 710 cycles for an engine on average, so their buffers supply the share on average, but when an engine frees, a partition with credit often has no buffer ready, and the engine goes to a weight-1 partition without credit, which is charged only down to zero. The run stays out of `make test` until it passes. `make isolation-scenarios` misses as well: 90.8% with partition 0 on two engines, 81.9% while partition 4 drains for an idle spell (quotas sized for all eight weights cannot feed the larger shares of the others then), and 83.4% for partition 4 in the first window after it returns, and 65.2% for partition 5 after the weight swap gives it weight 8, while partitions 1 and 4 at weight 1 take up to 226% and the engines are 94% busy. In that run partition 1 ran out of descriptors after window 20, and in `make isolation-fixed` partitions 1 and 5 ran out after four and five windows at about 200% of their share, so both runs fail their window count as well |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (seed 1, partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, warm-up 50,000 cycles, ten windows, measured with the deficit rules that charge uncredited decodes only down to zero and before the partition value counted half of each booking) gives partitions 6, 3 and 4 a lowest share of 91.4%, 91.7% (window 0) and 95.0% (just under 95 before rounding), while partitions 1 and 5 (weight 1) take 110% to 150%. Partitions of weight 4 and 8 waited 620 to 710 cycles for an engine on average, so their buffers supply the share on average, but when an engine frees, a partition with credit often has no buffer ready, and the engine goes to a weight-1 partition without credit, which is charged only down to zero. The run stays out of `make test` until it passes. `make isolation-scenarios` misses as well: 90.8% with partition 0 on two engines, 81.9% while partition 4 drains for an idle spell (quotas sized for all eight weights cannot feed the larger shares of the others then), and 83.4% for partition 4 in the first window after it returns, and 65.2% for partition 5 after the weight swap gives it weight 8, while partitions 1 and 4 at weight 1 take up to 226% and the engines are 94% busy. In that run partition 1 ran out of descriptors after window 20, and in `make isolation-fixed` partitions 1 and 5 ran out after four and five windows at about 200% of their share, so both runs fail their window count as well |
 | Isolation windows with a partial backlog | the top-level runs judge every partition that is backlogged throughout a window against the weights of the partitions that have descriptors published and not completed in each cycle, so they also judge windows in which another partition drains, returns or applies a new weight. The scheduling chapter judges no partition in such windows. The figures above are the stricter ones |
 | Replenish quantum | one round of replenishes (16,384 per unit of weight) is longer than the 100,000-cycle window at the weights above, and a model run in which every share is reachable gives weight-1 partitions 78% in their worst window (96% with a quantum of 4,096). The quantum is unchanged |
 | Patrol scrub (`pgh_scrub`) and its budget test | not built yet. Patrol inputs of the ladder are tied off in `pgh_top` |

@@ -45,12 +45,10 @@ define VERILATE
 endef
 
 # Arguments of every testbench run
-# The seed fixes $urandom and the initial state that --x-initial unique leaves to run time,
-# so every figure repeats exactly. Runs start from zeros (SIM_INIT=0) because tb_pgh_top
-# holds its reset low from time 0 without an edge, so from a random state (SIM_INIT=2) its
-# flops reach the first clock edge unreset and the BCH assertions fire.
+# The seed fixes $urandom and the random initial state that --x-initial unique leaves to run
+# time, so every figure repeats exactly. Override SIM_SEED to draw another initial state.
 SIM_SEED ?= 1
-SIM_INIT ?= 0
+SIM_INIT ?= 2
 SIM_ARGS = +verilator+seed+$(SIM_SEED) +verilator+rand+reset+$(SIM_INIT)
 
 # Pull in lint, elaboration and each unit's test rules

@@ -62,7 +62,7 @@ module tb_pgh_top;
   localparam int PartError = 3;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic keep_models = 1'b0;
   logic model_rst_n;
   longint cycle = 0;
@@ -857,6 +857,9 @@ module tb_pgh_top;
     string name;
     string phases[4];
     phases = '{"aw", "w", "b", "ar"};
+
+    // Hold reset released for one time step, so that its assertion is an edge
+    #1;
     if (!$value$plusargs("dir=%s", directory)) directory = "build/top/vectors";
     if (!$value$plusargs("tests=%s", tests)) tests = "smoke";
     set_default_dies();

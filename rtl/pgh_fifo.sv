@@ -12,7 +12,8 @@ module pgh_fifo #(
     output logic                       pop_valid_o,
     input  logic                       pop_ready_i,
     output logic [          Width-1:0] pop_data_o,
-    output logic [$clog2(Depth+1)-1:0] count_o
+    output logic [$clog2(Depth+1)-1:0] count_o,
+    output logic                       tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
@@ -26,61 +27,71 @@ module pgh_fifo #(
     $error("pgh_fifo: Depth must be at least 1");
   end
 
+  typedef struct packed {
+    logic active;
+    logic [PointerWidth-1:0] head;
+    logic [PointerWidth-1:0] tail;
+    logic [CountWidth-1:0] count;
+  } pointers_t;
+
   logic [Width-1:0] entries_q[Depth];
-  logic [PointerWidth-1:0] head_q;
-  logic [PointerWidth-1:0] tail_q;
-  logic [CountWidth-1:0] count_q;
-  logic active_q;
+  pointers_t pointers_d;
+  pointers_t pointers_q;
   logic push;
   logic pop;
 
   // Take and give beats, none while in reset
-  assign push_ready_o = active_q && count_q != Full;
-  assign pop_valid_o = count_q != '0;
+  assign push_ready_o = pointers_q.active && pointers_q.count != Full;
+  assign pop_valid_o = pointers_q.count != '0;
   assign push = push_valid_i && push_ready_o;
   assign pop = pop_valid_o && pop_ready_i;
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      entries_q[tail_q] <= push_data_i;
+      entries_q[pointers_q.tail] <= push_data_i;
     end
   end
 
   // Move the pointers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q   <= '0;
-      tail_q   <= '0;
-      count_q  <= '0;
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-      if (push) begin
-        tail_q <= (tail_q == LastEntry) ? '0 : tail_q + 1'b1;
-      end
-      if (pop) begin
-        head_q <= (head_q == LastEntry) ? '0 : head_q + 1'b1;
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
-      end
+  always_comb begin
+    pointers_d = pointers_q;
+    pointers_d.active = 1'b1;
+    if (push) begin
+      pointers_d.tail = (pointers_q.tail == LastEntry) ? '0 : pointers_q.tail + 1'b1;
+    end
+    if (pop) begin
+      pointers_d.head = (pointers_q.head == LastEntry) ? '0 : pointers_q.head + 1'b1;
+    end
+    if (push && !pop) begin
+      pointers_d.count = pointers_q.count + 1'b1;
+    end else if (pop && !push) begin
+      pointers_d.count = pointers_q.count - 1'b1;
     end
   end
 
-  assign pop_data_o = entries_q[head_q];
-  assign count_o = count_q;
+  // Vote the pointers, because an upset pointer would lose or repeat an entry
+  pgh_tmr_reg #(
+      .Width($bits(pointers_t))
+  ) u_pointers (
+      .clk_i,
+      .rst_ni,
+      .d_i       (pointers_d),
+      .q_o       (pointers_q),
+      .mismatch_o(tmr_mismatch_o)
+  );
+
+  assign pop_data_o = entries_q[pointers_q.head];
+  assign count_o = pointers_q.count;
 
   // Handshake and occupancy rules
   `PGH_ASSERT_KNOWN(PushValidKnown, push_valid_i)
   `PGH_ASSERT_KNOWN(PopReadyKnown, pop_ready_i)
   `PGH_ASSERT_STABLE(PushStable, push_valid_i, push_ready_o, push_data_i)
   `PGH_ASSERT_STABLE(PopStable, pop_valid_o, pop_ready_i, pop_data_o)
-  `PGH_ASSERT(NoOverflow, push |-> count_q < Full)
-  `PGH_ASSERT(NoUnderflow, pop |-> count_q != '0)
-  `PGH_ASSERT(CountRange, count_q <= Full)
-  `PGH_ASSERT(EmptyPointers, count_q == '0 |-> head_q == tail_q)
-  `PGH_ASSERT(FullPointers, count_q == Full |-> head_q == tail_q)
+  `PGH_ASSERT(NoOverflow, push |-> pointers_q.count < Full)
+  `PGH_ASSERT(NoUnderflow, pop |-> pointers_q.count != '0)
+  `PGH_ASSERT(CountRange, pointers_q.count <= Full)
+  `PGH_ASSERT(EmptyPointers, pointers_q.count == '0 |-> pointers_q.head == pointers_q.tail)
+  `PGH_ASSERT(FullPointers, pointers_q.count == Full |-> pointers_q.head == pointers_q.tail)
 
 endmodule

@@ -364,10 +364,13 @@ package pgh_pkg;
   } refresh_request_t;
 
   // Event of one protected RAM, to the safety and scrub units
+  localparam int unsigned RamAddressWidth = 16;
+
   typedef struct packed {
     logic corrected;
     logic uncorrectable;
     logic scrub_pass;
+    logic [RamAddressWidth-1:0] address;
   } ram_event_t;
 
   // Maximum engine cost booked for one decode

@@ -1,6 +1,8 @@
 // Single-port RAM with SECDED
 
-module pgh_ram_1p #(
+module pgh_ram_1p
+  import pgh_pkg::*;
+#(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
     parameter int unsigned SegmentWidth = 64,
@@ -15,9 +17,9 @@ module pgh_ram_1p #(
     output logic [        Width-1:0] read_data_o,
     output logic                     read_valid_o,
     output logic                     init_done_o,
-    input  logic                     scrub_enable_i,
-    output logic                     ecc_corrected_o,
-    output logic                     ecc_uncorrectable_o
+    input  logic                     scrub_step_i,
+    output ram_event_t               event_o,
+    output logic                     tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
@@ -32,12 +34,22 @@ module pgh_ram_1p #(
     $error("pgh_ram_1p: Depth must be at least 2");
   end
 
+  if (AddressWidth > RamAddressWidth) begin : gen_bad_address
+    $error("pgh_ram_1p: Depth exceeds the event address");
+  end
+
   logic functional;
+  logic functional_read;
+  logic functional_write;
   logic sweep_read;
+  logic [AddressWidth-1:0] sweep_read_address;
   logic sweep_write;
-  logic [AddressWidth-1:0] sweep_address;
+  logic [AddressWidth-1:0] sweep_write_address;
   logic [StoredWidth-1:0] sweep_word;
+  logic read_valid;
   logic scrub_result;
+  logic scrub_pass;
+  logic [AddressWidth-1:0] result_address;
   logic [StoredWidth-1:0] encoded_word;
   logic array_request;
   logic array_write;
@@ -47,10 +59,11 @@ module pgh_ram_1p #(
   logic [StoredWidth-1:0] decoded_word;
   logic decoded_corrected;
   logic decoded_uncorrectable;
-  logic read_valid_q;
 
   // Refuse requests until the array is cleared
   assign functional = request_i && init_done_o;
+  assign functional_read = functional && !write_i;
+  assign functional_write = functional && write_i;
 
   // Clear and scrub in idle cycles
   pgh_ram_sweep #(
@@ -60,18 +73,26 @@ module pgh_ram_1p #(
   ) u_sweep (
       .clk_i,
       .rst_ni,
-      .scrub_enable_i,
+      .scrub_step_i,
       .read_busy_i     (functional),
       .write_busy_i    (functional),
+      .read_i          (functional_read),
+      .read_address_i  (address_i),
+      .write_i         (functional_write),
       .write_address_i (address_i),
       .read_word_i     (decoded_word),
       .read_corrected_i(decoded_corrected),
       .read_o          (sweep_read),
+      .read_address_o  (sweep_read_address),
       .write_o         (sweep_write),
-      .address_o       (sweep_address),
+      .write_address_o (sweep_write_address),
       .write_word_o    (sweep_word),
+      .read_valid_o    (read_valid),
       .scrub_result_o  (scrub_result),
-      .init_done_o
+      .result_address_o(result_address),
+      .scrub_pass_o    (scrub_pass),
+      .init_done_o,
+      .tmr_mismatch_o
   );
 
   // Encode the write data
@@ -86,7 +107,8 @@ module pgh_ram_1p #(
   // Share the single port
   assign array_request = functional || sweep_read || sweep_write;
   assign array_write = functional ? write_i : sweep_write;
-  assign array_address = functional ? address_i : sweep_address;
+  assign array_address = functional ? address_i : (sweep_write ? sweep_write_address :
+      sweep_read_address);
   assign array_write_word = functional ? encoded_word : sweep_word;
 
   pgh_ram_array_1p #(
@@ -112,23 +134,20 @@ module pgh_ram_1p #(
       .uncorrectable_o(decoded_uncorrectable)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-    end else begin
-      read_valid_q <= functional && !write_i;
-    end
-  end
-
+  // Report the result
   assign read_data_o = decoded_word[Width-1:0];
-  assign read_valid_o = read_valid_q;
-  assign ecc_corrected_o = (read_valid_q || scrub_result) && decoded_corrected;
-  assign ecc_uncorrectable_o = (read_valid_q || scrub_result) && decoded_uncorrectable;
+  assign read_valid_o = read_valid;
+  assign event_o.corrected = (read_valid || scrub_result) && decoded_corrected;
+  assign event_o.uncorrectable = (read_valid || scrub_result) && decoded_uncorrectable;
+  assign event_o.scrub_pass = scrub_pass;
+  assign event_o.address = RamAddressWidth'(result_address);
 
   // Port rules
   `PGH_ASSERT_KNOWN(RequestKnown, request_i)
+  `PGH_ASSERT_KNOWN(ScrubStepKnown, scrub_step_i)
   `PGH_ASSERT(RequestAfterInit, request_i |-> init_done_o)
-  `PGH_ASSERT(OneReadAtATime, !(read_valid_q && scrub_result))
+  `PGH_ASSERT(OneReadAtATime, !(read_valid && scrub_result))
+  `PGH_ASSERT(SweepNotBoth, !(sweep_read && sweep_write))
 
   if (Depth < 2 ** AddressWidth) begin : gen_address_range
     `PGH_ASSERT(AddressRange, request_i |-> address_i <= AddressWidth'(Depth - 1))

@@ -1,6 +1,8 @@
 // Two-port RAM with SECDED
 
-module pgh_ram_1r1w #(
+module pgh_ram_1r1w
+  import pgh_pkg::*;
+#(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
     parameter int unsigned SegmentWidth = 64,
@@ -16,9 +18,9 @@ module pgh_ram_1r1w #(
     input  logic [$clog2(Depth)-1:0] write_address_i,
     input  logic [        Width-1:0] write_data_i,
     output logic                     init_done_o,
-    input  logic                     scrub_enable_i,
-    output logic                     ecc_corrected_o,
-    output logic                     ecc_uncorrectable_o
+    input  logic                     scrub_step_i,
+    output ram_event_t               event_o,
+    output logic                     tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
@@ -33,13 +35,21 @@ module pgh_ram_1r1w #(
     $error("pgh_ram_1r1w: Depth must be at least 2");
   end
 
+  if (AddressWidth > RamAddressWidth) begin : gen_bad_address
+    $error("pgh_ram_1r1w: Depth exceeds the event address");
+  end
+
   logic functional_read;
   logic functional_write;
   logic sweep_read;
+  logic [AddressWidth-1:0] sweep_read_address;
   logic sweep_write;
-  logic [AddressWidth-1:0] sweep_address;
+  logic [AddressWidth-1:0] sweep_write_address;
   logic [StoredWidth-1:0] sweep_word;
+  logic read_valid;
   logic scrub_result;
+  logic scrub_pass;
+  logic [AddressWidth-1:0] result_address;
   logic [StoredWidth-1:0] encoded_word;
   logic array_read;
   logic [AddressWidth-1:0] array_read_address;
@@ -50,7 +60,6 @@ module pgh_ram_1r1w #(
   logic [StoredWidth-1:0] decoded_word;
   logic decoded_corrected;
   logic decoded_uncorrectable;
-  logic read_valid_q;
 
   // Refuse requests until the array is cleared
   assign functional_read  = read_request_i && init_done_o;
@@ -64,18 +73,26 @@ module pgh_ram_1r1w #(
   ) u_sweep (
       .clk_i,
       .rst_ni,
-      .scrub_enable_i,
+      .scrub_step_i,
       .read_busy_i     (functional_read),
       .write_busy_i    (functional_write),
+      .read_i          (functional_read),
+      .read_address_i  (read_address_i),
+      .write_i         (functional_write),
       .write_address_i (write_address_i),
       .read_word_i     (decoded_word),
       .read_corrected_i(decoded_corrected),
       .read_o          (sweep_read),
+      .read_address_o  (sweep_read_address),
       .write_o         (sweep_write),
-      .address_o       (sweep_address),
+      .write_address_o (sweep_write_address),
       .write_word_o    (sweep_word),
+      .read_valid_o    (read_valid),
       .scrub_result_o  (scrub_result),
-      .init_done_o
+      .result_address_o(result_address),
+      .scrub_pass_o    (scrub_pass),
+      .init_done_o,
+      .tmr_mismatch_o
   );
 
   // Encode the write data
@@ -89,9 +106,9 @@ module pgh_ram_1r1w #(
 
   // Merge functional and sweep accesses
   assign array_read = functional_read || sweep_read;
-  assign array_read_address = functional_read ? read_address_i : sweep_address;
+  assign array_read_address = functional_read ? read_address_i : sweep_read_address;
   assign array_write = functional_write || sweep_write;
-  assign array_write_address = functional_write ? write_address_i : sweep_address;
+  assign array_write_address = functional_write ? write_address_i : sweep_write_address;
   assign array_write_word = functional_write ? encoded_word : sweep_word;
 
   pgh_ram_array_1r1w #(
@@ -118,25 +135,21 @@ module pgh_ram_1r1w #(
       .uncorrectable_o(decoded_uncorrectable)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-    end else begin
-      read_valid_q <= functional_read;
-    end
-  end
-
+  // Report the result
   assign read_data_o = decoded_word[Width-1:0];
-  assign read_valid_o = read_valid_q;
-  assign ecc_corrected_o = (read_valid_q || scrub_result) && decoded_corrected;
-  assign ecc_uncorrectable_o = (read_valid_q || scrub_result) && decoded_uncorrectable;
+  assign read_valid_o = read_valid;
+  assign event_o.corrected = (read_valid || scrub_result) && decoded_corrected;
+  assign event_o.uncorrectable = (read_valid || scrub_result) && decoded_uncorrectable;
+  assign event_o.scrub_pass = scrub_pass;
+  assign event_o.address = RamAddressWidth'(result_address);
 
   // Port rules
   `PGH_ASSERT_KNOWN(ReadRequestKnown, read_request_i)
   `PGH_ASSERT_KNOWN(WriteRequestKnown, write_request_i)
+  `PGH_ASSERT_KNOWN(ScrubStepKnown, scrub_step_i)
   `PGH_ASSERT(ReadAfterInit, read_request_i |-> init_done_o)
   `PGH_ASSERT(WriteAfterInit, write_request_i |-> init_done_o)
-  `PGH_ASSERT(OneReadAtATime, !(read_valid_q && scrub_result))
+  `PGH_ASSERT(OneReadAtATime, !(read_valid && scrub_result))
 
   if (Depth < 2 ** AddressWidth) begin : gen_address_range
     `PGH_ASSERT(ReadAddressRange, read_request_i |-> read_address_i <= AddressWidth'(Depth - 1))

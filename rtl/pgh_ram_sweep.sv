@@ -8,21 +8,30 @@ module pgh_ram_sweep #(
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    scrub_enable_i,
+    input  logic                    scrub_step_i,
     // functional traffic
     input  logic                    read_busy_i,
     input  logic                    write_busy_i,
+    input  logic                    read_i,
+    input  logic [AddressWidth-1:0] read_address_i,
+    input  logic                    write_i,
     input  logic [AddressWidth-1:0] write_address_i,
     // decoded result of the previous cycle's read
     input  logic [ StoredWidth-1:0] read_word_i,
     input  logic                    read_corrected_i,
     // array access
     output logic                    read_o,
+    output logic [AddressWidth-1:0] read_address_o,
     output logic                    write_o,
-    output logic [AddressWidth-1:0] address_o,
+    output logic [AddressWidth-1:0] write_address_o,
     output logic [ StoredWidth-1:0] write_word_o,
+    // result of the previous cycle's read
+    output logic                    read_valid_o,
     output logic                    scrub_result_o,
-    output logic                    init_done_o
+    output logic [AddressWidth-1:0] result_address_o,
+    output logic                    scrub_pass_o,
+    output logic                    init_done_o,
+    output logic                    tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
@@ -31,64 +40,81 @@ module pgh_ram_sweep #(
 
   typedef struct packed {
     logic init_done;
+    logic step_pending;
     logic scrub_read;
     logic scrub_hit;
+    logic read_valid;
+    logic read_hit;
     logic writeback;
     logic [AddressWidth-1:0] address;
+    logic [AddressWidth-1:0] read_address;
+    logic [AddressWidth-1:0] writeback_address;
   } sweep_state_t;
 
   sweep_state_t state_d;
   sweep_state_t state_q;
-  logic write_hit;
+  logic step;
   logic scrub_read_start;
+  logic scrub_capture;
+  logic read_capture;
   logic capture;
   logic writeback_done;
-  logic advance;
+  logic writeback_cancel;
   logic [AddressWidth-1:0] next_address;
   logic [StoredWidth-1:0] writeback_word_q;
 
-  // Detect functional writes to the swept word
-  assign write_hit = write_busy_i && write_address_i == state_q.address;
+  // Read in idle cycles, one word per step, never with a write-back or a read result pending
+  assign step = Scrub && (scrub_step_i || state_q.step_pending);
+  assign scrub_read_start = step && state_q.init_done && !read_busy_i && !state_q.scrub_read &&
+      !state_q.read_valid && !state_q.writeback;
 
-  // Read in idle cycles, one word at a time
-  assign scrub_read_start = Scrub && scrub_enable_i && state_q.init_done && !read_busy_i &&
-      !state_q.scrub_read && !state_q.writeback;
+  // Keep a corrected word unless a functional write reached it after its read
+  assign scrub_capture = Scrub && state_q.scrub_read && read_corrected_i && !state_q.scrub_hit &&
+      !(write_i && write_address_i == state_q.address);
 
-  // Keep a corrected word unless a functional write reached it after the scrub read
-  assign capture = state_q.scrub_read && read_corrected_i && !state_q.scrub_hit && !write_hit;
+  // A correction found by a functional read is dropped while another write-back waits, because
+  // the next read or scrub pass of that word finds it again.
+  assign read_capture = Scrub && state_q.read_valid && read_corrected_i && !state_q.read_hit &&
+      !state_q.writeback && !(write_i && write_address_i == state_q.read_address);
+
+  assign capture = scrub_capture || read_capture;
 
   assign writeback_done = state_q.writeback && !write_busy_i;
-
-  assign advance = !state_q.init_done ||
-      (state_q.scrub_read && !capture) ||
-      (state_q.writeback && (write_hit || writeback_done));
+  assign writeback_cancel = state_q.writeback && write_i &&
+      write_address_i == state_q.writeback_address;
 
   assign next_address = (state_q.address == LastAddress) ? '0 : state_q.address + 1'b1;
 
   // Step the sweep
   always_comb begin
     state_d = state_q;
+    state_d.step_pending = step && !scrub_read_start;
     state_d.scrub_read = scrub_read_start;
-    state_d.scrub_hit = scrub_read_start && write_hit;
+    state_d.scrub_hit = scrub_read_start && write_i && write_address_i == state_q.address;
+    state_d.read_valid = read_i;
+    state_d.read_hit = read_i && write_i && write_address_i == read_address_i;
+
+    if (read_i) begin
+      state_d.read_address = read_address_i;
+    end
 
     if (!state_q.init_done && state_q.address == LastAddress) begin
       state_d.init_done = 1'b1;
     end
 
-    if (capture) begin
-      state_d.writeback = 1'b1;
-    end else if (state_q.writeback && (write_hit || writeback_done)) begin
-      state_d.writeback = 1'b0;
+    if (!state_q.init_done || state_q.scrub_read) begin
+      state_d.address = next_address;
     end
 
-    if (advance) begin
-      state_d.address = next_address;
+    if (capture) begin
+      state_d.writeback = 1'b1;
+      state_d.writeback_address = scrub_capture ? state_q.address : state_q.read_address;
+    end else if (writeback_done || writeback_cancel) begin
+      state_d.writeback = 1'b0;
     end
   end
 
   // Vote the sweep state, because an upset address would write a valid word into the wrong place
-  logic unused_state_mismatch;
-
   pgh_tmr_reg #(
       .Width($bits(sweep_state_t))
   ) u_state (
@@ -96,7 +122,7 @@ module pgh_ram_sweep #(
       .rst_ni,
       .d_i       (state_d),
       .q_o       (state_q),
-      .mismatch_o(unused_state_mismatch)
+      .mismatch_o(tmr_mismatch_o)
   );
 
   // Hold the whole corrected codeword, check bits included, so that an upset here stays correctable
@@ -114,18 +140,26 @@ module pgh_ram_sweep #(
 
   // Drive the array
   assign read_o = scrub_read_start;
+  assign read_address_o = state_q.address;
   assign write_o = !state_q.init_done || writeback_done;
-  assign address_o = state_q.address;
+  assign write_address_o = state_q.init_done ? state_q.writeback_address : state_q.address;
 
   // Clear with all zeros, which is a valid codeword
   assign write_word_o = state_q.init_done ? writeback_word_q : '0;
+
+  // Report reads
+  assign read_valid_o = state_q.read_valid;
   assign scrub_result_o = state_q.scrub_read;
+  assign result_address_o = state_q.scrub_read ? state_q.address : state_q.read_address;
+  assign scrub_pass_o = state_q.init_done && state_q.scrub_read && state_q.address == LastAddress;
   assign init_done_o = state_q.init_done;
 
   // Sweep invariants
   `PGH_ASSERT(SweepWriteIdle, write_o |-> !write_busy_i)
   `PGH_ASSERT(SweepReadIdle, read_o |-> !read_busy_i)
   `PGH_ASSERT(SweepOneAtATime, !(state_q.scrub_read && state_q.writeback))
+  `PGH_ASSERT(SweepOneResult, !(state_q.scrub_read && state_q.read_valid))
+  `PGH_ASSERT(SweepNoScrub, !Scrub |-> !(state_q.scrub_read || state_q.writeback))
 
   if (Depth < 2 ** AddressWidth) begin : gen_address_range
     `PGH_ASSERT(SweepAddressRange, state_q.address <= LastAddress)

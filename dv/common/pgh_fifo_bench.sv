@@ -30,6 +30,11 @@ module pgh_fifo_bench #(
   int popped;
   int full_cycles;
   bit last_push;
+  logic mismatch;
+  int mismatch_cycles;
+  int upsets;
+  int upset_copy = -1;
+  int upset_bit;
 
   pgh_fifo #(
       .Width(Width),
@@ -43,7 +48,8 @@ module pgh_fifo_bench #(
       .pop_valid_o (pop_valid),
       .pop_ready_i (pop_ready),
       .pop_data_o  (pop_data),
-      .count_o     (count)
+      .count_o     (count),
+      .tmr_mismatch_o(mismatch)
   );
 
   function automatic void check(input bit condition, input string message);
@@ -75,6 +81,13 @@ module pgh_fifo_bench #(
     bit push;
     bit pop;
     @(negedge clk_i);
+    if (upset_copy >= 0) begin
+      upset(upset_copy, upset_bit);
+      #1;
+      check(mismatch, $sformatf("no mismatch after an upset of copy %0d bit %0d", upset_copy,
+                                upset_bit));
+      upset_copy = -1;
+    end
     check(count == CountWidth'(queue.size()), $sformatf(
           "count %0d, expected %0d", count, queue.size()));
     check(pop_valid == (queue.size() != 0), "pop_valid disagrees with the queue");
@@ -112,6 +125,45 @@ module pgh_fifo_bench #(
     $display("[%s] %s: %0d pushed, %0d popped, %0d cycles full", Name, test, pushed, popped,
              full_cycles);
     check(pushed > cycles / 10 && popped > cycles / 10, "too little traffic");
+  endtask
+
+  // Count the cycles in which mismatch is seen at the clock edge
+  initial begin
+    mismatch_cycles = 0;
+    forever begin
+      @(posedge clk_i);
+      if (mismatch === 1'b1) mismatch_cycles++;
+    end
+  end
+
+  // Invert one bit of one pointer copy
+  function automatic void upset(input int copy, input int bit_index);
+    case (copy)
+      0: u_dut.u_pointers.u_copy_a.copy_q[bit_index] = !u_dut.u_pointers.u_copy_a.copy_q[bit_index];
+      1: u_dut.u_pointers.u_copy_b.copy_q[bit_index] = !u_dut.u_pointers.u_copy_b.copy_q[bit_index];
+      default:
+      u_dut.u_pointers.u_copy_c.copy_q[bit_index] = !u_dut.u_pointers.u_copy_c.copy_q[bit_index];
+    endcase
+    upsets++;
+  endfunction
+
+  // Upset pointer copies under traffic, at most one per cycle
+  task automatic traffic_upsets(input int cycles);
+    int mismatch_before;
+    int pointer_bits;
+    pointer_bits = $bits(u_dut.pointers_q);
+    mismatch_before = mismatch_cycles;
+    upsets = 0;
+    for (int n = 0; n < cycles; n++) begin
+      if ($urandom_range(3) == 0) begin
+        upset_copy = $urandom_range(2);
+        upset_bit  = $urandom_range(pointer_bits - 1);
+      end
+      cycle(60, 60);
+    end
+    check(mismatch_cycles - mismatch_before == upsets, $sformatf(
+          "%0d mismatch cycles for %0d upsets", mismatch_cycles - mismatch_before, upsets));
+    $display("[%s] pointer upsets: %0d in %0d cycles", Name, upsets, cycles);
   endtask
 
   initial begin
@@ -158,6 +210,10 @@ module pgh_fifo_bench #(
     @(posedge clk_i);
     traffic(2000, 60, 60, "after reset");
     finish_test("reset in mid-traffic, push waiting in the first cycle after reset");
+
+    // Pointer upsets under traffic leave the order intact
+    traffic_upsets(2000);
+    finish_test("pointer upsets voted out and reported once each");
 
     // Drain
     while (queue.size() != 0) cycle(0, 100);

@@ -36,8 +36,8 @@ module pgh_ram_bench #(
   logic read_valid;
   logic init_done;
   logic scrub_enable;
-  logic ecc_corrected;
-  logic ecc_uncorrectable;
+  pgh_pkg::ram_event_t ram_event;
+  logic mismatch;
 
   // Device under test
   if (TwoPort) begin : gen_ram
@@ -57,9 +57,9 @@ module pgh_ram_bench #(
         .write_address_i    (write_address),
         .write_data_i       (write_data),
         .init_done_o        (init_done),
-        .scrub_enable_i     (scrub_enable),
-        .ecc_corrected_o    (ecc_corrected),
-        .ecc_uncorrectable_o(ecc_uncorrectable)
+        .scrub_step_i       (scrub_enable),
+        .event_o            (ram_event),
+        .tmr_mismatch_o     (mismatch)
     );
   end else begin : gen_ram
     pgh_ram_1p #(
@@ -77,9 +77,9 @@ module pgh_ram_bench #(
         .read_data_o        (read_data),
         .read_valid_o       (read_valid),
         .init_done_o        (init_done),
-        .scrub_enable_i     (scrub_enable),
-        .ecc_corrected_o    (ecc_corrected),
-        .ecc_uncorrectable_o(ecc_uncorrectable)
+        .scrub_step_i       (scrub_enable),
+        .event_o            (ram_event),
+        .tmr_mismatch_o     (mismatch)
     );
   end
 
@@ -87,6 +87,9 @@ module pgh_ram_bench #(
   data_t expected[Depth];
   int corrected_count;
   int uncorrectable_count;
+  int pass_count;
+  int mismatch_count;
+  int event_address;
   int errors;
   logic read_pending;
   data_t read_expected;
@@ -94,8 +97,11 @@ module pgh_ram_bench #(
   initial begin
     forever begin
       @(negedge clk_i);
-      if (ecc_corrected) corrected_count++;
-      if (ecc_uncorrectable) uncorrectable_count++;
+      if (ram_event.corrected) corrected_count++;
+      if (ram_event.uncorrectable) uncorrectable_count++;
+      if (ram_event.scrub_pass) pass_count++;
+      if (mismatch) mismatch_count++;
+      if (ram_event.corrected || ram_event.uncorrectable) event_address = int'(ram_event.address);
     end
   end
 
@@ -294,6 +300,8 @@ module pgh_ram_bench #(
             ));
       check(uncorrectable_count == uncorrectable_before, $sformatf(
             "bit %0d of word %0d flagged uncorrectable", b, address));
+      check(event_address == address, $sformatf(
+            "event address %0d, expected %0d", event_address, address));
       write_word(address, random_data());
     end
     finish_test($sformatf("single-bit errors corrected, %0d positions", StoredWidth));
@@ -327,6 +335,8 @@ module pgh_ram_bench #(
         check(uncorrectable_count == uncorrectable_before + 1, $sformatf(
               "segment %0d bits %0d and %0d not flagged", s, first, second));
         check(corrected_count == corrected_before, "double error reported as corrected");
+        check(event_address == address, $sformatf(
+              "event address %0d, expected %0d", event_address, address));
         write_word(address, random_data());
       end
     end
@@ -445,7 +455,7 @@ module pgh_ram_bench #(
     flip(CollisionAddress, $urandom_range(StoredWidth - 1));
     scrub_enable = 1'b1;
     while (!(gen_ram.u_ram.u_sweep.state_q.writeback &&
-             gen_ram.u_ram.u_sweep.state_q.address == AddressWidth'(CollisionAddress))) begin
+             gen_ram.u_ram.u_sweep.state_q.writeback_address == AddressWidth'(CollisionAddress))) begin
       tick();
     end
     for (int n = 0; n < 5; n++) begin
@@ -491,6 +501,92 @@ module pgh_ram_bench #(
     finish_test("reset in mid-traffic, access in the first cycle after the sweep");
   endtask
 
+  // A corrected functional read is written back, even while the word is read every cycle
+  task automatic test_read_writeback();
+    stored_t clean;
+    int address;
+    int corrected_before;
+    scrub_enable = 1'b0;
+    idle(4);
+    for (int n = 0; n < 8; n++) begin
+      address = $urandom_range(Depth - 1);
+      clean = peek(address);
+      flip(address, $urandom_range(StoredWidth - 1));
+      corrected_before = corrected_count;
+      if (TwoPort) begin
+        for (int r = 0; r < 6; r++) read_word(address);
+      end else begin
+        read_word(address);
+        idle(2);
+        read_word(address);
+      end
+      check(peek(address) == clean, $sformatf("word %0d not written back", address));
+
+      // Reads issued before the write-back lands see the error too, at most two of them
+      check(corrected_count - corrected_before inside {[1 : 3]}, $sformatf(
+            "%0d corrected events on word %0d, expected 1 to 3", corrected_count - corrected_before,
+            address));
+      corrected_before = corrected_count;
+      read_word(address);
+      read_word(address);
+      check(corrected_count == corrected_before, $sformatf(
+            "word %0d still corrected after its write-back", address));
+    end
+    finish_test("corrected functional reads written back");
+  endtask
+
+  // A functional write in the cycle of the corrected read result wins over the write-back
+  task automatic test_read_writeback_cancel();
+    int address;
+    data_t new_data;
+    scrub_enable = 1'b0;
+    idle(4);
+    for (int n = 0; n < 8; n++) begin
+      address = $urandom_range(Depth - 1);
+      new_data = random_data();
+      flip(address, $urandom_range(Width - 1));
+      read_word(address);
+      if (n % 2 == 1 && TwoPort) issue_read(address);
+      issue_write(address, new_data);
+      tick();
+      idle(3);
+      check(peek(address)[Width-1:0] == new_data, $sformatf(
+            "word %0d lost the functional write to a write-back", address));
+      read_word(address);
+    end
+    finish_test("functional write cancels a queued write-back");
+  endtask
+
+  // One scrub read per step, one pass pulse per wrap, at the scrubbed address
+  task automatic test_scrub_steps();
+    int passes_before;
+    int corrected_before;
+    int start;
+    int target;
+    scrub_enable = 1'b0;
+    idle(4);
+    passes_before = pass_count;
+    start = int'(gen_ram.u_ram.u_sweep.state_q.address);
+    target = (start + 3) % Depth;
+    flip(target, $urandom_range(StoredWidth - 1));
+    corrected_before = corrected_count;
+    for (int n = 0; n < 3 * Depth; n++) begin
+      scrub_enable = 1'b1;
+      tick();
+      scrub_enable = 1'b0;
+      idle(2 + n % 3);
+      if (n == 3) begin
+        check(corrected_count == corrected_before + 1, "scrub step did not correct its word");
+        check(event_address == target, $sformatf(
+              "scrub event address %0d, expected %0d", event_address, target));
+      end
+    end
+    check(pass_count - passes_before == 3, $sformatf(
+          "%0d scrub passes for %0d steps, expected 3", pass_count - passes_before, 3 * Depth));
+    check(int'(gen_ram.u_ram.u_sweep.state_q.address) == start, "scrub address moved without a step");
+    finish_test("one scrub read per step and one pass per wrap");
+  endtask
+
   initial begin
     done_o = 1'b0;
     passed_o = 0;
@@ -498,6 +594,9 @@ module pgh_ram_bench #(
     errors = 0;
     corrected_count = 0;
     uncorrectable_count = 0;
+    pass_count = 0;
+    mismatch_count = 0;
+    event_address = -1;
     rst_n = 1'b0;
     read_request = 1'b0;
     write_request = 1'b0;
@@ -520,6 +619,11 @@ module pgh_ram_bench #(
     test_collision(0, "in the cycle of the scrub read");
     test_collision(2, "in the write-back cycle");
     test_deferred();
+    test_read_writeback();
+    test_read_writeback_cancel();
+    test_scrub_steps();
+    check(mismatch_count == 0, $sformatf("%0d mismatch cycles without an upset", mismatch_count));
+    finish_test("no sweep state mismatch without an upset");
     test_reset();
     test_random(Operations / 4);
     done_o = 1'b1;

@@ -1,6 +1,8 @@
 // Single-port RAM stand-in for proofs
 
-module pgh_ram_1p #(
+module pgh_ram_1p
+  import pgh_pkg::*;
+#(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
     parameter int unsigned SegmentWidth = 64,
@@ -15,9 +17,9 @@ module pgh_ram_1p #(
     output logic [        Width-1:0] read_data_o,
     output logic                     read_valid_o,
     output logic                     init_done_o,
-    input  logic                     scrub_enable_i,
-    output logic                     ecc_corrected_o,
-    output logic                     ecc_uncorrectable_o
+    input  logic                     scrub_step_i,
+    output ram_event_t               event_o,
+    output logic                     tmr_mismatch_o
 );
 
   // Return a read one cycle later with no data, because the buffer ownership under proof never
@@ -32,7 +34,7 @@ module pgh_ram_1p #(
 
   assign read_data_o = '0;
   assign init_done_o = 1'b1;
-  assign ecc_corrected_o = 1'b0;
-  assign ecc_uncorrectable_o = 1'b0;
+  assign event_o = '0;
+  assign tmr_mismatch_o = 1'b0;
 
 endmodule

@@ -20,8 +20,7 @@ module pgh_bch
     output logic                              result_valid_o,
     input  logic                              result_ready_i,
     output bch_result_t                       result_o,
-    output logic                              ecc_corrected_o,
-    output logic                              ecc_uncorrectable_o,
+    output ram_event_t [NumBchRams-1:0] ram_event_o,
     output logic                              tmr_mismatch_o
 );
 
@@ -55,6 +54,8 @@ module pgh_bch
   logic solver_mismatch;
   logic chien_mismatch;
   logic output_mismatch;
+  logic buffer_mismatch;
+  logic buffer_uncorrectable;
 
   logic buffer_ready;
   logic slot_available;
@@ -137,9 +138,9 @@ module pgh_bch
       .write_address_i(write_address),
       .write_data_i   (write_data),
       .init_done_o    (buffer_ready),
-      .scrub_enable_i (1'b0),
-      .ecc_corrected_o,
-      .ecc_uncorrectable_o
+      .scrub_step_i  (1'b0),
+      .event_o       (ram_event_o[0]),
+      .tmr_mismatch_o(buffer_mismatch)
   );
 
   // Read the whole sector once before it streams, in cycles the output stage leaves free, so
@@ -192,7 +193,7 @@ module pgh_bch
     if (check_read) begin
       control_d.check_word = control_q.check_word + 1'b1;
     end
-    if (read_valid && control_q.check_inflight && ecc_uncorrectable_o) begin
+    if (read_valid && control_q.check_inflight && buffer_uncorrectable) begin
       control_d.memory_error = 1'b1;
     end
 
@@ -281,7 +282,7 @@ module pgh_bch
       .read_address_o      (output_read_address),
       .read_valid_i        (read_valid && !control_q.check_inflight),
       .read_data_i         (read_data),
-      .read_uncorrectable_i(ecc_uncorrectable_o),
+      .read_uncorrectable_i(buffer_uncorrectable),
       .release_o           (release_slot),
       .release_slot_o      (release_slot_index),
       .sector_valid_o,
@@ -295,8 +296,9 @@ module pgh_bch
       .tmr_mismatch_o      (output_mismatch)
   );
 
+  assign buffer_uncorrectable = ram_event_o[0].uncorrectable;
   assign tmr_mismatch_o = control_mismatch || syndrome_mismatch || solver_mismatch ||
-      chien_mismatch || output_mismatch;
+      chien_mismatch || output_mismatch || buffer_mismatch;
 
   // Port and pipeline rules
   `PGH_ASSERT_KNOWN(InValidKnown, in_valid_i)

@@ -60,6 +60,8 @@ module pgh_bch_output
   control_t control_d;
   control_t control_q;
   error_list_t errors_q;
+  logic control_mismatch;
+  logic skid_mismatch;
   logic streams;
   logic [FifoCountWidth-1:0] fifo_count;
   logic fifo_push_ready;
@@ -160,7 +162,7 @@ module pgh_bch_output
       .rst_ni,
       .d_i       (control_d),
       .q_o       (control_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(control_mismatch)
   );
 
   // Apply the corrections on the way into the skid buffer
@@ -178,9 +180,11 @@ module pgh_bch_output
       .pop_valid_o (sector_valid_o),
       .pop_ready_i (sector_ready_i),
       .pop_data_o  (pop_entry),
-      .count_o     (fifo_count)
+      .count_o     (fifo_count),
+    .tmr_mismatch_o(skid_mismatch)
   );
 
+  assign tmr_mismatch_o = control_mismatch || skid_mismatch;
   assign sector_last_o = pop_entry[AxiDataWidth];
   assign sector_data_o = pop_entry[AxiDataWidth-1:0];
   assign sector_context_o = control_q.header.context_id;

@@ -22,8 +22,7 @@ module pgh_chan
     input  logic                                                  done_ready_i,
     output read_done_t                                            done_o,
     output logic                                                  idle_o,
-    output logic                                                  ecc_corrected_o,
-    output logic                                                  ecc_uncorrectable_o,
+    output ram_event_t [NumChanRams-1:0] ram_event_o,
     output logic                                                  tmr_mismatch_o
 );
 
@@ -39,7 +38,7 @@ module pgh_chan
   } done_control_t;
 
   logic [NumChannels-1:0] port_done_valid, port_done_pop, port_idle;
-  logic [NumChannels-1:0] port_corrected, port_uncorrectable, port_mismatch;
+  logic [NumChannels-1:0] port_mismatch;
   read_done_t [NumChannels-1:0] port_done;
 
   done_control_t done_d, done_q;
@@ -68,8 +67,7 @@ module pgh_chan
         .done_pop_i         (port_done_pop[channel]),
         .done_o             (port_done[channel]),
         .idle_o             (port_idle[channel]),
-        .ecc_corrected_o    (port_corrected[channel]),
-        .ecc_uncorrectable_o(port_uncorrectable[channel]),
+        .ram_event_o        (ram_event_o[channel]),
         .tmr_mismatch_o     (port_mismatch[channel])
     );
   end
@@ -134,8 +132,6 @@ module pgh_chan
 
   // Status and safety events
   assign idle_o = (&port_idle) && !done_q.valid;
-  assign ecc_corrected_o = |port_corrected;
-  assign ecc_uncorrectable_o = |port_uncorrectable;
   assign tmr_mismatch_o = (|port_mismatch) || done_mismatch;
 
   `PGH_ASSERT_STABLE(DoneStable_A, done_valid_o, done_ready_i, done_o)

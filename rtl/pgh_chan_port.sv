@@ -22,8 +22,7 @@ module pgh_chan_port
     input  logic                                 done_pop_i,
     output read_done_t                           done_o,
     output logic                                 idle_o,
-    output logic                                 ecc_corrected_o,
-    output logic                                 ecc_uncorrectable_o,
+    output ram_event_t                           ram_event_o,
     output logic                                 tmr_mismatch_o
 );
 
@@ -88,6 +87,7 @@ module pgh_chan_port
   column_t merge_address;
   logic commanded_buffer;
   logic merge_read_valid, merge_uncorrectable;
+  logic merge_mismatch, control_mismatch;
   logic [Circulant-1:0] merge_read_data;
 
   logic receive_slot, tail_slot, receiving;
@@ -235,7 +235,7 @@ module pgh_chan_port
       .rst_ni    (rst_ni),
       .d_i       (control_d),
       .q_o       (control_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(control_mismatch)
   );
 
   // Hold the request, zero counts and beat data
@@ -279,12 +279,13 @@ module pgh_chan_port
       .read_data_o        (merge_read_data),
       .read_valid_o       (merge_read_valid),
       .init_done_o        (merge_init_done),
-      .scrub_enable_i     (1'b0),
-      .ecc_corrected_o    (ecc_corrected_o),
-      .ecc_uncorrectable_o(merge_uncorrectable)
+      .scrub_step_i  (1'b0),
+      .event_o       (ram_event_o),
+      .tmr_mismatch_o(merge_mismatch)
   );
 
-  assign ecc_uncorrectable_o = merge_uncorrectable;
+  assign merge_uncorrectable = ram_event_o.uncorrectable;
+  assign tmr_mismatch_o = control_mismatch || merge_mismatch;
 
   // Column writes into the codeword buffer
   assign write_valid_o = control_q.column_valid && (control_q.column_transfer != TransferLow);

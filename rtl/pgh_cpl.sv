@@ -46,8 +46,7 @@ module pgh_cpl
     output logic              [NumPartitions-1:0]             completion_written_o,
     output logic              [NumPartitions-1:0]             completion_error_o,
     output logic                                              idle_o,
-    output logic                                              ecc_corrected_o,
-    output logic                                              ecc_uncorrectable_o,
+    output ram_event_t [NumCplRams-1:0] ram_event_o,
     output logic                                              tmr_mismatch_o
 );
 
@@ -80,8 +79,9 @@ module pgh_cpl
   slot_finish_entry_t lookup_finish;
   logic open_read_valid;
   logic finish_read_valid;
-  logic [1:0] ram_corrected;
   logic [1:0] ram_uncorrectable;
+  logic [1:0] ram_mismatch;
+  logic fill_mismatch;
   logic lookup_error;
 
   // Lookup arbitration
@@ -186,9 +186,9 @@ module pgh_cpl
       .write_address_i    (open_i.context_id),
       .write_data_i       (open_entry),
       .init_done_o        (open_init_done),
-      .scrub_enable_i     (1'b0),
-      .ecc_corrected_o    (ram_corrected[0]),
-      .ecc_uncorrectable_o(ram_uncorrectable[0])
+      .scrub_step_i  (1'b0),
+      .event_o       (ram_event_o[0]),
+      .tmr_mismatch_o(ram_mismatch[0])
   );
 
   pgh_ram_1r1w #(
@@ -205,13 +205,13 @@ module pgh_cpl
       .write_address_i    (finish_i.context_id),
       .write_data_i       (finish_entry),
       .init_done_o        (finish_init_done),
-      .scrub_enable_i     (1'b0),
-      .ecc_corrected_o    (ram_corrected[1]),
-      .ecc_uncorrectable_o(ram_uncorrectable[1])
+      .scrub_step_i  (1'b0),
+      .event_o       (ram_event_o[1]),
+      .tmr_mismatch_o(ram_mismatch[1])
   );
 
-  assign ecc_corrected_o = |ram_corrected;
-  assign ecc_uncorrectable_o = |ram_uncorrectable;
+  assign ram_uncorrectable[0] = ram_event_o[0].uncorrectable;
+  assign ram_uncorrectable[1] = ram_event_o[1].uncorrectable;
   assign lookup_error = |ram_uncorrectable;
 
   // Replies are timed by the lookup grant, and the record sources take no stream handshake
@@ -290,7 +290,8 @@ module pgh_cpl
       .pop_valid_o (fill_valid),
       .pop_ready_i (start_ready[FillSource]),
       .pop_data_o  (fill_context),
-      .count_o     (fill_count)
+      .count_o     (fill_count),
+    .tmr_mismatch_o(fill_mismatch)
   );
 
   assign start_valid[FillSource] = fill_valid;
@@ -486,7 +487,8 @@ module pgh_cpl
   assign idle_o = (&source_idle) && (fill_count == '0) && writer_idle && (&retire_idle) &&
       !retire_q.valid;
   assign tmr_mismatch_o = reply_mismatch || flags_mismatch || (|source_mismatch) ||
-      writer_mismatch || (|retire_mismatch) || retire_mismatch_out;
+      writer_mismatch || (|retire_mismatch) || retire_mismatch_out || (|ram_mismatch) ||
+      fill_mismatch;
 
   // Lookup arbitration
   `PGH_ASSERT(LookupPointerValid, {1'b0, lookup_pointer_q} < (LookupWidth + 1)'(NumLookups))

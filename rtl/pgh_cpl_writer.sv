@@ -61,6 +61,9 @@ module pgh_cpl_writer
   beat_state_t beat_d, beat_q;
   logic address_mismatch;
   logic beat_mismatch;
+  logic order_mismatch;
+  logic response_mismatch;
+  logic output_mismatch;
   logic address_handshake;
   logic grant_valid;
   source_t grant_source;
@@ -143,7 +146,8 @@ module pgh_cpl_writer
       .pop_valid_o (order_valid),
       .pop_ready_i (order_pop),
       .pop_data_o  (order_head),
-      .count_o     (order_count)
+      .count_o     (order_count),
+    .tmr_mismatch_o(order_mismatch)
   );
 
   assign response_push.context_id = address_q.burst.context_id;
@@ -163,7 +167,8 @@ module pgh_cpl_writer
       .pop_valid_o (response_pop_valid),
       .pop_ready_i (axi_bvalid_i),
       .pop_data_o  (response_o),
-      .count_o     (response_count)
+      .count_o     (response_count),
+    .tmr_mismatch_o(response_mismatch)
   );
 
   // Move data beats of the oldest burst
@@ -209,7 +214,8 @@ module pgh_cpl_writer
       .pop_valid_o (axi_wvalid_o),
       .pop_ready_i (axi_wready_i),
       .pop_data_o  (output_word),
-      .count_o     (output_count)
+      .count_o     (output_count),
+    .tmr_mismatch_o(output_mismatch)
   );
 
   assign axi_wdata_o = output_word[AxiDataWidth-1:0];
@@ -223,7 +229,8 @@ module pgh_cpl_writer
 
   assign idle_o = !address_q.valid && (order_count == '0) && (response_count == '0) &&
       (output_count == '0);
-  assign tmr_mismatch_o = address_mismatch || beat_mismatch;
+  assign tmr_mismatch_o = address_mismatch || beat_mismatch || order_mismatch || response_mismatch ||
+      output_mismatch;
 
   // AXI rules
   `PGH_ASSERT_STABLE(AddressStable, axi_awvalid_o, axi_awready_i,

@@ -8,7 +8,7 @@ module pgh_ladder
     input  logic                                  rst_ni,
     input  partition_config_t [NumPartitions-1:0] config_i,
     input  logic              [NumPartitions-1:0] admit_enable_i,
-    input  logic                                  scrub_enable_i,
+    input  logic                                  scrub_step_i,
     // descriptor heads from the prefetch
     input  logic              [NumPartitions-1:0] descriptor_valid_i,
     output logic              [NumPartitions-1:0] descriptor_ready_o,
@@ -60,8 +60,7 @@ module pgh_ladder
     output logic              [NumPartitions-1:0] in_flight_o,
     output logic                                  idle_o,
     output logic                                  active_o,
-    output logic                                  ecc_corrected_o,
-    output logic                                  ecc_uncorrectable_o,
+    output ram_event_t [NumLadderRams-1:0] ram_event_o,
     output logic                                  tmr_mismatch_o
 );
 
@@ -115,11 +114,9 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   context_t event_read_address;
   nand_address_t descriptor_data;
   logic descriptor_valid;
-  logic descriptor_corrected;
   logic descriptor_uncorrectable;
   logic descriptor_error;
-  logic link_corrected;
-  logic link_uncorrectable;
+  logic descriptor_mismatch;
 
   // Hold every port until both RAMs are cleared
   assign start = descriptor_init_done && link_init_done;
@@ -157,7 +154,7 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .config_i            (config_i),
-      .scrub_enable_i      (scrub_enable_i),
+      .scrub_step_i        (scrub_step_i),
       .start_i             (start),
       .entry_i             (entry_q),
       .init_done_o         (link_init_done),
@@ -188,8 +185,7 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .error_context_o     (error_context),
       .error_buffer_o      (error_buffer),
       .busy_o              (queues_busy),
-      .ecc_corrected_o     (link_corrected),
-      .ecc_uncorrectable_o (link_uncorrectable),
+      .link_event_o        (ram_event_o[1]),
       .tmr_mismatch_o      (queues_mismatch)
   );
 
@@ -266,12 +262,13 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .write_address_i    (descriptor_write_address),
       .write_data_i       (descriptor_write_data),
       .init_done_o        (descriptor_init_done),
-      .scrub_enable_i     (scrub_enable_i),
-      .ecc_corrected_o    (descriptor_corrected),
-      .ecc_uncorrectable_o(descriptor_uncorrectable)
+      .scrub_step_i  (scrub_step_i),
+      .event_o       (ram_event_o[0]),
+      .tmr_mismatch_o(descriptor_mismatch)
   );
 
   // Scrub reads also pulse the error flag, so qualify it with a functional read
+  assign descriptor_uncorrectable = ram_event_o[0].uncorrectable;
   assign descriptor_error = descriptor_valid && descriptor_uncorrectable;
 
   // Find a context left behind by a lost link. This encoder over the voted states matters only
@@ -332,9 +329,8 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
 
   assign idle_o = !(|in_flight_o) && !queues_busy && !events_busy;
   assign active_o = contexts_active || queues_busy || events_busy;
-  assign ecc_corrected_o = descriptor_corrected || link_corrected;
-  assign ecc_uncorrectable_o = descriptor_uncorrectable || link_uncorrectable;
-  assign tmr_mismatch_o = (|entry_mismatch) || admit_mismatch || queues_mismatch || events_mismatch;
+  assign tmr_mismatch_o = (|entry_mismatch) || admit_mismatch || queues_mismatch ||
+      events_mismatch || descriptor_mismatch;
 
   // Check context ownership
   `PGH_ASSERT(RetireFinishedContext,

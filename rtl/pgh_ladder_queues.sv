@@ -7,7 +7,7 @@ module pgh_ladder_queues
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  partition_config_t [NumPartitions-1:0] config_i,
-    input  logic                                  scrub_enable_i,
+    input  logic                                  scrub_step_i,
     input  logic                                  start_i,
     input  context_entry_t    [  NumContexts-1:0] entry_i,
     output logic                                  init_done_o,
@@ -44,8 +44,7 @@ module pgh_ladder_queues
     output context_t                              error_context_o,
     output buffer_t                               error_buffer_o,
     output logic                                  busy_o,
-    output logic                                  ecc_corrected_o,
-    output logic                                  ecc_uncorrectable_o,
+    output ram_event_t                            link_event_o,
     output logic                                  tmr_mismatch_o
 );
 
@@ -97,7 +96,7 @@ module pgh_ladder_queues
   context_t link_data;
   logic link_valid;
   logic link_uncorrectable;
-  logic link_corrected;
+  logic link_mismatch;
   logic link_init_done;
   logic link_error;
   logic stage_error;
@@ -269,9 +268,9 @@ module pgh_ladder_queues
       .write_address_i    (link_write_address),
       .write_data_i       (append_context_i),
       .init_done_o        (link_init_done),
-      .scrub_enable_i     (scrub_enable_i),
-      .ecc_corrected_o    (link_corrected),
-      .ecc_uncorrectable_o(link_uncorrectable)
+      .scrub_step_i  (scrub_step_i),
+      .event_o       (link_event_o),
+      .tmr_mismatch_o(link_mismatch)
   );
 
   assign init_done_o = link_init_done;
@@ -319,9 +318,8 @@ module pgh_ladder_queues
   assign error_context_o = error_context_q;
   assign error_buffer_o = error_buffer_q;
   assign busy_o = flags_q.stage_valid || flags_q.error_valid || (|flags_q.command_valid);
-  assign ecc_corrected_o = link_corrected;
-  assign ecc_uncorrectable_o = link_uncorrectable;
-  assign tmr_mismatch_o = (|queue_mismatch) || flags_mismatch;
+  assign link_uncorrectable = link_event_o.uncorrectable;
+  assign tmr_mismatch_o = (|queue_mismatch) || flags_mismatch || link_mismatch;
 
   // Check heads, reads and handshakes
   logic head_matches;

@@ -42,8 +42,8 @@ module pgh_ldpc
     output logic                                busy_o,
     output partition_t                          busy_partition_o,
     // safety events
-    output logic                                ecc_corrected_o,
-    output logic                                ecc_uncorrectable_o,
+    input  logic                                scrub_step_i,
+    output ram_event_t     [   NumLdpcRams-1:0] ram_event_o,
     output logic                                tmr_mismatch_o
 );
 
@@ -66,14 +66,12 @@ module pgh_ldpc
   logic [Slots-1:0][BankAddrWidth-1:0] input_address;
   logic [Slots-1:0][Lanes*LlrWidth-1:0] input_data;
   logic input_init_done;
-  logic input_corrected;
   logic input_uncorrectable;
   logic input_poison;
   logic input_mismatch;
 
   // Issue
   logic table_error;
-  logic table_corrected;
   logic table_init_done;
   logic issue_idle;
   logic issue_valid;
@@ -100,7 +98,6 @@ module pgh_ldpc
   logic [Slots-1:0][Lanes-1:0] accumulate_channel;
   logic app_idle;
   logic app_init_done;
-  logic app_corrected;
   logic app_uncorrectable;
   logic app_mismatch;
 
@@ -110,7 +107,6 @@ module pgh_ldpc
   message_t [Slots-1:0][Lanes-1:0] r;
   logic check_idle;
   logic check_init_done;
-  logic check_corrected;
   logic check_uncorrectable;
   logic check_mismatch;
 
@@ -124,7 +120,6 @@ module pgh_ldpc
   logic [Slots-1:0][Lanes-1:0] pop_channel;
   logic queue_idle;
   logic queue_init_done;
-  logic queue_corrected;
   logic queue_uncorrectable;
   logic queue_mismatch;
 
@@ -156,8 +151,6 @@ module pgh_ldpc
   logic [Slots-1:0][BankAddrWidth-1:0] hard_address;
   logic [Slots-1:0][Lanes-1:0] hard_data;
   logic hard_init_done;
-  logic hard_corrected;
-  logic hard_uncorrectable;
   logic hard_mismatch;
   logic control_mismatch;
 
@@ -186,8 +179,7 @@ module pgh_ldpc
       .read_address_i     (input_address),
       .read_data_o        (input_data),
       .init_done_o        (input_init_done),
-      .ecc_corrected_o    (input_corrected),
-      .ecc_uncorrectable_o(input_uncorrectable),
+      .ram_event_o        (ram_event_o[LdpcRamInput+:2*Slots]),
       .poison_o           (input_poison),
       .tmr_mismatch_o     (input_mismatch)
   );
@@ -204,8 +196,9 @@ module pgh_ldpc
       .table_data_i,
       .table_fault_o,
       .table_error_o    (table_error),
-      .table_corrected_o(table_corrected),
+      .table_event_o    (ram_event_o[LdpcRamTable]),
       .init_done_o      (table_init_done),
+      .scrub_step_i,
       .start_i          (start),
       .run_i            (run),
       .idle_o           (issue_idle),
@@ -249,8 +242,7 @@ module pgh_ldpc
       .accumulate_channel_o(accumulate_channel),
       .idle_o              (app_idle),
       .init_done_o         (app_init_done),
-      .ecc_corrected_o     (app_corrected),
-      .ecc_uncorrectable_o (app_uncorrectable),
+      .ram_event_o         (ram_event_o[LdpcRamApp+:Slots]),
       .tmr_mismatch_o      (app_mismatch)
   );
 
@@ -281,8 +273,7 @@ module pgh_ldpc
       .update_r_o             (r),
       .idle_o                 (check_idle),
       .init_done_o            (check_init_done),
-      .ecc_corrected_o        (check_corrected),
-      .ecc_uncorrectable_o    (check_uncorrectable),
+      .ram_event_o            (ram_event_o[LdpcRamSummary+:2]),
       .tmr_mismatch_o         (check_mismatch)
   );
 
@@ -307,8 +298,7 @@ module pgh_ldpc
       .pop_channel_o      (pop_channel),
       .idle_o             (queue_idle),
       .init_done_o        (queue_init_done),
-      .ecc_corrected_o    (queue_corrected),
-      .ecc_uncorrectable_o(queue_uncorrectable),
+      .ram_event_o        (ram_event_o[LdpcRamQueue]),
       .tmr_mismatch_o     (queue_mismatch)
   );
 
@@ -340,6 +330,22 @@ module pgh_ldpc
       .idle_o           (update_idle),
       .tmr_mismatch_o   (update_mismatch)
   );
+
+  // Gather uncorrectable errors by memory
+  always_comb begin
+    input_uncorrectable = 1'b0;
+    app_uncorrectable = 1'b0;
+    for (int unsigned bank = 0; bank < 2 * Slots; bank++) begin
+      input_uncorrectable |= ram_event_o[LdpcRamInput+bank].uncorrectable;
+    end
+    for (int unsigned bank = 0; bank < Slots; bank++) begin
+      app_uncorrectable |= ram_event_o[LdpcRamApp+bank].uncorrectable;
+    end
+  end
+
+  assign check_uncorrectable = ram_event_o[LdpcRamSummary].uncorrectable ||
+      ram_event_o[LdpcRamSign].uncorrectable;
+  assign queue_uncorrectable = ram_event_o[LdpcRamQueue].uncorrectable;
 
   // Fail the decode on any uncorrectable error in its own memories
   assign memory_error = input_uncorrectable || input_poison || table_error ||
@@ -418,19 +424,19 @@ module pgh_ldpc
       .unload_last_o,
       .unload_data_o,
       .init_done_o        (hard_init_done),
-      .ecc_corrected_o    (hard_corrected),
-      .ecc_uncorrectable_o(hard_uncorrectable),
+      .ram_event_o        (ram_event_o[LdpcRamHard+:2*Slots]),
       .tmr_mismatch_o     (hard_mismatch)
   );
 
-  assign ecc_corrected_o = input_corrected || table_corrected || app_corrected ||
-      check_corrected || queue_corrected || hard_corrected;
-  assign ecc_uncorrectable_o = input_uncorrectable || table_error || app_uncorrectable ||
-      check_uncorrectable || queue_uncorrectable || hard_uncorrectable;
   assign tmr_mismatch_o = input_mismatch || issue_mismatch || app_mismatch || check_mismatch ||
       queue_mismatch || update_mismatch || hard_mismatch || control_mismatch;
 
   // Port rules
+  if (LdpcRamHard + 2 * Slots != NumLdpcRams || LdpcRamApp + Slots != LdpcRamSummary) begin
+      : gen_bad_ram_count
+    $error("pgh_ldpc: memory banks do not match the event numbering");
+  end
+
   `PGH_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
   `PGH_ASSERT_KNOWN(UnloadValidKnown, unload_valid_o)
   `PGH_ASSERT_KNOWN(BusyKnown, busy_o)

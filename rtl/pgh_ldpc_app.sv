@@ -38,8 +38,7 @@ module pgh_ldpc_app
     // status
     output logic idle_o,
     output logic init_done_o,
-    output logic ecc_corrected_o,
-    output logic ecc_uncorrectable_o,
+    output ram_event_t [Slots-1:0] ram_event_o,
     output logic tmr_mismatch_o
 );
 
@@ -56,8 +55,8 @@ module pgh_ldpc_app
   stage_t [Stages-1:0] stage_q;
   logic [Slots-1:0][Lanes-1:0][AppWidth:0] ram_data;
   logic [Slots-1:0] ram_init_done;
-  logic [Slots-1:0] ram_corrected;
-  logic [Slots-1:0] ram_uncorrectable;
+  logic [Slots-1:0] ram_mismatch;
+  logic state_mismatch;
   logic [Slots-1:0] unused_read_valid;
   app_t [Slots-1:0][Lanes-1:0] selected;
   logic [Slots-1:0][Lanes-1:0] selected_channel;
@@ -80,9 +79,9 @@ module pgh_ldpc_app
         .write_address_i    (write_address_i[bank]),
         .write_data_i       (write_data_i[bank]),
         .init_done_o        (ram_init_done[bank]),
-        .scrub_enable_i     (1'b0),
-        .ecc_corrected_o    (ram_corrected[bank]),
-        .ecc_uncorrectable_o(ram_uncorrectable[bank])
+        .scrub_step_i  (1'b0),
+        .event_o       (ram_event_o[bank]),
+        .tmr_mismatch_o(ram_mismatch[bank])
     );
   end
 
@@ -103,7 +102,7 @@ module pgh_ldpc_app
       .rst_ni,
       .d_i       (stage_d),
       .q_o       (stage_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(state_mismatch)
   );
 
   // Take the channel LLR on a first visit and the APP otherwise
@@ -174,8 +173,7 @@ module pgh_ldpc_app
   end
 
   assign init_done_o = &ram_init_done;
-  assign ecc_corrected_o = |ram_corrected;
-  assign ecc_uncorrectable_o = |ram_uncorrectable;
+  assign tmr_mismatch_o = state_mismatch || (|ram_mismatch);
 
   `PGH_ASSERT(ReadOnlyIssued, |read_i |-> issue_valid_i)
   `PGH_ASSERT(NoWriteReadSameWord,

@@ -35,8 +35,7 @@ module pgh_ldpc_check
     // status
     output logic                                     idle_o,
     output logic                                     init_done_o,
-    output logic                                     ecc_corrected_o,
-    output logic                                     ecc_uncorrectable_o,
+    output ram_event_t [1:0] ram_event_o,
     output logic                                     tmr_mismatch_o
 );
 
@@ -64,8 +63,8 @@ module pgh_ldpc_check
   check_summary_t [FinalSets-1:0][Lanes-1:0] final_q;
   logic [Slots-1:0][Lanes-1:0] new_sign;
   logic [1:0] ram_init_done;
-  logic [1:0] ram_corrected;
-  logic [1:0] ram_uncorrectable;
+  logic [1:0] ram_mismatch;
+  logic state_mismatch;
   logic [1:0] unused_read_valid;
 
   // Summaries of the previous iteration, one word per layer
@@ -83,9 +82,9 @@ module pgh_ldpc_check
       .write_address_i    (state_q.layer),
       .write_data_i       (final_q[state_q.set]),
       .init_done_o        (ram_init_done[0]),
-      .scrub_enable_i     (1'b0),
-      .ecc_corrected_o    (ram_corrected[0]),
-      .ecc_uncorrectable_o(ram_uncorrectable[0])
+      .scrub_step_i  (1'b0),
+      .event_o       (ram_event_o[0]),
+      .tmr_mismatch_o(ram_mismatch[0])
   );
 
   // Edge signs of the previous iteration, one word per table word
@@ -103,9 +102,9 @@ module pgh_ldpc_check
       .write_address_i    (accumulate_address_i),
       .write_data_i       (new_sign),
       .init_done_o        (ram_init_done[1]),
-      .scrub_enable_i     (1'b0),
-      .ecc_corrected_o    (ram_corrected[1]),
-      .ecc_uncorrectable_o(ram_uncorrectable[1])
+      .scrub_step_i  (1'b0),
+      .event_o       (ram_event_o[1]),
+      .tmr_mismatch_o(ram_mismatch[1])
   );
 
   // Remove the old message
@@ -208,7 +207,7 @@ module pgh_ldpc_check
       .rst_ni,
       .d_i       (state_d),
       .q_o       (state_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(state_mismatch)
   );
 
   // Rebuild the new messages of a write-phase word
@@ -228,8 +227,7 @@ module pgh_ldpc_check
 
   assign idle_o = !state_q.write;
   assign init_done_o = &ram_init_done;
-  assign ecc_corrected_o = |ram_corrected;
-  assign ecc_uncorrectable_o = |ram_uncorrectable;
+  assign tmr_mismatch_o = state_mismatch || (|ram_mismatch);
 
   `PGH_ASSERT(LookupFollowsAlignment, aligned_valid_i |-> $past(lookup_valid_i))
   `PGH_ASSERT_KNOWN(QKnown, aligned_valid_i ? q : '0)

@@ -75,6 +75,8 @@ module pgh_ldpc_control
 
   control_state_t state_d;
   control_state_t state_q;
+  logic state_mismatch;
+  logic result_mismatch;
   logic start;
   logic result_push;
   logic unused_push_ready;
@@ -177,10 +179,12 @@ module pgh_ldpc_control
       .rst_ni,
       .d_i       (state_d),
       .q_o       (state_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(state_mismatch)
   );
 
   // Pipeline commands
+  assign tmr_mismatch_o = state_mismatch || result_mismatch;
+
   assign start_o = start;
   assign run_o = state_q.state == Run;
   assign flush_o = stop;
@@ -224,7 +228,8 @@ module pgh_ldpc_control
       .pop_valid_o (result_valid_o),
       .pop_ready_i (result_ready_i),
       .pop_data_o  (result_o),
-      .count_o     (result_count)
+      .count_o     (result_count),
+    .tmr_mismatch_o(result_mismatch)
   );
 
   assign input_release_o = state_q.state == Finish;

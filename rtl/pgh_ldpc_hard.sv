@@ -27,8 +27,7 @@ module pgh_ldpc_hard
     output logic           [UnloadBits-1:0]                    unload_data_o,
     // status
     output logic                                               init_done_o,
-    output logic                                               ecc_corrected_o,
-    output logic                                               ecc_uncorrectable_o,
+    output ram_event_t [2 * Slots-1:0] ram_event_o,
     output logic                                               tmr_mismatch_o
 );
 
@@ -71,8 +70,9 @@ module pgh_ldpc_hard
   logic [Halves-1:0][Slots-1:0] ram_read;
   logic [Halves-1:0][Slots-1:0][Lanes-1:0] ram_data;
   logic [Halves-1:0][Slots-1:0] ram_init_done;
-  logic [Halves-1:0][Slots-1:0] ram_corrected;
-  logic [Halves-1:0][Slots-1:0] ram_uncorrectable;
+  logic [Halves*Slots-1:0] ram_mismatch;
+  logic buffer_mismatch;
+  logic state_mismatch;
   logic [Halves-1:0][Slots-1:0] unused_read_valid;
   logic [Lanes-1:0] buffer_data;
   logic buffer_valid;
@@ -145,7 +145,7 @@ module pgh_ldpc_hard
       .rst_ni,
       .d_i       (state_d),
       .q_o       (state_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(state_mismatch)
   );
 
   // Column memories, one per half and bank
@@ -169,9 +169,9 @@ module pgh_ldpc_hard
           .read_data_o(ram_data[half][bank]),
           .read_valid_o(unused_read_valid[half][bank]),
           .init_done_o(ram_init_done[half][bank]),
-          .scrub_enable_i(1'b0),
-          .ecc_corrected_o(ram_corrected[half][bank]),
-          .ecc_uncorrectable_o(ram_uncorrectable[half][bank])
+          .scrub_step_i  (1'b0),
+          .event_o       (ram_event_o[half*Slots+bank]),
+          .tmr_mismatch_o(ram_mismatch[half*Slots+bank])
       );
 
       `PGH_ASSERT(NoReadWriteClash, !(ram_write[half][bank] && ram_read[half][bank]))
@@ -191,7 +191,8 @@ module pgh_ldpc_hard
       .pop_valid_o (buffer_valid),
       .pop_ready_i (buffer_pop),
       .pop_data_o  (buffer_data),
-      .count_o     (buffer_count)
+      .count_o     (buffer_count),
+    .tmr_mismatch_o(buffer_mismatch)
   );
 
   assign unload_valid_o = buffer_valid && state_q.unload_active;
@@ -202,8 +203,7 @@ module pgh_ldpc_hard
       buffer_data[UnloadBits-1:0];
 
   assign init_done_o = &ram_init_done;
-  assign ecc_corrected_o = |ram_corrected;
-  assign ecc_uncorrectable_o = |ram_uncorrectable;
+  assign tmr_mismatch_o = state_mismatch || buffer_mismatch || (|ram_mismatch);
 
   // Unload stream and buffer rules
   `PGH_ASSERT_KNOWN(UnloadValidKnown, unload_valid_o)

@@ -28,8 +28,7 @@ module pgh_ldpc_input
     output logic        [         Slots-1:0][Lanes*LlrWidth-1:0] read_data_o,
     // status
     output logic                                                 init_done_o,
-    output logic                                                 ecc_corrected_o,
-    output logic                                                 ecc_uncorrectable_o,
+    output ram_event_t [2 * Slots-1:0] ram_event_o,
     output logic                                                 poison_o,
     output logic                                                 tmr_mismatch_o
 );
@@ -62,8 +61,8 @@ module pgh_ldpc_input
   logic [Halves-1:0][Slots-1:0] ram_read;
   logic [Halves-1:0][Slots-1:0][Lanes*LlrWidth-1:0] ram_data;
   logic [Halves-1:0][Slots-1:0] ram_init_done;
-  logic [Halves-1:0][Slots-1:0] ram_corrected;
-  logic [Halves-1:0][Slots-1:0] ram_uncorrectable;
+  logic [Halves*Slots-1:0] ram_mismatch;
+  logic state_mismatch;
   logic [Halves-1:0][Slots-1:0] unused_read_valid;
   logic poison_read_q;
 
@@ -115,7 +114,7 @@ module pgh_ldpc_input
       .rst_ni,
       .d_i       (state_d),
       .q_o       (state_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(state_mismatch)
   );
 
   // Column memories, one per half and bank
@@ -139,9 +138,9 @@ module pgh_ldpc_input
           .read_data_o(ram_data[half][bank]),
           .read_valid_o(unused_read_valid[half][bank]),
           .init_done_o(ram_init_done[half][bank]),
-          .scrub_enable_i(1'b0),
-          .ecc_corrected_o(ram_corrected[half][bank]),
-          .ecc_uncorrectable_o(ram_uncorrectable[half][bank])
+          .scrub_step_i  (1'b0),
+          .event_o       (ram_event_o[half*Slots+bank]),
+          .tmr_mismatch_o(ram_mismatch[half*Slots+bank])
       );
 
       `PGH_ASSERT(NoReadWriteClash, !(ram_write[half][bank] && ram_read[half][bank]))
@@ -166,8 +165,7 @@ module pgh_ldpc_input
 
   assign poison_o = poison_read_q;
   assign init_done_o = &ram_init_done;
-  assign ecc_corrected_o = |ram_corrected;
-  assign ecc_uncorrectable_o = |ram_uncorrectable;
+  assign tmr_mismatch_o = state_mismatch || (|ram_mismatch);
 
   // Load stream rules
   `PGH_ASSERT_KNOWN(LoadValidKnown, load_valid_i)

@@ -12,9 +12,10 @@ module pgh_ldpc_issue
     input  table_word_t                                           table_data_i,
     output logic                                                  table_fault_o,
     output logic                                                  table_error_o,
-    output logic                                                  table_corrected_o,
+    output ram_event_t                                            table_event_o,
     output logic                                                  init_done_o,
     // decode control
+    input  logic                                                  scrub_step_i,
     input  logic                                                  start_i,
     input  logic                                                  run_i,
     output logic                                                  idle_o,
@@ -57,6 +58,9 @@ module pgh_ldpc_issue
   issue_state_t state_q;
   logic table_init_done;
   logic table_uncorrectable;
+  logic table_mismatch;
+  logic prefetch_mismatch;
+  logic state_mismatch;
   table_word_t table_read_data;
   logic unused_table_read_valid;
   logic fetch;
@@ -95,9 +99,9 @@ module pgh_ldpc_issue
       .read_data_o        (table_read_data),
       .read_valid_o       (unused_table_read_valid),
       .init_done_o        (table_init_done),
-      .scrub_enable_i     (1'b1),
-      .ecc_corrected_o    (table_corrected_o),
-      .ecc_uncorrectable_o(table_uncorrectable)
+      .scrub_step_i  (scrub_step_i),
+      .event_o       (table_event_o),
+      .tmr_mismatch_o(table_mismatch)
   );
 
   assign fetched.address = state_q.inflight_address;
@@ -116,7 +120,8 @@ module pgh_ldpc_issue
       .pop_valid_o (head_valid),
       .pop_ready_i (head_pop),
       .pop_data_o  (head),
-      .count_o     (prefetch_count)
+      .count_o     (prefetch_count),
+    .tmr_mismatch_o(prefetch_mismatch)
   );
 
   // Unpack the head word
@@ -213,13 +218,15 @@ module pgh_ldpc_issue
       .rst_ni,
       .d_i       (state_d),
       .q_o       (state_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(state_mismatch)
   );
 
   assign idle_o = !state_q.fetch_inflight && prefetch_count == '0;
   assign init_done_o = table_init_done;
   assign table_fault_o = state_q.fault;
   assign table_error_o = table_uncorrectable;
+  assign table_uncorrectable = table_event_o.uncorrectable;
+  assign tmr_mismatch_o = state_mismatch || table_mismatch || prefetch_mismatch;
 
   // Table and scoreboard rules
   `PGH_ASSERT(TableWriteAfterInit, table_write_i |-> table_init_done)

@@ -27,8 +27,7 @@ module pgh_ldpc_queue
     // status
     output logic                                  idle_o,
     output logic                                  init_done_o,
-    output logic                                  ecc_corrected_o,
-    output logic                                  ecc_uncorrectable_o,
+    output ram_event_t                     ram_event_o,
     output logic                                  tmr_mismatch_o
 );
 
@@ -66,6 +65,8 @@ module pgh_ldpc_queue
   logic phase_start;
   logic [WordIndexWidth:0] start_words;
   logic read;
+  logic ram_mismatch;
+  logic state_mismatch;
   logic unused_read_valid;
 
   always_comb begin
@@ -89,9 +90,9 @@ module pgh_ldpc_queue
       .write_address_i(state_q.write_pointer),
       .write_data_i   (push_entry),
       .init_done_o,
-      .scrub_enable_i (1'b0),
-      .ecc_corrected_o,
-      .ecc_uncorrectable_o
+      .scrub_step_i  (1'b0),
+      .event_o       (ram_event_o),
+      .tmr_mismatch_o(ram_mismatch)
   );
 
   // Start a layer's write phase in the cycle its last word comes in, or right after the
@@ -148,7 +149,7 @@ module pgh_ldpc_queue
       .rst_ni,
       .d_i       (state_d),
       .q_o       (state_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(state_mismatch)
   );
 
   assign pop_valid_o = state_q.pop_valid;
@@ -159,6 +160,8 @@ module pgh_ldpc_queue
   assign pop_sign_before_o = pop_entry.sign_before;
   assign pop_channel_o = pop_entry.channel;
   assign idle_o = state_q.count == '0 && !state_q.pop_valid;
+
+  assign tmr_mismatch_o = state_mismatch || ram_mismatch;
 
   `PGH_ASSERT(NoOverflow, state_q.count <= CountWidth'(QueueDepth))
   `PGH_ASSERT(NoUnderflow, read |-> state_q.count != '0)

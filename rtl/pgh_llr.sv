@@ -28,14 +28,13 @@ module pgh_llr
     output logic              [   NumEngines-1:0]                     engine_load_error_o,
     output logic              [NumPartitions-1:0][    QuotaWidth-1:0] held_o,
     output logic              [    BufferWidth:0]                     free_count_o,
-    output logic                                                      ecc_corrected_o,
-    output logic                                                      ecc_uncorrectable_o,
+    output ram_event_t [NumLlrRams-1:0] ram_event_o,
     output logic                                                      tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
 
-  localparam int unsigned NumPlanes = 2;
+  localparam int unsigned NumPlanes = NumLlrPlanes;
 
   typedef struct packed {
     logic    valid;
@@ -49,7 +48,8 @@ module pgh_llr
   logic write_mismatch, quota_mismatch;
 
   logic [NumBuffers-1:0][NumPlanes-1:0] ram_request, ram_write, ram_init_done;
-  logic [NumBuffers-1:0][NumPlanes-1:0] ram_corrected, ram_uncorrectable, ram_read_valid;
+  logic [NumBuffers-1:0][NumPlanes-1:0] ram_uncorrectable, ram_read_valid;
+  logic [NumLlrRams-1:0] ram_mismatch;
   logic [NumBuffers-1:0][NumPlanes-1:0][Lanes-1:0] ram_write_data, ram_read_data;
   column_t [NumBuffers-1:0][NumPlanes-1:0] ram_address;
   logic [NumBuffers-1:0][NumPlanes-1:0][NumChannels-1:0] writer;
@@ -150,10 +150,12 @@ module pgh_llr
           .read_data_o        (ram_read_data[buffer][plane]),
           .read_valid_o       (ram_read_valid[buffer][plane]),
           .init_done_o        (ram_init_done[buffer][plane]),
-          .scrub_enable_i     (1'b0),
-          .ecc_corrected_o    (ram_corrected[buffer][plane]),
-          .ecc_uncorrectable_o(ram_uncorrectable[buffer][plane])
+          .scrub_step_i  (1'b0),
+          .event_o       (ram_event_o[buffer*NumPlanes+plane]),
+          .tmr_mismatch_o(ram_mismatch[buffer*NumPlanes+plane])
       );
+
+      assign ram_uncorrectable[buffer][plane] = ram_event_o[buffer*NumPlanes+plane].uncorrectable;
 
       `PGH_ASSERT(SingleWriter_A, $onehot0(writer[buffer][plane]))
     end
@@ -251,9 +253,7 @@ module pgh_llr
   );
 
   // Safety events
-  assign ecc_corrected_o = |ram_corrected;
-  assign ecc_uncorrectable_o = |ram_uncorrectable;
-  assign tmr_mismatch_o = write_mismatch || quota_mismatch || (|loader_mismatch);
+  assign tmr_mismatch_o = write_mismatch || quota_mismatch || (|loader_mismatch) || (|ram_mismatch);
 
   // Ownership rules
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_check

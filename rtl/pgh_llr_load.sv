@@ -67,6 +67,8 @@ module pgh_llr_load
 
   control_t control_d, control_q;
   lut_step_t lut_q;
+  logic control_mismatch;
+  logic fifo_mismatch;
   logic [Lanes-1:0] plane0_q, plane1_q;
   entry_t push_entry, pop_entry;
   logic push, push_ready, pop;
@@ -121,7 +123,7 @@ module pgh_llr_load
       .rst_ni    (rst_ni),
       .d_i       (control_d),
       .q_o       (control_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(control_mismatch)
   );
 
   // Capture the buffer word and the step LUT
@@ -159,7 +161,8 @@ module pgh_llr_load
       .pop_valid_o (load_valid_o),
       .pop_ready_i (load_ready_i),
       .pop_data_o  (pop_entry),
-      .count_o     (fifo_count)
+      .count_o     (fifo_count),
+    .tmr_mismatch_o(fifo_mismatch)
   );
 
   // Map each lane through the LUT
@@ -171,6 +174,7 @@ module pgh_llr_load
 
   assign load_first_o = pop_entry.first;
   assign load_last_o = pop_entry.last;
+  assign tmr_mismatch_o = control_mismatch || fifo_mismatch;
   assign load_error_o = pop_entry.error;
   assign load_job_o = control_q.job;
   assign release_o = pop && pop_entry.last;

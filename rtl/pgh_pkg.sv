@@ -373,6 +373,103 @@ package pgh_pkg;
     logic [RamAddressWidth-1:0] address;
   } ram_event_t;
 
+  // TMR sources, one per unit instance
+  localparam int unsigned TmrRegs = 0;
+  localparam int unsigned TmrLadder = 1;
+  localparam int unsigned TmrChan = 2;
+  localparam int unsigned TmrLlr = 3;
+  localparam int unsigned TmrMatch = 4;
+  localparam int unsigned TmrLdpc = 5;
+  localparam int unsigned TmrBchArb = TmrLdpc + NumEngines;
+  localparam int unsigned TmrBch = TmrBchArb + 1;
+  localparam int unsigned TmrCpl = TmrBch + NumBch;
+  localparam int unsigned TmrScrub = TmrCpl + 1;
+  localparam int unsigned TmrSafe = TmrScrub + 1;
+  localparam int unsigned NumTmrSources = TmrSafe + 1;
+
+  // RAM wrapper instances of each unit
+  localparam int unsigned NumRegsRams = 1;
+  localparam int unsigned NumLadderRams = 2;
+  localparam int unsigned NumChanRams = NumChannels;
+  localparam int unsigned NumLlrPlanes = 2;
+  localparam int unsigned NumLlrRams = NumBuffers * NumLlrPlanes;
+  localparam int unsigned NumLdpcRams = 14;
+  localparam int unsigned NumBchRams = 1;
+  localparam int unsigned NumCplRams = 2;
+
+  // Wrapper instances within an engine
+  localparam int unsigned LdpcRamInput = 0;
+  localparam int unsigned LdpcRamTable = 4;
+  localparam int unsigned LdpcRamApp = 5;
+  localparam int unsigned LdpcRamSummary = 7;
+  localparam int unsigned LdpcRamSign = 8;
+  localparam int unsigned LdpcRamQueue = 9;
+  localparam int unsigned LdpcRamHard = 10;
+
+  // Wrapper instances in the top-level event vector
+  localparam int unsigned RamEventRegs = 0;
+  localparam int unsigned RamEventLadder = RamEventRegs + NumRegsRams;
+  localparam int unsigned RamEventChan = RamEventLadder + NumLadderRams;
+  localparam int unsigned RamEventLlr = RamEventChan + NumChanRams;
+  localparam int unsigned RamEventLdpc = RamEventLlr + NumLlrRams;
+  localparam int unsigned RamEventBch = RamEventLdpc + NumEngines * NumLdpcRams;
+  localparam int unsigned RamEventCpl = RamEventBch + NumBch * NumBchRams;
+  localparam int unsigned NumRamEvents = RamEventCpl + NumCplRams;
+
+  // RAM sources, one per memory; the banks of a memory share its source
+  localparam int unsigned LdpcSources = 7;
+  localparam int unsigned RamPrefetch = 0;
+  localparam int unsigned RamDescriptor = 1;
+  localparam int unsigned RamLink = 2;
+  localparam int unsigned RamChan = 3;
+  localparam int unsigned RamLlr = RamChan + NumChannels;
+  localparam int unsigned RamLdpc = RamLlr + NumBuffers;
+  localparam int unsigned RamBch = RamLdpc + NumEngines * LdpcSources;
+  localparam int unsigned RamCplOpen = RamBch + NumBch;
+  localparam int unsigned RamCplFinish = RamCplOpen + 1;
+  localparam int unsigned NumRamSources = RamCplFinish + 1;
+  localparam int unsigned RamSourceWidth = 8;
+  localparam int unsigned RamBankWidth = 8;
+
+  // Source of the memory that a wrapper instance belongs to
+  function automatic int unsigned ram_source(input int unsigned ram_index);
+    int unsigned engine_offset;
+    int unsigned local_index;
+    if (ram_index < RamEventLadder) return RamPrefetch;
+    if (ram_index < RamEventChan) return RamDescriptor + (ram_index - RamEventLadder);
+    if (ram_index < RamEventLlr) return RamChan + (ram_index - RamEventChan);
+    if (ram_index < RamEventLdpc) return RamLlr + (ram_index - RamEventLlr) / NumLlrPlanes;
+    if (ram_index < RamEventBch) begin
+      engine_offset = (ram_index - RamEventLdpc) / NumLdpcRams;
+      local_index = (ram_index - RamEventLdpc) % NumLdpcRams;
+      if (local_index < LdpcRamTable) return RamLdpc + LdpcSources * engine_offset;
+      if (local_index < LdpcRamApp) return RamLdpc + LdpcSources * engine_offset + 1;
+      if (local_index < LdpcRamSummary) return RamLdpc + LdpcSources * engine_offset + 2;
+      if (local_index < LdpcRamQueue) begin
+        return RamLdpc + LdpcSources * engine_offset + 3 + (local_index - LdpcRamSummary);
+      end
+      if (local_index < LdpcRamHard) return RamLdpc + LdpcSources * engine_offset + 5;
+      return RamLdpc + LdpcSources * engine_offset + 6;
+    end
+    if (ram_index < RamEventCpl) return RamBch + (ram_index - RamEventBch);
+    return RamCplOpen + (ram_index - RamEventCpl);
+  endfunction
+
+  // Position of a wrapper instance among the banks of its memory
+  function automatic int unsigned ram_bank(input int unsigned ram_index);
+    int unsigned local_index;
+    if (ram_index >= RamEventLlr && ram_index < RamEventLdpc) begin
+      return (ram_index - RamEventLlr) % NumLlrPlanes;
+    end
+    if (ram_index >= RamEventLdpc && ram_index < RamEventBch) begin
+      local_index = (ram_index - RamEventLdpc) % NumLdpcRams;
+      if (local_index < LdpcRamTable) return local_index - LdpcRamInput;
+      if (local_index >= LdpcRamApp && local_index < LdpcRamSummary) return local_index - LdpcRamApp;
+      if (local_index >= LdpcRamHard) return local_index - LdpcRamHard;
+    end
+    return 0;
+  endfunction
+
   // Maximum engine cost booked for one decode
   function automatic logic [CycleCountWidth+1:0] max_cost(input iteration_t limit);
     return (CycleCountWidth + 2)'((int'(limit) + 1) * CostPerIteration + CostFill);

@@ -159,7 +159,10 @@ module pgh_ram_sweep #(
   `PGH_ASSERT(SweepReadIdle, read_o |-> !read_busy_i)
   `PGH_ASSERT(SweepOneAtATime, !(state_q.scrub_read && state_q.writeback))
   `PGH_ASSERT(SweepOneResult, !(state_q.scrub_read && state_q.read_valid))
-  `PGH_ASSERT(SweepNoScrub, !Scrub |-> !(state_q.scrub_read || state_q.writeback))
+
+  if (!Scrub) begin : gen_no_scrub_check
+    `PGH_ASSERT(SweepNoScrub, !(state_q.scrub_read || state_q.writeback))
+  end
 
   if (Depth < 2 ** AddressWidth) begin : gen_address_range
     `PGH_ASSERT(SweepAddressRange, state_q.address <= LastAddress)

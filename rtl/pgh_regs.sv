@@ -3,9 +3,7 @@
 module pgh_regs
   import pgh_pkg::*;
   import pgh_regs_pkg::*;
-#(
-    parameter int unsigned NumSafetySources = 12
-) (
+(
     input logic clk_i,
     input logic rst_ni,
     // APB4
@@ -55,23 +53,21 @@ module pgh_regs
     input logic refresh_valid_i,
     output logic refresh_ready_o,
     input refresh_request_t refresh_i,
-    // status and safety counts
+    // status and safety events
     input logic busy_i,
     input logic init_done_i,
     input logic [NumPartitions-1:0][31:0] engine_cycles_i,
     input logic signed [NumPartitions-1:0][DeficitWidth:0] rank_i,
-    input logic [NumSafetySources-1:0] tmr_events_i,
-    input logic [NumSafetySources-1:0] ecc_corrected_events_i,
-    input logic [NumSafetySources-1:0] ecc_uncorrectable_events_i,
     output logic scrub_enable_o,
+    input logic scrub_step_i,
+    output ram_event_t [NumRegsRams-1:0] ram_event_o,
+    output logic tmr_mismatch_o,
     output logic quiesce_o,
     output logic irq_o
 );
 
   `include "pgh_assert.svh"
 
-  localparam int unsigned CounterWidth = 16;
-  localparam int unsigned EventCountWidth = $clog2(NumSafetySources + 2);
   localparam int unsigned RefreshCountWidth = $clog2(RefreshDepth + 1);
   localparam logic [ApbAddrWidth-1:0] PartitionBase = 12'h100;
   localparam logic [ApbAddrWidth-1:0] PartitionEnd = 12'h500;
@@ -114,14 +110,7 @@ module pgh_regs
   logic [TableAddrWidth-1:0] table_address_q;
   table_word_t table_data_q;
   logic table_accept;
-  logic [CounterWidth-1:0] tmr_count_q;
-  logic [CounterWidth-1:0] ecc_corrected_q;
-  logic [CounterWidth-1:0] ecc_uncorrectable_q;
-  logic [EventCountWidth-1:0] tmr_ones;
-  logic [EventCountWidth-1:0] ecc_corrected_ones;
-  logic [EventCountWidth-1:0] ecc_uncorrectable_ones;
   logic idle;
-  logic own_mismatch;
   logic unused_pprot;
 
   // Refresh queue
@@ -149,6 +138,7 @@ module pgh_regs
   logic [NumPartitions-1:0] partition_mismatch;
   logic apply_mismatch;
   logic fetch_mismatch;
+  logic refresh_mismatch;
   logic fetch_allowed;
 
   // Prefetch RAM wiring
@@ -162,26 +152,6 @@ module pgh_regs
   logic prefetch_valid;
   logic prefetch_data_uncorrectable;
   logic prefetch_init_done;
-  logic prefetch_corrected;
-  logic prefetch_uncorrectable;
-
-  // Count set bits of an event vector
-  function automatic logic [EventCountWidth-1:0] count_ones(input logic [NumSafetySources:0] bits);
-    logic [EventCountWidth-1:0] total;
-    total = '0;
-    for (int i = 0; i <= NumSafetySources; i++) begin
-      total = total + EventCountWidth'(bits[i]);
-    end
-    return total;
-  endfunction
-
-  // Add events to a saturating counter
-  function automatic logic [CounterWidth-1:0] saturate(input logic [CounterWidth-1:0] counter,
-                                                       input logic [EventCountWidth-1:0] events);
-    logic [CounterWidth:0] sum;
-    sum = {1'b0, counter} + (CounterWidth + 1)'(events);
-    return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
-  endfunction
 
   // Protection is not checked
   assign unused_pprot = ^apb_pprot_i;
@@ -198,7 +168,7 @@ module pgh_regs
   always_comb begin
     mapped = 1'b0;
     if (global_hit) begin
-      mapped = global_index <= RegEccUncorrectable ||
+      mapped = global_index <= RegTableControl ||
           (global_index >= RegRefreshCount && global_index < EngineCyclesEnd);
     end else if (partition_hit) begin
       mapped = partition_index <= RegRank;
@@ -251,9 +221,6 @@ module pgh_regs
       RegIrqStatus: global_read[IrqBits-1:0] = irq_status_q;
       RegIrqEnable: global_read[IrqBits-1:0] = irq_enable_q;
       RegTableIndex: global_read[TableAddrWidth-1:0] = table_index_q;
-      RegTmrCount: global_read[CounterWidth-1:0] = tmr_count_q;
-      RegEccCorrected: global_read[CounterWidth-1:0] = ecc_corrected_q;
-      RegEccUncorrectable: global_read[CounterWidth-1:0] = ecc_uncorrectable_q;
       RegRefreshCount: global_read[RefreshCountWidth-1:0] = refresh_count;
       RegRefreshHead0: begin
         if (refresh_head_valid) begin
@@ -343,32 +310,9 @@ module pgh_regs
   assign idle = !busy_i && !(|fetch_pending);
   assign fetch_allowed = init_done_i && prefetch_init_done && !global_q.quiesce;
 
-  // Safety counters
-  assign own_mismatch = global_mismatch || apply_mismatch || fetch_mismatch || |partition_mismatch;
-  assign tmr_ones = count_ones({own_mismatch, tmr_events_i});
-  assign ecc_corrected_ones = count_ones({prefetch_corrected, ecc_corrected_events_i});
-  assign ecc_uncorrectable_ones = count_ones({prefetch_uncorrectable, ecc_uncorrectable_events_i});
-
-  // A clearing write keeps the events of its own cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tmr_count_q <= '0;
-      ecc_corrected_q <= '0;
-      ecc_uncorrectable_q <= '0;
-    end else begin
-      tmr_count_q <= saturate(
-          (global_write && global_index == RegTmrCount) ? '0 : tmr_count_q, tmr_ones
-      );
-      ecc_corrected_q <= saturate(
-          (global_write && global_index == RegEccCorrected) ? '0 : ecc_corrected_q,
-          ecc_corrected_ones
-      );
-      ecc_uncorrectable_q <= saturate(
-          (global_write && global_index == RegEccUncorrectable) ? '0 : ecc_uncorrectable_q,
-          ecc_uncorrectable_ones
-      );
-    end
-  end
+  // Gather the TMR mismatches of the unit
+  assign tmr_mismatch_o = global_mismatch || apply_mismatch || fetch_mismatch ||
+      refresh_mismatch || (|partition_mismatch);
 
   // Interrupt events
   always_comb begin
@@ -376,9 +320,6 @@ module pgh_regs
     irq_event[IrqRecord+:NumPartitions] = completion_written_i;
     irq_event[IrqError+:NumPartitions] = error_event;
     irq_event[IrqRefresh] = refresh_valid_i && refresh_ready_o;
-    irq_event[IrqEccCorrected] = |{prefetch_corrected, ecc_corrected_events_i};
-    irq_event[IrqEccUncorrectable] = |{prefetch_uncorrectable, ecc_uncorrectable_events_i};
-    irq_event[IrqTmr] = |{own_mismatch, tmr_events_i};
     irq_event[IrqTableFault] = table_fault_i && !global_q.table_fault;
     irq_event[IrqApply] = |apply_done;
   end
@@ -416,7 +357,8 @@ module pgh_regs
       .pop_valid_o (refresh_head_valid),
       .pop_ready_i (refresh_pop),
       .pop_data_o  (refresh_head),
-      .count_o     (refresh_count)
+      .count_o     (refresh_count),
+    .tmr_mismatch_o(refresh_mismatch)
   );
 
   // Partitions
@@ -511,10 +453,9 @@ module pgh_regs
       .read_data_o         (prefetch_data),
       .read_valid_o        (prefetch_valid),
       .read_uncorrectable_o(prefetch_data_uncorrectable),
-      .scrub_enable_i      (global_q.scrub),
+      .scrub_step_i        (scrub_step_i),
       .init_done_o         (prefetch_init_done),
-      .ecc_corrected_o     (prefetch_corrected),
-      .ecc_uncorrectable_o (prefetch_uncorrectable),
+      .ram_event_o         (ram_event_o[0]),
       .tmr_mismatch_o      (fetch_mismatch)
   );
 

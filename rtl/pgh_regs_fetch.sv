@@ -37,10 +37,9 @@ module pgh_regs_fetch
     output descriptor_t read_data_o,
     output logic read_valid_o,
     output logic read_uncorrectable_o,
-    input logic scrub_enable_i,
+    input logic scrub_step_i,
     output logic init_done_o,
-    output logic ecc_corrected_o,
-    output logic ecc_uncorrectable_o,
+    output ram_event_t ram_event_o,
     output logic tmr_mismatch_o
 );
 
@@ -69,6 +68,8 @@ module pgh_regs_fetch
   logic [PrefetchAddressWidth-1:0] ram_write_address;
   logic [PrefetchAddressWidth-1:0] ram_read_address;
   logic ram_uncorrectable;
+  logic ram_mismatch;
+  logic state_mismatch;
   descriptor_t store_descriptor;
 
   // Load the address register once it is free
@@ -102,7 +103,7 @@ module pgh_regs_fetch
       .rst_ni    (rst_ni),
       .d_i       (request_d),
       .q_o       (request_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(state_mismatch)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,14 +178,15 @@ module pgh_regs_fetch
       .write_address_i    (ram_write_address),
       .write_data_i       (store_descriptor),
       .init_done_o        (init_done_o),
-      .scrub_enable_i     (scrub_enable_i),
-      .ecc_corrected_o    (ecc_corrected_o),
-      .ecc_uncorrectable_o(ram_uncorrectable)
+      .scrub_step_i  (scrub_step_i),
+      .event_o       (ram_event_o),
+      .tmr_mismatch_o(ram_mismatch)
   );
 
   // Scrub reads also pulse the error flag, so qualify it with a functional read
   assign read_uncorrectable_o = read_valid_o && ram_uncorrectable;
-  assign ecc_uncorrectable_o  = ram_uncorrectable;
+  assign ram_uncorrectable = ram_event_o.uncorrectable;
+  assign tmr_mismatch_o = state_mismatch || ram_mismatch;
 
   `PGH_ASSERT_STABLE(ArStable, axi_arvalid_o, axi_arready_i, {axi_arid_o, axi_araddr_o})
   `PGH_ASSERT(ReadIdKnown, axi_rvalid_i |-> axi_rid_i < AxiIdWidth'(NumPartitions))

@@ -57,4 +57,5 @@ rtl/pgh_regs_fetch.sv
 rtl/pgh_regs_partition.sv
 rtl/pgh_regs.sv
 rtl/pgh_apb_split.sv
+rtl/pgh_safe.sv
 rtl/pgh_top.sv

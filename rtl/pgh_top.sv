@@ -62,8 +62,6 @@ module pgh_top
 
   `include "pgh_assert.svh"
 
-  localparam int unsigned NumSafetySources = 6 + NumEngines + NumBch;
-
   logic rst_n;
 
   // APB windows
@@ -79,6 +77,7 @@ module pgh_top
   logic [NumPartitions-1:0] in_flight;
   logic quiesce;
   logic scrub_enable;
+  logic scrub_step;
   logic ladder_active;
   logic chan_idle;
   logic cpl_idle;
@@ -191,9 +190,10 @@ module pgh_top
   logic [NumPartitions-1:0] completion_resume;
 
   // Safety events
-  logic [NumSafetySources-1:0] tmr_events;
-  logic [NumSafetySources-1:0] ecc_corrected_events;
-  logic [NumSafetySources-1:0] ecc_uncorrectable_events;
+  logic [NumTmrSources-1:0] tmr_events;
+  ram_event_t [NumRamEvents-1:0] ram_events;
+  logic regs_irq;
+  logic safe_irq;
 
   // Synchronize reset release
   pgh_rst_sync u_rst_sync (
@@ -219,12 +219,13 @@ module pgh_top
     .pslverr_i(apb_window_pslverr)
   );
 
-  // Answer the scrub and safety windows as unmapped
-  for (genvar window = 1; window < NumApbWindows; window++) begin : g_apb_unmapped
-    assign apb_window_pready[window] = apb_window_psel[window] && apb_penable_i;
-    assign apb_window_prdata[window] = '0;
-    assign apb_window_pslverr[window] = 1'b1;
-  end
+  // Answer the scrub window as unmapped
+  assign apb_window_pready[ApbWindowScrub] = apb_window_psel[ApbWindowScrub] && apb_penable_i;
+  assign apb_window_prdata[ApbWindowScrub] = '0;
+  assign apb_window_pslverr[ApbWindowScrub] = 1'b1;
+
+  // Step the RAM scrubbers every cycle while CONTROL.scrub is set
+  assign scrub_step = scrub_enable;
 
   // Registers and descriptor prefetch
   pgh_regs u_regs (
@@ -276,12 +277,12 @@ module pgh_top
     .init_done_i          (&engine_init_done),
     .engine_cycles_i      (engine_cycles),
     .rank_i               (rank),
-    .tmr_events_i         (tmr_events),
-    .ecc_corrected_events_i(ecc_corrected_events),
-    .ecc_uncorrectable_events_i(ecc_uncorrectable_events),
     .scrub_enable_o       (scrub_enable),
+    .scrub_step_i         (scrub_step),
+    .ram_event_o          (ram_events[RamEventRegs+:NumRegsRams]),
+    .tmr_mismatch_o       (tmr_events[TmrRegs]),
     .quiesce_o            (quiesce),
-    .irq_o                (irq_o)
+    .irq_o                (regs_irq)
   );
 
   // Recovery ladder and contexts
@@ -290,7 +291,7 @@ module pgh_top
     .rst_ni             (rst_n),
     .config_i           (config_active),
     .admit_enable_i     (admit_enable),
-    .scrub_enable_i     (scrub_enable),
+    .scrub_step_i       (scrub_step),
     .descriptor_valid_i (descriptor_valid),
     .descriptor_ready_o (descriptor_ready),
     .descriptor_i       (descriptor),
@@ -333,9 +334,8 @@ module pgh_top
     .in_flight_o        (in_flight),
     .idle_o             (),
     .active_o           (ladder_active),
-    .ecc_corrected_o    (ecc_corrected_events[0]),
-    .ecc_uncorrectable_o(ecc_uncorrectable_events[0]),
-    .tmr_mismatch_o     (tmr_events[0])
+    .ram_event_o        (ram_events[RamEventLadder+:NumLadderRams]),
+    .tmr_mismatch_o     (tmr_events[TmrLadder])
   );
 
   // Hold new channel requests while quiescing
@@ -366,9 +366,8 @@ module pgh_top
     .done_ready_i       (read_done_ready),
     .done_o             (read_done),
     .idle_o             (chan_idle),
-    .ecc_corrected_o    (ecc_corrected_events[1]),
-    .ecc_uncorrectable_o(ecc_uncorrectable_events[1]),
-    .tmr_mismatch_o     (tmr_events[1])
+    .ram_event_o        (ram_events[RamEventChan+:NumChanRams]),
+    .tmr_mismatch_o     (tmr_events[TmrChan])
   );
 
   // Codeword buffers and LUTs
@@ -396,9 +395,8 @@ module pgh_top
     .engine_load_error_o (engine_load_error),
     .held_o              (buffers_held),
     .free_count_o        (buffers_free),
-    .ecc_corrected_o     (ecc_corrected_events[2]),
-    .ecc_uncorrectable_o (ecc_uncorrectable_events[2]),
-    .tmr_mismatch_o      (tmr_events[2])
+    .ram_event_o         (ram_events[RamEventLlr+:NumLlrRams]),
+    .tmr_mismatch_o      (tmr_events[TmrLlr])
   );
 
   // Engine matcher
@@ -422,11 +420,9 @@ module pgh_top
     .engine_cycles_o    (engine_cycles),
     .rank_o             (rank),
     .decision_o         (),
-    .tmr_mismatch_o     (tmr_events[3])
+    .tmr_mismatch_o     (tmr_events[TmrMatch])
   );
 
-  assign ecc_corrected_events[3] = 1'b0;
-  assign ecc_uncorrectable_events[3] = 1'b0;
   assign engine_load_start = engine_load_valid & engine_load_ready & engine_load_first;
 
   // LDPC engines
@@ -461,9 +457,9 @@ module pgh_top
       .usage_o            (usage[engine]),
       .busy_o             (engine_busy[engine]),
       .busy_partition_o   (engine_partition[engine]),
-      .ecc_corrected_o    (ecc_corrected_events[6+engine]),
-      .ecc_uncorrectable_o(ecc_uncorrectable_events[6+engine]),
-      .tmr_mismatch_o     (tmr_events[6+engine])
+      .scrub_step_i       (scrub_step),
+      .ram_event_o        (ram_events[RamEventLdpc+engine*NumLdpcRams+:NumLdpcRams]),
+      .tmr_mismatch_o     (tmr_events[TmrLdpc+engine])
     );
   end
 
@@ -483,7 +479,7 @@ module pgh_top
     .bch_first_o    (bch_in_first),
     .bch_last_o     (bch_in_last),
     .bch_data_o     (bch_in_data),
-    .tmr_mismatch_o (tmr_events[5])
+    .tmr_mismatch_o (tmr_events[TmrBchArb])
   );
 
   // BCH decoders
@@ -505,9 +501,8 @@ module pgh_top
       .result_valid_o     (bch_valid[decoder]),
       .result_ready_i     (bch_ready[decoder]),
       .result_o           (bch_result[decoder]),
-      .ecc_corrected_o    (ecc_corrected_events[6+NumEngines+decoder]),
-      .ecc_uncorrectable_o(ecc_uncorrectable_events[6+NumEngines+decoder]),
-      .tmr_mismatch_o     (tmr_events[6+NumEngines+decoder])
+      .ram_event_o        (ram_events[RamEventBch+decoder*NumBchRams+:NumBchRams]),
+      .tmr_mismatch_o     (tmr_events[TmrBch+decoder])
     );
   end
 
@@ -551,13 +546,32 @@ module pgh_top
     .completion_written_o (completion_written),
     .completion_error_o   (completion_error),
     .idle_o               (cpl_idle),
-    .ecc_corrected_o      (ecc_corrected_events[4]),
-    .ecc_uncorrectable_o  (ecc_uncorrectable_events[4]),
-    .tmr_mismatch_o       (tmr_events[4])
+    .ram_event_o          (ram_events[RamEventCpl+:NumCplRams]),
+    .tmr_mismatch_o       (tmr_events[TmrCpl])
   );
 
-  assign ecc_corrected_events[5] = 1'b0;
-  assign ecc_uncorrectable_events[5] = 1'b0;
+  // Count upsets and raise the safety interrupts; the safety unit reports its own mismatches
+  assign tmr_events[TmrScrub] = 1'b0;
+  assign tmr_events[TmrSafe] = 1'b0;
+
+  pgh_safe u_safe (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .apb_psel_i    (apb_window_psel[ApbWindowSafe]),
+    .apb_penable_i (apb_penable_i),
+    .apb_pwrite_i  (apb_pwrite_i),
+    .apb_paddr_i   (apb_paddr_i),
+    .apb_pwdata_i  (apb_pwdata_i),
+    .apb_pstrb_i   (apb_pstrb_i),
+    .apb_pready_o  (apb_window_pready[ApbWindowSafe]),
+    .apb_prdata_o  (apb_window_prdata[ApbWindowSafe]),
+    .apb_pslverr_o (apb_window_pslverr[ApbWindowSafe]),
+    .tmr_mismatch_i(tmr_events),
+    .ram_event_i   (ram_events),
+    .irq_o         (safe_irq)
+  );
+
+  assign irq_o = regs_irq || safe_irq;
 
   // Summarize activity for the idle status
   assign busy = ladder_active || !chan_idle || !cpl_idle || (|engine_busy) || (|unload_valid) ||

@@ -37,6 +37,7 @@ module tb_pgh_bch;
   bch_result_t result;
   logic ecc_corrected;
   logic ecc_uncorrectable;
+  ram_event_t [NumBchRams-1:0] ram_event;
   logic tmr_mismatch;
 
   int passed = 0;
@@ -69,10 +70,19 @@ module tb_pgh_bch;
       .result_valid_o     (result_valid),
       .result_ready_i     (result_ready),
       .result_o           (result),
-      .ecc_corrected_o    (ecc_corrected),
-      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .ram_event_o        (ram_event),
       .tmr_mismatch_o     (tmr_mismatch)
   );
+
+  // Merge the memory events
+  always_comb begin
+    ecc_corrected = 1'b0;
+    ecc_uncorrectable = 1'b0;
+    for (int unsigned ram = 0; ram < NumBchRams; ram++) begin
+      ecc_corrected |= ram_event[ram].corrected;
+      ecc_uncorrectable |= ram_event[ram].uncorrectable;
+    end
+  end
 
   // Clock and watchdog
   initial begin

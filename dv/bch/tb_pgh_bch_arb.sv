@@ -47,6 +47,7 @@ module tb_pgh_bch_arb;
   bch_result_t [Decoders-1:0] result;
   logic [Decoders-1:0] ecc_corrected;
   logic [Decoders-1:0] ecc_uncorrectable;
+  ram_event_t [Decoders-1:0][NumBchRams-1:0] ram_event;
   logic [Decoders-1:0] tmr_mismatch;
 
   int passed = 0;
@@ -97,10 +98,12 @@ module tb_pgh_bch_arb;
         .result_valid_o     (result_valid[d]),
         .result_ready_i     (result_ready[d]),
         .result_o           (result[d]),
-        .ecc_corrected_o    (ecc_corrected[d]),
-        .ecc_uncorrectable_o(ecc_uncorrectable[d]),
+        .ram_event_o        (ram_event[d]),
         .tmr_mismatch_o     (tmr_mismatch[d])
     );
+
+    assign ecc_corrected[d] = ram_event[d][0].corrected;
+    assign ecc_uncorrectable[d] = ram_event[d][0].uncorrectable;
   end
 
   // Clock and watchdog

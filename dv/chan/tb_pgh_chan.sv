@@ -56,6 +56,7 @@ module tb_pgh_chan
   logic idle;
   logic ecc_corrected;
   logic ecc_uncorrectable;
+  ram_event_t [NumChanRams-1:0] ram_event;
   logic tmr_mismatch;
 
   pgh_chan dut (
@@ -78,10 +79,19 @@ module tb_pgh_chan
       .done_ready_i       (done_ready),
       .done_o             (done),
       .idle_o             (idle),
-      .ecc_corrected_o    (ecc_corrected),
-      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .ram_event_o        (ram_event),
       .tmr_mismatch_o     (tmr_mismatch)
   );
+
+  // Merge the memory events
+  always_comb begin
+    ecc_corrected = 1'b0;
+    ecc_uncorrectable = 1'b0;
+    for (int unsigned ram = 0; ram < NumChanRams; ram++) begin
+      ecc_corrected |= ram_event[ram].corrected;
+      ecc_uncorrectable |= ram_event[ram].uncorrectable;
+    end
+  end
 
   int passed = 0;
   int failed = 0;

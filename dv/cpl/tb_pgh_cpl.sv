@@ -76,6 +76,7 @@ module tb_pgh_cpl;
   logic idle;
   logic ecc_corrected;
   logic ecc_uncorrectable;
+  ram_event_t [NumCplRams-1:0] ram_event;
   logic tmr_mismatch;
 
   pgh_cpl dut (
@@ -117,10 +118,19 @@ module tb_pgh_cpl;
       .completion_written_o (written),
       .completion_error_o   (record_error),
       .idle_o               (idle),
-      .ecc_corrected_o      (ecc_corrected),
-      .ecc_uncorrectable_o  (ecc_uncorrectable),
+      .ram_event_o        (ram_event),
       .tmr_mismatch_o       (tmr_mismatch)
   );
+
+  // Merge the memory events
+  always_comb begin
+    ecc_corrected = 1'b0;
+    ecc_uncorrectable = 1'b0;
+    for (int unsigned ram = 0; ram < NumCplRams; ram++) begin
+      ecc_corrected |= ram_event[ram].corrected;
+      ecc_uncorrectable |= ram_event[ram].uncorrectable;
+    end
+  end
 
   initial clk = 1'b0;
   always #(Period / 2) clk = ~clk;

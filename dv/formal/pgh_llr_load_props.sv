@@ -165,8 +165,8 @@ bind pgh_llr_load pgh_llr_load_props #(
       u_fifo.entries_q[1][$bits(entry_t)-2],
       u_fifo.entries_q[0][$bits(entry_t)-2]
     }),
-    .head(u_fifo.head_q),
-    .tail(u_fifo.tail_q),
-    .count(u_fifo.count_q),
-    .fifo_active(u_fifo.active_q)
+    .head(u_fifo.pointers_q.head),
+    .tail(u_fifo.pointers_q.tail),
+    .count(u_fifo.pointers_q.count),
+    .fifo_active(u_fifo.pointers_q.active)
 );

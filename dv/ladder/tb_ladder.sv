@@ -85,6 +85,7 @@ module tb_ladder;
   logic idle;
   logic ecc_corrected;
   logic ecc_uncorrectable;
+  ram_event_t [NumLadderRams-1:0] ram_event;
   logic tmr_mismatch;
 
   pgh_ladder dut (
@@ -92,7 +93,7 @@ module tb_ladder;
       .rst_ni             (rst_n),
       .config_i           (config_settings),
       .admit_enable_i     (admit_enable),
-      .scrub_enable_i     (scrub_enable),
+      .scrub_step_i       (scrub_enable),
       .descriptor_valid_i (descriptor_valid),
       .descriptor_ready_o (descriptor_ready),
       .descriptor_i       (descriptor),
@@ -135,10 +136,19 @@ module tb_ladder;
       .in_flight_o        (in_flight),
       .idle_o             (idle),
       .active_o           (),
-      .ecc_corrected_o    (ecc_corrected),
-      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .ram_event_o        (ram_event),
       .tmr_mismatch_o     (tmr_mismatch)
   );
+
+  // Merge the memory events
+  always_comb begin
+    ecc_corrected = 1'b0;
+    ecc_uncorrectable = 1'b0;
+    for (int unsigned ram = 0; ram < NumLadderRams; ram++) begin
+      ecc_corrected |= ram_event[ram].corrected;
+      ecc_uncorrectable |= ram_event[ram].uncorrectable;
+    end
+  end
 
   // Cases from the model
   case_header_t case_header[MaxCases];

@@ -51,6 +51,7 @@ module tb_pgh_ldpc
   partition_t busy_partition;
   logic ecc_corrected;
   logic ecc_uncorrectable;
+  ram_event_t [NumLdpcRams-1:0] ram_event;
   logic tmr_mismatch;
 
   pgh_ldpc #(
@@ -86,10 +87,20 @@ module tb_pgh_ldpc
       .usage_o            (usage),
       .busy_o             (busy),
       .busy_partition_o   (busy_partition),
-      .ecc_corrected_o    (ecc_corrected),
-      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .scrub_step_i       (1'b1),
+      .ram_event_o        (ram_event),
       .tmr_mismatch_o     (tmr_mismatch)
   );
+
+  // Merge the memory events
+  always_comb begin
+    ecc_corrected = 1'b0;
+    ecc_uncorrectable = 1'b0;
+    for (int unsigned ram = 0; ram < NumLdpcRams; ram++) begin
+      ecc_corrected |= ram_event[ram].corrected;
+      ecc_uncorrectable |= ram_event[ram].uncorrectable;
+    end
+  end
 
   // Code table and cases from the model
   table_word_t code_table[TableWords];

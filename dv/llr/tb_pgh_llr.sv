@@ -50,6 +50,7 @@ module tb_pgh_llr
   logic [BufferWidth:0] free_count;
   logic ecc_corrected;
   logic ecc_uncorrectable;
+  ram_event_t [NumLlrRams-1:0] ram_event;
   logic tmr_mismatch;
 
   pgh_llr dut (
@@ -76,10 +77,19 @@ module tb_pgh_llr
       .engine_load_error_o(engine_error),
       .held_o             (held),
       .free_count_o       (free_count),
-      .ecc_corrected_o    (ecc_corrected),
-      .ecc_uncorrectable_o(ecc_uncorrectable),
+      .ram_event_o        (ram_event),
       .tmr_mismatch_o     (tmr_mismatch)
   );
+
+  // Merge the memory events
+  always_comb begin
+    ecc_corrected = 1'b0;
+    ecc_uncorrectable = 1'b0;
+    for (int unsigned ram = 0; ram < NumLlrRams; ram++) begin
+      ecc_corrected |= ram_event[ram].corrected;
+      ecc_uncorrectable |= ram_event[ram].uncorrectable;
+    end
+  end
 
   int passed = 0;
   int failed = 0;

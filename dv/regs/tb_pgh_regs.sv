@@ -4,7 +4,6 @@ module tb_pgh_regs;
 
   import pgh_pkg::*;
 
-  localparam int unsigned NumSafetySources = 12;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned DescriptorsPerPartition = 24;
   localparam int unsigned FetchPartitions = 6;
@@ -77,16 +76,16 @@ module tb_pgh_regs;
   logic init_done = 1'b0;
   logic [NumPartitions-1:0][31:0] engine_cycles;
   logic signed [NumPartitions-1:0][DeficitWidth:0] rank;
-  logic [NumSafetySources-1:0] tmr_events = '0;
-  logic [NumSafetySources-1:0] ecc_corrected_events = '0;
-  logic [NumSafetySources-1:0] ecc_uncorrectable_events = '0;
   logic scrub_enable;
+  ram_event_t [NumRegsRams-1:0] ram_event;
+  logic tmr_mismatch;
+  int unsigned corrected_count = 0;
+  int unsigned uncorrectable_count = 0;
+  int unsigned mismatch_count = 0;
   logic quiesce;
   logic irq;
 
-  pgh_regs #(
-      .NumSafetySources(NumSafetySources)
-  ) dut (
+  pgh_regs dut (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .apb_psel_i                (apb_psel),
@@ -135,15 +134,22 @@ module tb_pgh_regs;
       .init_done_i               (init_done),
       .engine_cycles_i           (engine_cycles),
       .rank_i                    (rank),
-      .tmr_events_i              (tmr_events),
-      .ecc_corrected_events_i    (ecc_corrected_events),
-      .ecc_uncorrectable_events_i(ecc_uncorrectable_events),
       .scrub_enable_o            (scrub_enable),
+      .scrub_step_i              (scrub_enable),
+      .ram_event_o               (ram_event),
+      .tmr_mismatch_o            (tmr_mismatch),
       .quiesce_o                 (quiesce),
       .irq_o                     (irq)
   );
 
   always #5 clk = ~clk;
+
+  // Count the safety events
+  always @(posedge clk) begin
+    if (ram_event[0].corrected) corrected_count++;
+    if (ram_event[0].uncorrectable) uncorrectable_count++;
+    if (tmr_mismatch) mismatch_count++;
+  end
 
   // Fixed status inputs
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_inputs
@@ -254,9 +260,6 @@ module tb_pgh_regs;
     registers.push_back('{12'h010, AccessRw, 0, 32'h3F_FFFF});
     registers.push_back('{12'h014, AccessRw, 0, 32'h1FF});
     registers.push_back('{12'h018, AccessWo, 0, '0});
-    registers.push_back('{12'h020, AccessRc, 0, '0});
-    registers.push_back('{12'h024, AccessRc, 0, '0});
-    registers.push_back('{12'h028, AccessRc, 0, '0});
     registers.push_back('{12'h030, AccessRo, 0, '0});
     registers.push_back('{12'h034, AccessRo, 0, '0});
     registers.push_back('{12'h038, AccessRo, 0, '0});
@@ -1138,57 +1141,26 @@ module tb_pgh_regs;
     expect_read(12'h030, 0, "pop of an empty queue");
   endtask
 
-  function automatic int unsigned ones(input logic [NumSafetySources-1:0] bits);
-    return $countones(bits);
-  endfunction
-
   task automatic test_counters();
-    int unsigned expected_tmr = 0;
-    int unsigned expected_corrected = 0;
-    int unsigned expected_uncorrectable = 0;
     logic [31:0] data;
-    $display("[%0d] safety counters", cycle);
-    apb_write(12'h020, 0);
-    apb_write(12'h024, 0);
-    apb_write(12'h028, 0);
-    apb_write(12'h00C, 32'h3F_FFFF);
-    for (int i = 0; i < 50; i++) begin
-      @(negedge clk);
-      tmr_events = NumSafetySources'($urandom);
-      ecc_corrected_events = NumSafetySources'($urandom);
-      ecc_uncorrectable_events = NumSafetySources'($urandom);
-      expected_tmr += ones(tmr_events);
-      expected_corrected += ones(ecc_corrected_events);
-      expected_uncorrectable += ones(ecc_uncorrectable_events);
-    end
-    @(negedge clk);
-    tmr_events = '0;
-    ecc_corrected_events = '0;
-    ecc_uncorrectable_events = '0;
-    expect_read(12'h020, expected_tmr, "TMR_COUNT sums set bits");
-    expect_read(12'h024, expected_corrected, "ECC_CORRECTED sums set bits");
-    expect_read(12'h028, expected_uncorrectable, "ECC_UNCORRECTABLE sums set bits");
-    apb_read(12'h00C, data);
-    check(data[19:17] == 3'b111, "safety interrupts");
-
-    // Saturation and clear
-    @(negedge clk);
-    ecc_corrected_events = '1;
-    repeat (5500) @(negedge clk);
-    ecc_corrected_events = '0;
-    expect_read(12'h024, 32'hFFFF, "ECC_CORRECTED saturates");
-    apb_write(12'h024, 32'h0);
-    expect_read(12'h024, 0, "any write clears");
-
-    // Upset in the unit's own voted state
+    bit error;
+    int unsigned mismatch_before;
+    $display("[%0d] own TMR upset reported on tmr_mismatch_o", cycle);
     apb_read(part(2, 'h08), data);
-    apb_write(12'h020, 32'h0);
+    wait_cycles(2);
+    check(mismatch_count == 0, $sformatf("%0d mismatch cycles without an upset", mismatch_count));
+    mismatch_before = mismatch_count;
     @(negedge clk);
     dut.gen_partition[2].u_partition.u_ring.u_copy_b.copy_q[7] =
         ~dut.gen_partition[2].u_partition.u_ring.u_copy_b.copy_q[7];
     wait_cycles(2);
-    expect_read(12'h020, 1, "own TMR upset counted once");
+    check(mismatch_count == mismatch_before + 1, $sformatf(
+          "own TMR upset seen in %0d cycles, expected 1", mismatch_count - mismatch_before));
     expect_read(part(2, 'h08), data, "upset corrected");
+    for (int address = 'h020; address <= 'h028; address += 4) begin
+      apb_access(1'b0, 12'(address), 0, 4'h0, data, error);
+      check(error, $sformatf("removed counter 0x%03h answers without PSLVERR", address));
+    end
   endtask
 
   task automatic test_irq();
@@ -1284,8 +1256,8 @@ module tb_pgh_regs;
   endtask
 
   task automatic clear_safety();
-    apb_write(12'h024, 0);
-    apb_write(12'h028, 0);
+    corrected_count = 0;
+    uncorrectable_count = 0;
     apb_write(12'h00C, 32'h3F_FFFF);
   endtask
 
@@ -1325,11 +1297,10 @@ module tb_pgh_regs;
     check(same_list(6), "descriptors with a corrected word delivered intact and in order");
     check(taken_cycle[6].size() == 4 && taken_cycle[6][3] - taken_cycle[6][0] == 3,
           "four held descriptors leave in back-to-back cycles");
-    expect_read(12'h024, 1, "corrected word counted once");
-    expect_read(12'h028, 0, "no uncorrectable event for one flipped bit");
+    check(corrected_count == 1, $sformatf("%0d corrected events, expected 1", corrected_count));
+    check(uncorrectable_count == 0, "uncorrectable event for one flipped bit");
     apb_read(12'h00C, data);
-    check(data[17] && !data[18] && !data[14], $sformatf(
-          "ECC corrected interrupt only (0x%06h)", data));
+    check(data[19:17] == 3'b000 && !data[14], $sformatf("no interrupt (0x%06h)", data));
     expect_read(part(6, 'h24), 32'h1, "partition 6 runs on after a corrected word");
 
     // Two flipped bits stop the partition like a failed fetch, the other partition goes on
@@ -1353,11 +1324,11 @@ module tb_pgh_regs;
     expect_read(part(6, 'h24), 32'h9, "partition 6 in error after an uncorrectable word");
     expect_read(part(6, 'h0C), 8, "RING_CONSUMER keeps the dropped descriptors fetched");
     check(!admit_enable[6], "no admission after an uncorrectable word");
-    expect_read(12'h028, 1, "uncorrectable word counted once");
-    expect_read(12'h024, 0, "no corrected event for two flipped bits");
+    check(uncorrectable_count == 1, $sformatf(
+          "%0d uncorrectable events, expected 1", uncorrectable_count));
+    check(corrected_count == 0, "corrected event for two flipped bits");
     apb_read(12'h00C, data);
-    check(data[18] && data[14] && !data[15], $sformatf(
-          "ECC uncorrectable and partition 6 error interrupts (0x%06h)", data));
+    check(data[14] && !data[15], $sformatf("partition 6 error interrupt (0x%06h)", data));
     check(same_list(7), $sformatf(
           "partition 7 got %0d of %0d descriptors, in order", received[7].size(), sent[7].size()));
     expect_read(part(7, 'h24), 32'h1, "partition 7 not in error");
@@ -1391,12 +1362,13 @@ module tb_pgh_regs;
     apb_write(12'h004, 32'h0);
     check(128'(dut.u_fetch.u_ram.u_array.words_q[address]) == original,
           "scrubber wrote the corrected word back");
-    expect_read(12'h024, 1, "scrub correction counted once");
+    check(corrected_count == 1, $sformatf(
+          "%0d scrub corrections, expected 1", corrected_count));
     hold[6] = 1'b0;
     wait_delivered(6, 2000);
     check(same_list(6), "partition 6 delivers the scrubbed descriptors in order");
-    expect_read(12'h024, 1, "no further correction after the write-back");
-    expect_read(12'h028, 0, "no uncorrectable event while scrubbing");
+    check(corrected_count == 1, "further correction after the write-back");
+    check(uncorrectable_count == 0, "uncorrectable event while scrubbing");
     for (int p = 6; p < 8; p++) apb_write(part(p, 'h20), 32'h0);
     apb_write(12'h00C, 32'h3F_FFFF);
   endtask

@@ -1,0 +1,4 @@
+rtl/pgh_pkg.sv
+rtl/pgh_tmr_copy.sv
+rtl/pgh_tmr_reg.sv
+rtl/pgh_safe.sv

@@ -1,0 +1,282 @@
+// Upset counters and safety interrupts
+
+module pgh_safe
+  import pgh_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // APB4, safety window
+    input  logic                                 apb_psel_i,
+    input  logic                                 apb_penable_i,
+    input  logic                                 apb_pwrite_i,
+    input  logic       [       ApbAddrWidth-1:0] apb_paddr_i,
+    input  logic       [       ApbDataWidth-1:0] apb_pwdata_i,
+    input  logic       [                    3:0] apb_pstrb_i,
+    output logic                                 apb_pready_o,
+    output logic       [       ApbDataWidth-1:0] apb_prdata_o,
+    output logic                                 apb_pslverr_o,
+    // events
+    input  logic       [      NumTmrSources-1:0] tmr_mismatch_i,
+    input  ram_event_t [       NumRamEvents-1:0] ram_event_i,
+    output logic                                 irq_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam int unsigned CounterWidth = 16;
+  localparam int unsigned IncrementWidth = 4;
+  localparam int unsigned IndexWidth = 8;
+  localparam int unsigned MaxTmrSources = 48;
+  localparam int unsigned MaxRamSources = 64;
+
+  // Word indices in the window
+  localparam logic [IndexWidth-1:0] RegIrqStatus = 8'h00;
+  localparam logic [IndexWidth-1:0] RegIrqEnable = 8'h01;
+  localparam logic [IndexWidth-1:0] RegFirstError = 8'h02;
+  localparam logic [IndexWidth-1:0] RegFirstErrorAddress = 8'h03;
+  localparam logic [IndexWidth-1:0] RegSources = 8'h04;
+  localparam logic [IndexWidth-1:0] RegTmrCount = 8'h10;
+  localparam logic [IndexWidth-1:0] RegEccCorrected = 8'h40;
+  localparam logic [IndexWidth-1:0] RegEccUncorrectable = 8'h80;
+
+  // Interrupt bits
+  localparam int unsigned IrqBits = 3;
+  localparam int unsigned IrqTmr = 0;
+  localparam int unsigned IrqCorrected = 1;
+  localparam int unsigned IrqUncorrectable = 2;
+
+  if (NumTmrSources > MaxTmrSources || NumRamSources > MaxRamSources) begin : gen_bad_sources
+    $error("pgh_safe: more sources than the register map holds");
+  end
+
+  typedef logic [CounterWidth-1:0] counter_t;
+  typedef logic [IncrementWidth-1:0] increment_t;
+
+  typedef struct packed {
+    logic [IrqBits-1:0] irq_status;
+    logic [IrqBits-1:0] irq_enable;
+    logic first_valid;
+    logic [RamSourceWidth-1:0] first_source;
+    logic [RamBankWidth-1:0] first_bank;
+    logic [RamAddressWidth-1:0] first_address;
+  } safe_state_t;
+
+  // APB decode
+  logic access;
+  logic pready_q;
+  logic [ApbDataWidth-1:0] prdata_q;
+  logic pslverr_q;
+  logic [IndexWidth-1:0] index;
+  logic mapped;
+  logic access_error;
+  logic write_enable;
+  logic [ApbDataWidth-1:0] read_data;
+  logic unused_wdata;
+
+  // Events and state
+  logic [NumTmrSources-1:0] tmr_events;
+  increment_t [NumRamSources-1:0] corrected_increment;
+  increment_t [NumRamSources-1:0] uncorrectable_increment;
+  logic [IrqBits-1:0] irq_event;
+  logic any_uncorrectable;
+  logic [RamSourceWidth-1:0] error_source;
+  logic [RamBankWidth-1:0] error_bank;
+  logic [RamAddressWidth-1:0] error_address;
+  safe_state_t state_d;
+  safe_state_t state_q;
+  logic own_mismatch;
+  counter_t tmr_count_q[NumTmrSources];
+  counter_t corrected_count_q[NumRamSources];
+  counter_t uncorrectable_count_q[NumRamSources];
+
+  // Add events to a saturating counter
+  function automatic counter_t saturate(input counter_t counter, input increment_t events);
+    logic [CounterWidth:0] sum;
+    sum = {1'b0, counter} + (CounterWidth + 1)'(events);
+    return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
+  endfunction
+
+  // Decode the address
+  assign access = apb_psel_i && apb_penable_i;
+  assign index = apb_paddr_i[IndexWidth+1:2];
+
+  always_comb begin
+    mapped = index <= RegSources;
+    if (index >= RegTmrCount && index < RegTmrCount + IndexWidth'(NumTmrSources)) begin
+      mapped = 1'b1;
+    end
+    if (index >= RegEccCorrected && index < RegEccCorrected + IndexWidth'(NumRamSources)) begin
+      mapped = 1'b1;
+    end
+    if (index >= RegEccUncorrectable && index < RegEccUncorrectable + IndexWidth'(NumRamSources)) begin
+      mapped = 1'b1;
+    end
+  end
+
+  assign access_error = !mapped || apb_paddr_i[1:0] != 2'b00 ||
+      (apb_pwrite_i && apb_pstrb_i != 4'hF);
+
+  // Answer after one wait state so that the read mux is registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      pready_q <= access && !pready_q;
+      if (access && !pready_q) begin
+        prdata_q  <= (apb_pwrite_i || access_error) ? '0 : read_data;
+        pslverr_q <= access_error;
+      end
+    end
+  end
+
+  assign apb_pready_o = pready_q;
+  assign apb_prdata_o = prdata_q;
+  assign apb_pslverr_o = pslverr_q;
+  assign write_enable = access && pready_q && apb_pwrite_i && !pslverr_q;
+  assign unused_wdata = ^apb_pwdata_i[ApbDataWidth-1:IrqBits];
+
+  // Read mux
+  always_comb begin
+    read_data = '0;
+    unique case (index)
+      RegIrqStatus: read_data[IrqBits-1:0] = state_q.irq_status;
+      RegIrqEnable: read_data[IrqBits-1:0] = state_q.irq_enable;
+      RegFirstError: begin
+        read_data[31] = state_q.first_valid;
+        read_data[RamSourceWidth-1:0] = state_q.first_source;
+      end
+      RegFirstErrorAddress: begin
+        read_data[RamAddressWidth-1:0] = state_q.first_address;
+        read_data[RamAddressWidth+:RamBankWidth] = state_q.first_bank;
+      end
+      RegSources: begin
+        read_data[7:0]  = 8'(NumTmrSources);
+        read_data[15:8] = 8'(NumRamSources);
+      end
+      default: begin
+        for (int unsigned s = 0; s < NumTmrSources; s++) begin
+          if (index == RegTmrCount + IndexWidth'(s)) read_data[CounterWidth-1:0] = tmr_count_q[s];
+        end
+        for (int unsigned r = 0; r < NumRamSources; r++) begin
+          if (index == RegEccCorrected + IndexWidth'(r)) begin
+            read_data[CounterWidth-1:0] = corrected_count_q[r];
+          end
+          if (index == RegEccUncorrectable + IndexWidth'(r)) begin
+            read_data[CounterWidth-1:0] = uncorrectable_count_q[r];
+          end
+        end
+      end
+    endcase
+  end
+
+  // Gather the events by source
+  always_comb begin
+    tmr_events = tmr_mismatch_i;
+    tmr_events[TmrSafe] = own_mismatch;
+  end
+
+  always_comb begin
+    corrected_increment = '0;
+    uncorrectable_increment = '0;
+    for (int unsigned ram = 0; ram < NumRamEvents; ram++) begin
+      corrected_increment[ram_source(ram)] += increment_t'(ram_event_i[ram].corrected);
+      uncorrectable_increment[ram_source(ram)] += increment_t'(ram_event_i[ram].uncorrectable);
+    end
+  end
+
+  // Pick the lowest instance when several fail in one cycle
+  always_comb begin
+    any_uncorrectable = 1'b0;
+    error_source = '0;
+    error_bank = '0;
+    error_address = '0;
+    for (int ram = NumRamEvents - 1; ram >= 0; ram--) begin
+      if (ram_event_i[ram].uncorrectable) begin
+        any_uncorrectable = 1'b1;
+        error_source = RamSourceWidth'(ram_source(ram));
+        error_bank = RamBankWidth'(ram_bank(ram));
+        error_address = ram_event_i[ram].address;
+      end
+    end
+  end
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IrqTmr] = |tmr_events;
+    irq_event[IrqCorrected] = |corrected_increment;
+    irq_event[IrqUncorrectable] = any_uncorrectable;
+  end
+
+  // Update the interrupt and first-error state; a clearing write keeps the events of its cycle
+  always_comb begin
+    state_d = state_q;
+    state_d.irq_status = state_q.irq_status | irq_event;
+    if (write_enable && index == RegIrqStatus) begin
+      state_d.irq_status = (state_q.irq_status & ~apb_pwdata_i[IrqBits-1:0]) | irq_event;
+    end
+    if (write_enable && index == RegIrqEnable) begin
+      state_d.irq_enable = apb_pwdata_i[IrqBits-1:0];
+    end
+    if (write_enable && index == RegFirstError) begin
+      state_d.first_valid = 1'b0;
+    end
+    if (any_uncorrectable && !state_d.first_valid) begin
+      state_d.first_valid = 1'b1;
+      state_d.first_source = error_source;
+      state_d.first_bank = error_bank;
+      state_d.first_address = error_address;
+    end
+  end
+
+  pgh_tmr_reg #(
+      .Width($bits(safe_state_t))
+  ) u_state (
+      .clk_i,
+      .rst_ni,
+      .d_i       (state_d),
+      .q_o       (state_q),
+      .mismatch_o(own_mismatch)
+  );
+
+  assign irq_o = |(state_q.irq_status & state_q.irq_enable);
+
+  // Count by source
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NumTmrSources; s++) tmr_count_q[s] <= '0;
+      for (int unsigned r = 0; r < NumRamSources; r++) begin
+        corrected_count_q[r] <= '0;
+        uncorrectable_count_q[r] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NumTmrSources; s++) begin
+        tmr_count_q[s] <= saturate(
+            (write_enable && index == RegTmrCount + IndexWidth'(s)) ? '0 : tmr_count_q[s],
+            increment_t'(tmr_events[s])
+        );
+      end
+      for (int unsigned r = 0; r < NumRamSources; r++) begin
+        corrected_count_q[r] <= saturate(
+            (write_enable && index == RegEccCorrected + IndexWidth'(r)) ? '0 : corrected_count_q[r],
+            corrected_increment[r]
+        );
+        uncorrectable_count_q[r] <= saturate(
+            (write_enable && index == RegEccUncorrectable + IndexWidth'(r)) ? '0 :
+            uncorrectable_count_q[r],
+            uncorrectable_increment[r]
+        );
+      end
+    end
+  end
+
+  // Bus and event rules
+  `PGH_ASSERT_KNOWN(ApbSelectKnown, apb_psel_i)
+  `PGH_ASSERT(ApbStableAddress, apb_psel_i && apb_penable_i && !apb_pready_o |=> $stable
+                                (apb_paddr_i) && $stable(apb_pwrite_i))
+  `PGH_ASSERT_KNOWN(TmrEventsKnown, tmr_mismatch_i)
+  `PGH_ASSERT_KNOWN(IrqKnown, irq_o)
+  `PGH_ASSERT(OwnSourceFromInside, !tmr_mismatch_i[TmrSafe])
+
+endmodule

@@ -407,8 +407,7 @@ registers are at 0x000 and partition ``p`` has its registers at
      - ``IRQ_STATUS``
      - W1C
      - [7:0] record written for partition p, [15:8] error of partition p,
-       [16] refresh request queued, [17] ECC corrected, [18] ECC uncorrectable,
-       [19] TMR mismatch, [20] table fault, [21] apply finished
+       [16] refresh request queued, [20] table fault, [21] apply finished
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
@@ -425,18 +424,6 @@ registers are at 0x000 and partition ``p`` has its registers at
      - ``TABLE_CONTROL``
      - WO
      - [0] commit, sets ``table_loaded``; [1] unload, clears it
-   * - 0x020
-     - ``TMR_COUNT``
-     - RC
-     - [15:0] TMR mismatches, saturating, any write clears
-   * - 0x024
-     - ``ECC_CORRECTED``
-     - RC
-     - [15:0] corrected ECC events, saturating, any write clears
-   * - 0x028
-     - ``ECC_UNCORRECTABLE``
-     - RC
-     - [15:0] uncorrectable ECC events, saturating, any write clears
    * - 0x030
      - ``REFRESH_COUNT``
      - RO
@@ -595,30 +582,211 @@ ignored.
 Interrupts
 ~~~~~~~~~~
 
-``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. Status bits
-are set by their event and cleared by writing 1. An event in the same cycle as the
-clearing write leaves the bit set.
+``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` or of
+``SAFE_IRQ_STATUS & SAFE_IRQ_ENABLE`` is set. Status bits are set by their event and
+cleared by writing 1. An event in the same cycle as the clearing write leaves the bit
+set.
 
 Safety
 ~~~~~~
 
 Control state is held in triplicated registers that are voted and rewritten every
-cycle, so a single upset is corrected in the next cycle and counted in
-``TMR_COUNT``. Every RAM carries SECDED. A corrected error is counted and the data
-is used. An uncorrectable error in a RAM that holds a codeword fails that codeword
-with status memory error. An uncorrectable error in the code table sets
-``STATUS.table_fault`` and clears ``table_loaded``, so no new decode starts until you
-load the table again. With ``CONTROL.scrub`` set, idle RAM cycles are used to read,
-correct and write back the long-lived RAMs.
+cycle, so a single upset is corrected at the next clock edge and gives one cycle of
+mismatch. This covers the state machines of every unit, the sweep and scrub state of
+every RAM wrapper, the FIFO pointers and the head descriptor that waits for admission
+in each partition. Every RAM carries SECDED. A corrected error is counted and the
+data is used. With ``CONTROL.scrub`` set, idle RAM cycles are used to read, correct and
+write back the long-lived RAMs (the descriptor prefetch RAM, the ladder's descriptor and
+link RAMs and the code table of each engine), and a corrected error found by an
+ordinary read of these RAMs is written back as well.
+
+The safety unit counts these events by source and raises the safety interrupts. A TMR
+source is one unit instance, and a mismatch anywhere in it counts once per cycle. A RAM
+source is one memory. Where a memory is split into banks, an event of each bank counts,
+so two banks that fail in the same cycle add two. Scrub reads count too, including
+errors in words that hold no live data. An uncorrectable error also sets the first
+error registers, which keep the source, bank and word address of the first
+uncorrectable error until you write ``FIRST_ERROR``. When several memories fail in the
+same cycle, the lowest bank of the lowest source is kept.
+
+.. list-table:: Safety registers (window at 0xC00)
+   :header-rows: 1
+   :widths: 12 24 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0xC00
+     - ``SAFE_IRQ_STATUS``
+     - W1C
+     - [0] TMR mismatch, [1] ECC corrected, [2] ECC uncorrectable
+   * - 0xC04
+     - ``SAFE_IRQ_ENABLE``
+     - RW
+     - Same bits as ``SAFE_IRQ_STATUS``
+   * - 0xC08
+     - ``FIRST_ERROR``
+     - RO
+     - [7:0] RAM source of the first uncorrectable error, [31] valid. Any write clears
+       valid.
+   * - 0xC0C
+     - ``FIRST_ERROR_ADDRESS``
+     - RO
+     - [15:0] word address in the bank, [23:16] bank
+   * - 0xC10
+     - ``SOURCES``
+     - RO
+     - [7:0] TMR sources (15), [15:8] RAM sources (59)
+   * - 0xC40 + 4s
+     - ``TMR_COUNT[s]``
+     - RC
+     - [15:0] mismatch cycles of TMR source s, saturating, any write clears
+   * - 0xD00 + 4r
+     - ``ECC_CORRECTED[r]``
+     - RC
+     - [15:0] corrected errors of RAM source r, saturating, any write clears
+   * - 0xE00 + 4r
+     - ``ECC_UNCORRECTABLE[r]``
+     - RC
+     - [15:0] uncorrectable errors of RAM source r, saturating, any write clears
+
+Counter offsets beyond the last source are unmapped. The counters themselves are plain
+flops, so an upset in a counter changes a count but no data.
+
+.. list-table:: TMR sources
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - s
+     - Unit
+     - Instance in ``pgh_top``
+   * - 0
+     - Registers and prefetch
+     - ``u_regs``
+   * - 1
+     - Ladder
+     - ``u_ladder``
+   * - 2
+     - Channel ports
+     - ``u_chan``
+   * - 3
+     - Codeword buffers
+     - ``u_llr``
+   * - 4
+     - Matcher
+     - ``u_match``
+   * - 5 + e
+     - LDPC engine e (0 to 3)
+     - ``g_engine[e].u_ldpc``
+   * - 9
+     - BCH router
+     - ``u_bch_arb``
+   * - 10 + d
+     - BCH decoder d (0 and 1)
+     - ``g_bch[d].u_bch``
+   * - 12
+     - Completion
+     - ``u_cpl``
+   * - 13
+     - Patrol scrub
+     - ``u_scrub`` (reads zero until the unit is present)
+   * - 14
+     - Safety unit
+     - ``u_safe``
+
+.. list-table:: RAM sources and the effect of an uncorrectable error
+   :header-rows: 1
+   :widths: 8 26 30 36
+
+   * - r
+     - Memory (banks)
+     - Wrapper instances below ``pgh_top``
+     - Uncorrectable error
+   * - 0
+     - Descriptor prefetch
+     - ``u_regs.u_fetch.u_ram``
+     - The partition enters its error state, as described below. Other partitions go
+       on.
+   * - 1
+     - Ladder descriptor words
+     - ``u_ladder.u_descriptor_ram``
+     - The context that reads the word completes with status memory error.
+   * - 2
+     - Ladder queue links
+     - ``u_ladder.u_queues.u_link_ram``
+     - The read behind the lost link is found again and queued, so no context is
+       lost.
+   * - 3 + c
+     - Merge plane of channel c
+     - ``u_chan.g_port[c].u_port.u_merge``
+     - The read completes with status memory error, and no data of it reaches a
+       codeword buffer.
+   * - 11 + b
+     - Codeword buffer b (bank = plane 0, 1)
+     - ``u_llr.g_buffer[b].g_plane[p].u_ram``
+     - The load is marked in error and the decode completes with status memory
+       error.
+   * - 27 + 7e
+     - Engine e input buffer (bank = 2 * half + bank)
+     - ``g_engine[e].u_ldpc.u_input.gen_half[h].gen_bank[k].u_ram``
+     - The decode stops and the codeword completes with status memory error.
+   * - 28 + 7e
+     - Engine e code table
+     - ``g_engine[e].u_ldpc.u_issue.u_table``
+     - The running decode completes with status memory error.
+       ``STATUS.table_fault`` is set and ``table_loaded`` cleared, so no decode starts
+       until you load the table again.
+   * - 29 + 7e
+     - Engine e APP memory (bank = slot)
+     - ``g_engine[e].u_ldpc.u_app.gen_bank[k].u_ram``
+     - The decode stops and the codeword completes with status memory error.
+   * - 30 + 7e
+     - Engine e check summaries
+     - ``g_engine[e].u_ldpc.u_check.u_summary``
+     - As for the APP memory.
+   * - 31 + 7e
+     - Engine e edge signs
+     - ``g_engine[e].u_ldpc.u_check.u_sign``
+     - As for the APP memory.
+   * - 32 + 7e
+     - Engine e edge queue
+     - ``g_engine[e].u_ldpc.u_queue.u_ram``
+     - As for the APP memory.
+   * - 33 + 7e
+     - Engine e hard decisions (bank = 2 * half + bank)
+     - ``g_engine[e].u_ldpc.u_hard.gen_half[h].gen_bank[k].u_ram``
+     - The flipped bits go on to the BCH decoder like channel errors. It corrects
+       them, or the codeword completes as uncorrectable.
+   * - 55 + d
+     - BCH decoder d sector buffer
+     - ``g_bch[d].u_bch.u_buffer``
+     - The whole sector is read and checked before it streams, so the codeword
+       completes with status memory error and no sector is written.
+   * - 57
+     - Completion slot words written at admission
+     - ``u_cpl.u_open_ram``
+     - The sector is dropped and the codeword completes with status memory error.
+   * - 58
+     - Completion slot words written at finish
+     - ``u_cpl.u_finish_ram``
+     - The record is written with status memory error. The word is read only to
+       retire its slot, so the stale word of a reused slot is never counted.
 
 Fetched descriptors wait in the descriptor prefetch RAM. An uncorrectable error in a
 descriptor read from it puts the partition into its error state in the same way as a
-failed fetch, and it is counted in ``ECC_UNCORRECTABLE``. The failed descriptor and the
-descriptors fetched after it are dropped without a completion record, and
-``RING_CONSUMER`` keeps its value, because you may already have rewritten the ring
-entries it has passed. Once ``PART_STATUS`` shows no context in flight, every
-descriptor below ``RING_CONSUMER`` that has no completion record was dropped. Publish
-these descriptors again after you clear the error. Other partitions go on.
+failed fetch. The failed descriptor and the descriptors fetched after it are dropped
+without a completion record, and ``RING_CONSUMER`` keeps its value, because you may
+already have rewritten the ring entries it has passed. Once ``PART_STATUS`` shows no
+context in flight, every descriptor below ``RING_CONSUMER`` that has no completion
+record was dropped. Publish these descriptors again after you clear the error. Other
+partitions go on.
+
+A mismatch of a TMR source changes no output, because the vote hides it. Note that
+the hard-decision buffer is the one memory whose uncorrectable error does not fail its
+codeword at once. It relies on the BCH code, which corrects up to eight flipped bits
+per codeword, and a raw codeword (ladder step 9) carries the flipped bits into its
+sector as it carries channel errors.
 
 Concurrent requests
 -------------------

@@ -43,20 +43,30 @@ that is being written in the same cycle returns the old word.
    * - ``init_done_o``
      - out
      - Low while the array is cleared after reset
-   * - ``scrub_enable_i``
+   * - ``scrub_step_i``
      - in
-     - Lets the scrubber use idle cycles
-   * - ``ecc_corrected_o``, ``ecc_uncorrectable_o``
+     - One pulse asks the scrubber for one more word
+   * - ``event_o``
      - out
-     - One-cycle pulse per read that found an error
+     - ``pgh_pkg::ram_event_t``: one-cycle pulses ``corrected``, ``uncorrectable`` and
+       ``scrub_pass``, and the word ``address`` of the read that found the error
+   * - ``tmr_mismatch_o``
+     - out
+     - High in a cycle in which a copy of the sweep and scrub state differs from the
+       vote
 
 ``pgh_ram_1r1w`` replaces the access port with ``read_request_i``, ``read_address_i``
 and ``write_request_i``, ``write_address_i``, ``write_data_i``.
 
 The ECC pulses come from the decoder in the cycle in which the read data leaves the
 wrapper. For your own reads they coincide with ``read_valid_o``, so you can fail the
-codeword that used the data with ``read_valid_o && ecc_uncorrectable_o``. Reads made by
-the scrubber pulse the same outputs while ``read_valid_o`` is low.
+codeword that used the data with ``read_valid_o && event_o.uncorrectable``. Reads made
+by the scrubber pulse the same fields while ``read_valid_o`` is low, with the scrubbed
+address in ``event_o.address``. Every unit passes the events of its wrappers out
+unchanged, one ``ram_event_t`` per wrapper instance, and ORs each wrapper's
+``tmr_mismatch_o`` into its own. ``pgh_top`` gathers the events into one vector in the
+order of ``pgh_pkg`` (``RamEventRegs`` to ``RamEventCpl``) for the safety and scrub
+units.
 
 SECDED code
 -----------
@@ -86,12 +96,23 @@ is accepted while the wrapper is in reset.
 Patrol scrubber
 ---------------
 
-With ``Scrub`` set and ``scrub_enable_i`` high, the scrubber reads its next word in a
-cycle in which your reads leave the array idle (the whole port on ``pgh_ram_1p``, the
-read port on ``pgh_ram_1r1w``). It handles one word at a time, so a pass over the array
-takes at least ``2 * Depth`` idle cycles. A word that needed correction is held, with
-its corrected check bits, and written back in a later cycle in which your writes leave
-the array idle. A word with an uncorrectable error is reported and left as it is.
+With ``Scrub`` set, each pulse on ``scrub_step_i`` lets the scrubber read one word, in
+the first cycle in which your reads leave the array idle (the whole port on
+``pgh_ram_1p``, the read port on ``pgh_ram_1r1w``). Pulses that arrive while a step is
+waiting are merged into it, and a step held high scrubs as fast as the array allows,
+which is one word in two idle cycles. ``event_o.scrub_pass`` pulses with the result of
+the read of the last word, once per pass over the array. A word that needed correction
+is held, with its corrected check bits, and written back in a later cycle in which your
+writes leave the array idle. A word with an uncorrectable error is reported and left
+as it is.
+
+A wrapper built with ``Scrub`` also writes back the words that your own reads found
+correctable, in the same way, so that errors cannot build up in a word that you read
+all the time. Reads issued before the write-back lands still see the error, which
+allows up to three corrected events for one upset. Only one write-back waits at a
+time. A correction found while another waits is dropped, and the next read of that word
+finds it again. Without ``Scrub`` the wrapper has no write-back register and its words
+are corrected only on the way out.
 
 The write-back must never overwrite newer data. The scrubber therefore cancels it when
 one of your writes hits the same address at any time between its read and its
@@ -100,8 +121,8 @@ write-back would have happened. Your data then stays in the word, and the scrubb
 on to the next address. Writes to other addresses only delay the write-back.
 
 The sweep and scrub state is held in a ``pgh_tmr_reg``, because an upset address could
-otherwise write a valid word into the wrong place. Its mismatch has no port yet, so an
-upset there is masked but not counted.
+otherwise write a valid word into the wrong place. It includes the read-valid flag and
+the address of your last read. Its mismatch leaves the wrapper on ``tmr_mismatch_o``.
 
 Error injection in testbenches
 ------------------------------
@@ -183,7 +204,10 @@ edge after ``rst_ni`` rises.
 ``count_o``. The output is registered, so a pushed entry can be popped from the next
 cycle, and a full FIFO does not take a push in the cycle of a pop. ``push_ready_o``
 stays low during reset and in the first cycle after it. Assertions check the push
-payload for stability and the count against overflow and underflow.
+payload for stability and the count against overflow and underflow. The pointers, the
+count and the active flag are held in a ``pgh_tmr_reg`` whose mismatch leaves on
+``tmr_mismatch_o``, because an upset pointer would lose or repeat an entry. The entries
+are plain flops.
 
 Lint and elaboration
 --------------------
@@ -212,19 +236,22 @@ from a reference array, a queue and the register model in the testbench.
    * - ``tb_pgh_ram``
      - Four RAMs (1p 24 x 40 with 16-bit segments, 1r1w 32 x 72, 1r1w 74 x 1,024,
        1p 148 x 256). Clearing sweep over random contents, random reads and writes
-       with same-cycle collisions, every stored bit flipped once, double flips per
-       segment, scrubbing, a scrub read of word 5 meeting a write in the cycle of the
-       read, the cycle after it and the write-back cycle, reset in mid-traffic and an
-       access in the first cycle after the sweep
-     - 44 passed, 0 failed
+       with same-cycle collisions, every stored bit flipped once with the event
+       address checked, double flips per segment, scrubbing, a scrub read of word 5
+       meeting a write in the cycle of the read, the cycle after it and the write-back
+       cycle, write-back of corrected reads and its cancellation by a write, one scrub
+       read per step and one pass pulse per wrap, no mismatch without an upset, reset in
+       mid-traffic and an access in the first cycle after the sweep
+     - 60 passed, 0 failed
    * - ``tb_pgh_tmr_reg``
      - Each bit of each copy flipped with the input held and with it changing,
        whole-copy upsets, reset in mid-traffic
      - 5 passed, 0 failed
    * - ``tb_pgh_fifo``
      - Depths 1, 4 and 5 against a queue with random backpressure, reset in
-       mid-traffic with a push waiting in the first cycle after it
-     - 16 passed, 0 failed
+       mid-traffic with a push waiting in the first cycle after it, random upsets of
+       pointer copies under traffic with one mismatch cycle each
+     - 18 passed, 0 failed
    * - ``tb_pgh_rst_sync``
      - Assertion and release at random clock phases, a pulse shorter than a cycle
      - 3 passed, 0 failed

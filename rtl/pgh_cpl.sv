@@ -83,6 +83,7 @@ module pgh_cpl
   logic [1:0] ram_mismatch;
   logic fill_mismatch;
   logic lookup_error;
+  logic finish_lookup;
 
   // Lookup arbitration
   logic [NumLookups-1:0] lookup_request;
@@ -197,7 +198,7 @@ module pgh_cpl
   ) u_finish_ram (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .read_request_i     (lookup_grant_valid),
+      .read_request_i     (finish_lookup),
       .read_address_i     (read_context),
       .read_data_o        (lookup_finish),
       .read_valid_o       (finish_read_valid),
@@ -237,6 +238,10 @@ module pgh_cpl
   end
 
   assign read_context = lookup_context[lookup_winner];
+
+  // Read the finish word for retirement only, because a sector lookup of a reused slot would
+  // read the stale word of its previous use and report its errors
+  assign finish_lookup = lookup_grant_valid && lookup_winner >= LookupWidth'(NumBurstSources);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -80,8 +80,9 @@ module pgh_regs_partition
   partition_config_t active_q;
   logic [GuardedBits-1:0] guarded_q;
   lut_step_t [NumSteps-1:0] lut_q;
+  descriptor_t stage_d;
   descriptor_t stage_q;
-  logic [3:0] mismatch;
+  logic [4:0] mismatch;
 
   logic [15:0] fetch_index;
   logic [15:0] ring_mask;
@@ -362,12 +363,19 @@ module pgh_regs_partition
     end
   end
 
-  // Output stage
-  always_ff @(posedge clk_i) begin
-    if (prefetch_q.reading) begin
-      stage_q <= read_data_i;
-    end
-  end
+  // Vote the head descriptor, because it can wait in the output stage for as long as the ladder
+  // holds admission
+  assign stage_d = prefetch_q.reading ? read_data_i : stage_q;
+
+  pgh_tmr_reg #(
+      .Width($bits(descriptor_t))
+  ) u_stage (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (stage_d),
+      .q_o       (stage_q),
+      .mismatch_o(mismatch[4])
+  );
 
   // Outputs to the ladder
   always_comb begin

@@ -16,9 +16,6 @@
 #define PGH_TABLE_INDEX 0x014u
 #define PGH_TABLE_DATA 0x018u
 #define PGH_TABLE_CONTROL 0x01Cu
-#define PGH_TMR_COUNT 0x020u
-#define PGH_ECC_CORRECTED 0x024u
-#define PGH_ECC_UNCORRECTABLE 0x028u
 #define PGH_REFRESH_COUNT 0x030u
 #define PGH_REFRESH_HEAD0 0x034u
 #define PGH_REFRESH_HEAD1 0x038u
@@ -70,12 +67,70 @@
 #define PGH_IRQ_RECORD(p) (1u << (uint32_t)(p))
 #define PGH_IRQ_ERROR(p) (1u << (8u + (uint32_t)(p)))
 #define PGH_IRQ_REFRESH (1u << 16)
-#define PGH_IRQ_ECC_CORRECTED (1u << 17)
-#define PGH_IRQ_ECC_UNCORRECTABLE (1u << 18)
-#define PGH_IRQ_TMR (1u << 19)
 #define PGH_IRQ_TABLE_FAULT (1u << 20)
 #define PGH_IRQ_APPLY (1u << 21)
-#define PGH_IRQ_ALL 0x003FFFFFu
+#define PGH_IRQ_ALL 0x0031FFFFu
+
+/* Safety registers */
+#define PGH_SAFE_IRQ_STATUS 0xC00u
+#define PGH_SAFE_IRQ_ENABLE 0xC04u
+#define PGH_FIRST_ERROR 0xC08u
+#define PGH_FIRST_ERROR_ADDRESS 0xC0Cu
+#define PGH_SOURCES 0xC10u
+#define PGH_TMR_COUNT(s) (0xC40u + 4u * (uint32_t)(s))
+#define PGH_ECC_CORRECTED(r) (0xD00u + 4u * (uint32_t)(r))
+#define PGH_ECC_UNCORRECTABLE(r) (0xE00u + 4u * (uint32_t)(r))
+#define PGH_COUNTER_MASK 0xFFFFu
+
+/* SAFE_IRQ_STATUS and SAFE_IRQ_ENABLE */
+#define PGH_SAFE_IRQ_TMR (1u << 0)
+#define PGH_SAFE_IRQ_ECC_CORRECTED (1u << 1)
+#define PGH_SAFE_IRQ_ECC_UNCORRECTABLE (1u << 2)
+#define PGH_SAFE_IRQ_ALL 0x7u
+
+/* FIRST_ERROR and FIRST_ERROR_ADDRESS */
+#define PGH_FIRST_ERROR_SOURCE_MASK 0xFFu
+#define PGH_FIRST_ERROR_VALID (1u << 31)
+#define PGH_FIRST_ERROR_WORD_MASK 0xFFFFu
+#define PGH_FIRST_ERROR_BANK_SHIFT 16u
+#define PGH_FIRST_ERROR_BANK_MASK 0xFFu
+
+/* SOURCES */
+#define PGH_SOURCES_TMR_MASK 0xFFu
+#define PGH_SOURCES_RAM_SHIFT 8u
+#define PGH_SOURCES_RAM_MASK 0xFFu
+
+/* TMR sources */
+#define PGH_TMR_REGS 0u
+#define PGH_TMR_LADDER 1u
+#define PGH_TMR_CHAN 2u
+#define PGH_TMR_LLR 3u
+#define PGH_TMR_MATCH 4u
+#define PGH_TMR_LDPC(e) (5u + (uint32_t)(e))
+#define PGH_TMR_BCH_ARB 9u
+#define PGH_TMR_BCH(d) (10u + (uint32_t)(d))
+#define PGH_TMR_CPL 12u
+#define PGH_TMR_SCRUB 13u
+#define PGH_TMR_SAFE 14u
+#define PGH_NUM_TMR_SOURCES 15u
+
+/* RAM sources */
+#define PGH_RAM_PREFETCH 0u
+#define PGH_RAM_DESCRIPTOR 1u
+#define PGH_RAM_LINK 2u
+#define PGH_RAM_CHAN(c) (3u + (uint32_t)(c))
+#define PGH_RAM_LLR(b) (11u + (uint32_t)(b))
+#define PGH_RAM_LDPC_INPUT(e) (27u + 7u * (uint32_t)(e))
+#define PGH_RAM_LDPC_TABLE(e) (28u + 7u * (uint32_t)(e))
+#define PGH_RAM_LDPC_APP(e) (29u + 7u * (uint32_t)(e))
+#define PGH_RAM_LDPC_SUMMARY(e) (30u + 7u * (uint32_t)(e))
+#define PGH_RAM_LDPC_SIGN(e) (31u + 7u * (uint32_t)(e))
+#define PGH_RAM_LDPC_QUEUE(e) (32u + 7u * (uint32_t)(e))
+#define PGH_RAM_LDPC_HARD(e) (33u + 7u * (uint32_t)(e))
+#define PGH_RAM_BCH(d) (55u + (uint32_t)(d))
+#define PGH_RAM_CPL_OPEN 57u
+#define PGH_RAM_CPL_FINISH 58u
+#define PGH_NUM_RAM_SOURCES 59u
 
 /* TABLE_INDEX, TABLE_DATA and TABLE_CONTROL */
 #define PGH_TABLE_INDEX_MASK 0x1FFu

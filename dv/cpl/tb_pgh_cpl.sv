@@ -1196,6 +1196,33 @@ module tb_pgh_cpl;
     finish_test("finish slot memory error", errors_before);
   endtask
 
+  // Stale finish words of unfinished slots are never read, so their errors are never reported
+  task automatic test_stale_finish_word();
+    int errors_before;
+    int broken;
+    errors_before = errors;
+    $display("double errors in the stale finish words of every unfinished slot");
+    set_defaults();
+    broken = 0;
+    for (int c = 0; c < NumHostContexts; c++) begin
+      if (!dut.flags_q[c].finished) begin
+        flip_finish_bit(c, FinishStatusLow);
+        flip_finish_bit(c, FinishStatusLow + 1);
+        broken++;
+      end
+    end
+    issue_limit = issued + 150;
+    while (issued < issue_limit) begin
+      run_cycles(1000);
+      $display("  cycle %0d: %0d issued, %0d retired", cycle, issued, retired_total);
+    end
+    partition_active = '0;
+    drain(40000, "stale finish words");
+    $display("  %0d words broken, %0d uncorrectable cycles", broken, uncorrectable_cycles);
+    if (broken == 0) fail("no stale finish word to break");
+    finish_test("stale finish words not counted", errors_before);
+  endtask
+
   // Single errors in both slot words are corrected
   task automatic test_corrected_error();
     int errors_before;
@@ -1386,6 +1413,7 @@ module tb_pgh_cpl;
     test_open_memory_error();
     test_finish_memory_error();
     test_corrected_error();
+    test_stale_finish_word();
     test_tmr();
 
     $display("%0d records, %0d bursts, %0d cycles", retired_total, bursts_accepted, cycle);

@@ -1369,6 +1369,32 @@ module tb_pgh_regs;
     check(same_list(6), "partition 6 delivers the scrubbed descriptors in order");
     check(corrected_count == 1, "further correction after the write-back");
     check(uncorrectable_count == 0, "uncorrectable event while scrubbing");
+
+    // Upsets of each copy of the waiting head descriptor are voted out
+    hold[6] = 1'b1;
+    publish_count(6, 2);
+    wait_fetched(6, 17);
+    for (int copy = 0; copy < 3; copy++) begin
+      int unsigned mismatch_before;
+      check(dut.gen_partition[6].u_partition.prefetch_q.staged, "head descriptor not staged");
+      mismatch_before = mismatch_count;
+      @(negedge clk);
+      case (copy)
+        0: dut.gen_partition[6].u_partition.u_stage.u_copy_a.copy_q[copy*20] =
+            ~dut.gen_partition[6].u_partition.u_stage.u_copy_a.copy_q[copy*20];
+        1: dut.gen_partition[6].u_partition.u_stage.u_copy_b.copy_q[copy*20] =
+            ~dut.gen_partition[6].u_partition.u_stage.u_copy_b.copy_q[copy*20];
+        default: dut.gen_partition[6].u_partition.u_stage.u_copy_c.copy_q[copy*20] =
+            ~dut.gen_partition[6].u_partition.u_stage.u_copy_c.copy_q[copy*20];
+      endcase
+      wait_cycles(2);
+      check(mismatch_count == mismatch_before + 1, $sformatf(
+            "head descriptor upset of copy %0d seen in %0d cycles", copy,
+            mismatch_count - mismatch_before));
+    end
+    hold[6] = 1'b0;
+    wait_delivered(6, 2000);
+    check(same_list(6), "partition 6 delivers the upset head descriptor intact");
     for (int p = 6; p < 8; p++) apb_write(part(p, 'h20), 32'h0);
     apb_write(12'h00C, 32'h3F_FFFF);
   endtask

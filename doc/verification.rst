@@ -51,8 +51,10 @@ Unit tests
    * - ``test-common``
      - RAM wrappers against a reference array, every single-bit error corrected, double
        errors flagged, the clearing sweep, the scrubber with functional writes in the
-       cycle of its read, the next cycle and its write-back cycle, TMR copies flipped
-       one at a time, FIFO against a queue, reset in mid-traffic.
+       cycle of its read, the next cycle and its write-back cycle, write-back of
+       corrected reads, scrub steps and pass pulses, TMR copies flipped one at a time,
+       FIFO against a queue with pointer copies flipped under traffic, reset in
+       mid-traffic.
    * - ``test-ldpc``
      - 44 model cases (hard and soft LLRs, raw jobs, limits 1 to 20, codewords that
        never converge and ones that converge only in the extension at the limit):
@@ -82,6 +84,13 @@ Unit tests
        descriptor and memory errors, two partitions sharing a channel at quota,
        round-robin issue on a shared channel, patrol contexts, the scrubber racing a
        queue append, reset in mid-traffic.
+   * - ``test-safe``
+     - The safety unit against a counter model in its testbench that numbers the
+       sources from the unit list on its own: the register map and access errors, one
+       event of every wrapper instance, banks of one memory in the same cycle, a clear
+       in a cycle with an event, saturation, the first uncorrectable error with its
+       bank and address, upsets of each copy of the unit's own state, and random events
+       under random register traffic.
 
 Mutants
 -------

@@ -39,9 +39,10 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Channel ports with the three-sense merge, 16 codeword buffers with quotas and LUTs | built |
 | Registers with shadowed settings and apply checks, descriptor prefetch, in-order completion with 0xFF fill | built |
 | SECDED on every RAM with clearing sweep and scrubber, TMR control registers | built in the shared wrappers and used by every unit |
+| Safety unit: a saturating counter per TMR source and per RAM, first uncorrectable error, safety interrupts | built, checked against a model in its testbench |
 | Top level with every unit of the main path, end-to-end tests against the model | built |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | five of seven property sets proven, see the known issues |
-| Patrol scrub scheduler, safety counters unit, coverage, layout | not built yet |
+| Patrol scrub scheduler, top-level upset campaign, coverage, layout | not built yet |
 
 ## Measured results
 
@@ -92,10 +93,9 @@ scheduling, the wrappers, the testbench models and the design review.
 | Isolation stress target (95% of the weighted share per 100,000-cycle window) | missed after two attempts. `make isolation` (seed 1, partition 0 on a dead die in soft decode, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, every partition at quota 4 and reserve 2) gives partitions 3, 4 and 7 a lowest share of 92.0%, 50.0% and 93.7%. With every reserve at 2, each partition holds two buffers, which supply about 62,000 engine cycles per window, below the 117,000 that partition 4 needs. `make isolation-weighted` sizes quotas (2, 2, 3, 4, 6, 2, 3, 4) and reserves (1, 1, 1, 2, 4, 1, 1, 2) by weight. Its best figure is a lowest share of 80.5% (partition 1, weight 1), partition 4 reaches 91.2% and partition 0 takes 104% to 148%. In its last window partition 4 ran out of descriptors, so that run needs more pages. The first run, before credit was kept by backlog, gave 60.2%, 32.9% and 58.9%. Neither run is part of `make test` |
 | Replenish quantum | one round of replenishes (16,384 per unit of weight) is longer than the 100,000-cycle window at the weights above, and a model run in which every share is reachable gives weight-1 partitions 78% in their worst window (96% with a quantum of 4,096). The quantum is unchanged |
 | Patrol scrub (`pgh_scrub`) and its budget test | not built yet. Patrol inputs of the ladder are tied off in `pgh_top` |
-| Safety unit (`pgh_safe`) and the upset campaign | not built yet. Events are counted in `pgh_regs` |
-| Upsets inside the RAM wrappers' sweep state and the FIFO pointers | corrected by the vote or not triplicated, and not counted, because those wrappers have no mismatch output |
-| Slot lookups in `pgh_cpl` | a sector lookup also reads the finish word of its slot, so a stale uncorrectable finish word left in a reused slot is counted as an uncorrectable error although no codeword uses it |
-| Head descriptor of each partition in `pgh_regs` | the three queued behind it are in the SECDED prefetch RAM, but the one at the head waits in a plain 81-bit register, so an upset there while admission is blocked hands out a wrong descriptor |
+| Top-level upset campaign | not built yet. `pgh_safe` is checked by its unit testbench only |
+| Uncorrectable error in an engine's hard-decision buffer | counted, but the codeword is not failed at once. The flipped bits reach the BCH decoder like channel errors, which corrects up to eight per codeword, and a raw codeword (step 9) writes them into its sector |
+| Scrub steps | `pgh_top` drives `scrub_step` from `CONTROL.scrub` in every cycle until `pgh_scrub` paces it |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges only 257 slots, nearly all with one possible pair, because the engines are busy most of the time. The 98% figure over 100,000 matrices rests on `make test-match`. `match-top` is not part of `make test` |
 | `make formal`, set `reserve-apply` | fails with a counterexample: after one partition holds a buffer above its reserve, an apply can raise the other reserves to 16 in total, and a partition below its reserve is then refused until that buffer is released. `make formal` is not part of CI |

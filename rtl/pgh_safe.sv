@@ -209,7 +209,7 @@ module pgh_safe
     irq_event[IrqUncorrectable] = any_uncorrectable;
   end
 
-  // Update the interrupt and first-error state; a clearing write keeps the events of its cycle
+  // Update the interrupt and first-error state, keeping the events of a clearing write's cycle
   always_comb begin
     state_d = state_q;
     state_d.irq_status = state_q.irq_status | irq_event;

@@ -550,7 +550,7 @@ module pgh_top
     .tmr_mismatch_o       (tmr_events[TmrCpl])
   );
 
-  // Count upsets and raise the safety interrupts; the safety unit reports its own mismatches
+  // Count upsets and raise the safety interrupts. The safety unit adds its own mismatch.
   assign tmr_events[TmrScrub] = 1'b0;
   assign tmr_events[TmrSafe] = 1'b0;
 

@@ -597,8 +597,8 @@ every RAM wrapper, the FIFO pointers and the head descriptor that waits for admi
 in each partition. Every RAM carries SECDED. A corrected error is counted and the
 data is used. With ``CONTROL.scrub`` set, idle RAM cycles are used to read, correct and
 write back the long-lived RAMs (the descriptor prefetch RAM, the ladder's descriptor and
-link RAMs and the code table of each engine), and a corrected error found by an
-ordinary read of these RAMs is written back as well.
+link RAMs and the code table of each engine). A corrected error that an ordinary read
+finds in one of these RAMs is written back too, whether scrubbing is on or not.
 
 The safety unit counts these events by source and raises the safety interrupts. A TMR
 source is one unit instance, and a mismatch anywhere in it counts once per cycle. A RAM

@@ -96,6 +96,7 @@ scheduling, the wrappers, the testbench models and the design review.
 | Top-level upset campaign | not built yet. `pgh_safe` is checked by its unit testbench only |
 | Uncorrectable error in an engine's hard-decision buffer | counted, but the codeword is not failed at once. The flipped bits reach the BCH decoder like channel errors, which corrects up to eight per codeword, and a raw codeword (step 9) writes them into its sector |
 | Scrub steps | `pgh_top` drives `scrub_step` from `CONTROL.scrub` in every cycle until `pgh_scrub` paces it |
+| Mutant M34 (`pgh_safe`, first-error search starting two entries past the end of the event vector) | survives `test-safe`. The two extra iterations read outside `ram_event_i`, which every simulator returns as no event, so no testbench can tell the difference. It is not waived, because the two waivers allowed are taken, so `make mutants` reports it. It was not checked with eqy, where the out-of-range read is undefined rather than zero |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges only 257 slots, nearly all with one possible pair, because the engines are busy most of the time. The 98% figure over 100,000 matrices rests on `make test-match`. `match-top` is not part of `make test` |
 | `make formal`, set `reserve-apply` | fails with a counterexample: after one partition holds a buffer above its reserve, an apply can raise the other reserves to 16 in total, and a partition below its reserve is then refused until that buffer is released. `make formal` is not part of CI |

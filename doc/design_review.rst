@@ -30,7 +30,9 @@ also listed in the known issues of the README.
        step completes as uncorrectable once its write is done.
      - ``test-ldpc`` raw cases, ``test-bch`` raw cases, ``test-ladder`` case
        ``ladder_steps`` (climbs to step 9), ``test-top`` test ``dead`` (raw data of a
-       dead die checked against the model).
+       dead die checked against the model) and test ``nine`` (LDPC codewords that carry
+       exactly nine BCH errors fail every hard step and the soft step and complete with
+       their raw read).
    * - An erased page or a channel error ends a read without an engine load, so its
        buffer is never freed, and a buffer offered anyway sends a stale decode event
        to a reused context.
@@ -41,15 +43,16 @@ also listed in the known issues of the README.
      - ``test-ladder`` case ``erased_burst`` (twenty in a row at quota 2),
        ``test-llr`` release checks, release-once assertions in ``pgh_llr``,
        ``test-top`` test ``erased`` (ten erased pages and ten channel errors in a row at
-       quota 2).
+       quota 2) and test ``erasedretry`` (erased pages that pass the step-0 check and
+       climb to the raw step).
    * - Deficits charged only while decoding let one partition book the spare input
        half of every engine with long soft decodes, and the others fall below their
        share.
      - high
      - A grant books the decode's maximum cost at once. The booking is removed and the
        actual cycles are charged when the decode stops.
-     - ``test-match`` slot runs against the model. The isolation stress run belongs
-       to the second release and is not written yet.
+     - ``test-match`` slot runs against the model, ``make isolation`` and
+       ``make isolation-weighted`` (both miss the 95% target, see the README).
    * - A decode converges during its last allowed iteration but has fewer than 18
        clean layers at the limit, so a correctable codeword is reported as failed.
      - medium
@@ -72,15 +75,18 @@ also listed in the known issues of the README.
        such requester, otherwise the longest-held grant goes to the nearest requester
        other than its sender. Channels that did not request an engine never hold it.
      - ``test-match`` core run (100,000 random matrices judged against SciPy,
-       99.984%) and directed cases, including the wrap over a channel that never
-       requested and this example.
+       99.984%) and directed cases, including chains that wrap the ring over channels
+       that never requested and this example. ``make match-top`` counts the slots of
+       the top-level runs with a pass across the wrap.
    * - Reset asserts in the middle of a write burst. The interconnect still owes beats
        of the old burst, so the next sector lands in the wrong place.
      - high
      - The interconnect and sequencers must be reset with the block. Quiesce drains
        everything before a reset of the block alone.
      - ``test-top`` tests ``reset`` (reset after AW, in mid-W, waiting for B and with AR
-       outstanding, then an access in the first cycle after reset) and ``quiesce``.
+       outstanding, then an access in the first cycle after reset), ``resetsoft``
+       (the same between two sense transfers, in mid-transfer, in a decode and in a BCH
+       pass) and ``quiesce``.
    * - A partition with a private engine is charged for engines nobody else uses, and
        its debt grows without bound.
      - medium

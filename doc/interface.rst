@@ -676,3 +676,31 @@ finish, decodes and sector writes finish, and ``STATUS.idle`` is set once no AXI
 transaction, channel transfer, decode or write is outstanding. Contexts that were
 waiting for a read stay parked and are lost by the reset, so re-post their
 descriptors afterwards.
+
+Proposed rules
+~~~~~~~~~~~~~~
+
+The rules below fill gaps in the text above. The top-level testbench checks them,
+but they have not yet been confirmed for the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Checked by
+   * - While ``rst_ni`` is low, and in the first clock cycle after it rises, every
+       valid and ready output of the AXI and channel ports is low, ``apb_pready_o`` is
+       low and ``irq_o`` is low. An APB transfer that starts in that time waits with
+       ``apb_pready_o`` low and completes normally once the logic has left reset.
+     - Assertion ``quiet_in_reset`` in every top-level test, ``test-top`` tests
+       ``reset`` and ``resetsoft``
+   * - Only the step-0 read is checked for an erased page. An erased page whose step-0
+       read has more zero bits than ``erased_threshold`` climbs the ladder like a
+       programmed page, and when every decode fails it completes as uncorrectable at
+       step 9 with its raw read, which is mostly 0xFF.
+     - ``test-top`` test ``erasedretry``
+   * - Clearing ``CONTROL.quiesce`` resumes admission, descriptor fetches and channel
+       requests where they stopped. Contexts that were parked waiting for a read are
+       issued then, so without a reset no descriptor is lost.
+     - ``test-top`` tests ``mix1`` to ``mix3``

@@ -41,6 +41,14 @@ ISOLATION_DIE = 7
 ISOLATION_AGGRESSOR_PAGES = 64
 ISOLATION_EVEN_PAGES = 240
 
+# BCH error patterns found by the model search, and the dies they are read from
+BCH_CASES_PATH = ROOT / "dv/tests/cases/bch_nine.txt"
+NINE_DIES = [(0, 0), (2, 1), (5, 1), (6, 3)]
+
+# Retry offsets that reach a worn die's threshold (offset -10) only at a chosen step
+SHALLOW_RETRIES = [6, 4, 2, 0, 31, 30, 29]
+WORN_OFFSET = 22
+
 
 @dataclass
 class Partition:
@@ -98,6 +106,16 @@ class Descriptor:
     erased: bool = False
     fault: int = FAULT_NONE
     bus_error: bool = False
+    flips: list = field(default_factory=list)
+    settings_from: int = -1
+
+
+@dataclass
+class Change:
+    partition: int
+    after: int
+    refused: bool
+    settings: Partition
 
 
 @dataclass
@@ -108,6 +126,8 @@ class Scenario:
     descriptors: list
     die_map: dict = field(default_factory=lambda: dict(die.DEFAULT_MAP))
     slack_cycles: int = 200_000
+    changes: list = field(default_factory=list)
+    every_step: int = 0
 
 
 def die_classes(die_map):
@@ -135,7 +155,7 @@ def malformed(descriptor):
     return not ladder.descriptor_valid(descriptor.channel, descriptor.codeword, descriptor.destination)
 
 
-def run_ladder(code, stored, descriptor, partition, die_map):
+def run_ladder(code, stored, descriptor, partition, die_map, trace=None):
     """Completion of one descriptor on exactly what the die model returns."""
     s = partition.settings
     address = (descriptor.channel, descriptor.die, descriptor.block, descriptor.page,
@@ -167,10 +187,14 @@ def run_ladder(code, stored, descriptor, partition, die_map):
         result = decode(code, llr, ladder.iteration_limit(step, s))
         if result.status[0] == DecodeStatus.CONVERGED:
             outer = bch.decode(result.hard[0][: bch.BITS])
+            if trace is not None:
+                trace.append((step, outer.status.name, result.hard[0][: bch.BITS].copy()))
             if outer.status == bch.BchStatus.CORRECTED:
                 record = dict(status=Status.OK, step=step, iterations=int(result.iterations[0]),
                               ldpc=int(result.corrected[0]), bch=outer.count)
                 return record, bch.sector_bytes(outer.bits)
+        elif trace is not None:
+            trace.append((step, "LDPC_FAILED", None))
         step = ladder.next_step(step, s)
 
 
@@ -186,12 +210,23 @@ def build(scenario, code, out):
     for p in scenario.partitions:
         lines.append(f"partition {p.index} " + " ".join(f"{w:08x}" for w in p.registers()))
 
+    # Settings applied under traffic, the accepted ones from their first descriptor on
+    views = {}
+    for change in scenario.changes:
+        lines.append(f"change {change.partition} {change.after} {int(change.refused)} "
+                     + " ".join(f"{w:08x}" for w in change.settings.registers()))
+        if not change.refused:
+            views.setdefault(change.partition, []).append(change)
+
     summary = {}
     iterations = []
     for number, d in enumerate(scenario.descriptors):
         p = partitions[d.partition]
         index = counts[d.partition]
         counts[d.partition] += 1
+        for change in views.get(d.partition, []):
+            if index >= change.after:
+                p = change.settings
         if d.destination == 0:
             d.destination = 0x0100_0000 + 0x1000 * number
         if d.tag == 0:
@@ -207,6 +242,8 @@ def build(scenario, code, out):
             data = rng.integers(0, 2, SECTOR_BITS, dtype=np.uint8)
             info = np.zeros(INFO_BITS, dtype=np.uint8)
             info[: bch.BITS] = bch.encode(data)
+            clean = info[: bch.BITS].copy() if not d.erased else np.ones(bch.BITS, np.uint8)
+            info[d.flips] ^= 1
             codeword = code.encode(info)[0]
             if not d.erased:
                 stored = codeword
@@ -215,7 +252,10 @@ def build(scenario, code, out):
             if d.fault != FAULT_NONE:
                 lines.append("fault " + " ".join(str(v) for v in address) + f" {d.fault}")
 
-        record, sector = run_ladder(code, stored, d, p, scenario.die_map)
+        trace = [] if d.flips or (d.erased and scenario.name == "erasedretry") else None
+        record, sector = run_ladder(code, stored, d, p, scenario.die_map, trace)
+        if trace is not None:
+            report_residuals(scenario.name, number, d, trace, clean, record)
         record.setdefault("iterations", 0)
         record.setdefault("ldpc", 0)
         record.setdefault("bch", 0)
@@ -249,9 +289,24 @@ def build(scenario, code, out):
     lines.append("end")
     out.write_text("\n".join(lines) + "\n")
     text = ", ".join(f"{name} step {step}: {n}" for (name, step), n in sorted(summary.items()))
+    missing = set(range(scenario.every_step)) - {step for _, step in summary}
+    if missing:
+        sys.exit(f"{scenario.name}: no descriptor finishes at step {sorted(missing)}")
     print(f"{scenario.name}: {len(scenario.descriptors)} descriptors ({text})", flush=True)
     if iterations:
         print(f"{scenario.name}: mean iterations of OK reads {np.mean(iterations):.2f}", flush=True)
+
+
+def report_residuals(name, number, d, trace, clean, record):
+    """Print the errors that reach BCH at every step of a page with planted BCH errors."""
+    steps = []
+    for step, outcome, hard in trace:
+        residual = "" if hard is None else f" with {int((hard != clean).sum())} errors"
+        steps.append(f"step {step} {outcome}{residual}")
+    final = Status(record["status"]).name
+    planted = "erased page" if d.erased else f"{len(d.flips)} BCH errors planted"
+    print(f"{name}: descriptor {number}, {planted}: "
+          + ", ".join(steps) + f", completes {final} at step {record['step']}", flush=True)
 
 
 # Scenarios
@@ -482,6 +537,166 @@ def isolation(seed, per_weight, weighted_quotas=False):
                     slack_cycles=1_500_000)
 
 
+def search_bch_cases(out, seed):
+    """Error patterns of nine bits that the BCH model reports as failures, and one of eight."""
+    rng = np.random.default_rng(seed)
+    regions = [(0, bch.SECTOR_BYTES * 8 - 128), (bch.DATA_BITS - 128, bch.DATA_BITS),
+               (bch.DATA_BITS, bch.BITS), (0, bch.BITS)]
+    lines = ["# BCH error patterns (bit positions of the 16,632-bit BCH word)",
+             "# Written by model/write_top_vectors.py bch-search, do not edit"]
+    tried = 0
+    for low, high in regions:
+        while True:
+            tried += 1
+            # Keep at least two errors inside the region and spread the rest over the word
+            inside = rng.choice(np.arange(low, high), 2, replace=False).tolist()
+            rest = rng.choice(bch.BITS, 7, replace=False).tolist()
+            positions = sorted(set(inside + rest))
+            if len(positions) != 9:
+                continue
+            error = np.zeros(bch.BITS, dtype=np.uint8)
+            error[positions] = 1
+            if bch.decode(error).status == bch.BchStatus.FAILED:
+                break
+        lines.append("nine " + " ".join(str(v) for v in positions))
+    positions = sorted(rng.choice(bch.BITS, 8, replace=False).tolist())
+    error = np.zeros(bch.BITS, dtype=np.uint8)
+    error[positions] = 1
+    result = bch.decode(error)
+    assert result.status == bch.BchStatus.CORRECTED and result.errors == positions
+    lines.append("eight " + " ".join(str(v) for v in positions))
+    out.write_text("\n".join(lines) + "\n")
+    print(f"bch-search: {tried} nine-bit patterns tried, 4 kept, written to {out}", flush=True)
+
+
+def bch_cases():
+    cases = {"nine": [], "eight": []}
+    for line in BCH_CASES_PATH.read_text().splitlines():
+        if line and not line.startswith("#"):
+            kind, *positions = line.split()
+            cases[kind].append([int(v) for v in positions])
+    return cases
+
+
+def nine_errors(seed):
+    """Pages whose LDPC codeword carries nine BCH errors, on good and damaged dies."""
+    rng = np.random.default_rng(seed)
+    cases = bch_cases()
+    partition = Partition(index=2, region_base=16, region_size=16,
+                          settings=standard_settings(retry_count=2))
+    used = set()
+    descriptors = []
+    for number, flips in enumerate(cases["nine"]):
+        for channel, die_number in NINE_DIES[number % 2::2] if number < 2 else NINE_DIES:
+            d = Descriptor(2, *random_address(rng, used, channel, die_number))
+            d.flips = flips
+            descriptors.append(d)
+    for flips in cases["eight"]:
+        d = Descriptor(2, *random_address(rng, used, 0, 0))
+        d.flips = flips
+        descriptors.append(d)
+    descriptors.append(Descriptor(2, *random_address(rng, used, 2, 1)))
+    return Scenario("nine", seed, [partition], descriptors)
+
+
+def erased_on_retry(seed):
+    """Erased pages on dies noisy enough to pass the step-0 erased check, beside ordinary ones."""
+    rng = np.random.default_rng(seed)
+    partition = Partition(index=5, region_base=50, region_size=10, quota=3, reserve=1,
+                          settings=standard_settings(retry_count=2, erased_threshold=24))
+    used = set()
+    descriptors = []
+    for channel, die_number in [(5, 1), (6, 3), (7, 7), (5, 1), (0, 0), (6, 3)]:
+        d = Descriptor(5, *random_address(rng, used, channel, die_number))
+        d.erased = True
+        descriptors.append(d)
+        descriptors.append(Descriptor(5, *random_address(rng, used, channel, die_number)))
+    return Scenario("erasedretry", seed, [partition], descriptors)
+
+
+def soft_reset(seed):
+    """Soft senses on damaged dies, to be interrupted by a reset."""
+    rng = np.random.default_rng(seed)
+    partition = Partition(index=6, region_base=60, region_size=8, quota=2, reserve=1,
+                          settings=standard_settings(retry_count=0))
+    used = set()
+    descriptors = [Descriptor(6, *random_address(rng, used, channel, die_number))
+                   for channel, die_number in [(5, 1), (6, 3), (0, 0), (5, 1), (6, 3)]]
+    return Scenario("softreset", seed, [partition], descriptors)
+
+
+def mixed_lut(rng, soft):
+    strong = int(rng.integers(5, 8))
+    weak = int(rng.integers(1, 4)) if soft else int(rng.integers(2, strong + 1))
+    return [weak, -weak, strong, -strong]
+
+
+def late_retries(step):
+    offsets = list(SHALLOW_RETRIES)
+    offsets[step - 1] = WORN_OFFSET
+    return offsets
+
+
+def mixed_traffic(seed, count=96):
+    """Six partitions over worn, damaged and dead dies with settings changed under traffic."""
+    rng = np.random.default_rng(100 + seed)
+    die_map = dict(die.DEFAULT_MAP)
+    die_map.update({(0, 1): die.DAMAGED, (2, 2): die.WORN, (4, 3): die.DAMAGED,
+                    (6, 0): die.WORN, (3, 5): die.DEAD})
+    noisy = sorted(die_map)
+    partitions = []
+    for p in range(6):
+        partition = Partition(index=p, region_base=20 * p, region_size=20, ring_log2=3,
+                              cpl_log2=2, mask=int(rng.integers(1, 16)),
+                              weight=int(rng.integers(1, 16)), quota=int(rng.integers(2, 5)),
+                              reserve=int(rng.integers(0, 3)),
+                              settings=standard_settings(retry_count=int(rng.integers(0, 8)),
+                                                         hard_limit=int(rng.integers(4, 12)),
+                                                         soft_limit=int(rng.integers(10, 30))))
+        partition.reserve = min(partition.reserve, partition.quota)
+        partition.lut = [mixed_lut(rng, step == ladder.STEP_SOFT) for step in range(10)]
+        partitions.append(partition)
+
+    # Reach a worn die's threshold at retry step p + 1 in partition p
+    for p, partition in enumerate(partitions):
+        partition.settings.retry_offset = late_retries(p + 1)
+        partition.settings.retry_count = max(partition.settings.retry_count, p + 1)
+    partitions[3].settings.soft_enable = False
+    partitions[4].settings.refresh_step = 2
+
+    # Partition 1 applies new limits and LUTs after its first third, partition 2 is refused
+    descriptors = []
+    used = set()
+    worn = [key for key in noisy if die_map[key] == die.WORN]
+    for number in range(count):
+        p = number % 6
+        draw = rng.random()
+        if draw < 0.45:
+            channel, die_number = worn[int(rng.integers(len(worn)))]
+        elif draw < 0.7:
+            channel, die_number = noisy[int(rng.integers(len(noisy)))]
+        else:
+            channel, die_number = int(rng.integers(8)), int(rng.integers(8))
+        d = Descriptor(p, *random_address(rng, used, channel, die_number))
+        if number % 37 == 19:
+            d.erased = True
+        descriptors.append(d)
+    per_partition = [sum(d.partition == p for d in descriptors) for p in range(6)]
+    accepted = Partition(**{**partitions[1].__dict__})
+    accepted.settings = standard_settings(retry_count=7, hard_limit=6, soft_limit=24,
+                                          retry_offset=late_retries(7))
+    accepted.lut = [mixed_lut(rng, step == ladder.STEP_SOFT) for step in range(10)]
+    accepted.weight = 15 - partitions[1].weight + 1
+    accepted.mask = 0xF ^ partitions[1].mask or 0x1
+    refused = Partition(**{**partitions[2].__dict__})
+    refused.settings = standard_settings(hard_limit=3)
+    refused.reserve = refused.quota + 1
+    changes = [Change(1, per_partition[1] // 3, False, accepted),
+               Change(2, per_partition[2] // 2, True, refused)]
+    return Scenario(f"mix{seed}", seed, partitions, descriptors, die_map, slack_cycles=600_000,
+                    changes=changes, every_step=ladder.STEP_RAW + 1)
+
+
 def bfm_reads(code, out, seed):
     """Page images and the reads the channel model must return for them."""
     rng = np.random.default_rng(seed)
@@ -518,7 +733,7 @@ def bfm_reads(code, out, seed):
 def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
-                        "throughput8, throughput1, isolation or bfm")
+                        "nine, erasedretry, softreset, mix, throughput8, throughput1, isolation, bfm or bch-search")
     parser.add_argument("output", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=64)
@@ -539,6 +754,10 @@ def main():
         "reset": lambda: reset_traffic(arguments.seed),
         "stall": lambda: write_stall(arguments.seed),
         "ringfull": lambda: full_ring(arguments.seed),
+        "nine": lambda: nine_errors(arguments.seed),
+        "erasedretry": lambda: erased_on_retry(arguments.seed),
+        "softreset": lambda: soft_reset(arguments.seed),
+        "mix": lambda: mixed_traffic(arguments.seed, arguments.count),
         "throughput8": lambda: throughput(arguments.seed, 8, arguments.per_channel),
         "throughput1": lambda: throughput(arguments.seed, 1, arguments.per_channel),
         "isolation": lambda: isolation(arguments.seed, arguments.per_weight,
@@ -546,6 +765,8 @@ def main():
     }
     if arguments.scenario == "bfm":
         bfm_reads(code, arguments.output, arguments.seed)
+    elif arguments.scenario == "bch-search":
+        search_bch_cases(arguments.output, arguments.seed)
     elif arguments.scenario in builders:
         build(builders[arguments.scenario](), code, arguments.output)
     else:

@@ -1,7 +1,7 @@
 # Matching quality at the top level
 
 MATCH_TOP_BUILD := $(BUILD)/match_top
-MATCH_TOP_TESTS := throughput8 random1
+MATCH_TOP_TESTS := throughput8 random1 mix1
 
 .PHONY: build-match-top match-top
 
@@ -37,6 +37,9 @@ match-top: build-match-top
 	    echo "$$test: $$monitors matcher monitors, expected 1"; failed=$$((failed + 1)); fi; \
 	done; \
 	$(PYTHON) model/judge_top_matching.py \
+	  $(foreach test,$(MATCH_TOP_TESTS),$(test)=$(MATCH_TOP_BUILD)/runs/$(test).slots) \
+	  || failed=$$((failed + 1)); \
+	$(PYTHON) dv/match_top/count_wraps.py \
 	  $(foreach test,$(MATCH_TOP_TESTS),$(test)=$(MATCH_TOP_BUILD)/runs/$(test).slots) \
 	  || failed=$$((failed + 1)); \
 	if [ $$failed -ne 0 ]; then echo "match-top: $$failed steps failed"; fi; \

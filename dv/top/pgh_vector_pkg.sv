@@ -31,12 +31,20 @@ package pgh_vector_pkg;
     codeword_t reads[3];
   } read_case_t;
 
+  typedef struct {
+    int partition;
+    int after;
+    bit refused;
+    logic [31:0] words[NumPartitionWords];
+  } change_t;
+
   string scenario_name;
   int slack_cycles;
   bit partition_used[NumPartitions];
   logic [31:0] partition_words[NumPartitions][NumPartitionWords];
   expected_t descriptors[$];
   read_case_t read_cases[$];
+  change_t settings_changes[$];
   int format_errors;
 
   function automatic void format_error(input string text);
@@ -79,10 +87,12 @@ package pgh_vector_pkg;
     nand_address_t address;
     expected_t item;
     read_case_t read_item;
+    change_t change;
     string marker;
 
     descriptors.delete();
     read_cases.delete();
+    settings_changes.delete();
     clear_pages();
     set_default_dies();
     format_errors = 0;
@@ -109,6 +119,14 @@ package pgh_vector_pkg;
           partition_used[value[0]] = 1'b1;
           for (int w = 0; w < NumPartitionWords; w++)
           void'($fscanf(fd, "%h", partition_words[value[0]][w]));
+        end
+        "change": begin
+          if ($fscanf(fd, "%d %d %d", change.partition, change.after, value[0]) != 3)
+            format_error("bad change line");
+          change.refused = value[0] != 0;
+          for (int w = 0; w < NumPartitionWords; w++)
+          if ($fscanf(fd, "%h", change.words[w]) != 1) format_error("short change line");
+          settings_changes.push_back(change);
         end
         "page": begin
           address = scan_address(fd, channel);

@@ -274,6 +274,8 @@ module tb_pgh_top;
   logic [31:0] cycles_seen[NumPartitions];
   real lowest_share[NumPartitions];
 
+`include "tb_top_corners.svh"
+
   function automatic logic [11:0] part_reg(input int p, input logic [11:0] offset);
     return PartitionBase + PartitionStride * 12'(p) + offset;
   endfunction
@@ -471,6 +473,7 @@ module tb_pgh_top;
   // Publish every descriptor that fits in the ring
   task automatic post(input int p);
     int limit = retired[p] + ring_entries(p);
+    if (post_limit[p] >= 0 && post_limit[p] < limit) limit = post_limit[p];
     if (posted[p] >= order[p].size() || posted[p] >= limit) return;
     while (posted[p] < order[p].size() && posted[p] < limit) begin
       write_entry(p, posted[p]);
@@ -563,6 +566,7 @@ module tb_pgh_top;
     while (!finished && total < target && cycle - start < budget) begin
       bit progress = 1'b0;
       if (measuring) sample_window();
+      if (mixed_run) mixed_step(total);
       finished = 1'b1;
       total = 0;
       for (int p = 0; p < NumPartitions; p++) begin
@@ -627,6 +631,7 @@ module tb_pgh_top;
     check(reset_accepts == 0, $sformatf("%0d cycles with a ready output in reset", reset_accepts));
     check(stray_requests == 0, $sformatf(
           "%0d channel requests for unknown addresses", stray_requests));
+    check_ports(watch_reads);
     reset_accepts = 0;
     stray_requests = 0;
     u_memory.violations = 0;
@@ -912,8 +917,13 @@ module tb_pgh_top;
         percent = 35;
         gap = 40;
       end
+      "mix1", "mix3": begin
+        percent = 60;
+        gap = 20;
+      end
       default:   ;
     endcase
+    mixed_run = kind.substr(0, 2) == "mix";
 
     for (int round = 0; round < rounds; round++) begin
       int target = descriptors.size();
@@ -921,6 +931,8 @@ module tb_pgh_top;
         traffic(percent, gap);
         if (round == 0) reset_all();
         prepare_memory();
+        if (kind == "nine" || kind == "erasedretry" || kind == "stallsoft" || mixed_run) map_addresses();
+        if (mixed_run) plan_changes();
         bring_up(ok);
         if (!ok) return;
         first_doorbell = 0;
@@ -930,6 +942,7 @@ module tb_pgh_top;
         continue;
       end
       if (kind == "stall") stall_writes();
+      if (kind == "stallsoft") stall_during_soft();
       if (kind == "isolation") start_isolation();
       if (round == 0 && kind == "quiesce") target = 3;
       if (round == 0 && kind == "ringfull") begin
@@ -954,6 +967,9 @@ module tb_pgh_top;
             last_completion[2],
             last_completion[1]
             ));
+    if (mixed_run) finish_mixed();
+    mixed_run = 1'b0;
+    watch_reads = 1'b0;
     if (kind == "throughput") report_throughput(finished);
     if (kind == "isolation") report_isolation();
   endtask
@@ -991,6 +1007,10 @@ module tb_pgh_top;
           test_name = {"reset_", phases[k]};
           run_test(path, "reset", phases[k]);
         end
+      end else if (names[t] == "stallsoft") begin
+        run_test({directory, "/stall.txt"}, "stallsoft", "");
+      end else if (names[t] == "resetsoft") begin
+        run_soft_resets({directory, "/softreset.txt"});
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
       end else if (names[t].substr(0, 9) == "throughput") begin

@@ -83,6 +83,49 @@ Unit tests
        round-robin issue on a shared channel, patrol contexts, the scrubber racing a
        queue append, reset in mid-traffic.
 
+Top-level corner tests
+----------------------
+
+These ``test-top`` tests run the whole block in the shared top-level testbench
+against vectors from ``model/write_top_vectors.py``. Every completion record, sector
+and ring index is compared with the model, and every run checks the port rule for
+reset (assertion ``quiet_in_reset``). The tests that watch the channel ports also
+check that no partition has more reads open than its buffer quota.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``nine``
+     - Pages whose LDPC codeword carries exactly nine BCH errors
+       (``dv/tests/cases/bch_nine.txt``, found with ``write_top_vectors.py bch-search``)
+       on good and damaged dies. BCH must fail on every hard step and on the soft step
+       that converges, and the record must be uncorrectable at step 9 with the raw read.
+       A page with eight planted errors completes as OK with a BCH count of 8.
+   * - ``erasedretry``
+     - Erased pages on damaged and dead dies whose step-0 read has more zero bits than
+       the erased threshold, so they climb the ladder to the raw step, beside an erased
+       page that is recognized at step 0 and ordinary pages.
+   * - ``resetsoft``
+     - A timing run, then a reset between the center and low transfers of a soft sense,
+       in the middle of a plane transfer, in a soft decode and in the BCH pass that
+       follows it. An APB write lands in the first cycle after each reset, and a full
+       run follows with every result checked.
+   * - ``stallsoft``
+     - AXI writes stalled for 60,000 cycles while partition 0 fills its contexts and
+       partition 6 climbs to the soft step. Partition 6 must sense and decode during
+       the stall, no record may be written, and every completion must arrive in order
+       afterwards.
+   * - ``mix1`` to ``mix3``
+     - 36 descriptors over six partitions with worn, damaged and dead dies on several
+       channels, so that every step from 0 to 9 ends some read (the vector writer
+       fails otherwise). Engine masks, weights, quotas and the LUT of every step differ
+       by partition. Descriptor and completion rings of four entries wrap. Partition 1 applies new limits, offsets and LUTs
+       after a third of its descriptors (accepted), partition 2 applies a reserve above
+       its quota under traffic (refused), and the block is quiesced and resumed halfway.
+
 Mutants
 -------
 

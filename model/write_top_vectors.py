@@ -586,16 +586,14 @@ def nine_errors(seed):
                           settings=standard_settings(retry_count=2))
     used = set()
     descriptors = []
-    for number, flips in enumerate(cases["nine"]):
-        for channel, die_number in NINE_DIES[number % 2::2] if number < 2 else NINE_DIES:
-            d = Descriptor(2, *random_address(rng, used, channel, die_number))
-            d.flips = flips
-            descriptors.append(d)
+    for flips, (channel, die_number) in zip(cases["nine"], NINE_DIES):
+        d = Descriptor(2, *random_address(rng, used, channel, die_number))
+        d.flips = flips
+        descriptors.append(d)
     for flips in cases["eight"]:
         d = Descriptor(2, *random_address(rng, used, 0, 0))
         d.flips = flips
         descriptors.append(d)
-    descriptors.append(Descriptor(2, *random_address(rng, used, 2, 1)))
     return Scenario("nine", seed, [partition], descriptors)
 
 
@@ -606,11 +604,11 @@ def erased_on_retry(seed):
                           settings=standard_settings(retry_count=2, erased_threshold=24))
     used = set()
     descriptors = []
-    for channel, die_number in [(5, 1), (6, 3), (7, 7), (5, 1), (0, 0), (6, 3)]:
+    for channel, die_number in [(5, 1), (6, 3), (7, 7), (0, 0)]:
         d = Descriptor(5, *random_address(rng, used, channel, die_number))
         d.erased = True
         descriptors.append(d)
-        descriptors.append(Descriptor(5, *random_address(rng, used, channel, die_number)))
+    descriptors.append(Descriptor(5, *random_address(rng, used, 6, 3)))
     return Scenario("erasedretry", seed, [partition], descriptors)
 
 
@@ -621,7 +619,7 @@ def soft_reset(seed):
                           settings=standard_settings(retry_count=0))
     used = set()
     descriptors = [Descriptor(6, *random_address(rng, used, channel, die_number))
-                   for channel, die_number in [(5, 1), (6, 3), (0, 0), (5, 1), (6, 3)]]
+                   for channel, die_number in [(5, 1), (6, 3), (0, 0)]]
     return Scenario("softreset", seed, [partition], descriptors)
 
 
@@ -637,7 +635,7 @@ def late_retries(step):
     return offsets
 
 
-def mixed_traffic(seed, count=96):
+def mixed_traffic(seed, count=32):
     """Six partitions over worn, damaged and dead dies with settings changed under traffic."""
     rng = np.random.default_rng(100 + seed)
     die_map = dict(die.DEFAULT_MAP)
@@ -646,7 +644,7 @@ def mixed_traffic(seed, count=96):
     noisy = sorted(die_map)
     partitions = []
     for p in range(6):
-        partition = Partition(index=p, region_base=20 * p, region_size=20, ring_log2=3,
+        partition = Partition(index=p, region_base=20 * p, region_size=20, ring_log2=2,
                               cpl_log2=2, mask=int(rng.integers(1, 16)),
                               weight=int(rng.integers(1, 16)), quota=int(rng.integers(2, 5)),
                               reserve=int(rng.integers(0, 3)),

@@ -10,8 +10,8 @@ build-match-top: $(MATCH_TOP_BUILD)/obj/tb_pgh_top
 # Build the top testbench with the monitor bound to the matcher core
 # This file is read before dv/top/unit.mk, so its variables are used in recipes only.
 $(MATCH_TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) \
-  rtl/pgh_assert.svh $(wildcard dv/top/*.sv) dv/top/tb_waivers.vlt syn/verilator_waivers.vlt \
-  dv/match_top/pgh_match_monitor.sv
+  rtl/pgh_assert.svh $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt \
+  syn/verilator_waivers.vlt dv/match_top/pgh_match_monitor.sv
 	@mkdir -p $(MATCH_TOP_BUILD)
 	$(VERILATOR) $(TOP_FLAGS) syn/verilator_waivers.vlt dv/top/tb_waivers.vlt -f rtl/pgh_top.f \
 	  $(TOP_MODELS) dv/top/tb_pgh_top.sv dv/match_top/pgh_match_monitor.sv \

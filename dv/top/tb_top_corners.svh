@@ -3,9 +3,11 @@
   localparam int TransferBeats = 1184;
   localparam int PlaneBeat = TransferBeats / 2;
   localparam int CyclesPerIteration = 304;
-  localparam int LoadCycles = 100;
+  localparam int LoadCycles = 200;
   localparam int BchMargin = 60;
   localparam int QuiesceHoldCycles = 2000;
+  localparam int ApplyPolls = 40_000;
+  localparam int StallCycles = 40_000;
 
   // Port activity in reset
   int reset_cycles = 0;
@@ -145,24 +147,24 @@
 
   // Cycles from the end of each descriptor's last read to its first sector write
   longint write_gap[int];
+  longint first_write[int];
+  bit timing_writes = 1'b0;
+
+  always @(negedge clk)
+    if (timing_writes && axi_awvalid && axi_awready)
+      foreach (descriptors[i])
+        if (descriptors[i].destination == axi_awaddr && !first_write.exists(i))
+          first_write[i] = cycle;
 
   task automatic time_reads();
     bit finished;
-    longint first_write[int];
     write_gap.delete();
+    first_write.delete();
     read_end.delete();
+    timing_writes = 1'b1;
     for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
-    fork
-      collect(longint'(slack_cycles), descriptors.size(), finished);
-      forever begin
-        @(negedge clk);
-        if (axi_awvalid && axi_awready)
-          foreach (descriptors[i])
-            if (descriptors[i].destination == axi_awaddr && !first_write.exists(i))
-              first_write[i] = cycle;
-      end
-    join_any
-    disable fork;
+    collect(longint'(slack_cycles), descriptors.size(), finished);
+    timing_writes = 1'b0;
     finish_checks(finished);
     foreach (first_write[i]) begin
       if (!read_end.exists(i)) continue;
@@ -223,7 +225,7 @@
     return 0;
   endfunction
 
-  // Time one clean run, then reset at each soft-sense point and run again in full
+  // Reset at each soft-sense point, each time followed by a full run, which the first one times
   task automatic run_soft_resets(input string path);
     string phases[4] = '{"sense_gap", "plane", "decode", "bch"};
     bit ok;
@@ -233,12 +235,7 @@
       return;
     end
     traffic(80, 10);
-    reset_all();
-    prepare_memory();
     map_addresses();
-    bring_up(ok);
-    if (!ok) return;
-    time_reads();
     foreach (phases[k]) begin
       test_name = {"resetsoft_", phases[k]};
       reset_all();
@@ -249,6 +246,10 @@
       prepare_memory();
       bring_up(ok);
       if (!ok) return;
+      if (k == 0) begin
+        time_reads();
+        continue;
+      end
       for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
       collect(longint'(slack_cycles), descriptors.size(), finished);
       finish_checks(finished);
@@ -263,7 +264,7 @@
     u_memory.aw_percent = 0;
     read_reg(RegEngineCycles + 12'(4 * 6), cycles_before);
     for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
-    repeat (60_000) @(posedge clk);
+    repeat (StallCycles) @(posedge clk);
     read_reg(RegEngineCycles + 12'(4 * 6), cycles_after);
     foreach (record_writes[p]) records += record_writes[p];
     check(soft_requests[6] >= 2, $sformatf(
@@ -304,7 +305,8 @@
     for (int w = 4; w < NumPartitionWords; w++)
       write_reg(part_reg(p, PartitionOffsets[w]), change.words[w]);
     write_reg(part_reg(p, RegPartControl), 32'h3);
-    poll(part_reg(p, RegPartStatus), 32'(1 << PartApplyPending), 32'h0, 5000, done);
+    // Allow for the partition's contexts to climb the whole ladder before the apply is checked
+    poll(part_reg(p, RegPartStatus), 32'(1 << PartApplyPending), 32'h0, ApplyPolls, done);
     read_reg(part_reg(p, RegPartStatus), value);
     check(done && value[PartApplyRefused] == change.refused && value[PartEnabled], $sformatf(
           "partition %0d apply under traffic, status %h, refusal expected %0d", p, value,

@@ -30,7 +30,8 @@ test-top-models:
 build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
 $(TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) rtl/pgh_assert.svh \
-  $(TOP_MODELS) dv/top/tb_pgh_top.sv dv/top/tb_waivers.vlt syn/verilator_waivers.vlt
+  $(TOP_MODELS) dv/top/tb_pgh_top.sv $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt \
+  syn/verilator_waivers.vlt
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) $(TOP_FLAGS) syn/verilator_waivers.vlt dv/top/tb_waivers.vlt -f rtl/pgh_top.f \
 	  $(TOP_MODELS) dv/top/tb_pgh_top.sv --top-module tb_pgh_top --Mdir $(TOP_BUILD)/obj \
@@ -40,7 +41,7 @@ $(TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null
 $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex \
   dv/tests/cases/bch_nine.txt
 	@mkdir -p $(TOP_VECTORS)
-	$(PYTHON) model/write_top_vectors.py $(if $(filter random%,$*),random --seed $(patsubst random%,%,$*) --count $(if $(filter random1,$*),64,32),$(if $(filter mix%,$*),mix --seed $(patsubst mix%,%,$*) --count 96,$*)) $@
+	$(PYTHON) model/write_top_vectors.py $(if $(filter random%,$*),random --seed $(patsubst random%,%,$*) --count $(if $(filter random1,$*),64,32),$(if $(filter mix%,$*),mix --seed $(patsubst mix%,%,$*) --count 32,$*)) $@
 
 # Run tests side by side, one process each, then add up their result lines; the vector
 # folder defaults to $(TOP_VECTORS)

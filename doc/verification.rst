@@ -109,12 +109,13 @@ check that no partition has more reads open than its buffer quota.
        the erased threshold, so they climb the ladder to the raw step, beside an erased
        page that is recognized at step 0 and ordinary pages.
    * - ``resetsoft``
-     - A timing run, then a reset between the center and low transfers of a soft sense,
-       in the middle of a plane transfer, in a soft decode and in the BCH pass that
-       follows it. An APB write lands in the first cycle after each reset, and a full
-       run follows with every result checked.
+     - A reset between the center and low transfers of a soft sense, in the middle of
+       a plane transfer, in a soft decode and in the BCH pass that follows it. An APB
+       write lands in the first cycle after each reset, and a full run follows with
+       every result checked. The first full run also times each read to its first
+       sector write, which places the last two resets.
    * - ``stallsoft``
-     - AXI writes stalled for 60,000 cycles while partition 0 fills its contexts and
+     - AXI writes stalled for 40,000 cycles while partition 0 fills its contexts and
        partition 6 climbs to the soft step. Partition 6 must sense and decode during
        the stall, no record may be written, and every completion must arrive in order
        afterwards.

@@ -103,4 +103,5 @@ scheduling, the wrappers, the testbench models and the design review.
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Coverage, synthesis timing and layout | not run yet |
 | CI duration | `bash .ci/run` took 38 minutes on an 8-core machine (205 CPU-minutes), against an aim of ten. Most of it is the C++ compile of each unit testbench, once for the tests and once for every mutant. On a 2-core machine expect well over an hour |
+| Invariants of the corner tests at the ports | `test-top` tests `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and on `make match-top`, which judges `mix1` but only for requested pairs. The port rule for reset and the resume after quiesce are proposed rules in the interface specification, not yet confirmed for the design |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

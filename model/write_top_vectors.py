@@ -3,7 +3,7 @@
 
 import argparse
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import numpy as np
@@ -680,13 +680,13 @@ def mixed_traffic(seed, count=32):
             d.erased = True
         descriptors.append(d)
     per_partition = [sum(d.partition == p for d in descriptors) for p in range(6)]
-    accepted = Partition(**{**partitions[1].__dict__})
+    accepted = replace(partitions[1])
     accepted.settings = standard_settings(retry_count=7, hard_limit=6, soft_limit=24,
                                           retry_offset=late_retries(7))
     accepted.lut = [mixed_lut(rng, step == ladder.STEP_SOFT) for step in range(10)]
     accepted.weight = 15 - partitions[1].weight + 1
     accepted.mask = 0xF ^ partitions[1].mask or 0x1
-    refused = Partition(**{**partitions[2].__dict__})
+    refused = replace(partitions[2])
     refused.settings = standard_settings(hard_limit=3)
     refused.reserve = refused.quota + 1
     changes = [Change(1, per_partition[1] // 3, False, accepted),
@@ -731,7 +731,8 @@ def bfm_reads(code, out, seed):
 def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
-                        "nine, erasedretry, softreset, mix, throughput8, throughput1, isolation, bfm or bch-search")
+                        "nine, erasedretry, softreset, mix, throughput8, throughput1, isolation, "
+                        "bfm or bch-search")
     parser.add_argument("output", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=64)

@@ -38,7 +38,7 @@
   else begin
     port_reset_faults++;
     if (port_reset_faults <= 5)
-      $display("[%0t] port active in reset: aw %b w %b ar %b b %b r %b req %b data %b pready %b irq %b",
+      $display("[%0t] active in reset: aw %b w %b ar %b b %b r %b req %b data %b pready %b irq %b",
                $time, axi_awvalid, axi_wvalid, axi_arvalid, axi_bready, axi_rready, chan_req_valid,
                chan_data_ready, apb_pready, irq);
   end
@@ -169,7 +169,7 @@
     foreach (first_write[i]) begin
       if (!read_end.exists(i)) continue;
       write_gap[i] = first_write[i] - read_end[i];
-      $display("%s: descriptor %0d (step %0d, %0d iterations) writes %0d cycles after its last read",
+      $display("%s: descriptor %0d (step %0d, %0d iterations) writes %0d cycles after its read",
                test_name, i, descriptors[i].step, descriptors[i].iterations, write_gap[i]);
     end
   endtask
@@ -196,7 +196,8 @@
           if (at == 0 && i >= 0 && write_gap.exists(i) && descriptors[i].step == SoftStep
               && descriptors[i].status == int'(StatusOk)) begin
             if (phase == "decode")
-              at = cycle + longint'(LoadCycles + descriptors[i].iterations * CyclesPerIteration / 2);
+              at = cycle + longint'(LoadCycles + descriptors[i].iterations * CyclesPerIteration
+                                    / 2);
             else at = cycle + write_gap[i] - longint'(BchMargin);
             $display("%s: descriptor %0d read, reset in %0d cycles", test_name, i, at - cycle);
           end
@@ -300,8 +301,9 @@
     int p = change.partition;
     logic [31:0] value;
     bit done;
+    string outcome = change.refused ? "refusal" : "acceptance";
     $display("[%0t] %s: partition %0d applies settings after %0d descriptors (%s expected)",
-             $time, test_name, p, change.after, change.refused ? "refusal" : "acceptance");
+             $time, test_name, p, change.after, outcome);
     for (int w = 4; w < NumPartitionWords; w++)
       write_reg(part_reg(p, PartitionOffsets[w]), change.words[w]);
     write_reg(part_reg(p, RegPartControl), 32'h3);

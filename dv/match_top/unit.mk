@@ -1,7 +1,7 @@
 # Matching quality at the top level
 
 MATCH_TOP_BUILD := $(BUILD)/match_top
-MATCH_TOP_TESTS := throughput8 random1
+MATCH_TOP_TESTS := throughput8 random1 mix1
 
 .PHONY: build-match-top match-top
 
@@ -10,8 +10,8 @@ build-match-top: $(MATCH_TOP_BUILD)/obj/tb_pgh_top
 # Build the top testbench with the monitor bound to the matcher core
 # This file is read before dv/top/unit.mk, so its variables are used in recipes only.
 $(MATCH_TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) \
-  rtl/pgh_assert.svh $(wildcard dv/top/*.sv) dv/top/tb_waivers.vlt syn/verilator_waivers.vlt \
-  dv/match_top/pgh_match_monitor.sv
+  rtl/pgh_assert.svh $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt \
+  syn/verilator_waivers.vlt dv/match_top/pgh_match_monitor.sv
 	$(call VERILATE,$(MATCH_TOP_BUILD)/obj,tb_pgh_top,$(TOP_FLAGS) syn/verilator_waivers.vlt \
 	  dv/top/tb_waivers.vlt -f rtl/pgh_top.f $(TOP_MODELS) dv/top/tb_pgh_top.sv \
 	  dv/match_top/pgh_match_monitor.sv)
@@ -35,6 +35,9 @@ match-top: build-match-top
 	    echo "$$test: $$monitors matcher monitors, expected 1"; failed=$$((failed + 1)); fi; \
 	done; \
 	$(PYTHON) model/judge_top_matching.py \
+	  $(foreach test,$(MATCH_TOP_TESTS),$(test)=$(MATCH_TOP_BUILD)/runs/$(test).slots) \
+	  || failed=$$((failed + 1)); \
+	$(PYTHON) dv/match_top/count_wraps.py \
 	  $(foreach test,$(MATCH_TOP_TESTS),$(test)=$(MATCH_TOP_BUILD)/runs/$(test).slots) \
 	  || failed=$$((failed + 1)); \
 	if [ $$failed -ne 0 ]; then echo "match-top: $$failed steps failed"; fi; \

@@ -7,6 +7,11 @@ TOP_MODELS := dv/top/pgh_die_pkg.sv dv/top/pgh_vector_pkg.sv dv/top/pgh_apb_mast
   dv/top/pgh_axi_memory.sv dv/top/pgh_nand_channel.sv
 TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall ringfull
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
+
+# Ladder, reset and mixed-traffic corner cases
+TOP_CORNER_TESTS := nine erasedretry resetsoft stallsoft mix1 mix2 mix3
+TOP_TESTS += $(TOP_CORNER_TESTS)
+TOP_SCENARIOS += nine erasedretry softreset mix1 mix2 mix3
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
 .PHONY: build-top test-top test-top-models throughput
@@ -30,15 +35,16 @@ test-top-models: $(TOP_BUILD)/models/obj/tb_pgh_bfm $(TOP_BUILD)/models/bfm.txt
 build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
 $(TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) rtl/pgh_assert.svh \
-  $(TOP_MODELS) dv/top/tb_pgh_top.sv $(wildcard dv/top/tb_top_*.svh) dv/top/tb_waivers.vlt \
+  $(TOP_MODELS) dv/top/tb_pgh_top.sv $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt \
   syn/verilator_waivers.vlt
 	$(call VERILATE,$(TOP_BUILD)/obj,tb_pgh_top,$(TOP_FLAGS) syn/verilator_waivers.vlt dv/top/tb_waivers.vlt \
 	  -f rtl/pgh_top.f $(TOP_MODELS) dv/top/tb_pgh_top.sv)
 
 # Write the vectors of every scenario
-$(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
+$(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex \
+  dv/tests/cases/bch_nine.txt
 	@mkdir -p $(TOP_VECTORS)
-	$(PYTHON) model/write_top_vectors.py $(if $(filter random%,$*),random --seed $(patsubst random%,%,$*) --count $(if $(filter random1,$*),64,32),$*) $@
+	$(PYTHON) model/write_top_vectors.py $(if $(filter random%,$*),random --seed $(patsubst random%,%,$*) --count $(if $(filter random1,$*),64,32),$(if $(filter mix%,$*),mix --seed $(patsubst mix%,%,$*) --count 32,$*)) $@
 
 # Run tests side by side, one process each, then add up their result lines; the vector
 # folder defaults to $(TOP_VECTORS)

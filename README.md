@@ -140,4 +140,5 @@ review.
 | Two-port macros | the macros have no collision handling, so each two-port array holds its writes for one cycle, which costs two words of flip-flops per array (about 15,000 flip-flops per engine) |
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes phases 1 and 2 (304.00 cycles per iteration, bit-exact) and fails 4 checks of phase 3, because the testbench flips stored bits through `u_array.words_q`, which the macro build does not use |
 | CI duration | `bash .ci/run` took 38 minutes on an 8-core machine (205 CPU-minutes), against an aim of ten. Most of it is the C++ compile of each unit testbench, once for the tests and once for every mutant. On a 2-core machine expect well over an hour |
+| Invariants of the corner tests at the ports | `test-top` tests `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and on `make match-top`, which judges `mix1` but only for requested pairs. The port rule for reset and the resume after quiesce are proposed rules in the interface specification, not yet confirmed for the design |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -83,6 +83,83 @@ Unit tests
        round-robin issue on a shared channel, patrol contexts, the scrubber racing a
        queue append, reset in mid-traffic.
 
+Upset campaign
+--------------
+
+The upset campaign runs in the top-level testbench while every channel streams and
+every engine decodes. Scenario ``upset<seed>`` of ``model/write_top_vectors.py`` gives
+eight partitions of ordinary pages at the operating point, with every eighth
+descriptor on a worn or damaged die so that the ladder retries and soft-senses. Every
+record and sector is checked against the model as it retires, so a trial that
+corrupts data fails there.
+
+At build time ``dv/top/list_upset_targets.py`` elaborates ``pgh_top`` with
+``verilator --json-only`` and lists every ``pgh_tmr_reg`` (with the module that holds
+it) and every RAM array. The testbench reads that list and changes stored bits by
+hierarchical name through VPI (``dv/top/tb_upset_dpi.cpp``). Only ``copy_q`` of
+``pgh_tmr_copy`` and ``words_q`` of the two array modules are made public, in
+``dv/top/tb_upset_public.vlt``. The product itself has no injection switch. A flip is
+made at a falling clock edge, so it is seen by the next rising edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Trial
+     - What must hold
+   * - Flip of one copy
+     - One bit of one copy of a register drawn at random from the full list, with the
+       copy index taken in turn. The three copies agree after the next rising edge,
+       ``TMR_COUNT`` reads 1, ``IRQ_STATUS[19]`` is set and both ECC counts stay at 0.
+       Every third trial first waits up to 64 cycles for the register to change, so
+       that many flips meet a transition. A flip is counted as a transition when the
+       voted value changes on the edge after it, and at least 10% of the flips must be.
+   * - Flip after reset
+     - One copy of a random register is flipped in the first cycle after the
+       synchronized reset ends (the cycle after the second rising edge that follows
+       ``rst_ni``), with the same checks once the block is brought up.
+   * - Single-bit errors
+     - Every RAM array in turn gets one random flipped bit in every word, with
+       ``CONTROL.scrub`` set. ``ECC_CORRECTED`` must count within 60,000 cycles,
+       ``ECC_UNCORRECTABLE`` and ``TMR_COUNT`` stay at 0, and the data is checked by
+       the records and sectors. Words that no access has met at the end of the
+       trial are restored, so that each trial counts its own errors.
+   * - Double-bit errors
+     - One array of each RAM kind (instances that differ only by index form a kind)
+       gets two flipped bits in the first segment of every word. ``ECC_UNCORRECTABLE``
+       must count, ``IRQ_STATUS[18]`` and ``irq_o`` must be set, every descriptor must
+       still complete, and each record either equals the model or carries status
+       memory error with zero counts and no sector written. After the code table,
+       ``STATUS.table_fault`` must be set and ``table_loaded`` clear, and the table is
+       loaded again.
+
+Each trial reads the counters before its flip and expects them at zero, so an event
+that no flip caused also fails. The trials of one run follow each other beside the
+traffic, and each must start before the last descriptor completes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Runs
+   * - ``test-upset``
+     - Seeds 1 and 2 side by side, 480 descriptors and 100 register flips each, plus
+       the flip after reset, every RAM array with single-bit errors and every RAM kind
+       with double-bit errors. Part of ``make test``.
+   * - ``upset-full``
+     - Seeds 3 to 10, 960 descriptors and 250 register flips each. Not part of
+       ``make test``.
+
+Note the following limits. The counters are the single ``TMR_COUNT``,
+``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` registers of the global window, so a
+trial can check that its own kind of counter moves and the others stay still, but not
+which unit or RAM counted. The sweep and scrub state of each RAM wrapper has no
+mismatch output, so a flip there cannot be counted. Such a trial is reported as
+``KNOWN`` and does not fail, while its other checks still apply. Double-bit errors in
+the descriptor prefetch RAM are not injected, because the testbench does not yet
+publish the dropped descriptors again.
+
 Mutants
 -------
 

@@ -436,6 +436,35 @@ def throughput(seed, partition_count, per_channel):
                     slack_cycles=400_000)
 
 
+def upset_traffic(seed, count):
+    """Eight partitions on every channel and engine, at the operating point, for upset trials."""
+    rng = np.random.default_rng(seed)
+    kind, _ = operating_class()
+    partitions = even_partitions(8)
+    for p in partitions:
+        p.weight = int(rng.integers(1, 16))
+        p.quota = 4
+        p.reserve = 2
+        p.ring_log2 = 8
+        p.cpl_log2 = 8
+    die_map = {(c, d): kind for c in range(8) for d in range(NUM_DIES)}
+    die_map[(1, 0)] = die.WORN
+    die_map[(5, 1)] = die.DAMAGED
+    used = set()
+    descriptors = []
+    for number in range(count):
+        channel = (number // 8) % 8
+        if number % 16 == 3:
+            address = random_address(rng, used, 1, 0)
+        elif number % 16 == 11:
+            address = random_address(rng, used, 5, 1)
+        else:
+            address = random_address(rng, used, channel, int(rng.integers(1, 8)))
+        descriptors.append(Descriptor(number % 8, *address))
+    return Scenario(f"upset{seed}", seed, partitions, descriptors, die_map,
+                    slack_cycles=2_000_000)
+
+
 def isolation(seed, per_weight, weighted_quotas=False):
     """Partition 0 on dead dies in soft decode, partitions 1 to 7 backlogged with ordinary pages."""
     rng = np.random.default_rng(seed)
@@ -518,7 +547,7 @@ def bfm_reads(code, out, seed):
 def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
-                        "throughput8, throughput1, isolation or bfm")
+                        "throughput8, throughput1, isolation, upset or bfm")
     parser.add_argument("output", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=64)
@@ -541,6 +570,7 @@ def main():
         "ringfull": lambda: full_ring(arguments.seed),
         "throughput8": lambda: throughput(arguments.seed, 8, arguments.per_channel),
         "throughput1": lambda: throughput(arguments.seed, 1, arguments.per_channel),
+        "upset": lambda: upset_traffic(arguments.seed, arguments.count),
         "isolation": lambda: isolation(arguments.seed, arguments.per_weight,
                                        arguments.weighted_quotas),
     }

@@ -487,6 +487,9 @@ module tb_pgh_top;
     bit phase = ((index >> cpl_log2(p)) & 1) == 0;
     int bad_lines = 0;
     int first_bad = -1;
+    bit handled;
+    memory_error_record(p, index, address, handled);
+    if (handled) return;
     for (int w = 0; w < 4; w++) dword[w] = u_memory.read_word(address + address_t'(4 * w));
     check(
         dword[0][15:0] == item.dword1[15:0], $sformatf(
@@ -887,10 +890,14 @@ module tb_pgh_top;
     end
   endtask
 
+  `include "tb_top_upset.svh"
+
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
     bit ok;
     bit finished = 1'b0;
+    int upset_register;
+    int upset_copy;
     int rounds = (kind == "reset" || kind == "quiesce" || kind == "ringfull") ? 2 : 1;
     int percent = 80;
     int gap = 10;
@@ -899,7 +906,7 @@ module tb_pgh_top;
       return;
     end
     case (kind)
-      "smoke", "throughput", "isolation": begin
+      "smoke", "throughput", "isolation", "upset": begin
         percent = 100;
         gap = 0;
       end
@@ -919,7 +926,8 @@ module tb_pgh_top;
       int target = descriptors.size();
       if (round == 0 || kind != "ringfull") begin
         traffic(percent, gap);
-        if (round == 0) reset_all();
+        if (round == 0 && kind == "upset") reset_with_upset(upset_register, upset_copy);
+        else if (round == 0) reset_all();
         prepare_memory();
         bring_up(ok);
         if (!ok) return;
@@ -927,6 +935,11 @@ module tb_pgh_top;
       end
       if (round == 0 && kind == "reset") begin
         interrupt_at(phase);
+        continue;
+      end
+      if (kind == "upset") begin
+        run_upset(upset_register, finished);
+        finish_checks(finished);
         continue;
       end
       if (kind == "stall") stall_writes();
@@ -964,8 +977,11 @@ module tb_pgh_top;
     string names[$];
     string name;
     string phases[4];
+    string targets;
+    bit ok;
     phases = '{"aw", "w", "b", "ar"};
     if (!$value$plusargs("dir=%s", directory)) directory = "build/top/vectors";
+    if (!$value$plusargs("targets=%s", targets)) targets = "build/top/upset_targets.txt";
     if (!$value$plusargs("tests=%s", tests)) tests = "smoke";
     set_default_dies();
 
@@ -993,6 +1009,9 @@ module tb_pgh_top;
         end
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
+      end else if (names[t].substr(0, 4) == "upset") begin
+        load_upset_targets(targets, ok);
+        if (ok) run_test(path, "upset", "");
       end else if (names[t].substr(0, 9) == "throughput") begin
         run_test(path, "throughput", "");
       end else begin

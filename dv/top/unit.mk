@@ -5,6 +5,7 @@ TOP_VECTORS := $(TOP_BUILD)/vectors
 TOP_FLAGS := $(VERILATOR_FLAGS) -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Idv/top
 TOP_MODELS := dv/top/pgh_die_pkg.sv dv/top/pgh_vector_pkg.sv dv/top/pgh_apb_master.sv \
   dv/top/pgh_axi_memory.sv dv/top/pgh_nand_channel.sv
+TOP_UPSET := dv/top/tb_upset_public.vlt dv/top/tb_upset_dpi.cpp
 TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall ringfull
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
@@ -25,10 +26,11 @@ test-top-models:
 build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
 $(TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) rtl/pgh_assert.svh \
-  $(TOP_MODELS) dv/top/tb_pgh_top.sv dv/top/tb_waivers.vlt syn/verilator_waivers.vlt
+  $(TOP_MODELS) $(TOP_UPSET) $(wildcard dv/top/tb_top_*.svh) dv/top/tb_pgh_top.sv \
+  dv/top/tb_waivers.vlt syn/verilator_waivers.vlt
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR) $(TOP_FLAGS) syn/verilator_waivers.vlt dv/top/tb_waivers.vlt -f rtl/pgh_top.f \
-	  $(TOP_MODELS) dv/top/tb_pgh_top.sv --top-module tb_pgh_top --Mdir $(TOP_BUILD)/obj \
+	$(VERILATOR) $(TOP_FLAGS) --vpi syn/verilator_waivers.vlt dv/top/tb_waivers.vlt -f rtl/pgh_top.f \
+	  $(TOP_MODELS) $(TOP_UPSET) dv/top/tb_pgh_top.sv --top-module tb_pgh_top --Mdir $(TOP_BUILD)/obj \
 	  -o tb_pgh_top > $(TOP_BUILD)/build.log 2>&1 || { cat $(TOP_BUILD)/build.log; exit 1; }
 
 # Write the vectors of every scenario
@@ -78,3 +80,36 @@ $(TOP_WEIGHTED)/isolation.txt: model/write_top_vectors.py model/pgh_model/*.py d
 .PHONY: isolation-weighted
 isolation-weighted: build-top $(TOP_WEIGHTED)/isolation.txt
 	$(call TOP_RUN,isolation,$(TOP_WEIGHTED))
+
+# Upset campaign on the TMR registers and RAM arrays listed from the elaborated top
+UPSET_SEEDS := 1 2
+UPSET_FULL_SEEDS := 3 4 5 6 7 8 9 10
+UPSET_TRIALS := 100
+UPSET_FULL_TRIALS := 250
+UPSET_COUNT := 240
+UPSET_FULL_COUNT := 960
+UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
+UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
+
+.PHONY: test-upset upset-full
+
+$(UPSET_TARGETS): dv/top/list_upset_targets.py rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null)
+	@mkdir -p $(TOP_BUILD)
+	$(PYTHON) dv/top/list_upset_targets.py --verilator $(VERILATOR) rtl/pgh_top.f $@
+
+$(TOP_VECTORS)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
+	@mkdir -p $(TOP_VECTORS)
+	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_COUNT) $@
+
+$(UPSET_FULL)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
+	@mkdir -p $(UPSET_FULL)
+	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_FULL_COUNT) $@
+
+test-upset: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,+targets=$(UPSET_TARGETS) +upset_trials=$(UPSET_TRIALS) +upset_shards=2)
+
+# Larger seed count, outside make test
+upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_FULL_SEEDS)),$(UPSET_FULL),+targets=$(UPSET_TARGETS) +upset_trials=$(UPSET_FULL_TRIALS))
+
+UNIT_TESTS += test-upset

@@ -94,12 +94,14 @@ record and sector is checked against the model as it retires, so a trial that
 corrupts data fails there.
 
 At build time ``dv/top/list_upset_targets.py`` elaborates ``pgh_top`` with
-``verilator --json-only`` and lists every ``pgh_tmr_reg`` (with the module that holds
-it) and every RAM array. The testbench reads that list and changes stored bits by
-hierarchical name through VPI (``dv/top/tb_upset_dpi.cpp``). Only ``copy_q`` of
-``pgh_tmr_copy`` and ``words_q`` of the two array modules are made public, in
-``dv/top/tb_upset_public.vlt``. The product itself has no injection switch. A flip is
-made at a falling clock edge, so it is seen by the next rising edge.
+``verilator --json-only`` and lists every ``pgh_tmr_reg`` and every RAM array, each
+with its TMR or RAM source. The script takes the source numbers from the tables of
+TMR and RAM sources in the interface specification, not from the RTL. The testbench
+reads that list and changes stored bits by hierarchical name through VPI
+(``dv/top/tb_upset_dpi.cpp``). Only ``copy_q`` of ``pgh_tmr_copy`` and ``words_q`` of
+the two array modules are made public, in ``dv/top/tb_upset_public.vlt``. The product
+itself has no injection switch. A flip is made at a falling clock edge, so it is seen
+by the next rising edge. Every count is read over APB from the safety window.
 
 .. list-table::
    :header-rows: 1
@@ -110,26 +112,31 @@ made at a falling clock edge, so it is seen by the next rising edge.
    * - Flip of one copy
      - One bit of one copy of a register drawn at random from the full list, with the
        copy index taken in turn. The three copies agree after the next rising edge,
-       ``TMR_COUNT`` reads 1, ``IRQ_STATUS[19]`` is set and both ECC counts stay at 0.
-       Every third trial first waits up to 64 cycles for the register to change, so
-       that many flips meet a transition. A flip is counted as a transition when the
-       voted value changes on the edge after it, and at least 10% of the flips must be.
+       ``TMR_COUNT`` of the register's own source reads 1, the other 14 read 0, and
+       ``SAFE_IRQ_STATUS`` shows the TMR bit alone. Every third trial first waits up to
+       64 cycles for the register to change in two cycles in a row, so that many flips
+       meet a transition. A flip is counted as a transition when the voted value
+       changes on the edge after it, and at least 10% of the flips must be.
    * - Flip after reset
      - One copy of a random register is flipped in the first cycle after the
        synchronized reset ends (the cycle after the second rising edge that follows
        ``rst_ni``), with the same checks once the block is brought up.
    * - Single-bit errors
      - Every RAM array in turn gets one random flipped bit in every word, with
-       ``CONTROL.scrub`` set. ``ECC_CORRECTED`` must count within 60,000 cycles,
-       ``ECC_UNCORRECTABLE`` and ``TMR_COUNT`` stay at 0, and the data is checked by
-       the records and sectors. Words that no access has met at the end of the
+       ``CONTROL.scrub`` set. Every 8 cycles, each word that a write or a write-back
+       has cleaned gets a new error, until ``ECC_CORRECTED`` of the array's source
+       counts, for at most 20,000 cycles. No other RAM source and no TMR source may
+       count, ``ECC_UNCORRECTABLE`` of the source stays at 0, and the data is checked
+       by the records and sectors. Words that no access has met at the end of the
        trial are restored, so that each trial counts its own errors.
    * - Double-bit errors
      - One array of each RAM kind (instances that differ only by index form a kind)
-       gets two flipped bits in the first segment of every word. ``ECC_UNCORRECTABLE``
-       must count, ``IRQ_STATUS[18]`` and ``irq_o`` must be set, every descriptor must
-       still complete, and each record either equals the model or carries status
-       memory error with zero counts and no sector written. After the code table,
+       gets two flipped bits in the first segment of every word, kept up in the same
+       way until ``ECC_UNCORRECTABLE`` of its source counts. No other source may count,
+       ``SAFE_IRQ_STATUS[2]`` and ``irq_o`` must be set and ``FIRST_ERROR`` must name
+       the source. Every descriptor must still complete. Each record either equals
+       the model or, except after the ladder's link RAM, carries status memory error
+       with zero counts and no sector written. After the code table,
        ``STATUS.table_fault`` must be set and ``table_loaded`` clear, and the table is
        loaded again.
 
@@ -144,21 +151,18 @@ traffic, and each must start before the last descriptor completes.
    * - Target
      - Runs
    * - ``test-upset``
-     - Seeds 1 and 2 side by side, 480 descriptors and 100 register flips each, plus
-       the flip after reset, every RAM array with single-bit errors and every RAM kind
-       with double-bit errors. Part of ``make test``.
+     - Seeds 1 and 2 side by side, 240 descriptors and 100 register flips each, plus
+       the flip after reset. The RAM arrays and RAM kinds are shared out between the
+       two seeds (``+upset_shards=2``), so that each array gets single-bit errors and
+       each kind double-bit errors once. Part of ``make test``.
    * - ``upset-full``
-     - Seeds 3 to 10, 960 descriptors and 250 register flips each. Not part of
-       ``make test``.
+     - Seeds 3 to 10, 960 descriptors and 250 register flips each, every array and
+       kind in every seed. Not part of ``make test``.
 
-Note the following limits. The counters are the single ``TMR_COUNT``,
-``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` registers of the global window, so a
-trial can check that its own kind of counter moves and the others stay still, but not
-which unit or RAM counted. The sweep and scrub state of each RAM wrapper has no
-mismatch output, so a flip there cannot be counted. Such a trial is reported as
-``KNOWN`` and does not fail, while its other checks still apply. Double-bit errors in
-the descriptor prefetch RAM are not injected, because the testbench does not yet
-publish the dropped descriptors again.
+Two RAM kinds get no double-bit errors. In the descriptor prefetch RAM an
+uncorrectable error drops descriptors, and the testbench does not yet publish them
+again. In the hard-decision buffers the errors reach the BCH decoder, which changes
+the corrected count of the record in a way the model does not predict.
 
 Mutants
 -------

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""List the TMR registers and RAM arrays of the elaborated top level."""
+# Upset targets of the top level
 
 import argparse
 import json
@@ -13,6 +13,51 @@ TMR_MODULE = "pgh_tmr_reg"
 COPY_MODULE = "pgh_tmr_copy"
 ARRAY_MODULES = ("pgh_ram_array_1p", "pgh_ram_array_1r1w")
 SCOPE_TYPES = ("BEGIN", "GENBLOCK")
+
+# TMR sources by unit instance, from the safety chapter of the interface specification
+TMR_SOURCES = [
+    (r"u_regs", 0),
+    (r"u_ladder", 1),
+    (r"u_chan", 2),
+    (r"u_llr", 3),
+    (r"u_match", 4),
+    (r"g_engine\[(\d)\]", 5),
+    (r"u_bch_arb", 9),
+    (r"g_bch\[(\d)\]", 10),
+    (r"u_cpl", 12),
+    (r"u_scrub", 13),
+    (r"u_safe", 14),
+]
+
+# RAM sources by wrapper, the first index picks the source and later ones the bank
+RAM_SOURCES = [
+    (r"u_regs\.u_fetch\.u_ram", 0, 1),
+    (r"u_ladder\.u_descriptor_ram", 1, 1),
+    (r"u_ladder\.u_queues\.u_link_ram", 2, 1),
+    (r"u_chan\.g_port\[(\d+)\]\.u_port\.u_merge", 3, 1),
+    (r"u_llr\.g_buffer\[(\d+)\]\.g_plane\[\d+\]\.u_ram", 11, 1),
+    (r"g_engine\[(\d)\]\.u_ldpc\.u_input\..*", 27, 7),
+    (r"g_engine\[(\d)\]\.u_ldpc\.u_issue\.u_table", 28, 7),
+    (r"g_engine\[(\d)\]\.u_ldpc\.u_app\..*", 29, 7),
+    (r"g_engine\[(\d)\]\.u_ldpc\.u_check\.u_summary", 30, 7),
+    (r"g_engine\[(\d)\]\.u_ldpc\.u_check\.u_sign", 31, 7),
+    (r"g_engine\[(\d)\]\.u_ldpc\.u_queue\.u_ram", 32, 7),
+    (r"g_engine\[(\d)\]\.u_ldpc\.u_hard\..*", 33, 7),
+    (r"g_bch\[(\d)\]\.u_bch\.u_buffer", 55, 1),
+    (r"u_cpl\.u_open_ram", 57, 1),
+    (r"u_cpl\.u_finish_ram", 58, 1),
+]
+
+
+def source_of(table, local):
+    for entry in table:
+        pattern, base = entry[0], entry[1]
+        step = entry[2] if len(entry) > 2 else 1
+        match = re.match(pattern + r"(\.|$)", local)
+        if match:
+            index = int(match.group(1)) if match.groups()[:-1] and match.group(1) else 0
+            return base + step * index
+    return -1
 
 
 def cells_of(node, prefix, found):
@@ -51,7 +96,8 @@ def instances(tree, top, root):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="List the TMR registers and RAM arrays of the elaborated top level.")
     parser.add_argument("file_list")
     parser.add_argument("output")
     parser.add_argument("--top", default="pgh_top")
@@ -87,11 +133,19 @@ def main():
         sys.exit("no TMR register or RAM array found")
 
     # Write one line per target, RAMs with the kind they share with their siblings
-    lines = [f"tmr {path} {owner}" for path, owner in registers]
-    for path, module in arrays:
-        wrapper = path.rsplit(".", 1)[0]
-        kind = re.sub(r"\[\d+\]", "", wrapper.split(".", 2)[2])
-        lines.append(f"ram {path}.words_q {kind} {module.rsplit('_', 1)[1]}")
+    lines = []
+    for path, owner in registers:
+        source = source_of(TMR_SOURCES, path.split(".", 2)[2])
+        if source < 0:
+            sys.exit(f"{path} belongs to no TMR source")
+        lines.append(f"tmr {path} {owner} {source}")
+    for path, _ in arrays:
+        local = path.rsplit(".", 1)[0].split(".", 2)[2]
+        source = source_of(RAM_SOURCES, local)
+        if source < 0:
+            sys.exit(f"{path} belongs to no RAM source")
+        kind = re.sub(r"\[\d+\]", "", local)
+        lines.append(f"ram {path}.words_q {kind} {source}")
     Path(arguments.output).write_text("\n".join(lines) + "\n")
     print(f"{len(registers)} TMR registers and {len(arrays)} RAM arrays in {arguments.top}, "
           f"listed in {arguments.output}")

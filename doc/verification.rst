@@ -142,7 +142,9 @@ by the next rising edge. Every count is read over APB from the safety window.
 
 Each trial reads the counters before its flip and expects them at zero, so an event
 that no flip caused also fails. The trials of one run follow each other beside the
-traffic, and each must start before the last descriptor completes.
+traffic, and each must start before the last descriptor completes. The seed of a run
+chooses its vectors and, through ``+verilator+seed``, the registers, copies, bits and
+arrays that the testbench draws.
 
 .. list-table::
    :header-rows: 1

@@ -39,11 +39,11 @@ $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/c
 	$(PYTHON) model/write_top_vectors.py $(if $(filter random%,$*),random --seed $(patsubst random%,%,$*) --count $(if $(filter random1,$*),64,32),$*) $@
 
 # Run tests side by side, one process each, then add up their result lines; the vector
-# folder defaults to $(TOP_VECTORS)
+# folder defaults to $(TOP_VECTORS), and further plusargs may name $$test
 define TOP_RUN
 	@mkdir -p $(TOP_BUILD)/runs
 	@for test in $(1); do \
-	  { $(TOP_BUILD)/obj/tb_pgh_top +dir=$(or $(2),$(TOP_VECTORS)) +tests=$$test 2>&1 \
+	  { $(TOP_BUILD)/obj/tb_pgh_top +dir=$(or $(2),$(TOP_VECTORS)) +tests=$$test $(3) 2>&1 \
 	    | tee $(TOP_BUILD)/runs/$$test.log | sed "s/^/[$$test] /"; } & \
 	done; wait
 	@passed=0; failed=0; \
@@ -89,6 +89,7 @@ UPSET_FULL_TRIALS := 250
 UPSET_COUNT := 240
 UPSET_FULL_COUNT := 960
 UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
+UPSET_ARGS := +targets=$(UPSET_TARGETS) +verilator+seed+$${test\#upset}
 UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
 
 .PHONY: test-upset upset-full
@@ -106,10 +107,10 @@ $(UPSET_FULL)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tes
 	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_FULL_COUNT) $@
 
 test-upset: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
-	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,+targets=$(UPSET_TARGETS) +upset_trials=$(UPSET_TRIALS) +upset_shards=2)
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +upset_trials=$(UPSET_TRIALS) +upset_shards=2)
 
 # Larger seed count, outside make test
 upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
-	$(call TOP_RUN,$(addprefix upset,$(UPSET_FULL_SEEDS)),$(UPSET_FULL),+targets=$(UPSET_TARGETS) +upset_trials=$(UPSET_FULL_TRIALS))
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_FULL_SEEDS)),$(UPSET_FULL),$(UPSET_ARGS) +upset_trials=$(UPSET_FULL_TRIALS))
 
 UNIT_TESTS += test-upset

@@ -88,8 +88,9 @@ Upset campaign
 
 The upset campaign runs in the top-level testbench while every channel streams and
 every engine decodes. Scenario ``upset<seed>`` of ``model/write_top_vectors.py`` gives
-eight partitions of ordinary pages at the operating point, with every eighth
-descriptor on a worn or damaged die so that the ladder retries and soft-senses. Every
+eight partitions of ordinary pages at the operating point. Every fourth descriptor
+reads a damaged die and every sixteenth a worn one, on every channel, so that the
+ladder retries and soft-senses everywhere. Every
 record and sector is checked against the model as it retires, so a trial that
 corrupts data fails there.
 
@@ -125,7 +126,7 @@ by the next rising edge. Every count is read over APB from the safety window.
      - Every RAM array in turn gets one random flipped bit in every word, with
        ``CONTROL.scrub`` set. Every 8 cycles, each word that a write or a write-back
        has cleaned gets a new error, until ``ECC_CORRECTED`` of the array's source
-       counts, for at most 20,000 cycles. No other RAM source and no TMR source may
+       counts, for at most 6,000 cycles (``+upset_window``). No other RAM source and no TMR source may
        count, ``ECC_UNCORRECTABLE`` of the source stays at 0, and the data is checked
        by the records and sectors. Words that no access has met at the end of the
        trial are restored, so that each trial counts its own errors.

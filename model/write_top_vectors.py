@@ -437,7 +437,7 @@ def throughput(seed, partition_count, per_channel):
 
 
 def upset_traffic(seed, count):
-    """Eight partitions on every channel and engine, at the operating point, for upset trials."""
+    """Eight partitions on every channel and engine, with soft reads on every channel."""
     rng = np.random.default_rng(seed)
     kind, _ = operating_class()
     partitions = even_partitions(8)
@@ -448,18 +448,19 @@ def upset_traffic(seed, count):
         p.ring_log2 = 8
         p.cpl_log2 = 8
     die_map = {(c, d): kind for c in range(8) for d in range(NUM_DIES)}
-    die_map[(1, 0)] = die.WORN
-    die_map[(5, 1)] = die.DAMAGED
+    for c in range(8):
+        die_map[(c, 0)] = die.WORN
+        die_map[(c, 1)] = die.DAMAGED
     used = set()
     descriptors = []
     for number in range(count):
         channel = (number // 8) % 8
         if number % 16 == 3:
-            address = random_address(rng, used, 1, 0)
-        elif number % 16 == 11:
-            address = random_address(rng, used, 5, 1)
+            address = random_address(rng, used, channel, 0)
+        elif number % 4 == 1:
+            address = random_address(rng, used, (channel + number // 4) % 8, 1)
         else:
-            address = random_address(rng, used, channel, int(rng.integers(1, 8)))
+            address = random_address(rng, used, channel, int(rng.integers(2, 8)))
         descriptors.append(Descriptor(number % 8, *address))
     return Scenario(f"upset{seed}", seed, partitions, descriptors, die_map,
                     slack_cycles=2_000_000)

@@ -89,7 +89,8 @@ UPSET_FULL_TRIALS := 250
 UPSET_COUNT := 240
 UPSET_FULL_COUNT := 960
 UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
-UPSET_ARGS := +targets=$(UPSET_TARGETS) +verilator+seed+$${test\#upset}
+UPSET_WINDOW := 6000
+UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +verilator+seed+$${test\#upset}
 UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
 
 .PHONY: test-upset upset-full

@@ -157,10 +157,40 @@ arrays that the testbench draws.
      - Seeds 1 and 2 side by side, 240 descriptors and 100 register flips each, plus
        the flip after reset. The RAM arrays and RAM kinds are shared out between the
        two seeds (``+upset_shards=2``), so that each array gets single-bit errors and
-       each kind double-bit errors once. Part of ``make test``.
+       each kind double-bit errors once. Not yet part of ``make test``, see below.
    * - ``upset-full``
      - Seeds 3 to 10, 960 descriptors and 250 register flips each, every array and
        kind in every seed. Not part of ``make test``.
+
+The last ``make test-upset`` gave the results below, in 11.8 CPU-minutes for both
+seeds together with writing their vectors, against a budget of 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Check
+     - Result
+   * - Register flips (200, and 2 after reset), own source counts 1 and no other
+     - every one passed, 29 met a transition, copies a, b and c flipped 68, 66 and
+       66 times
+   * - Single-bit errors counted with data unchanged
+     - 66 of 103 arrays. The others were not read within 6,000 cycles: the merge
+       planes of the channel ports, several codeword buffer planes and some
+       hard-decision banks
+   * - Double-bit errors
+     - counted, interrupt and first error correct for the ladder's descriptor and
+       link RAMs, the APP memory, check summaries, edge signs, edge queue and code
+       table (table fault and reload included). Not read within the window for a BCH
+       sector buffer, an engine input bank and the completion finish RAM
+   * - Records and sectors against the model
+     - every record equal, or memory error where allowed (3 records)
+
+The failures above are arrays that the traffic did not read while their errors were
+held, not counts that the design missed. Note that the errors are put back only every
+8 cycles, so a word that is written and read again within a few cycles (as in the
+merge planes) is never read with an error. Until the trials put errors in every cycle
+and the run is shortened, ``test-upset`` stays out of ``make test``.
 
 Two RAM kinds get no double-bit errors. In the descriptor prefetch RAM an
 uncorrectable error drops descriptors, and the testbench does not yet publish them

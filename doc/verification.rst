@@ -186,10 +186,10 @@ seeds together with writing their vectors, against a budget of 5.
    * - Records and sectors against the model
      - every record equal, or memory error where allowed (3 records)
 
-The failures above are arrays that the traffic did not read while their errors were
-held, not counts that the design missed. Note that the errors are put back only every
-8 cycles, so a word that is written and read again within a few cycles (as in the
-merge planes) is never read with an error. Until the trials put errors in every cycle
+The single-bit failures are arrays that the traffic did not read while their errors
+were held. Note that the errors are put back only every 8 cycles, so a word that is
+written and read again within a few cycles is never read with an error. The three
+double-bit cases have not been analysed yet, and they are listed as open. Until the trials put errors in every cycle
 and the run is shortened, ``test-upset`` stays out of ``make test``.
 
 Two RAM kinds get no double-bit errors. In the descriptor prefetch RAM an

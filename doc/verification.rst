@@ -124,9 +124,10 @@ by the next rising edge. Every count is read over APB from the safety window.
        ``rst_ni``), with the same checks once the block is brought up.
    * - Single-bit errors
      - Every RAM array in turn gets one random flipped bit in every word, with
-       ``CONTROL.scrub`` set. Every 8 cycles, each word that a write or a write-back
+       ``CONTROL.scrub`` set. In every cycle, each word that a write or a write-back
        has cleaned gets a new error, until ``ECC_CORRECTED`` of the array's source
-       counts, for at most 6,000 cycles (``+upset_window``). No other RAM source and no TMR source may
+       counts, for at most 6,000 cycles (``+upset_window``). The count is read every
+       8 cycles (``+upset_poll``). No other RAM source and no TMR source may
        count, ``ECC_UNCORRECTABLE`` of the source stays at 0, and the data is checked
        by the records and sectors. Words that no access has met at the end of the
        trial are restored, so that each trial counts its own errors.
@@ -162,8 +163,8 @@ arrays that the testbench draws.
      - Seeds 3 to 10, 960 descriptors and 250 register flips each, every array and
        kind in every seed. Not part of ``make test``.
 
-The last ``make test-upset`` gave the results below, in 11.8 CPU-minutes for both
-seeds together with writing their vectors, against a budget of 5.
+The last ``make test-upset`` gave the results below, in 10.7 CPU-minutes for both
+seeds, against a budget of 5.
 
 .. list-table::
    :header-rows: 1
@@ -175,22 +176,22 @@ seeds together with writing their vectors, against a budget of 5.
      - every one passed, 29 met a transition, copies a, b and c flipped 68, 66 and
        66 times
    * - Single-bit errors counted with data unchanged
-     - 66 of 103 arrays. The others were not read within 6,000 cycles: the merge
+     - 67 of 103 arrays. The others were not read within 6,000 cycles: the merge
        planes of the channel ports, several codeword buffer planes and some
        hard-decision banks
    * - Double-bit errors
      - counted, interrupt and first error correct for the ladder's descriptor and
-       link RAMs, the APP memory, check summaries, edge signs, edge queue and code
-       table (table fault and reload included). Not read within the window for a BCH
-       sector buffer, an engine input bank and the completion finish RAM
+       link RAMs, the engine input, APP memory, check summaries, edge signs, edge
+       queue and code table (table fault and reload included). Nothing counted
+       within the window for the sector buffer of BCH decoder 1 and the completion
+       finish RAM
    * - Records and sectors against the model
-     - every record equal, or memory error where allowed (3 records)
+     - every record equal, or memory error where allowed (4 records)
 
-The single-bit failures are arrays that the traffic did not read while their errors
-were held. Note that the errors are put back only every 8 cycles, so a word that is
-written and read again within a few cycles is never read with an error. The three
-double-bit cases have not been analysed yet, and they are listed as open. Until the trials put errors in every cycle
-and the run is shortened, ``test-upset`` stays out of ``make test``.
+The single-bit failures are arrays that the traffic did not touch while their errors
+were held, because no error was ever overwritten or counted there. The two double-bit
+cases have not been analysed yet, and they are listed as open. Until the traffic reaches every array and
+the run is shortened, ``test-upset`` stays out of ``make test``.
 
 Two RAM kinds get no double-bit errors. In the descriptor prefetch RAM an
 uncorrectable error drops descriptors, and the testbench does not yet publish them

@@ -90,7 +90,8 @@ UPSET_COUNT := 240
 UPSET_FULL_COUNT := 960
 UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
 UPSET_WINDOW := 6000
-UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +verilator+seed+$${test\#upset}
+UPSET_POLL := 8
+UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +upset_poll=$(UPSET_POLL) +verilator+seed+$${test\#upset}
 UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
 
 .PHONY: test-upset upset-full
@@ -114,5 +115,5 @@ test-upset: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTO
 upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
 	$(call TOP_RUN,$(addprefix upset,$(UPSET_FULL_SEEDS)),$(UPSET_FULL),$(UPSET_ARGS) +upset_trials=$(UPSET_FULL_TRIALS))
 
-# Kept out of make test until every array is read within its window and the run fits
-# the CI budget
+# Kept out of make test until the traffic reads every array within its window and the
+# run fits the CI budget

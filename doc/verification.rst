@@ -188,10 +188,12 @@ seeds, against a budget of 5.
    * - Records and sectors against the model
      - every record equal, or memory error where allowed (4 records)
 
-The single-bit failures are arrays that the traffic did not touch while their errors
-were held, because no error was ever overwritten or counted there. The two double-bit
-cases have not been analysed yet, and they are listed as open. Until the traffic reaches every array and
-the run is shortened, ``test-upset`` stays out of ``make test``.
+In 33 of the 36 single-bit failures the traffic did not touch the array while its
+errors were held, because no error was overwritten or counted there. In the other
+three (hard-decision banks of engines 1 and 2) the errors were overwritten thousands
+of times and never counted. These three and the two double-bit cases have not been
+analysed yet, and they are listed as open. Until the traffic reaches every array and
+the open cases are settled, ``test-upset`` stays out of ``make test``.
 
 Two RAM kinds get no double-bit errors. In the descriptor prefetch RAM an
 uncorrectable error drops descriptors, and the testbench does not yet publish them

@@ -136,6 +136,123 @@ check that no partition has more reads open than its buffer quota.
        after a third of its descriptors (accepted), partition 2 applies a reserve above
        its quota under traffic (refused), and the block is quiesced and resumed halfway.
 
+Upset campaign
+--------------
+
+The upset campaign runs in the top-level testbench while every channel streams and
+every engine decodes. Scenario ``upset<seed>`` of ``model/write_top_vectors.py`` gives
+eight partitions of ordinary pages at the operating point. Every fourth descriptor
+reads a damaged die and every sixteenth a worn one, on every channel, so that the
+ladder retries and soft-senses everywhere. Every
+record and sector is checked against the model as it retires, so a trial that
+corrupts data fails there.
+
+At build time ``dv/top/list_upset_targets.py`` elaborates ``pgh_top`` with
+``verilator --json-only`` and lists every ``pgh_tmr_reg`` and every RAM array, each
+with its TMR or RAM source. The script takes the source numbers from the tables of
+TMR and RAM sources in the interface specification, not from the RTL. The testbench
+reads that list and changes stored bits by hierarchical name through VPI
+(``dv/top/tb_upset_dpi.cpp``). Only ``copy_q`` of ``pgh_tmr_copy`` and ``words_q`` of
+the two array modules are made public, in ``dv/top/tb_upset_public.vlt``. The product
+itself has no injection switch. A flip is made at a falling clock edge, so it is seen
+by the next rising edge. Every count is read over APB from the safety window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Trial
+     - What must hold
+   * - Flip of one copy
+     - One bit of one copy of a register drawn at random from the full list, with the
+       copy index taken in turn. The three copies agree after the next rising edge,
+       ``TMR_COUNT`` of the register's own source reads 1, the other 14 read 0, and
+       ``SAFE_IRQ_STATUS`` shows the TMR bit alone. Every third trial first waits up to
+       64 cycles for the register to change in two cycles in a row, so that many flips
+       meet a transition. A flip is counted as a transition when the voted value
+       changes on the edge after it, and at least 10% of the flips must be.
+   * - Flip after reset
+     - One copy of a random register is flipped in the first cycle after the
+       synchronized reset ends (the cycle after the second rising edge that follows
+       ``rst_ni``), with the same checks once the block is brought up.
+   * - Single-bit errors
+     - Every RAM array in turn gets one random flipped bit in every word, with
+       ``CONTROL.scrub`` set. In every cycle, each word that a write or a write-back
+       has cleaned gets a new error, until ``ECC_CORRECTED`` of the array's source
+       counts, for at most 6,000 cycles (``+upset_window``). The count is read every
+       8 cycles (``+upset_poll``). No other RAM source and no TMR source may
+       count, ``ECC_UNCORRECTABLE`` of the source stays at 0, and the data is checked
+       by the records and sectors. Words that no access has met at the end of the
+       trial are restored, so that each trial counts its own errors.
+   * - Double-bit errors
+     - One array of each RAM kind (instances that differ only by index form a kind)
+       gets two flipped bits in the first segment of every word, kept up in the same
+       way until ``ECC_UNCORRECTABLE`` of its source counts. No other source may count,
+       ``SAFE_IRQ_STATUS[2]`` and ``irq_o`` must be set and ``FIRST_ERROR`` must name
+       the source. Every descriptor must still complete. Each record either equals
+       the model or, except after the ladder's link RAM, carries status memory error
+       with zero counts and no sector written. After the code table,
+       ``STATUS.table_fault`` must be set and ``table_loaded`` clear, and the table is
+       loaded again.
+
+Each trial reads the counters before its flip and expects them at zero, so an event
+that no flip caused also fails. The trials of one run follow each other beside the
+traffic, and each must start before the last descriptor completes. The seed of a run
+chooses its vectors and, through ``+verilator+seed``, the registers, copies, bits and
+arrays that the testbench draws.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Runs
+   * - ``test-upset``
+     - Seeds 1 and 2 side by side, 240 descriptors and 100 register flips each, plus
+       the flip after reset. The RAM arrays and RAM kinds are shared out between the
+       two seeds (``+upset_shards=2``), so that each array gets single-bit errors and
+       each kind double-bit errors once. Not yet part of ``make test``, see below.
+   * - ``upset-full``
+     - Seeds 3 to 10, 960 descriptors and 250 register flips each, every array and
+       kind in every seed. Not part of ``make test``.
+
+The last ``make test-upset`` gave the results below, in 10.7 CPU-minutes for both
+seeds, against a budget of 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Check
+     - Result
+   * - Register flips (200, and 2 after reset), own source counts 1 and no other
+     - every one passed, 29 met a transition, copies a, b and c flipped 68, 66 and
+       66 times
+   * - Single-bit errors counted with data unchanged
+     - 67 of 103 arrays. The others were not read within 6,000 cycles: the merge
+       planes of the channel ports, several codeword buffer planes and some
+       hard-decision banks
+   * - Double-bit errors
+     - counted, interrupt and first error correct for the ladder's descriptor and
+       link RAMs, the engine input, APP memory, check summaries, edge signs, edge
+       queue and code table (table fault and reload included). Nothing counted
+       within the window for the sector buffer of BCH decoder 1 and the completion
+       finish RAM
+   * - Records and sectors against the model
+     - every record equal, or memory error where allowed (4 records)
+
+In 33 of the 36 single-bit failures the traffic did not touch the array while its
+errors were held, because no error was overwritten or counted there. In the other
+three (hard-decision banks of engines 1 and 2) the errors were overwritten thousands
+of times and never counted. These three and the two double-bit cases have not been
+analysed yet, and they are listed as open. Until the traffic reaches every array and
+the open cases are settled, ``test-upset`` stays out of ``make test``.
+
+Two RAM kinds get no double-bit errors. In the descriptor prefetch RAM an
+uncorrectable error drops descriptors, and the testbench does not yet publish them
+again. In the hard-decision buffers the errors reach the BCH decoder, which changes
+the corrected count of the record in a way the model does not predict.
+
 Mutants
 -------
 

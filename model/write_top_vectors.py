@@ -514,6 +514,36 @@ def throughput(seed, partition_count, per_channel):
                     slack_cycles=400_000)
 
 
+def upset_traffic(seed, count):
+    """Eight partitions on every channel and engine, with soft reads on every channel."""
+    rng = np.random.default_rng(seed)
+    kind, _ = operating_class()
+    partitions = even_partitions(8)
+    for p in partitions:
+        p.weight = int(rng.integers(1, 16))
+        p.quota = 4
+        p.reserve = 2
+        p.ring_log2 = 8
+        p.cpl_log2 = 8
+    die_map = {(c, d): kind for c in range(8) for d in range(NUM_DIES)}
+    for c in range(8):
+        die_map[(c, 0)] = die.WORN
+        die_map[(c, 1)] = die.DAMAGED
+    used = set()
+    descriptors = []
+    for number in range(count):
+        channel = (number // 8) % 8
+        if number % 16 == 3:
+            address = random_address(rng, used, channel, 0)
+        elif number % 4 == 1:
+            address = random_address(rng, used, (channel + number // 4) % 8, 1)
+        else:
+            address = random_address(rng, used, channel, int(rng.integers(2, 8)))
+        descriptors.append(Descriptor(number % 8, *address))
+    return Scenario(f"upset{seed}", seed, partitions, descriptors, die_map,
+                    slack_cycles=2_000_000)
+
+
 def isolation(name, seed):
     """Partition 0 on dead dies in soft decode, partitions 1 to 7 backlogged with ordinary pages."""
     rng = np.random.default_rng(seed)
@@ -765,7 +795,7 @@ def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
                         "nine, erasedretry, softreset, mix, throughput8, throughput1, isolation, "
-                        "isolation_<variant>, bfm or bch-search")
+                        "isolation_<variant>, upset, bfm or bch-search")
     parser.add_argument("output", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=64)
@@ -789,6 +819,7 @@ def main():
         "mix": lambda: mixed_traffic(arguments.seed, arguments.count),
         "throughput8": lambda: throughput(arguments.seed, 8, arguments.per_channel),
         "throughput1": lambda: throughput(arguments.seed, 1, arguments.per_channel),
+        "upset": lambda: upset_traffic(arguments.seed, arguments.count),
     }
     for name in ISOLATION_WINDOWS:
         builders[name] = lambda name=name: isolation(name, arguments.seed)

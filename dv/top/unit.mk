@@ -5,6 +5,7 @@ TOP_VECTORS := $(TOP_BUILD)/vectors
 TOP_FLAGS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Idv/top
 TOP_MODELS := dv/top/pgh_die_pkg.sv dv/top/pgh_vector_pkg.sv dv/top/pgh_apb_master.sv \
   dv/top/pgh_axi_memory.sv dv/top/pgh_nand_channel.sv
+TOP_UPSET := dv/top/tb_upset_public.vlt dv/top/tb_upset_dpi.cpp
 TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall ringfull
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
 
@@ -35,10 +36,10 @@ test-top-models: $(TOP_BUILD)/models/obj/tb_pgh_bfm $(TOP_BUILD)/models/bfm.txt
 build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
 $(TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) rtl/pgh_assert.svh \
-  $(TOP_MODELS) dv/top/tb_pgh_top.sv $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt \
+  $(TOP_MODELS) $(TOP_UPSET) dv/top/tb_pgh_top.sv $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt \
   syn/verilator_waivers.vlt
-	$(call VERILATE,$(TOP_BUILD)/obj,tb_pgh_top,$(TOP_FLAGS) syn/verilator_waivers.vlt dv/top/tb_waivers.vlt \
-	  -f rtl/pgh_top.f $(TOP_MODELS) dv/top/tb_pgh_top.sv)
+	$(call VERILATE,$(TOP_BUILD)/obj,tb_pgh_top,$(TOP_FLAGS) --vpi syn/verilator_waivers.vlt \
+	  dv/top/tb_waivers.vlt -f rtl/pgh_top.f $(TOP_MODELS) $(TOP_UPSET) dv/top/tb_pgh_top.sv)
 
 # Write the vectors of every scenario
 $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex \
@@ -47,11 +48,11 @@ $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/c
 	$(PYTHON) model/write_top_vectors.py $(if $(filter random%,$*),random --seed $(patsubst random%,%,$*) --count $(if $(filter random1,$*),64,32),$(if $(filter mix%,$*),mix --seed $(patsubst mix%,%,$*) --count 32,$*)) $@
 
 # Run tests side by side, one process each, then add up their result lines; the vector
-# folder defaults to $(TOP_VECTORS)
+# folder defaults to $(TOP_VECTORS), and further plusargs may name $$test
 define TOP_RUN
 	@mkdir -p $(TOP_BUILD)/runs
 	@for test in $(1); do \
-	  { $(TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(or $(2),$(TOP_VECTORS)) +tests=$$test 2>&1 \
+	  { $(TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(or $(2),$(TOP_VECTORS)) +tests=$$test $(3) 2>&1 \
 	    | tee $(TOP_BUILD)/runs/$$test.log | sed "s/^/[$$test] /"; } & \
 	done; wait
 	@passed=0; failed=0; \
@@ -91,3 +92,39 @@ isolation-scenarios: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(IS
 isolation-fixed: build-top $(TOP_VECTORS)/isolation_fixed.txt
 	$(call TOP_RUN,$(ISOLATION_FIGURES))
 
+# Upset campaign on the TMR registers and RAM arrays listed from the elaborated top
+UPSET_SEEDS := 1 2
+UPSET_FULL_SEEDS := 3 4 5 6 7 8 9 10
+UPSET_TRIALS := 100
+UPSET_FULL_TRIALS := 250
+UPSET_COUNT := 240
+UPSET_FULL_COUNT := 960
+UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
+UPSET_WINDOW := 6000
+UPSET_POLL := 8
+UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +upset_poll=$(UPSET_POLL) +verilator+seed+$${test\#upset}
+UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
+
+.PHONY: test-upset upset-full
+
+$(UPSET_TARGETS): dv/top/list_upset_targets.py rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null)
+	@mkdir -p $(TOP_BUILD)
+	$(PYTHON) dv/top/list_upset_targets.py --verilator $(VERILATOR) rtl/pgh_top.f $@
+
+$(TOP_VECTORS)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
+	@mkdir -p $(TOP_VECTORS)
+	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_COUNT) $@
+
+$(UPSET_FULL)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
+	@mkdir -p $(UPSET_FULL)
+	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_FULL_COUNT) $@
+
+test-upset: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +upset_trials=$(UPSET_TRIALS) +upset_shards=2)
+
+# Larger seed count, outside make test
+upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_FULL_SEEDS)),$(UPSET_FULL),$(UPSET_ARGS) +upset_trials=$(UPSET_FULL_TRIALS))
+
+# Kept out of make test until the traffic reads every array within its window and the
+# run fits the CI budget

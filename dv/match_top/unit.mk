@@ -11,7 +11,7 @@ build-match-top: $(MATCH_TOP_BUILD)/obj/tb_pgh_top
 # This file is read before dv/top/unit.mk, so its variables are used in recipes only.
 $(MATCH_TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) \
   rtl/pgh_assert.svh $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt \
-  syn/verilator_waivers.vlt dv/match_top/pgh_match_monitor.sv $(TOP_UPSET)
+  syn/verilator_waivers.vlt dv/match_top/pgh_match_monitor.sv dv/top/tb_upset_public.vlt dv/top/tb_upset_dpi.cpp
 	$(call VERILATE,$(MATCH_TOP_BUILD)/obj,tb_pgh_top,$(TOP_FLAGS) --vpi syn/verilator_waivers.vlt \
 	  dv/top/tb_waivers.vlt -f rtl/pgh_top.f $(TOP_MODELS) $(TOP_UPSET) dv/top/tb_pgh_top.sv \
 	  dv/match_top/pgh_match_monitor.sv)

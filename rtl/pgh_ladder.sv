@@ -18,6 +18,17 @@ module pgh_ladder
     output logic              [NumPartitions-1:0] patrol_ready_o,
     input  channel_t          [NumPartitions-1:0] patrol_channel_i,
     input  nand_address_t     [NumPartitions-1:0] patrol_address_i,
+    // patrol budget
+    output cost_t             [NumPartitions-1:0] patrol_cost_o,
+    input  logic              [NumPartitions-1:0] patrol_grant_i,
+    output logic                                  patrol_book_valid_o,
+    output partition_t                            patrol_book_partition_o,
+    output cost_t                                 patrol_book_cost_o,
+    output logic                                  patrol_refund_valid_o,
+    output partition_t                            patrol_refund_partition_o,
+    output cost_t                                 patrol_refund_cost_o,
+    output logic                                  patrol_result_valid_o,
+    output patrol_result_t                        patrol_result_o,
     // buffer reservation and release
     input  logic              [NumPartitions-1:0] can_reserve_i,
     output logic                                  reserve_valid_o,
@@ -81,6 +92,13 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   logic events_busy;
   logic [NumPartitions-1:0] host_in_flight;
   logic [NumPartitions-1:0] patrol_free;
+  logic [NumPartitions-1:0] patrol_waiting;
+  logic booking_valid;
+  partition_t booking_partition;
+  logic booked;
+  logic refund_valid;
+  partition_t refund_partition;
+  step_t refund_step;
 
   logic admission_valid;
   logic admission_ready;
@@ -127,7 +145,34 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_patrol
     assign patrol_free[p] = (entry_q[NumHostContexts+p].state == ContextFree);
     assign in_flight_o[p] = host_in_flight[p] || !patrol_free[p];
+
+    // Price the parked step of each patrol context
+    assign patrol_waiting[p] = (entry_q[NumHostContexts+p].state == ContextParked) &&
+        patrol_grant_i[p];
+    assign patrol_cost_o[p] = max_cost(step_limit(
+        config_i[p].hard_limit, config_i[p].soft_limit, entry_q[NumHostContexts+p].step));
   end
+
+  // Offer one granted patrol step per cycle to the event stage
+  always_comb begin
+    booking_valid = 1'b0;
+    booking_partition = '0;
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      if (!booking_valid && patrol_waiting[p]) begin
+        booking_valid = 1'b1;
+        booking_partition = partition_t'(p);
+      end
+    end
+  end
+
+  assign patrol_book_valid_o = booked;
+  assign patrol_book_partition_o = booking_partition;
+  assign patrol_book_cost_o = patrol_cost_o[booking_partition];
+  assign patrol_refund_valid_o = refund_valid;
+  assign patrol_refund_partition_o = refund_partition;
+  assign patrol_refund_cost_o = max_cost(step_limit(config_i[refund_partition].hard_limit,
+                                                    config_i[refund_partition].soft_limit,
+                                                    refund_step));
 
   pgh_ladder_admit u_admit (
       .clk_i             (clk_i),
@@ -216,6 +261,8 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .admission_valid_i         (admission_valid),
       .admission_ready_o         (admission_ready),
       .admission_i               (admission),
+      .booking_valid_i           (booking_valid),
+      .booking_context_i         (context_t'(NumHostContexts) + context_t'(booking_partition)),
       .append_block_i            (append_block),
       .write_valid_o             (write_valid),
       .write_context_o           (write_context),
@@ -245,6 +292,12 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .refresh_valid_o           (refresh_valid_o),
       .refresh_ready_i           (refresh_ready_i),
       .refresh_o                 (refresh_o),
+      .booked_o                  (booked),
+      .refund_valid_o            (refund_valid),
+      .refund_partition_o        (refund_partition),
+      .refund_step_o             (refund_step),
+      .patrol_result_valid_o     (patrol_result_valid_o),
+      .patrol_result_o           (patrol_result_o),
       .busy_o                    (events_busy),
       .tmr_mismatch_o            (events_mismatch)
   );
@@ -346,6 +399,7 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   `PGH_ASSERT(OneWriterPerContext, !writers_collide)
   `PGH_ASSERT(NoAdmissionBeforeStart, (|descriptor_ready_o || |patrol_ready_o) |-> start)
   `PGH_ASSERT(OneRamReader, !(queue_read && event_read))
+  `PGH_ASSERT(BookOnlyGranted, patrol_book_valid_o |-> patrol_grant_i[patrol_book_partition_o])
   `PGH_ASSERT_KNOWN(ReserveKnown, reserve_valid_o)
   `PGH_ASSERT_KNOWN(FinishKnown, finish_valid_o)
 

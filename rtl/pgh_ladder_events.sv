@@ -27,6 +27,8 @@ module pgh_ladder_events
     input  logic                                  admission_valid_i,
     output logic                                  admission_ready_o,
     input  admission_t                            admission_i,
+    input  logic                                  booking_valid_i,
+    input  context_t                              booking_context_i,
     // context and queue updates
     input  logic                                  append_block_i,
     output logic                                  write_valid_o,
@@ -59,6 +61,13 @@ module pgh_ladder_events
     output logic                                  refresh_valid_o,
     input  logic                                  refresh_ready_i,
     output refresh_request_t                      refresh_o,
+    // patrol accounting
+    output logic                                  booked_o,
+    output logic                                  refund_valid_o,
+    output partition_t                            refund_partition_o,
+    output step_t                                 refund_step_o,
+    output logic                                  patrol_result_valid_o,
+    output patrol_result_t                        patrol_result_o,
     output logic                                  busy_o,
     output logic                                  tmr_mismatch_o
 );
@@ -71,7 +80,8 @@ module pgh_ladder_events
   localparam int unsigned SourceDecode = 3;
   localparam int unsigned SourceBch = SourceDecode + NumEngines;
   localparam int unsigned SourceAdmission = SourceBch + NumBch;
-  localparam int unsigned NumSources = SourceAdmission + 1;
+  localparam int unsigned SourceBooking = SourceAdmission + 1;
+  localparam int unsigned NumSources = SourceBooking + 1;
   localparam int unsigned SourceWidth = $clog2(NumSources);
 
   typedef enum logic [1:0] {
@@ -95,6 +105,7 @@ module pgh_ladder_events
     context_t context_id;
     logic reason_step;
     logic reason_corrected;
+    logic reason_uncorrectable;
   } refresh_pending_t;
 
   flags_t flags_d, flags_q;
@@ -133,6 +144,9 @@ module pgh_ladder_events
   slot_finish_t action_finish;
   logic reason_step;
   logic reason_corrected;
+  logic reason_uncorrectable;
+  logic target_patrol;
+  logic need_park;
 
   // Arbitrate between event sources
   always_comb begin
@@ -143,6 +157,7 @@ module pgh_ladder_events
     request[SourceDecode+:NumEngines] = decode_valid_i;
     request[SourceBch+:NumBch] = bch_valid_i;
     request[SourceAdmission] = admission_valid_i;
+    request[SourceBooking] = booking_valid_i;
   end
 
   pgh_ladder_arbiter #(
@@ -176,7 +191,8 @@ module pgh_ladder_events
     else if (source == SourceWidth'(SourceReadDone)) target = read_done_i.context_id;
     else if (source < SourceWidth'(SourceBch)) target = decode.context_id;
     else if (source < SourceWidth'(SourceAdmission)) target = bch.context_id;
-    else target = admission_i.context_id;
+    else if (source == SourceWidth'(SourceAdmission)) target = admission_i.context_id;
+    else target = booking_context_i;
 
     entry = entry_i[target];
     erased_threshold = config_i[entry.partition].erased_threshold;
@@ -283,6 +299,10 @@ module pgh_ladder_events
           action_finish.status = StatusMemoryError;
         end
       endcase
+    end else if (source == SourceWidth'(SourceBooking)) begin
+      // Queue a parked patrol step once its cost is booked
+      state_ok = (entry.state == ContextParked);
+      need_append = 1'b1;
     end else begin
       // Admit a descriptor or a patrol read
       state_ok = (entry.state == ContextFree);
@@ -299,14 +319,23 @@ module pgh_ladder_events
       end
     end
 
+    // Park a patrol step until the scrub unit has booked its cost. A relinked step keeps
+    // the booking it already holds.
+    target_patrol = (target >= context_t'(NumHostContexts));
+    need_park = need_append && target_patrol && source != SourceWidth'(SourceStranded) &&
+        source != SourceWidth'(SourceBooking);
+    if (need_park) need_append = 1'b0;
+
     if (need_finish) next_entry.state = ContextFinished;
     if (need_append) next_entry.state = ContextQueued;
+    if (need_park) next_entry.state = ContextParked;
 
-    // Post a refresh when a read crosses a threshold
+    // Post a refresh when a read crosses a threshold or fails
     reason_step = finishes_read && (refresh_step != '0) && (action_finish.step >= refresh_step);
     reason_corrected = finishes_read && (refresh_corrected != '0) &&
         (action_finish.ldpc_corrected >= refresh_corrected);
-    need_refresh = reason_step || reason_corrected;
+    reason_uncorrectable = finishes_read && (action_finish.status == StatusUncorrectable);
+    need_refresh = reason_step || reason_corrected || reason_uncorrectable;
     action_finish.refresh = need_refresh;
   end
 
@@ -334,6 +363,20 @@ module pgh_ladder_events
   assign append_valid_o = accept && need_append;
   assign append_queue_o = queue_of(next_entry.channel, next_entry.partition);
   assign append_context_o = target;
+
+  // Report patrol bookings, steps that end without a decode, and patrol outcomes
+  assign booked_o = accept && (source == SourceWidth'(SourceBooking));
+  assign refund_valid_o = accept && target_patrol && entry.state == ContextReading &&
+      need_finish;
+  assign refund_partition_o = entry.partition;
+  assign refund_step_o = entry.step;
+  assign patrol_result_valid_o = accept && target_patrol && need_finish;
+  assign patrol_result_o = '{
+          partition: entry.partition,
+          status: action_finish.status,
+          step: action_finish.step,
+          corrected: action_finish.ldpc_corrected
+      };
 
   assign descriptor_write_o = accept && (source == SourceWidth'(SourceAdmission));
   assign descriptor_write_address_o = target;
@@ -385,6 +428,7 @@ module pgh_ladder_events
       pending_d.context_id = target;
       pending_d.reason_step = reason_step;
       pending_d.reason_corrected = reason_corrected;
+      pending_d.reason_uncorrectable = reason_uncorrectable;
     end
     if (flags_q.refresh_state == RefreshWaiting && !descriptor_busy_i) begin
       flags_d.refresh_state = RefreshReading;
@@ -403,6 +447,7 @@ module pgh_ladder_events
         refresh_d.address = descriptor_data_i;
         refresh_d.reason_step = pending_q.reason_step;
         refresh_d.reason_corrected = pending_q.reason_corrected;
+        refresh_d.reason_uncorrectable = pending_q.reason_uncorrectable;
       end
     end
   end
@@ -460,8 +505,9 @@ module pgh_ladder_events
   // Check every event against its context
   `PGH_ASSERT(EventMatchesContext, accept |-> state_ok)
   logic retry_taken;
-  assign retry_taken = accept && need_append && source != SourceWidth'(SourceStranded) &&
-      source != SourceWidth'(SourceAdmission);
+  assign retry_taken = accept && (need_append || need_park) &&
+      source != SourceWidth'(SourceStranded) && source != SourceWidth'(SourceAdmission) &&
+      source != SourceWidth'(SourceBooking);
   `PGH_ASSERT(RawOnlyAtLastStep, retry_taken |-> (entry.step != StepRaw))
   `PGH_ASSERT(OneOutcome, accept |-> !(need_finish && (need_append || need_ready)))
   `PGH_ASSERT_STABLE(ReadyStable, ready_valid_o, ready_ready_i, ready_o)

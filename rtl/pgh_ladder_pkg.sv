@@ -18,7 +18,8 @@ package pgh_ladder_pkg;
     ContextDecoding = 3'd3,
     ContextChecking = 3'd4,
     ContextFinished = 3'd5,
-    ContextStranded = 3'd6
+    ContextStranded = 3'd6,
+    ContextParked   = 3'd7
   } context_state_e;
 
   // Control state of one context

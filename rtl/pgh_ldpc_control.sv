@@ -241,7 +241,8 @@ module pgh_ldpc_control
   assign usage_o = '{
           partition: state_q.job.partition,
           iteration_limit: state_q.job.raw ? '0 : state_q.job.iteration_limit,
-          cycles: state_q.cycles
+          cycles: state_q.cycles,
+          patrol: state_q.job.context_id >= context_t'(NumHostContexts)
       };
 
   assign busy_o = state_q.state != Idle;

@@ -104,8 +104,15 @@ package pgh_pkg;
   localparam int unsigned DecisionPeriod = 12;
   localparam int unsigned PassSteps = 8;
 
+  // Patrol budget
+  localparam int unsigned BudgetWidth = CycleCountWidth + 4;
+  localparam int unsigned BalanceWidth = BudgetWidth + 2;
+  localparam int unsigned MaxPatrolBudget = 16384;
+  localparam int unsigned BudgetWindowWidth = 16;
+
   // NAND address
   localparam int unsigned DieWidth = 3;
+  localparam int unsigned NumDies = 1 << DieWidth;
   localparam int unsigned BlockWidth = 12;
   localparam int unsigned PageWidth = 10;
   localparam int unsigned CodewordIndexWidth = 3;
@@ -214,6 +221,18 @@ package pgh_pkg;
   // Per-partition LUT of one step, indexed by {strong, center}
   typedef llr_t [3:0] lut_step_t;
 
+  // Patrol region and budget of one partition
+  typedef struct packed {
+    logic enable;
+    logic [NumChannels-1:0] channels;
+    logic [NumDies-1:0] dies;
+    logic [BlockWidth-1:0] first_block;
+    logic [BlockWidth-1:0] last_block;
+    logic [PageWidth-1:0] first_page;
+    logic [PageWidth-1:0] last_page;
+    logic [BudgetWidth-1:0] budget;
+  } patrol_config_t;
+
   // Active settings of one partition
   typedef struct packed {
     logic enable;
@@ -234,12 +253,7 @@ package pgh_pkg;
     step_t refresh_step;
     logic [CorrectedWidth-1:0] refresh_corrected;
     lut_step_t [NumSteps-1:0] lut;
-    logic [BlockWidth-1:0] scrub_first_block;
-    logic [BlockWidth-1:0] scrub_last_block;
-    logic [DieWidth-1:0] scrub_die;
-    channel_t scrub_channel;
-    logic [15:0] scrub_interval;
-    logic [CycleCountWidth+3:0] scrub_budget;
+    patrol_config_t patrol;
   } partition_config_t;
 
   // Read issued by the ladder to one channel
@@ -308,6 +322,7 @@ package pgh_pkg;
     partition_t partition;
     iteration_t iteration_limit;
     logic [CycleCountWidth-1:0] cycles;
+    logic patrol;
   } engine_usage_t;
 
   // Header of a hard-decision unload
@@ -361,7 +376,19 @@ package pgh_pkg;
     nand_address_t address;
     logic reason_step;
     logic reason_corrected;
+    logic reason_uncorrectable;
   } refresh_request_t;
+
+  // Queued refresh request, one per block
+  localparam int unsigned RefreshCountWidth = $clog2(RefreshDepth + 1);
+
+  typedef struct packed {
+    partition_t partition;
+    channel_t channel;
+    logic [DieWidth-1:0] die;
+    logic [BlockWidth-1:0] block;
+    logic [2:0] reasons;
+  } refresh_entry_t;
 
   // Event of one protected RAM, to the safety and scrub units
   typedef struct packed {
@@ -370,9 +397,27 @@ package pgh_pkg;
     logic scrub_pass;
   } ram_event_t;
 
+  typedef logic [CycleCountWidth+1:0] cost_t;
+
+  // Outcome of a finished patrol read
+  typedef struct packed {
+    partition_t partition;
+    cpl_status_e status;
+    step_t step;
+    logic [CorrectedWidth-1:0] corrected;
+  } patrol_result_t;
+
   // Maximum engine cost booked for one decode
   function automatic logic [CycleCountWidth+1:0] max_cost(input iteration_t limit);
     return (CycleCountWidth + 2)'((int'(limit) + 1) * CostPerIteration + CostFill);
+  endfunction
+
+  // Iteration limit of a ladder step, zero for the raw step
+  function automatic iteration_t step_limit(input iteration_t hard_limit,
+                                            input iteration_t soft_limit, input step_t step);
+    if (step == StepRaw) return '0;
+    if (step == StepSoft) return soft_limit;
+    return hard_limit;
   endfunction
 
 endpackage

@@ -51,10 +51,6 @@ module pgh_regs
     output table_word_t table_data_o,
     output logic table_loaded_o,
     input logic table_fault_i,
-    // refresh queue
-    input logic refresh_valid_i,
-    output logic refresh_ready_o,
-    input refresh_request_t refresh_i,
     // status and safety counts
     input logic busy_i,
     input logic init_done_i,
@@ -72,7 +68,6 @@ module pgh_regs
 
   localparam int unsigned CounterWidth = 16;
   localparam int unsigned EventCountWidth = $clog2(NumSafetySources + 2);
-  localparam int unsigned RefreshCountWidth = $clog2(RefreshDepth + 1);
   localparam logic [ApbAddrWidth-1:0] PartitionBase = 12'h100;
   localparam logic [ApbAddrWidth-1:0] PartitionEnd = 12'h500;
   localparam global_index_t EngineCyclesEnd = RegEngineCycles + global_index_t'(NumPartitions);
@@ -123,12 +118,6 @@ module pgh_regs
   logic idle;
   logic own_mismatch;
   logic unused_pprot;
-
-  // Refresh queue
-  refresh_request_t refresh_head;
-  logic refresh_head_valid;
-  logic refresh_pop;
-  logic [RefreshCountWidth-1:0] refresh_count;
 
   // Partition wiring
   logic [NumPartitions-1:0] register_write;
@@ -199,9 +188,9 @@ module pgh_regs
     mapped = 1'b0;
     if (global_hit) begin
       mapped = global_index <= RegEccUncorrectable ||
-          (global_index >= RegRefreshCount && global_index < EngineCyclesEnd);
+          (global_index >= RegEngineCycles && global_index < EngineCyclesEnd);
     end else if (partition_hit) begin
-      mapped = partition_index <= RegRank;
+      mapped = partition_index <= RegPatrolPages;
     end
   end
 
@@ -254,23 +243,6 @@ module pgh_regs
       RegTmrCount: global_read[CounterWidth-1:0] = tmr_count_q;
       RegEccCorrected: global_read[CounterWidth-1:0] = ecc_corrected_q;
       RegEccUncorrectable: global_read[CounterWidth-1:0] = ecc_uncorrectable_q;
-      RegRefreshCount: global_read[RefreshCountWidth-1:0] = refresh_count;
-      RegRefreshHead0: begin
-        if (refresh_head_valid) begin
-          global_read[2:0]  = refresh_head.partition;
-          global_read[6:4]  = refresh_head.channel;
-          global_read[10:8] = refresh_head.address.die;
-          global_read[16]   = refresh_head.reason_step;
-          global_read[17]   = refresh_head.reason_corrected;
-        end
-      end
-      RegRefreshHead1: begin
-        if (refresh_head_valid) begin
-          global_read[11:0]  = refresh_head.address.block;
-          global_read[25:16] = refresh_head.address.page;
-          global_read[30:28] = refresh_head.address.codeword;
-        end
-      end
       default: begin
         if (global_index >= RegEngineCycles && global_index < EngineCyclesEnd) begin
           global_read = engine_cycles_i[global_index-RegEngineCycles];
@@ -375,7 +347,6 @@ module pgh_regs
     irq_event = '0;
     irq_event[IrqRecord+:NumPartitions] = completion_written_i;
     irq_event[IrqError+:NumPartitions] = error_event;
-    irq_event[IrqRefresh] = refresh_valid_i && refresh_ready_o;
     irq_event[IrqEccCorrected] = |{prefetch_corrected, ecc_corrected_events_i};
     irq_event[IrqEccUncorrectable] = |{prefetch_uncorrectable, ecc_uncorrectable_events_i};
     irq_event[IrqTmr] = |{own_mismatch, tmr_events_i};
@@ -400,24 +371,6 @@ module pgh_regs
   end
 
   assign irq_o = |(irq_status_q & irq_enable_q);
-
-  // Refresh queue
-  assign refresh_pop = global_write && global_index == RegRefreshPop;
-
-  pgh_fifo #(
-      .Width($bits(refresh_request_t)),
-      .Depth(RefreshDepth)
-  ) u_refresh (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(refresh_valid_i),
-      .push_ready_o(refresh_ready_o),
-      .push_data_i (refresh_i),
-      .pop_valid_o (refresh_head_valid),
-      .pop_ready_i (refresh_pop),
-      .pop_data_o  (refresh_head),
-      .count_o     (refresh_count)
-  );
 
   // Partitions
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition

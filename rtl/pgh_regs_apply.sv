@@ -98,8 +98,9 @@ module pgh_regs_apply
   assign region_refused = candidate_end > (ContextWidth + 2)'(RegionLimit) || |overlap;
   assign zero_refused = candidate.engine_mask == '0 || candidate.weight == '0 ||
       candidate.hard_limit == '0 || (candidate.soft_enable && candidate.soft_limit == '0);
-  assign budget_refused = candidate.scrub_budget != '0 &&
-      candidate.scrub_budget < (CycleCountWidth + 4)'(step_cost);
+  assign budget_refused = candidate.patrol.budget != '0 &&
+      (candidate.patrol.budget < BudgetWidth'(step_cost) ||
+       candidate.patrol.budget > BudgetWidth'(MaxPatrolBudget));
   assign refused = reserve_refused || region_refused || zero_refused || budget_refused;
 
   // Report the outcome to the selected partition

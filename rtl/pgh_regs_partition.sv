@@ -60,8 +60,7 @@ module pgh_regs_partition
   // The LUTs and the enable bit are kept out of the voted settings. A LUT upset
   // only weakens LLRs, and enable lives in the control state.
   localparam int unsigned LutBits = NumSteps * $bits(lut_step_t);
-  localparam int unsigned ScrubBits = 2 * BlockWidth + DieWidth + ChannelWidth + 16 +
-      CycleCountWidth + 4;
+  localparam int unsigned ScrubBits = $bits(patrol_config_t);
   localparam int unsigned ConfigBits = $bits(partition_config_t);
   localparam int unsigned GuardedHighBits = ConfigBits - 1 - LutBits - ScrubBits;
   localparam int unsigned GuardedBits = GuardedHighBits + ScrubBits;
@@ -239,16 +238,20 @@ module pgh_regs_partition
           shadow_d.lut[2*(register_index_i-RegLut)]   = data[15:0];
           shadow_d.lut[2*(register_index_i-RegLut)+1] = data[31:16];
         end
-        RegScrubRange: begin
-          shadow_d.scrub_first_block = data[11:0];
-          shadow_d.scrub_last_block  = data[27:16];
+        RegPatrolBlocks: begin
+          shadow_d.patrol.first_block = data[11:0];
+          shadow_d.patrol.last_block  = data[27:16];
         end
-        RegScrubTarget: begin
-          shadow_d.scrub_channel = data[2:0];
-          shadow_d.scrub_die = data[6:4];
-          shadow_d.scrub_interval = data[31:16];
+        RegPatrolTarget: begin
+          shadow_d.patrol.channels = data[7:0];
+          shadow_d.patrol.dies = data[15:8];
+          shadow_d.patrol.enable = data[31];
         end
-        RegScrubBudget: shadow_d.scrub_budget = data[19:0];
+        RegPatrolBudget: shadow_d.patrol.budget = data[19:0];
+        RegPatrolPages: begin
+          shadow_d.patrol.first_page = data[9:0];
+          shadow_d.patrol.last_page  = data[25:16];
+        end
         default: ;
       endcase
     end
@@ -447,16 +450,20 @@ module pgh_regs_partition
           shadow_q.lut[2*(register_index_i-RegLut)+1], shadow_q.lut[2*(register_index_i-RegLut)]
         };
       end
-      RegScrubRange: begin
-        register_read_o[11:0]  = shadow_q.scrub_first_block;
-        register_read_o[27:16] = shadow_q.scrub_last_block;
+      RegPatrolBlocks: begin
+        register_read_o[11:0]  = shadow_q.patrol.first_block;
+        register_read_o[27:16] = shadow_q.patrol.last_block;
       end
-      RegScrubTarget: begin
-        register_read_o[2:0]   = shadow_q.scrub_channel;
-        register_read_o[6:4]   = shadow_q.scrub_die;
-        register_read_o[31:16] = shadow_q.scrub_interval;
+      RegPatrolTarget: begin
+        register_read_o[7:0]  = shadow_q.patrol.channels;
+        register_read_o[15:8] = shadow_q.patrol.dies;
+        register_read_o[31]   = shadow_q.patrol.enable;
       end
-      RegScrubBudget: register_read_o[19:0] = shadow_q.scrub_budget;
+      RegPatrolBudget: register_read_o[19:0] = shadow_q.patrol.budget;
+      RegPatrolPages: begin
+        register_read_o[9:0]   = shadow_q.patrol.first_page;
+        register_read_o[25:16] = shadow_q.patrol.last_page;
+      end
       RegRank: register_read_o = ApbDataWidth'(rank_i);
       default: ;
     endcase

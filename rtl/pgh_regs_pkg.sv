@@ -20,10 +20,6 @@ package pgh_regs_pkg;
   localparam global_index_t RegTmrCount = 6'd8;
   localparam global_index_t RegEccCorrected = 6'd9;
   localparam global_index_t RegEccUncorrectable = 6'd10;
-  localparam global_index_t RegRefreshCount = 6'd12;
-  localparam global_index_t RegRefreshHead0 = 6'd13;
-  localparam global_index_t RegRefreshHead1 = 6'd14;
-  localparam global_index_t RegRefreshPop = 6'd15;
   localparam global_index_t RegEngineCycles = 6'd16;
 
   // Partition register word indices
@@ -47,16 +43,16 @@ package pgh_regs_pkg;
   localparam partition_index_t RegRetryB = 5'd15;
   localparam partition_index_t RegRefresh = 5'd16;
   localparam partition_index_t RegLut = 5'd17;
-  localparam partition_index_t RegScrubRange = 5'd22;
-  localparam partition_index_t RegScrubTarget = 5'd23;
-  localparam partition_index_t RegScrubBudget = 5'd24;
+  localparam partition_index_t RegPatrolBlocks = 5'd22;
+  localparam partition_index_t RegPatrolTarget = 5'd23;
+  localparam partition_index_t RegPatrolBudget = 5'd24;
   localparam partition_index_t RegRank = 5'd25;
+  localparam partition_index_t RegPatrolPages = 5'd26;
 
   // Interrupt bits
   localparam int unsigned IrqBits = 22;
   localparam int unsigned IrqRecord = 0;
   localparam int unsigned IrqError = 8;
-  localparam int unsigned IrqRefresh = 16;
   localparam int unsigned IrqEccCorrected = 17;
   localparam int unsigned IrqEccUncorrectable = 18;
   localparam int unsigned IrqTmr = 19;

@@ -56,5 +56,8 @@ rtl/pgh_regs_apply.sv
 rtl/pgh_regs_fetch.sv
 rtl/pgh_regs_partition.sv
 rtl/pgh_regs.sv
+rtl/pgh_scrub_patrol.sv
+rtl/pgh_scrub_refresh.sv
+rtl/pgh_scrub.sv
 rtl/pgh_apb_split.sv
 rtl/pgh_top.sv

@@ -62,7 +62,8 @@ module pgh_top
 
   `include "pgh_assert.svh"
 
-  localparam int unsigned NumSafetySources = 6 + NumEngines + NumBch;
+  localparam int unsigned NumSafetySources = 7 + NumEngines + NumBch;
+  localparam int unsigned NumRamSources = 1;
 
   logic rst_n;
 
@@ -96,10 +97,29 @@ module pgh_top
   logic table_loaded;
   logic [NumEngines-1:0] table_fault;
 
-  // Refresh queue
+  // Patrol reads and refresh requests
   logic refresh_valid;
   logic refresh_ready;
   refresh_request_t refresh;
+  patrol_config_t [NumPartitions-1:0] patrol_config;
+  logic [NumPartitions-1:0] patrol_valid;
+  logic [NumPartitions-1:0] patrol_ready;
+  channel_t [NumPartitions-1:0] patrol_channel;
+  nand_address_t [NumPartitions-1:0] patrol_address;
+  cost_t [NumPartitions-1:0] patrol_cost;
+  logic [NumPartitions-1:0] patrol_grant;
+  logic patrol_book_valid;
+  partition_t patrol_book_partition;
+  cost_t patrol_book_cost;
+  logic patrol_refund_valid;
+  partition_t patrol_refund_partition;
+  cost_t patrol_refund_cost;
+  logic patrol_result_valid;
+  patrol_result_t patrol_result;
+  logic scrub_step;
+  logic scrub_irq;
+  logic regs_irq;
+  ram_event_t [NumRamSources-1:0] ram_events;
 
   // Buffer reservation and release
   logic [NumPartitions-1:0] can_reserve;
@@ -219,15 +239,15 @@ module pgh_top
     .pslverr_i(apb_window_pslverr)
   );
 
-  // Answer the scrub and safety windows as unmapped
-  for (genvar window = 1; window < NumApbWindows; window++) begin : g_apb_unmapped
-    assign apb_window_pready[window] = apb_window_psel[window] && apb_penable_i;
-    assign apb_window_prdata[window] = '0;
-    assign apb_window_pslverr[window] = 1'b1;
-  end
+  // Answer the safety window as unmapped
+  assign apb_window_pready[ApbWindowSafe] = apb_window_psel[ApbWindowSafe] && apb_penable_i;
+  assign apb_window_prdata[ApbWindowSafe] = '0;
+  assign apb_window_pslverr[ApbWindowSafe] = 1'b1;
 
   // Registers and descriptor prefetch
-  pgh_regs u_regs (
+  pgh_regs #(
+    .NumSafetySources(NumSafetySources)
+  ) u_regs (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
     .apb_psel_i           (apb_window_psel[ApbWindowRegs]),
@@ -269,9 +289,6 @@ module pgh_top
     .table_data_o         (table_data),
     .table_loaded_o       (table_loaded),
     .table_fault_i        (|table_fault),
-    .refresh_valid_i      (refresh_valid),
-    .refresh_ready_o      (refresh_ready),
-    .refresh_i            (refresh),
     .busy_i               (busy),
     .init_done_i          (&engine_init_done),
     .engine_cycles_i      (engine_cycles),
@@ -281,8 +298,59 @@ module pgh_top
     .ecc_uncorrectable_events_i(ecc_uncorrectable_events),
     .scrub_enable_o       (scrub_enable),
     .quiesce_o            (quiesce),
-    .irq_o                (irq_o)
+    .irq_o                (regs_irq)
   );
+
+  // Patrol reads, refresh queue and SRAM scrub pacing
+  for (genvar p = 0; p < NumPartitions; p++) begin : g_patrol_config
+    assign patrol_config[p] = config_active[p].patrol;
+  end
+
+  // No wrapper reports scrub passes yet
+  assign ram_events = '0;
+
+  pgh_scrub #(
+    .NumRamSources(NumRamSources)
+  ) u_scrub (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .apb_psel_i               (apb_window_psel[ApbWindowScrub]),
+    .apb_penable_i            (apb_penable_i),
+    .apb_pwrite_i             (apb_pwrite_i),
+    .apb_paddr_i              (apb_paddr_i),
+    .apb_pwdata_i             (apb_pwdata_i),
+    .apb_pstrb_i              (apb_pstrb_i),
+    .apb_pready_o             (apb_window_pready[ApbWindowScrub]),
+    .apb_prdata_o             (apb_window_prdata[ApbWindowScrub]),
+    .apb_pslverr_o            (apb_window_pslverr[ApbWindowScrub]),
+    .patrol_config_i          (patrol_config),
+    .patrol_valid_o           (patrol_valid),
+    .patrol_ready_i           (patrol_ready),
+    .patrol_channel_o         (patrol_channel),
+    .patrol_address_o         (patrol_address),
+    .patrol_cost_i            (patrol_cost),
+    .patrol_grant_o           (patrol_grant),
+    .patrol_book_valid_i      (patrol_book_valid),
+    .patrol_book_partition_i  (patrol_book_partition),
+    .patrol_book_cost_i       (patrol_book_cost),
+    .patrol_refund_valid_i    (patrol_refund_valid),
+    .patrol_refund_partition_i(patrol_refund_partition),
+    .patrol_refund_cost_i     (patrol_refund_cost),
+    .usage_valid_i            (usage_valid),
+    .usage_i                  (usage),
+    .patrol_result_valid_i    (patrol_result_valid),
+    .patrol_result_i          (patrol_result),
+    .refresh_valid_i          (refresh_valid),
+    .refresh_ready_o          (refresh_ready),
+    .refresh_i                (refresh),
+    .scrub_enable_i           (scrub_enable),
+    .ram_event_i              (ram_events),
+    .scrub_step_o             (scrub_step),
+    .irq_o                    (scrub_irq),
+    .tmr_mismatch_o           (tmr_events[NumSafetySources-1])
+  );
+
+  assign irq_o = regs_irq || scrub_irq;
 
   // Recovery ladder and contexts
   pgh_ladder u_ladder (
@@ -290,14 +358,24 @@ module pgh_top
     .rst_ni             (rst_n),
     .config_i           (config_active),
     .admit_enable_i     (admit_enable),
-    .scrub_enable_i     (scrub_enable),
+    .scrub_enable_i     (scrub_step),
     .descriptor_valid_i (descriptor_valid),
     .descriptor_ready_o (descriptor_ready),
     .descriptor_i       (descriptor),
-    .patrol_valid_i     ('0),
-    .patrol_ready_o     (),
-    .patrol_channel_i   ('0),
-    .patrol_address_i   ('0),
+    .patrol_valid_i     (patrol_valid),
+    .patrol_ready_o     (patrol_ready),
+    .patrol_channel_i   (patrol_channel),
+    .patrol_address_i   (patrol_address),
+    .patrol_cost_o      (patrol_cost),
+    .patrol_grant_i     (patrol_grant),
+    .patrol_book_valid_o(patrol_book_valid),
+    .patrol_book_partition_o(patrol_book_partition),
+    .patrol_book_cost_o (patrol_book_cost),
+    .patrol_refund_valid_o(patrol_refund_valid),
+    .patrol_refund_partition_o(patrol_refund_partition),
+    .patrol_refund_cost_o(patrol_refund_cost),
+    .patrol_result_valid_o(patrol_result_valid),
+    .patrol_result_o    (patrol_result),
     .can_reserve_i      (can_reserve),
     .reserve_valid_o    (reserve_valid),
     .reserve_partition_o(reserve_partition),

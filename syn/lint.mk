@@ -13,6 +13,7 @@ RTL_LISTS += rtl/pgh_llr.f
 RTL_LISTS += rtl/pgh_bch.f
 RTL_LISTS += rtl/pgh_regs.f
 RTL_LISTS += rtl/pgh_cpl.f
+RTL_LISTS += rtl/pgh_scrub.f
 RTL_LISTS += rtl/pgh_top.f
 
 # A list is linted with the module of its own name as top, unless it names its tops here

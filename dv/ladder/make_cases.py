@@ -45,12 +45,9 @@ class Finish:
 
 def with_refresh(finish, settings):
     """Refresh flag and reasons of a finished read, by the model's threshold rule."""
-    step_only = dataclasses.replace(settings, refresh_corrected=0)
-    count_only = dataclasses.replace(settings, refresh_step=0)
-    status = finish.status
-    finish.reason_step = ladder.needs_refresh(status, finish.step, 0, step_only)
-    finish.reason_corrected = ladder.needs_refresh(status, 0, finish.ldpc_corrected, count_only)
-    finish.refresh = ladder.needs_refresh(status, finish.step, finish.ldpc_corrected, settings)
+    reasons = ladder.refresh_reasons(finish.status, finish.step, finish.ldpc_corrected, settings)
+    finish.reason_step, finish.reason_corrected = reasons[0], reasons[1]
+    finish.refresh = any(reasons)
     return finish
 
 

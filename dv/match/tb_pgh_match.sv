@@ -377,7 +377,8 @@ module tb_pgh_match;
       usage[port] = '{
           partition: partition_t'(slot.usages[n].partition),
           iteration_limit: iteration_t'(slot.usages[n].limit),
-          cycles: CycleCountWidth'(slot.usages[n].cycles)
+          cycles: CycleCountWidth'(slot.usages[n].cycles),
+          patrol: 1'b0
       };
     end
   endtask

@@ -70,9 +70,6 @@ module tb_pgh_regs;
   table_word_t table_data;
   logic table_loaded;
   logic table_fault = 1'b0;
-  logic refresh_valid = 1'b0;
-  logic refresh_ready;
-  refresh_request_t refresh = '0;
   logic busy = 1'b0;
   logic init_done = 1'b0;
   logic [NumPartitions-1:0][31:0] engine_cycles;
@@ -128,9 +125,6 @@ module tb_pgh_regs;
       .table_data_o              (table_data),
       .table_loaded_o            (table_loaded),
       .table_fault_i             (table_fault),
-      .refresh_valid_i           (refresh_valid),
-      .refresh_ready_o           (refresh_ready),
-      .refresh_i                 (refresh),
       .busy_i                    (busy),
       .init_done_i               (init_done),
       .engine_cycles_i           (engine_cycles),
@@ -179,7 +173,6 @@ module tb_pgh_regs;
   // APB master, drives on the falling edge
   logic inject_on_write = 1'b0;
   logic [NumPartitions-1:0] inject_written = '0;
-  logic inject_refresh = 1'b0;
 
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [31:0] read_data,
@@ -196,15 +189,9 @@ module tb_pgh_regs;
     do @(negedge clk); while (!apb_pready);
     read_data = apb_prdata;
     error = apb_pslverr;
-    if (inject_on_write) begin
-      completion_written = inject_written;
-      refresh_valid = inject_refresh;
-    end
+    if (inject_on_write) completion_written = inject_written;
     @(negedge clk);
     completion_written = '0;
-    if (inject_on_write) begin
-      refresh_valid = 1'b0;
-    end
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;
@@ -257,9 +244,6 @@ module tb_pgh_regs;
     registers.push_back('{12'h020, AccessRc, 0, '0});
     registers.push_back('{12'h024, AccessRc, 0, '0});
     registers.push_back('{12'h028, AccessRc, 0, '0});
-    registers.push_back('{12'h030, AccessRo, 0, '0});
-    registers.push_back('{12'h034, AccessRo, 0, '0});
-    registers.push_back('{12'h038, AccessRo, 0, '0});
     for (int q = 0; q < NumPartitions; q++) begin
       registers.push_back('{12'(32'h040 + 4 * q), AccessRo, 32'hE000_0000 + 32'h0101 * q, '0});
     end
@@ -283,10 +267,11 @@ module tb_pgh_regs;
       registers.push_back('{part(p, 'h44 + 4 * k), AccessRw, lut_reset(k), 32'hFFFF_FFFF});
     end
     registers.push_back('{part(p, 'h58), AccessRw, 0, 32'h0FFF_0FFF});
-    registers.push_back('{part(p, 'h5C), AccessRw, 0, 32'hFFFF_0077});
+    registers.push_back('{part(p, 'h5C), AccessRw, 0, 32'h8000_FFFF});
     registers.push_back('{part(p, 'h60), AccessRw, 0, 32'h000F_FFFF});
     registers.push_back('{part(p, 'h64), AccessRo,
                         (p % 2 == 0) ? 32'(-1000 * (p + 1)) : 32'(700 * p), '0});
+    registers.push_back('{part(p, 'h68), AccessRw, 0, 32'h03FF_03FF});
   endfunction
 
   // AXI memory with random latency and interleaved read data
@@ -431,7 +416,7 @@ module tb_pgh_regs;
     axi_enable = 1'b0;
     repeat (3) begin
       @(negedge clk);
-      check(!apb_pready && !axi_arvalid && !axi_rready && !refresh_ready && !irq,
+      check(!apb_pready && !axi_arvalid && !axi_rready && !irq,
             "no port accepts or requests during reset");
     end
     rst_n = 1'b1;
@@ -482,7 +467,6 @@ module tb_pgh_regs;
     @(negedge clk);
     expect_read(12'h008, 32'h9, "STATUS with init_done");
     expect_read(12'h01C, 0, "TABLE_CONTROL reads zero");
-    expect_read(12'h03C, 0, "REFRESH_POP reads zero");
   endtask
 
   task automatic test_access_types();
@@ -505,7 +489,7 @@ module tb_pgh_regs;
     end
 
     // Unmapped addresses and partial strobes
-    unmapped = '{12'h02C, 12'h060, 12'h0FC, 12'h168, 12'h4FC, 12'h500, 12'hFFC, 12'h001};
+    unmapped = '{12'h030, 12'h060, 12'h0FC, 12'h16C, 12'h4FC, 12'h500, 12'hFFC, 12'h001};
     foreach (unmapped[i]) begin
       logic [11:0] address;
       address = unmapped[i];
@@ -598,9 +582,10 @@ module tb_pgh_regs;
     logic [31:0] retry_b;
     logic [31:0] refresh;
     logic [31:0] lut[5];
-    logic [31:0] scrub_range;
-    logic [31:0] scrub_target;
-    logic [31:0] scrub_budget;
+    logic [31:0] patrol_blocks;
+    logic [31:0] patrol_target;
+    logic [31:0] patrol_budget;
+    logic [31:0] patrol_pages;
   } settings_t;
 
   function automatic settings_t good_settings(input int p);
@@ -613,9 +598,10 @@ module tb_pgh_regs;
     s.retry_b  = 32'h0007_0605 + 32'h0001_0101 * p;
     s.refresh  = {1'b0, 15'(200 + p), 12'b0, 4'(5)};
     for (int k = 0; k < 5; k++) s.lut[k] = $urandom;
-    s.scrub_range  = {4'h0, 12'(900 + p), 4'h0, 12'(10 * p)};
-    s.scrub_target = {16'(300 + p), 9'b0, 3'(p % 8), 1'b0, 3'((p + 2) % 8)};
-    s.scrub_budget = 32'(50000 + p);
+    s.patrol_blocks = {4'h0, 12'(900 + p), 4'h0, 12'(10 * p)};
+    s.patrol_target = {1'b1, 15'b0, 8'(8'h81 << (p % 4)), 8'(8'h10 >> (p % 4))};
+    s.patrol_budget = 32'(10000 + p);
+    s.patrol_pages  = {6'h0, 10'(700 + p), 6'h0, 10'(3 * p)};
     return s;
   endfunction
 
@@ -628,9 +614,10 @@ module tb_pgh_regs;
     apb_write(part(p, 'h3C), s.retry_b);
     apb_write(part(p, 'h40), s.refresh);
     for (int k = 0; k < 5; k++) apb_write(part(p, 'h44 + 4 * k), s.lut[k]);
-    apb_write(part(p, 'h58), s.scrub_range);
-    apb_write(part(p, 'h5C), s.scrub_target);
-    apb_write(part(p, 'h60), s.scrub_budget);
+    apb_write(part(p, 'h58), s.patrol_blocks);
+    apb_write(part(p, 'h5C), s.patrol_target);
+    apb_write(part(p, 'h60), s.patrol_budget);
+    apb_write(part(p, 'h68), s.patrol_pages);
   endtask
 
   // Compare the active settings with the register fields
@@ -643,10 +630,12 @@ module tb_pgh_regs;
         c.erased_threshold == s.limits[30:16] && c.base_offset == s.offsets[4:0] &&
         c.soft_offset == s.offsets[12:8] && c.soft_enable == s.offsets[16] &&
         c.retry_count == s.offsets[26:24] && c.refresh_step == s.refresh[3:0] &&
-        c.refresh_corrected == s.refresh[30:16] && c.scrub_first_block == s.scrub_range[11:0] &&
-        c.scrub_last_block == s.scrub_range[27:16] && c.scrub_channel == s.scrub_target[2:0] &&
-        c.scrub_die == s.scrub_target[6:4] && c.scrub_interval == s.scrub_target[31:16] &&
-        c.scrub_budget == s.scrub_budget[19:0];
+        c.refresh_corrected == s.refresh[30:16] &&
+        c.patrol.first_block == s.patrol_blocks[11:0] &&
+        c.patrol.last_block == s.patrol_blocks[27:16] &&
+        c.patrol.channels == s.patrol_target[7:0] && c.patrol.dies == s.patrol_target[15:8] &&
+        c.patrol.enable == s.patrol_target[31] && c.patrol.budget == s.patrol_budget[19:0] &&
+        c.patrol.first_page == s.patrol_pages[9:0] && c.patrol.last_page == s.patrol_pages[25:16];
     for (int k = 0; k < 4; k++) same &= c.retry_offset[k] == s.retry_a[8*k+:5];
     for (int k = 0; k < 3; k++) same &= c.retry_offset[4+k] == s.retry_b[8*k+:5];
     for (int k = 0; k < 5; k++) begin
@@ -758,15 +747,17 @@ module tb_pgh_regs;
     s = good_settings(1);
     s.limits[5:0] = 6'd20;
     s.limits[13:8] = 6'd30;
-    s.scrub_budget = 32'(31 * 320 + 64 - 1);
-    expect_refusal(1, s, "scrub budget below the soft step cost");
+    s.patrol_budget = 32'(31 * 320 + 64 - 1);
+    expect_refusal(1, s, "patrol budget below the soft step cost");
+    s.patrol_budget = 32'(16384 + 1);
+    expect_refusal(1, s, "patrol budget above 16,384");
 
     // Boundary cases that pass
     s = good_settings(1);
     s.limits[13:8] = 0;
     s.offsets[16] = 1'b0;
     s.limits[5:0] = 6'd20;
-    s.scrub_budget = 32'(21 * 320 + 64);
+    s.patrol_budget = 32'(21 * 320 + 64);
     s.region = {16'h0, 8'(10), 8'(110)};
     s.schedule[28:24] = 5'd15;
     s.schedule[20:16] = 5'd15;
@@ -1060,82 +1051,6 @@ module tb_pgh_regs;
     wait_delivered(0, 5000);
     check(same_list(0), "fetching resumes after quiesce");
     apb_write(part(0, 'h20), 32'h0);
-  endtask
-
-  task automatic test_refresh();
-    logic [31:0] data;
-    refresh_request_t queue[$];
-    $display("[%0d] refresh queue", cycle);
-    apb_write(12'h00C, 32'h3F_FFFF);
-    for (int i = 0; i < 16; i++) begin
-      refresh_request_t r;
-      r = refresh_request_t'({$urandom, $urandom});
-      queue.push_back(r);
-      @(negedge clk);
-      refresh = r;
-      refresh_valid = 1'b1;
-      @(negedge clk);
-      refresh_valid = 1'b0;
-    end
-    wait_cycles(3);
-    expect_read(12'h030, 16, "REFRESH_COUNT full");
-    apb_read(12'h00C, data);
-    check(data[16], "refresh interrupt");
-
-    // A request waits while the queue is full
-    @(negedge clk);
-    refresh = refresh_request_t'({$urandom, $urandom});
-    refresh_valid = 1'b1;
-    wait_cycles(5);
-    check(!refresh_ready, "full queue holds ready low");
-    expect_read(12'h030, 16, "REFRESH_COUNT stays at 16");
-    for (int i = 0; i < 4; i++) begin
-      refresh_request_t r;
-      r = queue.pop_front();
-      expect_read(12'h034, {
-                  14'b0,
-                  r.reason_corrected,
-                  r.reason_step,
-                  5'b0,
-                  r.address.die,
-                  1'b0,
-                  r.channel,
-                  1'b0,
-                  r.partition
-                  }, "REFRESH_HEAD0");
-      expect_read(12'h038, {1'b0, r.address.codeword, 2'b0, r.address.page, 4'b0, r.address.block},
-                  "REFRESH_HEAD1");
-      apb_write(12'h03C, 0);
-      if (i == 0) begin
-        while (!(refresh_valid && refresh_ready)) @(negedge clk);
-        queue.push_back(refresh);
-        @(negedge clk);
-        refresh_valid = 1'b0;
-      end
-    end
-    expect_read(12'h030, 13, "REFRESH_COUNT after four pops and one push");
-
-    // Push in the cycle of a pop
-    refresh = refresh_request_t'({$urandom, $urandom});
-    queue.push_back(refresh);
-    void'(queue.pop_front());
-    inject_refresh  = 1'b1;
-    inject_on_write = 1'b1;
-    apb_write(12'h03C, 0);
-    inject_on_write = 1'b0;
-    inject_refresh  = 1'b0;
-    expect_read(12'h030, 13, "pop and push in one cycle");
-    while (queue.size() != 0) begin
-      refresh_request_t r;
-      r = queue.pop_front();
-      expect_read(12'h038, {1'b0, r.address.codeword, 2'b0, r.address.page, 4'b0, r.address.block},
-                  "REFRESH_HEAD1 order");
-      apb_write(12'h03C, 0);
-    end
-    expect_read(12'h030, 0, "queue empty");
-    expect_read(12'h034, 0, "empty queue head reads zero");
-    apb_write(12'h03C, 0);
-    expect_read(12'h030, 0, "pop of an empty queue");
   endtask
 
   function automatic int unsigned ones(input logic [NumSafetySources-1:0] bits);
@@ -1435,7 +1350,6 @@ module tb_pgh_regs;
     test_apply();
     test_fetch();
     test_quiesce();
-    test_refresh();
     test_counters();
     test_irq();
     test_prefetch_ecc();

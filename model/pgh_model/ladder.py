@@ -116,12 +116,17 @@ def decode_outcome(step, decode_status, bch_status, settings):
     return Status.OK, None
 
 
-def needs_refresh(status, step, ldpc_corrected, settings):
+def refresh_reasons(status, step, ldpc_corrected, settings):
+    """Reasons (step, corrected, uncorrectable) for a refresh request of a finished read."""
     if status not in (Status.OK, Status.UNCORRECTABLE):
-        return False
+        return False, False, False
     by_step = settings.refresh_step != 0 and step >= settings.refresh_step
     by_count = settings.refresh_corrected != 0 and ldpc_corrected >= settings.refresh_corrected
-    return by_step or by_count
+    return by_step, by_count, status == Status.UNCORRECTABLE
+
+
+def needs_refresh(status, step, ldpc_corrected, settings):
+    return any(refresh_reasons(status, step, ldpc_corrected, settings))
 
 
 def descriptor_valid(channel, codeword, destination):

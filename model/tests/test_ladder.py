@@ -15,6 +15,7 @@ from pgh_model.ladder import (
     descriptor_valid,
     iteration_limit,
     needs_refresh,
+    refresh_reasons,
     next_step,
     parse_descriptor,
     read_kind,
@@ -83,7 +84,9 @@ def test_refresh_rule():
     assert not needs_refresh(Status.ERASED, 0, 0, LadderSettings(refresh_step=0, refresh_corrected=0))
     assert not needs_refresh(Status.CHANNEL_ERROR, 3, 100, settings)
     off = LadderSettings(refresh_step=0, refresh_corrected=0)
-    assert not needs_refresh(Status.UNCORRECTABLE, 9, 5000, off)
+    assert needs_refresh(Status.UNCORRECTABLE, 9, 5000, off)
+    assert refresh_reasons(Status.UNCORRECTABLE, 9, 0, off) == (False, False, True)
+    assert refresh_reasons(Status.OK, 3, 100, settings) == (True, True, False)
 
 
 def test_descriptor_validity():

@@ -1,0 +1,456 @@
+// Patrol reads, refresh queue and SRAM scrub schedule
+
+module pgh_scrub
+  import pgh_pkg::*;
+#(
+    parameter int unsigned NumRamSources = 1
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // APB4 window
+    input  logic                                      apb_psel_i,
+    input  logic                                      apb_penable_i,
+    input  logic                                      apb_pwrite_i,
+    input  logic              [     ApbAddrWidth-1:0] apb_paddr_i,
+    input  logic              [     ApbDataWidth-1:0] apb_pwdata_i,
+    input  logic              [                  3:0] apb_pstrb_i,
+    output logic                                      apb_pready_o,
+    output logic              [     ApbDataWidth-1:0] apb_prdata_o,
+    output logic                                      apb_pslverr_o,
+    input  patrol_config_t    [    NumPartitions-1:0] patrol_config_i,
+    // patrol reads
+    output logic              [    NumPartitions-1:0] patrol_valid_o,
+    input  logic              [    NumPartitions-1:0] patrol_ready_i,
+    output channel_t          [    NumPartitions-1:0] patrol_channel_o,
+    output nand_address_t     [    NumPartitions-1:0] patrol_address_o,
+    // patrol budget
+    input  cost_t             [    NumPartitions-1:0] patrol_cost_i,
+    output logic              [    NumPartitions-1:0] patrol_grant_o,
+    input  logic                                      patrol_book_valid_i,
+    input  partition_t                                patrol_book_partition_i,
+    input  cost_t                                     patrol_book_cost_i,
+    input  logic                                      patrol_refund_valid_i,
+    input  partition_t                                patrol_refund_partition_i,
+    input  cost_t                                     patrol_refund_cost_i,
+    input  logic              [       NumEngines-1:0] usage_valid_i,
+    input  engine_usage_t     [       NumEngines-1:0] usage_i,
+    input  logic                                      patrol_result_valid_i,
+    input  patrol_result_t                            patrol_result_i,
+    // refresh requests
+    input  logic                                      refresh_valid_i,
+    output logic                                      refresh_ready_o,
+    input  refresh_request_t                          refresh_i,
+    // SRAM scrub
+    input  logic                                      scrub_enable_i,
+    input  ram_event_t        [    NumRamSources-1:0] ram_event_i,
+    output logic                                      scrub_step_o,
+    output logic                                      irq_o,
+    output logic                                      tmr_mismatch_o
+);
+
+  `include "pgh_assert.svh"
+
+  localparam int unsigned IndexWidth = 8;
+  localparam int unsigned CounterWidth = 32;
+  localparam int unsigned PassWidth = 16;
+  localparam int unsigned MaxRamSources = 64;
+  localparam int unsigned IrqBits = 3;
+  localparam int unsigned IrqQueued = 0;
+  localparam int unsigned IrqDropped = 1;
+  localparam int unsigned IrqLate = 2;
+
+  typedef logic [IndexWidth-1:0] index_t;
+  localparam index_t RegIrqStatus = 8'd0;
+  localparam index_t RegIrqEnable = 8'd1;
+  localparam index_t RegPeriod = 8'd2;
+  localparam index_t RegLimit = 8'd3;
+  localparam index_t RegRefreshCount = 8'd4;
+  localparam index_t RegRefreshHead0 = 8'd5;
+  localparam index_t RegRefreshHead1 = 8'd6;
+  localparam index_t RegRefreshPop = 8'd7;
+  localparam index_t RegRefreshDropped = 8'd8;
+  localparam index_t RegRamSources = 8'd9;
+  localparam index_t RegRamLate0 = 8'd10;
+  localparam index_t RegRamLate1 = 8'd11;
+  localparam index_t RegPatrol = 8'd16;
+  localparam index_t RegRamPasses = 8'd128;
+  localparam int unsigned PatrolRegs = 8;
+  localparam index_t PatrolEnd = RegPatrol + index_t'(PatrolRegs * NumPartitions);
+
+  // Patrol registers of one partition
+  localparam int unsigned PatrolReads = 0;
+  localparam int unsigned PatrolCorrected = 1;
+  localparam int unsigned PatrolRetried = 2;
+  localparam int unsigned PatrolUncorrectable = 3;
+  localparam int unsigned PatrolErrors = 4;
+  localparam int unsigned PatrolPosition = 5;
+  localparam int unsigned PatrolBalance = 6;
+  localparam int unsigned PatrolPasses = 7;
+
+  typedef struct packed {
+    logic [CounterWidth-1:0] reads;
+    logic [CounterWidth-1:0] corrected;
+    logic [CounterWidth-1:0] retried;
+    logic [CounterWidth-1:0] uncorrectable;
+    logic [CounterWidth-1:0] errors;
+    logic [PassWidth-1:0] passes;
+  } patrol_counts_t;
+
+  typedef struct packed {
+    logic [15:0] period;
+    logic [31:0] limit;
+    logic [15:0] phase;
+    logic [31:0] elapsed;
+    logic step;
+  } schedule_t;
+
+  // APB decode
+  logic access;
+  logic pready_q;
+  logic [ApbDataWidth-1:0] prdata_q;
+  logic pslverr_q;
+  index_t index;
+  logic mapped;
+  logic access_error;
+  logic write;
+  logic [ApbDataWidth-1:0] read_data;
+  logic [ApbDataWidth-1:0] wdata;
+  partition_t patrol_select;
+  logic [2:0] patrol_field;
+  logic patrol_hit;
+  logic ram_hit;
+
+  // Interrupts and schedule
+  logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_enable_q;
+  logic [IrqBits-1:0] irq_event;
+  schedule_t schedule_d, schedule_q;
+  logic schedule_mismatch;
+  logic check_end;
+  logic [MaxRamSources-1:0] passed_d, passed_q;
+  logic [MaxRamSources-1:0] late_q;
+  logic [MaxRamSources-1:0] pass_event;
+  logic [NumRamSources-1:0][PassWidth-1:0] ram_passes_q;
+
+  // Patrol
+  logic [BudgetWindowWidth-1:0] window_q;
+  logic rollover;
+  logic [NumPartitions-1:0] book;
+  logic [NumPartitions-1:0] refund_d, refund_q;
+  logic [NumPartitions-1:0][BalanceWidth-1:0] refund_amount_d, refund_amount_q;
+  logic [NumPartitions-1:0][BalanceWidth-1:0] balance;
+  logic [NumPartitions-1:0] pass;
+  logic [NumPartitions-1:0] patrol_mismatch;
+  patrol_counts_t [NumPartitions-1:0] counts_q;
+
+  // Refresh queue
+  logic refresh_pop;
+  logic refresh_head_valid;
+  refresh_entry_t refresh_head;
+  logic [RefreshCountWidth-1:0] refresh_count;
+  logic refresh_queued;
+  logic refresh_dropped;
+  logic [15:0] dropped_q;
+  logic refresh_mismatch;
+
+  // Decode the address
+  assign access = apb_psel_i && apb_penable_i;
+  assign wdata = apb_pwdata_i;
+  assign index = apb_paddr_i[IndexWidth+1:2];
+  assign patrol_hit = index >= RegPatrol && index < PatrolEnd;
+  assign patrol_select = partition_t'((index - RegPatrol) >> 3);
+  assign patrol_field = index[2:0];
+  assign ram_hit = index >= RegRamPasses && index < RegRamPasses + index_t'(NumRamSources);
+  assign mapped = index <= RegRamLate1 || patrol_hit || ram_hit;
+  assign access_error = !mapped || apb_paddr_i[1:0] != 2'b00 ||
+      (apb_pwrite_i && apb_pstrb_i != 4'hF);
+
+  // Answer after one wait state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      pready_q <= access && !pready_q;
+      if (access && !pready_q) begin
+        prdata_q  <= (apb_pwrite_i || access_error) ? '0 : read_data;
+        pslverr_q <= access_error;
+      end
+    end
+  end
+
+  assign apb_pready_o = pready_q;
+  assign apb_prdata_o = prdata_q;
+  assign apb_pslverr_o = pslverr_q;
+  assign write = access && pready_q && apb_pwrite_i && !pslverr_q;
+
+  // Read mux
+  always_comb begin
+    patrol_counts_t counts;
+    nand_address_t position;
+    counts = counts_q[patrol_select];
+    position = patrol_address_o[patrol_select];
+    read_data = '0;
+    unique case (index)
+      RegIrqStatus: read_data[IrqBits-1:0] = irq_status_q;
+      RegIrqEnable: read_data[IrqBits-1:0] = irq_enable_q;
+      RegPeriod: read_data[15:0] = schedule_q.period;
+      RegLimit: read_data = schedule_q.limit;
+      RegRefreshCount: read_data[RefreshCountWidth-1:0] = refresh_count;
+      RegRefreshHead0: begin
+        if (refresh_head_valid) begin
+          read_data[2:0]   = refresh_head.partition;
+          read_data[6:4]   = refresh_head.channel;
+          read_data[10:8]  = refresh_head.die;
+          read_data[18:16] = refresh_head.reasons;
+          read_data[31]    = 1'b1;
+        end
+      end
+      RegRefreshHead1: if (refresh_head_valid) read_data[BlockWidth-1:0] = refresh_head.block;
+      RegRefreshDropped: read_data[15:0] = dropped_q;
+      RegRamSources: read_data[7:0] = 8'(NumRamSources);
+      RegRamLate0: read_data = late_q[31:0];
+      RegRamLate1: read_data = late_q[63:32];
+      default: begin
+        if (patrol_hit) begin
+          unique case (patrol_field)
+            3'(PatrolReads): read_data = counts.reads;
+            3'(PatrolCorrected): read_data = counts.corrected;
+            3'(PatrolRetried): read_data = counts.retried;
+            3'(PatrolUncorrectable): read_data = counts.uncorrectable;
+            3'(PatrolErrors): read_data = counts.errors;
+            3'(PatrolPosition): begin
+              read_data[2:0]   = position.codeword;
+              read_data[5:3]   = patrol_channel_o[patrol_select];
+              read_data[8:6]   = position.die;
+              read_data[18:9]  = position.page;
+              read_data[30:19] = position.block;
+            end
+            3'(PatrolBalance): read_data[BalanceWidth-1:0] = balance[patrol_select];
+            default: read_data[PassWidth-1:0] = counts.passes;
+          endcase
+        end else if (ram_hit) begin
+          read_data[PassWidth-1:0] = ram_passes_q[index-RegRamPasses];
+        end
+      end
+    endcase
+  end
+
+  // Pace the wrappers' scrubbers and check that every RAM passes once per interval
+  always_comb begin
+    schedule_d = schedule_q;
+    if (write && index == RegPeriod) schedule_d.period = wdata[15:0];
+    if (write && index == RegLimit) schedule_d.limit = wdata;
+    schedule_d.step = 1'b0;
+    if (!scrub_enable_i) begin
+      schedule_d.phase = '0;
+    end else if (schedule_q.phase >= schedule_q.period) begin
+      schedule_d.phase = '0;
+      schedule_d.step  = 1'b1;
+    end else begin
+      schedule_d.phase = schedule_q.phase + 1'b1;
+    end
+    if (!scrub_enable_i || schedule_q.limit == '0 || check_end) begin
+      schedule_d.elapsed = '0;
+    end else begin
+      schedule_d.elapsed = schedule_q.elapsed + 1'b1;
+    end
+  end
+
+  assign check_end = scrub_enable_i && schedule_q.limit != '0 &&
+      schedule_q.elapsed >= schedule_q.limit - 1'b1;
+
+  pgh_tmr_reg #(
+      .Width($bits(schedule_t))
+  ) u_schedule (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (schedule_d),
+      .q_o       (schedule_q),
+      .mismatch_o(schedule_mismatch)
+  );
+
+  assign scrub_step_o = schedule_q.step;
+
+  always_comb begin
+    pass_event = '0;
+    for (int r = 0; r < NumRamSources; r++) pass_event[r] = ram_event_i[r].scrub_pass;
+  end
+
+  assign passed_d = (check_end || !scrub_enable_i || schedule_q.limit == '0) ? '0 :
+      passed_q | pass_event;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+      late_q <= '0;
+      ram_passes_q <= '0;
+    end else begin
+      passed_q <= passed_d;
+      if (write && index == RegRamLate0) late_q[31:0] <= late_q[31:0] & ~wdata;
+      if (write && index == RegRamLate1) late_q[63:32] <= late_q[63:32] & ~wdata;
+      if (check_end) begin
+        late_q <= late_q | ~(passed_q | pass_event) & MaxRamSources'((65'd1 << NumRamSources) - 1);
+      end
+      for (int r = 0; r < NumRamSources; r++) begin
+        if (pass_event[r]) ram_passes_q[r] <= ram_passes_q[r] + 1'b1;
+      end
+    end
+  end
+
+  // Count budget windows
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= '0;
+    end else begin
+      window_q <= window_q + 1'b1;
+    end
+  end
+
+  assign rollover = (window_q == '1);
+
+  // Hand back the unused part of each patrol booking. A decode returns its booked cost less
+  // the cycles it ran, and a step that ended before its decode returns all of it.
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      book[p] = patrol_book_valid_i && patrol_book_partition_i == partition_t'(p);
+      refund_d[p] = patrol_refund_valid_i && patrol_refund_partition_i == partition_t'(p);
+      refund_amount_d[p] = refund_d[p] ? BalanceWidth'(patrol_refund_cost_i) : '0;
+      for (int e = 0; e < NumEngines; e++) begin
+        if (usage_valid_i[e] && usage_i[e].patrol && usage_i[e].partition == partition_t'(p)) begin
+          refund_d[p] = 1'b1;
+          refund_amount_d[p] = refund_amount_d[p] + BalanceWidth'(
+              max_cost(usage_i[e].iteration_limit) - cost_t'(usage_i[e].cycles));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refund_q <= '0;
+      refund_amount_q <= '0;
+    end else begin
+      refund_q <= refund_d;
+      refund_amount_q <= refund_amount_d;
+    end
+  end
+
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_patrol
+    pgh_scrub_patrol u_patrol (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .config_i        (patrol_config_i[p]),
+        .rollover_i      (rollover),
+        .patrol_valid_o  (patrol_valid_o[p]),
+        .patrol_ready_i  (patrol_ready_i[p]),
+        .patrol_channel_o(patrol_channel_o[p]),
+        .patrol_address_o(patrol_address_o[p]),
+        .cost_i          (patrol_cost_i[p]),
+        .grant_o         (patrol_grant_o[p]),
+        .book_i          (book[p]),
+        .book_cost_i     (patrol_book_cost_i),
+        .refund_i        (refund_q[p]),
+        .refund_amount_i (refund_amount_q[p]),
+        .balance_o       (balance[p]),
+        .pass_o          (pass[p]),
+        .tmr_mismatch_o  (patrol_mismatch[p])
+    );
+  end
+
+  // Count patrol outcomes. Any write to a counter clears it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counts_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPartitions; p++) begin
+        patrol_counts_t updated;
+        logic clear;
+        clear = write && patrol_hit && patrol_select == partition_t'(p);
+        updated = counts_q[p];
+        if (clear && patrol_field == 3'(PatrolReads)) updated.reads = '0;
+        if (clear && patrol_field == 3'(PatrolCorrected)) updated.corrected = '0;
+        if (clear && patrol_field == 3'(PatrolRetried)) updated.retried = '0;
+        if (clear && patrol_field == 3'(PatrolUncorrectable)) updated.uncorrectable = '0;
+        if (clear && patrol_field == 3'(PatrolErrors)) updated.errors = '0;
+        if (clear && patrol_field == 3'(PatrolPasses)) updated.passes = '0;
+        if (patrol_result_valid_i && patrol_result_i.partition == partition_t'(p)) begin
+          updated.reads = updated.reads + 1'b1;
+          updated.corrected = updated.corrected + CounterWidth'(patrol_result_i.corrected);
+          if (patrol_result_i.step != StepHard) updated.retried = updated.retried + 1'b1;
+          if (patrol_result_i.status == StatusUncorrectable) begin
+            updated.uncorrectable = updated.uncorrectable + 1'b1;
+          end
+          if (!(patrol_result_i.status inside {StatusOk, StatusErased, StatusUncorrectable})) begin
+            updated.errors = updated.errors + 1'b1;
+          end
+        end
+        if (pass[p]) updated.passes = updated.passes + 1'b1;
+        counts_q[p] <= updated;
+      end
+    end
+  end
+
+  // Queue refresh requests
+  assign refresh_pop = write && index == RegRefreshPop;
+
+  pgh_scrub_refresh u_refresh (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .request_valid_i(refresh_valid_i),
+      .request_ready_o(refresh_ready_o),
+      .request_i      (refresh_i),
+      .pop_i          (refresh_pop),
+      .head_valid_o   (refresh_head_valid),
+      .head_o         (refresh_head),
+      .count_o        (refresh_count),
+      .queued_o       (refresh_queued),
+      .dropped_o      (refresh_dropped),
+      .tmr_mismatch_o (refresh_mismatch)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= '0;
+    end else if (write && index == RegRefreshDropped) begin
+      dropped_q <= '0;
+    end else if (refresh_dropped && dropped_q != '1) begin
+      dropped_q <= dropped_q + 1'b1;
+    end
+  end
+
+  // Raise interrupts
+  always_comb begin
+    irq_event = '0;
+    irq_event[IrqQueued] = refresh_queued;
+    irq_event[IrqDropped] = refresh_dropped;
+    irq_event[IrqLate] = check_end &&
+        |(~(passed_q | pass_event) & MaxRamSources'((65'd1 << NumRamSources) - 1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+    end else begin
+      if (write && index == RegIrqStatus) begin
+        irq_status_q <= (irq_status_q & ~wdata[IrqBits-1:0]) | irq_event;
+      end else begin
+        irq_status_q <= irq_status_q | irq_event;
+      end
+      if (write && index == RegIrqEnable) irq_enable_q <= wdata[IrqBits-1:0];
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+  assign tmr_mismatch_o = schedule_mismatch || refresh_mismatch || |patrol_mismatch;
+
+  // Only the window's own offsets are decoded
+  logic unused_address;
+  assign unused_address = ^apb_paddr_i[ApbAddrWidth-1:IndexWidth+2];
+
+  `PGH_ASSERT(RamSourcesFit, NumRamSources <= MaxRamSources)
+  `PGH_ASSERT(OneBookingPerCycle, patrol_book_valid_i |-> $onehot(book))
+
+endmodule

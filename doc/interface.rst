@@ -283,8 +283,10 @@ Steps 1 to ``retry_count`` are used, and step 8 only when ``soft_enable`` is set
 Before any decode, a step-0 read whose number of zero bits is at or below
 ``erased_threshold`` completes as erased. A channel error or memory error completes
 the read at once with that status. A finished read posts a refresh request when
-``refresh_step`` is not zero and the step is at or above it, or when
-``refresh_corrected`` is not zero and the LDPC corrected count is at or above it.
+``refresh_step`` is not zero and the step is at or above it, when
+``refresh_corrected`` is not zero and the LDPC corrected count is at or above it, or
+when the read is uncorrectable. The section "Patrol reads and refresh requests"
+describes the queue that holds these requests.
 
 Channel ports
 -------------
@@ -407,7 +409,7 @@ registers are at 0x000 and partition ``p`` has its registers at
      - ``IRQ_STATUS``
      - W1C
      - [7:0] record written for partition p, [15:8] error of partition p,
-       [16] refresh request queued, [17] ECC corrected, [18] ECC uncorrectable,
+       [17] ECC corrected, [18] ECC uncorrectable,
        [19] TMR mismatch, [20] table fault, [21] apply finished
    * - 0x010
      - ``IRQ_ENABLE``
@@ -437,23 +439,6 @@ registers are at 0x000 and partition ``p`` has its registers at
      - ``ECC_UNCORRECTABLE``
      - RC
      - [15:0] uncorrectable ECC events, saturating, any write clears
-   * - 0x030
-     - ``REFRESH_COUNT``
-     - RO
-     - [4:0] requests queued (0 to 16)
-   * - 0x034
-     - ``REFRESH_HEAD0``
-     - RO
-     - Oldest request: [2:0] partition, [6:4] channel, [10:8] die, [16] reason step,
-       [17] reason corrected
-   * - 0x038
-     - ``REFRESH_HEAD1``
-     - RO
-     - Oldest request: [11:0] block, [25:16] page, [30:28] codeword
-   * - 0x03C
-     - ``REFRESH_POP``
-     - WO
-     - Any write removes the oldest request
    * - 0x040 + 4p
      - ``ENGINE_CYCLES[p]``
      - RO
@@ -543,22 +528,26 @@ registers are at 0x000 and partition ``p`` has its registers at
      - RW, shadow
      - Step ``2k`` in [15:0], step ``2k + 1`` in [31:16]
    * - 0x58
-     - ``SCRUB_RANGE``
+     - ``PATROL_BLOCKS``
      - RW, shadow
-     - [11:0] first block, [27:16] last block
+     - [11:0] first block, [27:16] last block of the patrol region
    * - 0x5C
-     - ``SCRUB_TARGET``
+     - ``PATROL_TARGET``
      - RW, shadow
-     - [2:0] channel, [6:4] die, [31:16] interval between patrol reads in units of
-       256 cycles (0 disables patrol reads)
+     - [7:0] channel mask, [15:8] die mask, [31] patrol enable
    * - 0x60
-     - ``SCRUB_BUDGET``
+     - ``PATROL_BUDGET``
      - RW, shadow
-     - [19:0] engine cycles per budget window of 65,536 cycles
+     - [19:0] engine cycles per budget window of 65,536 cycles (0 disables patrol
+       reads, at most 8,192)
    * - 0x64
      - ``RANK``
      - RO
      - Scheduling rank of the partition (deficit minus bookings), signed
+   * - 0x68
+     - ``PATROL_PAGES``
+     - RW, shadow
+     - [9:0] first page, [25:16] last page of the patrol region
 
 The LUT of one step has four 4-bit two's complement LLR entries. Entry ``n`` is at
 bits ``[4n+3:4n]`` of the step's 16 bits, where ``n = 2 * strong + center``. Hard
@@ -582,8 +571,9 @@ set and admission resumes. The apply is refused when any of the following holds.
   enabled partition.
 * The engine mask, the weight or the hard iteration limit is zero, or the soft
   iteration limit is zero while the soft step is enabled.
-* The scrub budget is not zero and is smaller than the booked cost of the most
-  expensive enabled step, ``(limit + 1) * 320 + 64`` engine cycles.
+* The patrol budget is not zero and is smaller than the booked cost of the most
+  expensive enabled step, ``(limit + 1) * 320 + 64`` engine cycles, or larger than
+  8,192.
 
 ``PART_CONTROL.enable`` can be set only while the table is loaded and the partition
 has applied settings without refusal since reset. Otherwise the write is ignored
@@ -608,8 +598,8 @@ cycle, so a single upset is corrected in the next cycle and counted in
 is used. An uncorrectable error in a RAM that holds a codeword fails that codeword
 with status memory error. An uncorrectable error in the code table sets
 ``STATUS.table_fault`` and clears ``table_loaded``, so no new decode starts until you
-load the table again. With ``CONTROL.scrub`` set, idle RAM cycles are used to read,
-correct and write back the long-lived RAMs.
+load the table again. With ``CONTROL.scrub`` set, the long-lived RAMs are read,
+corrected and written back at the pace described in "SRAM scrub schedule".
 
 Fetched descriptors wait in the descriptor prefetch RAM. An uncorrectable error in a
 descriptor read from it puts the partition into its error state in the same way as a
@@ -619,6 +609,183 @@ descriptors fetched after it are dropped without a completion record, and
 entries it has passed. Once ``PART_STATUS`` shows no context in flight, every
 descriptor below ``RING_CONSUMER`` that has no completion record was dropped. Publish
 these descriptors again after you clear the error. Other partitions go on.
+
+Patrol reads and refresh requests
+---------------------------------
+
+Each partition can read its own part of the flash in the background to find blocks
+that need a refresh before they become unreadable. You set the patrol region, the
+budget and the enable in the partition's shadow registers and apply them like any
+other setting. The block then walks every codeword of the region through the
+partition's patrol context (context 120 + p), with the same ladder, retries and soft
+step as a host read. A patrol read writes no sector and no completion record.
+
+The walk takes the codeword index fastest (0 to 7), then the channels of the channel
+mask in ascending order, then the dies of the die mask, then the pages from the
+first to the last, and the blocks last. After the last codeword of the region it
+starts again at the first and counts a pass in ``PATROL_PASSES``. A region is empty,
+and no patrol read is made, when either mask is zero or a first block or page lies
+above the last. If you apply a new region while the walk is outside it, the walk
+restarts at the first codeword of the new region.
+
+Budget
+~~~~~~
+
+Every patrol step costs the booked cost of its decode, ``(limit + 1) * 320 + 64``
+engine cycles, where the limit is the hard or soft iteration limit of the step and 0
+for the raw step. A patrol step is admitted to its read queue only after this cost
+has been taken from the partition's balance. While the balance is below the cost the
+step waits outside every queue and holds no buffer. When the decode stops, the cycles
+the engine did not use are returned to the balance. A step that ends before its
+decode (erased page, channel error or memory error) returns all of its cost.
+
+The balance is set to one budget when patrol is turned on. At the end of every
+budget window of 65,536 cycles it becomes the budget plus the unused balance, and the
+carried part is capped at one budget. A partition's patrol engine cycles over its
+first ``n`` windows therefore never exceed ``n`` budgets, and in any one window they
+never exceed two budgets plus the cost of one step booked earlier. The windows run
+from reset and are common to all partitions.
+
+Patrol decodes are charged to the partition's deficit like host decodes, so patrol
+reads come out of the partition's own weighted share of the engines.
+
+.. list-table:: Patrol result counters (any write clears a counter)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Counts
+   * - ``PATROL_READS``
+     - Finished patrol codewords
+   * - ``PATROL_CORRECTED``
+     - LDPC corrected bits of finished patrol codewords
+   * - ``PATROL_RETRIED``
+     - Patrol codewords that finished above step 0
+   * - ``PATROL_UNCORRECTABLE``
+     - Patrol codewords that finished uncorrectable
+   * - ``PATROL_ERRORS``
+     - Patrol codewords that finished with a channel or memory error
+   * - ``PATROL_PASSES``
+     - Completed passes over the region
+
+Refresh requests
+~~~~~~~~~~~~~~~~
+
+Host and patrol reads post their refresh requests (see "Recovery ladder") to one
+queue of 16 entries. An entry names the partition, channel, die and block, with
+three reason bits: step, corrected and uncorrectable. A request for a block that is
+already queued is merged into that entry by setting its reason bits, so the queue
+holds each block at most once. You read the oldest entry in ``REFRESH_HEAD0`` and
+``REFRESH_HEAD1`` and remove it by writing ``REFRESH_POP``. A request that finds the
+queue full and its block absent is dropped and counted in ``REFRESH_DROPPED``, and
+``SCRUB_IRQ_STATUS[1]`` is set. The ladder never waits for the queue.
+
+SRAM scrub schedule
+~~~~~~~~~~~~~~~~~~~
+
+While ``CONTROL.scrub`` is set, the block sends one scrub step to every long-lived
+RAM each ``SCRUB_PERIOD + 1`` cycles. On a step a RAM reads, corrects and writes back
+its next word in its next idle cycle. A correctable error found by a functional read
+is written back in the next free cycle of the RAM. Each RAM reports the end of each
+pass over its words, and ``RAM_PASSES[r]`` counts them. With ``SCRUB_LIMIT`` not
+zero, every RAM must report a pass within each interval of ``SCRUB_LIMIT`` cycles,
+and the sources that miss one are set in ``RAM_LATE0`` and ``RAM_LATE1`` and raise
+``SCRUB_IRQ_STATUS[2]``.
+
+Scrub registers
+~~~~~~~~~~~~~~~
+
+.. list-table:: Scrub registers (0x800 to 0xBFF)
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x800
+     - ``SCRUB_IRQ_STATUS``
+     - W1C
+     - [0] refresh request queued, [1] refresh request dropped, [2] RAM scrub late
+   * - 0x804
+     - ``SCRUB_IRQ_ENABLE``
+     - RW
+     - Same bits as ``SCRUB_IRQ_STATUS``
+   * - 0x808
+     - ``SCRUB_PERIOD``
+     - RW
+     - [15:0] cycles between scrub steps, minus one
+   * - 0x80C
+     - ``SCRUB_LIMIT``
+     - RW
+     - Interval in cycles in which every RAM must finish a pass (0 disables the check)
+   * - 0x810
+     - ``REFRESH_COUNT``
+     - RO
+     - [4:0] requests queued (0 to 16)
+   * - 0x814
+     - ``REFRESH_HEAD0``
+     - RO
+     - Oldest request: [2:0] partition, [6:4] channel, [10:8] die, [16] reason step,
+       [17] reason corrected, [18] reason uncorrectable, [31] valid
+   * - 0x818
+     - ``REFRESH_HEAD1``
+     - RO
+     - Oldest request: [11:0] block
+   * - 0x81C
+     - ``REFRESH_POP``
+     - WO
+     - Any write removes the oldest request
+   * - 0x820
+     - ``REFRESH_DROPPED``
+     - RC
+     - [15:0] requests dropped at a full queue, saturating, any write clears
+   * - 0x824
+     - ``RAM_SOURCES``
+     - RO
+     - [7:0] number of RAM sources
+   * - 0x828, 0x82C
+     - ``RAM_LATE0``, ``RAM_LATE1``
+     - W1C
+     - RAM sources 0 to 31 and 32 to 63 that missed a pass in a ``SCRUB_LIMIT``
+       interval
+   * - 0x840 + 0x20p
+     - ``PATROL_READS[p]``
+     - RC
+     - 32 bits, wrapping
+   * - 0x844 + 0x20p
+     - ``PATROL_CORRECTED[p]``
+     - RC
+     - 32 bits, wrapping
+   * - 0x848 + 0x20p
+     - ``PATROL_RETRIED[p]``
+     - RC
+     - 32 bits, wrapping
+   * - 0x84C + 0x20p
+     - ``PATROL_UNCORRECTABLE[p]``
+     - RC
+     - 32 bits, wrapping
+   * - 0x850 + 0x20p
+     - ``PATROL_ERRORS[p]``
+     - RC
+     - 32 bits, wrapping
+   * - 0x854 + 0x20p
+     - ``PATROL_POSITION[p]``
+     - RO
+     - Next codeword of the walk: [2:0] codeword, [5:3] channel, [8:6] die,
+       [18:9] page, [30:19] block
+   * - 0x858 + 0x20p
+     - ``PATROL_BALANCE[p]``
+     - RO
+     - [21:0] engine cycles left to book in this window
+   * - 0x85C + 0x20p
+     - ``PATROL_PASSES[p]``
+     - RC
+     - [15:0] passes over the region, wrapping
+   * - 0xA00 + 4r
+     - ``RAM_PASSES[r]``
+     - RO
+     - [15:0] scrub passes of RAM source r, wrapping
 
 Concurrent requests
 -------------------
@@ -650,9 +817,9 @@ The cases below are the ones where two requests can meet on one address or resou
      - The read returns the value before the change.
    * - Status event in the cycle of a clearing write
      - The bit stays set.
-   * - ``REFRESH_POP`` while a request is queued in the same cycle
-     - The oldest request is removed and the new one is appended. A full queue
-       makes the ladder wait, so no request is dropped.
+   * - ``REFRESH_POP`` while a request arrives in the same cycle
+     - The oldest request is removed first. A request for the removed block is
+       queued again as a new request, and any other request is merged or appended.
    * - Apply while another partition's apply is pending
      - Applies are checked and copied one at a time, in partition order, so each
        check sees the settings of every earlier apply.

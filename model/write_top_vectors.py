@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from pgh_model import bch, die, ladder  # noqa: E402
+from pgh_model import bch, die, ladder, scrub  # noqa: E402
 from pgh_model.code import CIRCULANT, CODE_BITS, INFO_BITS, NUM_COLUMNS, Code  # noqa: E402
 from pgh_model.ladder import LadderSettings, Status  # noqa: E402
 from pgh_model.ldpc import DecodeStatus, decode  # noqa: E402
@@ -40,6 +40,12 @@ ISOLATION_RESERVES = [1, 1, 1, 2, 4, 1, 1, 2]
 ISOLATION_DIE = 7
 ISOLATION_AGGRESSOR_PAGES = 64
 ISOLATION_EVEN_PAGES = 240
+
+# Patrol of die 7 in every channel, with the die of partition 7's channel damaged
+SCRUB_DIE = 7
+SCRUB_PAGES = 1
+SCRUB_DAMAGED_PARTITION = 7
+SCRUB_DAMAGED_HARD_LIMIT = 8
 
 
 @dataclass
@@ -108,6 +114,14 @@ class Scenario:
     descriptors: list
     die_map: dict = field(default_factory=lambda: dict(die.DEFAULT_MAP))
     slack_cycles: int = 200_000
+    patrols: list = field(default_factory=list)
+
+
+@dataclass
+class Patrol:
+    partition: int
+    region: scrub.Region
+    budget: int
 
 
 def die_classes(die_map):
@@ -174,8 +188,50 @@ def run_ladder(code, stored, descriptor, partition, die_map):
         step = ladder.next_step(step, s)
 
 
+def patrol_section(scenario, code, rng, used, partitions, lines):
+    """Pages of every patrol region, the patrol settings and the refresh requests expected."""
+    tail = []
+    for patrol in scenario.patrols:
+        p = partitions[patrol.partition]
+        r = patrol.region
+        tail.append(f"patrol {patrol.partition} {r.first_block | r.last_block << 16:08x} "
+                    f"{r.channels | r.dies << 8 | 1 << 31:08x} {patrol.budget:08x} "
+                    f"{r.first_page | r.last_page << 16:08x} {scrub.pass_length(r)}")
+        steps = {}
+        for address in scrub.walk(r):
+            if address in used:
+                raise ValueError(f"patrol address {address} also read by the host")
+            used.add(address)
+            data = rng.integers(0, 2, SECTOR_BITS, dtype=np.uint8)
+            info = np.zeros(INFO_BITS, dtype=np.uint8)
+            info[: bch.BITS] = bch.encode(data)
+            stored = code.encode(info)[0]
+            lines.append("page " + " ".join(str(v) for v in address))
+            lines.append(" ".join(hex_words(stored, CIRCULANT)))
+            record, _ = run_ladder(code, stored, Descriptor(patrol.partition, *address), p,
+                                   scenario.die_map)
+            steps[record["step"]] = steps.get(record["step"], 0) + 1
+            reasons = scrub.refresh_reasons(record["status"], record["step"],
+                                            record.get("ldpc", 0), p.settings.refresh_step,
+                                            p.settings.refresh_corrected)
+            if reasons:
+                key = (patrol.partition, address[0], address[1], address[2])
+                scenario.refresh[key] = scenario.refresh.get(key, 0) | reasons
+        text = ", ".join(f"step {step}: {n}" for step, n in sorted(steps.items()))
+        print(f"{scenario.name}: partition {patrol.partition} patrols "
+              f"{scrub.pass_length(r)} codewords ({text})", flush=True)
+    if scenario.patrols and len(scenario.refresh) > scrub.REFRESH_DEPTH:
+        raise ValueError(f"{len(scenario.refresh)} refresh blocks overflow the queue")
+    for (partition, channel, die_number, block), reasons in sorted(scenario.refresh.items()):
+        tail.append(f"refresh {partition} {channel} {die_number} {block} {reasons}")
+    if scenario.patrols:
+        print(f"{scenario.name}: {len(scenario.refresh)} refresh requests expected", flush=True)
+    return tail
+
+
 def build(scenario, code, out):
     rng = np.random.default_rng(scenario.seed)
+    scenario.refresh = {}
     partitions = {p.index: p for p in scenario.partitions}
     classes = die_classes(scenario.die_map)
     counts = {p: 0 for p in partitions}
@@ -243,10 +299,17 @@ def build(scenario, code, out):
             iterations.append(record["iterations"])
         key = (Status(status).name, record["step"])
         summary[key] = summary.get(key, 0) + 1
+        reasons = scrub.refresh_reasons(record["status"], record["step"], record["ldpc"],
+                                        p.settings.refresh_step, p.settings.refresh_corrected)
+        if reasons and status != Status.BUS_ERROR:
+            key = (d.partition, d.channel, d.die, d.block)
+            scenario.refresh[key] = scenario.refresh.get(key, 0) | reasons
         if (number + 1) % PROGRESS_DESCRIPTORS == 0:
             print(f"{scenario.name}: {number + 1} of {len(scenario.descriptors)} descriptors",
                   flush=True)
+    patrol_lines = patrol_section(scenario, code, rng, used, partitions, lines)
     lines.append("end")
+    lines += patrol_lines
     out.write_text("\n".join(lines) + "\n")
     text = ", ".join(f"{name} step {step}: {n}" for (name, step), n in sorted(summary.items()))
     print(f"{scenario.name}: {len(scenario.descriptors)} descriptors ({text})", flush=True)
@@ -482,6 +545,41 @@ def isolation(seed, per_weight, weighted_quotas=False):
                     slack_cycles=1_500_000)
 
 
+def scrub_playback(seed, per_channel):
+    """Throughput traffic on dies 0 to 6 with patrol at the largest budget on die 7."""
+    rng = np.random.default_rng(seed)
+    kind, _ = operating_class()
+    partitions = even_partitions(8)
+    for p in partitions:
+        p.quota = 4
+        p.reserve = 2
+        p.ring_log2 = 8
+        p.cpl_log2 = 8
+        p.settings.hard_limit = 20
+    # Fail the damaged die's hard step early and go straight to the soft step, so that its
+    # patrol steps fit the budget
+    damaged = partitions[SCRUB_DAMAGED_PARTITION]
+    damaged.settings.retry_count = 0
+    damaged.settings.hard_limit = SCRUB_DAMAGED_HARD_LIMIT
+    damaged.settings.refresh_step = ladder.STEP_SOFT
+    used = set()
+    descriptors = []
+    for number in range(8 * per_channel):
+        channel = number % 8
+        address = random_address(rng, used, channel, int(rng.integers(SCRUB_DIE)))
+        descriptors.append(Descriptor(int(number // 8) % 8, *address))
+    die_map = {(c, d): kind for c in range(8) for d in range(NUM_DIES)}
+    die_map[(SCRUB_DAMAGED_PARTITION, SCRUB_DIE)] = die.DAMAGED
+    patrols = [
+        Patrol(p, scrub.Region(channels=1 << p, dies=1 << SCRUB_DIE, first_block=100 + p,
+                               last_block=100 + p, first_page=0, last_page=SCRUB_PAGES - 1),
+               scrub.MAX_BUDGET)
+        for p in range(8)
+    ]
+    return Scenario("scrub", seed, partitions, descriptors, die_map, slack_cycles=800_000,
+                    patrols=patrols)
+
+
 def bfm_reads(code, out, seed):
     """Page images and the reads the channel model must return for them."""
     rng = np.random.default_rng(seed)
@@ -518,7 +616,7 @@ def bfm_reads(code, out, seed):
 def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
-                        "throughput8, throughput1, isolation or bfm")
+                        "throughput8, throughput1, isolation, scrub or bfm")
     parser.add_argument("output", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=64)
@@ -543,6 +641,7 @@ def main():
         "throughput1": lambda: throughput(arguments.seed, 1, arguments.per_channel),
         "isolation": lambda: isolation(arguments.seed, arguments.per_weight,
                                        arguments.weighted_quotas),
+        "scrub": lambda: scrub_playback(arguments.seed, arguments.per_channel),
     }
     if arguments.scenario == "bfm":
         bfm_reads(code, arguments.output, arguments.seed)

@@ -107,7 +107,7 @@ package pgh_pkg;
   // Patrol budget
   localparam int unsigned BudgetWidth = CycleCountWidth + 4;
   localparam int unsigned BalanceWidth = BudgetWidth + 2;
-  localparam int unsigned MaxPatrolBudget = 16384;
+  localparam int unsigned MaxPatrolBudget = 8192;
   localparam int unsigned BudgetWindowWidth = 16;
 
   // NAND address

@@ -600,7 +600,7 @@ module tb_pgh_regs;
     for (int k = 0; k < 5; k++) s.lut[k] = $urandom;
     s.patrol_blocks = {4'h0, 12'(900 + p), 4'h0, 12'(10 * p)};
     s.patrol_target = {1'b1, 15'b0, 8'(8'h81 << (p % 4)), 8'(8'h10 >> (p % 4))};
-    s.patrol_budget = 32'(10000 + p);
+    s.patrol_budget = 32'(7000 + p);
     s.patrol_pages  = {6'h0, 10'(700 + p), 6'h0, 10'(3 * p)};
     return s;
   endfunction
@@ -749,8 +749,8 @@ module tb_pgh_regs;
     s.limits[13:8] = 6'd30;
     s.patrol_budget = 32'(31 * 320 + 64 - 1);
     expect_refusal(1, s, "patrol budget below the soft step cost");
-    s.patrol_budget = 32'(16384 + 1);
-    expect_refusal(1, s, "patrol budget above 16,384");
+    s.patrol_budget = 32'(8192 + 1);
+    expect_refusal(1, s, "patrol budget above 8,192");
 
     // Boundary cases that pass
     s = good_settings(1);

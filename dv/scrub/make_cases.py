@@ -52,7 +52,7 @@ READS, CORRECTED, RETRIED, UNCORRECTABLE, ERRORS, POSITION, BALANCE, PASSES = ra
 
 # Patrol settings of partitions 0 to 3 (budget test), 4 (walk) and 5 (empty region)
 HARD_LIMIT, SOFT_LIMIT = 20, 30
-BUDGETS = [6784, 10000, 16384, 12000]
+BUDGETS = [6784, 8000, 8192, 7000]
 WALK_REGION = Region(channels=0b1010_0000, dies=0b0000_0110, first_block=5, last_block=6,
                      first_page=3, last_page=4)
 EMPTY_REGION = Region(channels=0xFF, dies=0xFF, first_block=9, last_block=8, first_page=0,
@@ -275,12 +275,12 @@ def sram_section(out, start):
 def apply_section(out, rng, start):
     """Budget check of the apply against the model."""
     cycle = start
-    cases = [(20, 30, 1, 0), (20, 30, 1, 10303), (20, 30, 1, 10304), (20, 30, 0, 6783),
-             (20, 30, 0, 6784), (8, 20, 1, 6784), (63, 63, 0, 16384), (3, 2, 1, 16384),
-             (3, 2, 1, 16385), (1, 1, 1, 1023), (1, 1, 1, 1024), (40, 10, 1, 0xFFFFF)]
+    cases = [(20, 30, 1, 0), (20, 30, 1, 8192), (20, 22, 1, 7423), (20, 22, 1, 7424),
+             (20, 30, 0, 6783), (20, 30, 0, 6784), (8, 20, 1, 6784), (24, 24, 0, 8192),
+             (3, 2, 1, 8192), (3, 2, 1, 8193), (1, 1, 1, 1023), (1, 1, 1, 1024), (40, 10, 1, 0xFFFFF)]
     for _ in range(20):
         hard, soft = int(rng.integers(1, 64)), int(rng.integers(1, 64))
-        cases.append((hard, soft, int(rng.integers(2)), int(rng.integers(0, 20000))))
+        cases.append((hard, soft, int(rng.integers(2)), int(rng.integers(0, 10000))))
     for hard, soft, soft_enable, budget in cases:
         refused = budget_refused(budget, hard, soft, bool(soft_enable))
         out.at(cycle, f"apply {int(rng.integers(8))} {hard} {soft} {soft_enable} {budget} "
@@ -298,7 +298,7 @@ def main():
     rng = np.random.default_rng(arguments.seed)
     out = Writer()
     lines = [config_line(p, WHOLE_REGION, True, BUDGETS[p]) for p in range(4)]
-    lines += [config_line(4, WALK_REGION, True, 16384), config_line(5, EMPTY_REGION, True, 8000)]
+    lines += [config_line(4, WALK_REGION, True, 8192), config_line(5, EMPTY_REGION, True, 8000)]
     lines += [config_line(p, WHOLE_REGION, False, 0) for p in (6, 7)]
     out.at(0, "valid 5 0")
     cycle = apply_section(out, rng, 20)

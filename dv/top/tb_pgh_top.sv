@@ -887,6 +887,8 @@ module tb_pgh_top;
     end
   endtask
 
+  `include "tb_top_scrub.svh"
+
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
     bit ok;
@@ -899,7 +901,7 @@ module tb_pgh_top;
       return;
     end
     case (kind)
-      "smoke", "throughput", "isolation": begin
+      "smoke", "throughput", "isolation", "scrub": begin
         percent = 100;
         gap = 0;
       end
@@ -921,6 +923,7 @@ module tb_pgh_top;
         traffic(percent, gap);
         if (round == 0) reset_all();
         prepare_memory();
+        if (kind == "scrub") scrub_prepare(path);
         bring_up(ok);
         if (!ok) return;
         first_doorbell = 0;
@@ -954,7 +957,8 @@ module tb_pgh_top;
             last_completion[2],
             last_completion[1]
             ));
-    if (kind == "throughput") report_throughput(finished);
+    if (kind == "throughput" || kind == "scrub") report_throughput(finished);
+    if (kind == "scrub") scrub_finish();
     if (kind == "isolation") report_isolation();
   endtask
 

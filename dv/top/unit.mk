@@ -25,7 +25,8 @@ test-top-models:
 build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
 $(TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) rtl/pgh_assert.svh \
-  $(TOP_MODELS) dv/top/tb_pgh_top.sv dv/top/tb_waivers.vlt syn/verilator_waivers.vlt
+  $(TOP_MODELS) dv/top/tb_pgh_top.sv $(wildcard dv/top/tb_top_*.svh) dv/top/tb_waivers.vlt \
+  syn/verilator_waivers.vlt
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) $(TOP_FLAGS) syn/verilator_waivers.vlt dv/top/tb_waivers.vlt -f rtl/pgh_top.f \
 	  $(TOP_MODELS) dv/top/tb_pgh_top.sv --top-module tb_pgh_top --Mdir $(TOP_BUILD)/obj \
@@ -78,3 +79,16 @@ $(TOP_WEIGHTED)/isolation.txt: model/write_top_vectors.py model/pgh_model/*.py d
 .PHONY: isolation-weighted
 isolation-weighted: build-top $(TOP_WEIGHTED)/isolation.txt
 	$(call TOP_RUN,isolation,$(TOP_WEIGHTED))
+
+# Patrol at the largest budget beside full playback, with SRAM scrubbing on
+SCRUB_PER_CHANNEL ?= 64
+
+$(TOP_VECTORS)/scrub.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
+	@mkdir -p $(TOP_VECTORS)
+	$(PYTHON) model/write_top_vectors.py scrub --per-channel $(SCRUB_PER_CHANNEL) $@
+
+.PHONY: scrub-playback
+scrub-playback: build-top $(TOP_VECTORS)/scrub.txt
+	$(call TOP_RUN,scrub)
+
+UNIT_TESTS += scrub-playback

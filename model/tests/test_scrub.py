@@ -37,24 +37,24 @@ def test_refused_apply():
 
 
 def test_budget_within_window():
-    budget = Budget(10000)
+    budget = Budget(8000)
     assert budget.grant(10, 6784)
     budget.book(10, 6784)
-    assert budget.balance_at(10) == 10000
-    assert budget.balance_at(11) == 3216
+    assert budget.balance_at(10) == 8000
+    assert budget.balance_at(11) == 1216
     assert not budget.grant(12, 6784)
     budget.refund(20, 5000)
-    assert budget.balance_at(21) == 3216
-    assert budget.balance_at(22) == 8216
+    assert budget.balance_at(21) == 1216
+    assert budget.balance_at(22) == 6216
 
 
 def test_rollover_carries_at_most_one_budget():
-    budget = Budget(10000)
+    budget = Budget(8000)
     last = WINDOW_CYCLES - 1
-    assert budget.balance_at(last + 1) == 20000
-    assert budget.balance_at(2 * WINDOW_CYCLES) == 20000
-    budget.book(2 * WINDOW_CYCLES + 5, 16000)
-    assert budget.balance_at(3 * WINDOW_CYCLES) == 10000 + 4000
+    assert budget.balance_at(last + 1) == 16000
+    assert budget.balance_at(2 * WINDOW_CYCLES) == 16000
+    budget.book(2 * WINDOW_CYCLES + 5, 12000)
+    assert budget.balance_at(3 * WINDOW_CYCLES) == 8000 + 4000
 
 
 def test_booking_in_the_rollover_cycle():

@@ -41,7 +41,8 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | SECDED on every RAM with clearing sweep and scrubber, TMR control registers | built in the shared wrappers and used by every unit |
 | Top level with every unit of the main path, end-to-end tests against the model | built |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | five of seven property sets proven, see the known issues |
-| Patrol scrub scheduler, safety counters unit, coverage, layout | not built yet |
+| Patrol reads under a per-partition engine budget, refresh queue with merging by block, SRAM scrub pacing and pass counts (`pgh_scrub`) | built, checked against the model |
+| Safety counters unit, coverage, layout | not built yet |
 
 ## Measured results
 
@@ -73,6 +74,8 @@ as OK, from the first doorbell to the last completion.
 | `make test-tmr-netlist` | synthesis of triplicated registers to gates and upsets flipped in the netlist (part of `make test`) |
 | `make mutants` | the committed mutant table against each unit's test |
 | `make throughput` | the throughput target at the top level (part of `make test`) |
+| `make test-scrub` | the scrub unit test against the model (part of `make test`) |
+| `make scrub-playback` | patrol at the largest budget beside full playback, with SRAM scrubbing on (part of `make test`) |
 | `make isolation` | the isolation stress target at the top level (not part of `make test`) |
 | `make isolation-weighted` | the same run with buffer quotas and reserves sized by weight (not part of `make test`) |
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
@@ -91,7 +94,6 @@ scheduling, the wrappers, the testbench models and the design review.
 |---|---|
 | Isolation stress target (95% of the weighted share per 100,000-cycle window) | missed after two attempts. `make isolation` (seed 1, partition 0 on a dead die in soft decode, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, every partition at quota 4 and reserve 2) gives partitions 3, 4 and 7 a lowest share of 92.0%, 50.0% and 93.7%. With every reserve at 2, each partition holds two buffers, which supply about 62,000 engine cycles per window, below the 117,000 that partition 4 needs. `make isolation-weighted` sizes quotas (2, 2, 3, 4, 6, 2, 3, 4) and reserves (1, 1, 1, 2, 4, 1, 1, 2) by weight. Its best figure is a lowest share of 80.5% (partition 1, weight 1), partition 4 reaches 91.2% and partition 0 takes 104% to 148%. In its last window partition 4 ran out of descriptors, so that run needs more pages. The first run, before credit was kept by backlog, gave 60.2%, 32.9% and 58.9%. Neither run is part of `make test` |
 | Replenish quantum | one round of replenishes (16,384 per unit of weight) is longer than the 100,000-cycle window at the weights above, and a model run in which every share is reachable gives weight-1 partitions 78% in their worst window (96% with a quantum of 4,096). The quantum is unchanged |
-| Patrol scrub (`pgh_scrub`) and its budget test | not built yet. Patrol inputs of the ladder are tied off in `pgh_top` |
 | Safety unit (`pgh_safe`) and the upset campaign | not built yet. Events are counted in `pgh_regs` |
 | Upsets inside the RAM wrappers' sweep state and the FIFO pointers | corrected by the vote or not triplicated, and not counted, because those wrappers have no mismatch output |
 | Slot lookups in `pgh_cpl` | a sector lookup also reads the finish word of its slot, so a stale uncorrectable finish word left in a reused slot is counted as an uncorrectable error although no codeword uses it |

@@ -17,9 +17,6 @@ package pgh_regs_pkg;
   localparam global_index_t RegTableIndex = 6'd5;
   localparam global_index_t RegTableData = 6'd6;
   localparam global_index_t RegTableControl = 6'd7;
-  localparam global_index_t RegTmrCount = 6'd8;
-  localparam global_index_t RegEccCorrected = 6'd9;
-  localparam global_index_t RegEccUncorrectable = 6'd10;
   localparam global_index_t RegEngineCycles = 6'd16;
 
   // Partition register word indices
@@ -53,9 +50,6 @@ package pgh_regs_pkg;
   localparam int unsigned IrqBits = 22;
   localparam int unsigned IrqRecord = 0;
   localparam int unsigned IrqError = 8;
-  localparam int unsigned IrqEccCorrected = 17;
-  localparam int unsigned IrqEccUncorrectable = 18;
-  localparam int unsigned IrqTmr = 19;
   localparam int unsigned IrqTableFault = 20;
   localparam int unsigned IrqApply = 21;
 

@@ -3,7 +3,8 @@
 module pgh_scrub
   import pgh_pkg::*;
 #(
-    parameter int unsigned NumRamSources = 1
+    parameter int unsigned NumRams = 1,
+    parameter logic [NumRams-1:0] Scrubbed = '1
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -42,7 +43,7 @@ module pgh_scrub
     input  refresh_request_t                          refresh_i,
     // SRAM scrub
     input  logic                                      scrub_enable_i,
-    input  ram_event_t        [    NumRamSources-1:0] ram_event_i,
+    input  ram_event_t        [    NumRams-1:0] ram_event_i,
     output logic                                      scrub_step_o,
     output logic                                      irq_o,
     output logic                                      tmr_mismatch_o
@@ -50,10 +51,14 @@ module pgh_scrub
 
   `include "pgh_assert.svh"
 
+  if (NumRams > 128) begin : gen_too_many_rams
+    $error("pgh_scrub: at most 128 RAMs report scrub passes");
+  end
+
   localparam int unsigned IndexWidth = 8;
   localparam int unsigned CounterWidth = 32;
   localparam int unsigned PassWidth = 16;
-  localparam int unsigned MaxRamSources = 64;
+  localparam int unsigned MaxRams = 128;
   localparam int unsigned IrqBits = 3;
   localparam int unsigned IrqQueued = 0;
   localparam int unsigned IrqDropped = 1;
@@ -70,8 +75,8 @@ module pgh_scrub
   localparam index_t RegRefreshPop = 8'd7;
   localparam index_t RegRefreshDropped = 8'd8;
   localparam index_t RegRamSources = 8'd9;
-  localparam index_t RegRamLate0 = 8'd10;
-  localparam index_t RegRamLate1 = 8'd11;
+  localparam index_t RegRamLate = 8'd10;
+  localparam int unsigned LateRegs = MaxRams / ApbDataWidth;
   localparam index_t RegPatrol = 8'd16;
   localparam index_t RegRamPasses = 8'd128;
   localparam int unsigned PatrolRegs = 8;
@@ -119,6 +124,8 @@ module pgh_scrub
   logic [2:0] patrol_field;
   logic patrol_hit;
   logic ram_hit;
+  logic late_hit;
+  logic [1:0] late_select;
 
   // Interrupts and schedule
   logic [IrqBits-1:0] irq_status_q;
@@ -127,10 +134,12 @@ module pgh_scrub
   schedule_t schedule_d, schedule_q;
   logic schedule_mismatch;
   logic check_end;
-  logic [MaxRamSources-1:0] passed_d, passed_q;
-  logic [MaxRamSources-1:0] late_q;
-  logic [MaxRamSources-1:0] pass_event;
-  logic [NumRamSources-1:0][PassWidth-1:0] ram_passes_q;
+  logic [MaxRams-1:0] passed_d, passed_q;
+  logic [MaxRams-1:0] late_q;
+  logic [MaxRams-1:0] pass_event;
+  logic [MaxRams-1:0] covered;
+  logic [MaxRams-1:0] missed;
+  logic [NumRams-1:0][PassWidth-1:0] ram_passes_q;
 
   // Patrol
   logic [BudgetWindowWidth-1:0] window_q;
@@ -160,8 +169,10 @@ module pgh_scrub
   assign patrol_hit = index >= RegPatrol && index < PatrolEnd;
   assign patrol_select = partition_t'((index - RegPatrol) >> 3);
   assign patrol_field = index[2:0];
-  assign ram_hit = index >= RegRamPasses && index < RegRamPasses + index_t'(NumRamSources);
-  assign mapped = index <= RegRamLate1 || patrol_hit || ram_hit;
+  assign late_select = 2'(index - RegRamLate);
+  assign ram_hit = int'(index) >= int'(RegRamPasses) && int'(index) < int'(RegRamPasses) + NumRams;
+  assign late_hit = index >= RegRamLate && index < RegRamLate + index_t'(LateRegs);
+  assign mapped = index < RegRamLate || late_hit || patrol_hit || ram_hit;
   assign access_error = !mapped || apb_paddr_i[1:0] != 2'b00 ||
       (apb_pwrite_i && apb_pstrb_i != 4'hF);
 
@@ -209,9 +220,7 @@ module pgh_scrub
       end
       RegRefreshHead1: if (refresh_head_valid) read_data[BlockWidth-1:0] = refresh_head.block;
       RegRefreshDropped: read_data[15:0] = dropped_q;
-      RegRamSources: read_data[7:0] = 8'(NumRamSources);
-      RegRamLate0: read_data = late_q[31:0];
-      RegRamLate1: read_data = late_q[63:32];
+      RegRamSources: read_data[7:0] = 8'(NumRams);
       default: begin
         if (patrol_hit) begin
           unique case (patrol_field)
@@ -230,6 +239,8 @@ module pgh_scrub
             3'(PatrolBalance): read_data[BalanceWidth-1:0] = balance[patrol_select];
             default: read_data[PassWidth-1:0] = counts.passes;
           endcase
+        end else if (late_hit) begin
+          read_data = late_q[late_select*ApbDataWidth+:ApbDataWidth];
         end else if (ram_hit) begin
           read_data[PassWidth-1:0] = ram_passes_q[index-RegRamPasses];
         end
@@ -275,8 +286,14 @@ module pgh_scrub
 
   always_comb begin
     pass_event = '0;
-    for (int r = 0; r < NumRamSources; r++) pass_event[r] = ram_event_i[r].scrub_pass;
+    covered = '0;
+    for (int r = 0; r < NumRams; r++) begin
+      pass_event[r] = ram_event_i[r].scrub_pass;
+      covered[r] = Scrubbed[r];
+    end
   end
+
+  assign missed = ~(passed_q | pass_event) & covered;
 
   assign passed_d = (check_end || !scrub_enable_i || schedule_q.limit == '0) ? '0 :
       passed_q | pass_event;
@@ -288,12 +305,12 @@ module pgh_scrub
       ram_passes_q <= '0;
     end else begin
       passed_q <= passed_d;
-      if (write && index == RegRamLate0) late_q[31:0] <= late_q[31:0] & ~wdata;
-      if (write && index == RegRamLate1) late_q[63:32] <= late_q[63:32] & ~wdata;
-      if (check_end) begin
-        late_q <= late_q | ~(passed_q | pass_event) & MaxRamSources'((65'd1 << NumRamSources) - 1);
+      if (write && late_hit) begin
+        late_q[late_select*ApbDataWidth+:ApbDataWidth] <=
+            late_q[late_select*ApbDataWidth+:ApbDataWidth] & ~wdata;
       end
-      for (int r = 0; r < NumRamSources; r++) begin
+      if (check_end) late_q <= late_q | missed;
+      for (int r = 0; r < NumRams; r++) begin
         if (pass_event[r]) ram_passes_q[r] <= ram_passes_q[r] + 1'b1;
       end
     end
@@ -425,8 +442,7 @@ module pgh_scrub
     irq_event = '0;
     irq_event[IrqQueued] = refresh_queued;
     irq_event[IrqDropped] = refresh_dropped;
-    irq_event[IrqLate] = check_end &&
-        |(~(passed_q | pass_event) & MaxRamSources'((65'd1 << NumRamSources) - 1));
+    irq_event[IrqLate] = check_end && |missed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -450,7 +466,6 @@ module pgh_scrub
   logic unused_address;
   assign unused_address = ^apb_paddr_i[ApbAddrWidth-1:IndexWidth+2];
 
-  `PGH_ASSERT(RamSourcesFit, NumRamSources <= MaxRamSources)
   `PGH_ASSERT(OneBookingPerCycle, patrol_book_valid_i |-> $onehot(book))
 
 endmodule

@@ -62,9 +62,6 @@ module pgh_top
 
   `include "pgh_assert.svh"
 
-  localparam int unsigned NumSafetySources = 7 + NumEngines + NumBch;
-  localparam int unsigned NumRamSources = 1;
-
   logic rst_n;
 
   // APB windows
@@ -80,6 +77,7 @@ module pgh_top
   logic [NumPartitions-1:0] in_flight;
   logic quiesce;
   logic scrub_enable;
+  logic scrub_step;
   logic ladder_active;
   logic chan_idle;
   logic cpl_idle;
@@ -116,10 +114,19 @@ module pgh_top
   cost_t patrol_refund_cost;
   logic patrol_result_valid;
   patrol_result_t patrol_result;
-  logic scrub_step;
   logic scrub_irq;
-  logic regs_irq;
-  ram_event_t [NumRamSources-1:0] ram_events;
+
+  // Wrapper instances built with a scrubber. Channel merge planes, codeword buffers, engine
+  // working memories and BCH buffers are rewritten for every codeword and are not scrubbed.
+  function automatic logic [NumRamEvents-1:0] scrubbed_rams();
+    logic [NumRamEvents-1:0] mask;
+    mask = '0;
+    mask[RamEventRegs] = 1'b1;
+    mask[RamEventLadder] = 1'b1;
+    mask[RamEventLadder+1] = 1'b1;
+    for (int e = 0; e < NumEngines; e++) mask[RamEventLdpc+e*NumLdpcRams+LdpcRamTable] = 1'b1;
+    return mask;
+  endfunction
 
   // Buffer reservation and release
   logic [NumPartitions-1:0] can_reserve;
@@ -211,9 +218,10 @@ module pgh_top
   logic [NumPartitions-1:0] completion_resume;
 
   // Safety events
-  logic [NumSafetySources-1:0] tmr_events;
-  logic [NumSafetySources-1:0] ecc_corrected_events;
-  logic [NumSafetySources-1:0] ecc_uncorrectable_events;
+  logic [NumTmrSources-1:0] tmr_events;
+  ram_event_t [NumRamEvents-1:0] ram_events;
+  logic regs_irq;
+  logic safe_irq;
 
   // Synchronize reset release
   pgh_rst_sync u_rst_sync (
@@ -239,15 +247,9 @@ module pgh_top
     .pslverr_i(apb_window_pslverr)
   );
 
-  // Answer the safety window as unmapped
-  assign apb_window_pready[ApbWindowSafe] = apb_window_psel[ApbWindowSafe] && apb_penable_i;
-  assign apb_window_prdata[ApbWindowSafe] = '0;
-  assign apb_window_pslverr[ApbWindowSafe] = 1'b1;
 
   // Registers and descriptor prefetch
-  pgh_regs #(
-    .NumSafetySources(NumSafetySources)
-  ) u_regs (
+  pgh_regs u_regs (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
     .apb_psel_i           (apb_window_psel[ApbWindowRegs]),
@@ -293,10 +295,10 @@ module pgh_top
     .init_done_i          (&engine_init_done),
     .engine_cycles_i      (engine_cycles),
     .rank_i               (rank),
-    .tmr_events_i         (tmr_events),
-    .ecc_corrected_events_i(ecc_corrected_events),
-    .ecc_uncorrectable_events_i(ecc_uncorrectable_events),
     .scrub_enable_o       (scrub_enable),
+    .scrub_step_i         (scrub_step),
+    .ram_event_o          (ram_events[RamEventRegs+:NumRegsRams]),
+    .tmr_mismatch_o       (tmr_events[TmrRegs]),
     .quiesce_o            (quiesce),
     .irq_o                (regs_irq)
   );
@@ -306,11 +308,9 @@ module pgh_top
     assign patrol_config[p] = config_active[p].patrol;
   end
 
-  // No wrapper reports scrub passes yet
-  assign ram_events = '0;
-
   pgh_scrub #(
-    .NumRamSources(NumRamSources)
+    .NumRams (NumRamEvents),
+    .Scrubbed(scrubbed_rams())
   ) u_scrub (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_n),
@@ -347,10 +347,8 @@ module pgh_top
     .ram_event_i              (ram_events),
     .scrub_step_o             (scrub_step),
     .irq_o                    (scrub_irq),
-    .tmr_mismatch_o           (tmr_events[NumSafetySources-1])
+    .tmr_mismatch_o           (tmr_events[TmrScrub])
   );
-
-  assign irq_o = regs_irq || scrub_irq;
 
   // Recovery ladder and contexts
   pgh_ladder u_ladder (
@@ -358,7 +356,7 @@ module pgh_top
     .rst_ni             (rst_n),
     .config_i           (config_active),
     .admit_enable_i     (admit_enable),
-    .scrub_enable_i     (scrub_step),
+    .scrub_step_i       (scrub_step),
     .descriptor_valid_i (descriptor_valid),
     .descriptor_ready_o (descriptor_ready),
     .descriptor_i       (descriptor),
@@ -411,9 +409,8 @@ module pgh_top
     .in_flight_o        (in_flight),
     .idle_o             (),
     .active_o           (ladder_active),
-    .ecc_corrected_o    (ecc_corrected_events[0]),
-    .ecc_uncorrectable_o(ecc_uncorrectable_events[0]),
-    .tmr_mismatch_o     (tmr_events[0])
+    .ram_event_o        (ram_events[RamEventLadder+:NumLadderRams]),
+    .tmr_mismatch_o     (tmr_events[TmrLadder])
   );
 
   // Hold new channel requests while quiescing
@@ -444,9 +441,8 @@ module pgh_top
     .done_ready_i       (read_done_ready),
     .done_o             (read_done),
     .idle_o             (chan_idle),
-    .ecc_corrected_o    (ecc_corrected_events[1]),
-    .ecc_uncorrectable_o(ecc_uncorrectable_events[1]),
-    .tmr_mismatch_o     (tmr_events[1])
+    .ram_event_o        (ram_events[RamEventChan+:NumChanRams]),
+    .tmr_mismatch_o     (tmr_events[TmrChan])
   );
 
   // Codeword buffers and LUTs
@@ -474,9 +470,8 @@ module pgh_top
     .engine_load_error_o (engine_load_error),
     .held_o              (buffers_held),
     .free_count_o        (buffers_free),
-    .ecc_corrected_o     (ecc_corrected_events[2]),
-    .ecc_uncorrectable_o (ecc_uncorrectable_events[2]),
-    .tmr_mismatch_o      (tmr_events[2])
+    .ram_event_o         (ram_events[RamEventLlr+:NumLlrRams]),
+    .tmr_mismatch_o      (tmr_events[TmrLlr])
   );
 
   // Engine matcher
@@ -500,11 +495,9 @@ module pgh_top
     .engine_cycles_o    (engine_cycles),
     .rank_o             (rank),
     .decision_o         (),
-    .tmr_mismatch_o     (tmr_events[3])
+    .tmr_mismatch_o     (tmr_events[TmrMatch])
   );
 
-  assign ecc_corrected_events[3] = 1'b0;
-  assign ecc_uncorrectable_events[3] = 1'b0;
   assign engine_load_start = engine_load_valid & engine_load_ready & engine_load_first;
 
   // LDPC engines
@@ -539,9 +532,9 @@ module pgh_top
       .usage_o            (usage[engine]),
       .busy_o             (engine_busy[engine]),
       .busy_partition_o   (engine_partition[engine]),
-      .ecc_corrected_o    (ecc_corrected_events[6+engine]),
-      .ecc_uncorrectable_o(ecc_uncorrectable_events[6+engine]),
-      .tmr_mismatch_o     (tmr_events[6+engine])
+      .scrub_step_i       (scrub_step),
+      .ram_event_o        (ram_events[RamEventLdpc+engine*NumLdpcRams+:NumLdpcRams]),
+      .tmr_mismatch_o     (tmr_events[TmrLdpc+engine])
     );
   end
 
@@ -561,7 +554,7 @@ module pgh_top
     .bch_first_o    (bch_in_first),
     .bch_last_o     (bch_in_last),
     .bch_data_o     (bch_in_data),
-    .tmr_mismatch_o (tmr_events[5])
+    .tmr_mismatch_o (tmr_events[TmrBchArb])
   );
 
   // BCH decoders
@@ -583,9 +576,8 @@ module pgh_top
       .result_valid_o     (bch_valid[decoder]),
       .result_ready_i     (bch_ready[decoder]),
       .result_o           (bch_result[decoder]),
-      .ecc_corrected_o    (ecc_corrected_events[6+NumEngines+decoder]),
-      .ecc_uncorrectable_o(ecc_uncorrectable_events[6+NumEngines+decoder]),
-      .tmr_mismatch_o     (tmr_events[6+NumEngines+decoder])
+      .ram_event_o        (ram_events[RamEventBch+decoder*NumBchRams+:NumBchRams]),
+      .tmr_mismatch_o     (tmr_events[TmrBch+decoder])
     );
   end
 
@@ -629,13 +621,31 @@ module pgh_top
     .completion_written_o (completion_written),
     .completion_error_o   (completion_error),
     .idle_o               (cpl_idle),
-    .ecc_corrected_o      (ecc_corrected_events[4]),
-    .ecc_uncorrectable_o  (ecc_uncorrectable_events[4]),
-    .tmr_mismatch_o       (tmr_events[4])
+    .ram_event_o          (ram_events[RamEventCpl+:NumCplRams]),
+    .tmr_mismatch_o       (tmr_events[TmrCpl])
   );
 
-  assign ecc_corrected_events[5] = 1'b0;
-  assign ecc_uncorrectable_events[5] = 1'b0;
+  // Count upsets and raise the safety interrupts; the safety unit reports its own mismatches
+  assign tmr_events[TmrSafe] = 1'b0;
+
+  pgh_safe u_safe (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .apb_psel_i    (apb_window_psel[ApbWindowSafe]),
+    .apb_penable_i (apb_penable_i),
+    .apb_pwrite_i  (apb_pwrite_i),
+    .apb_paddr_i   (apb_paddr_i),
+    .apb_pwdata_i  (apb_pwdata_i),
+    .apb_pstrb_i   (apb_pstrb_i),
+    .apb_pready_o  (apb_window_pready[ApbWindowSafe]),
+    .apb_prdata_o  (apb_window_prdata[ApbWindowSafe]),
+    .apb_pslverr_o (apb_window_pslverr[ApbWindowSafe]),
+    .tmr_mismatch_i(tmr_events),
+    .ram_event_i   (ram_events),
+    .irq_o         (safe_irq)
+  );
+
+  assign irq_o = regs_irq || scrub_irq || safe_irq;
 
   // Summarize activity for the idle status
   assign busy = ladder_active || !chan_idle || !cpl_idle || (|engine_busy) || (|unload_valid) ||

@@ -58,7 +58,7 @@ module tb_pgh_scrub;
   logic apply_mismatch;
 
   pgh_scrub #(
-      .NumRamSources(NumRams)
+      .NumRams(NumRams)
   ) dut (
       .clk_i                    (clk),
       .rst_ni                   (rst_n),

@@ -14,8 +14,7 @@ localparam logic [11:0] RegRefreshHead1 = 12'h818;
 localparam logic [11:0] RegRefreshPop = 12'h81C;
 localparam logic [11:0] RegRefreshDropped = 12'h820;
 localparam logic [11:0] RegRamSources = 12'h824;
-localparam logic [11:0] RegRamLate0 = 12'h828;
-localparam logic [11:0] RegRamLate1 = 12'h82C;
+localparam logic [11:0] RegRamLate = 12'h828;
 localparam logic [11:0] RegRamPasses = 12'hA00;
 localparam logic [11:0] PatrolOffsets[4] = '{12'h58, 12'h5C, 12'h60, 12'h68};
 localparam int PatrolReads = 0;
@@ -34,7 +33,14 @@ longint patrol_total[NumPartitions];
 longint patrol_peak[NumPartitions];
 longint last_rollover;
 
-// Scrub passes of every RAM source
+// Wrapper instances that the specification lists as scrubbed
+function automatic bit scrubbed_ram(input int r);
+  if (r == RamEventRegs || r == RamEventLadder || r == RamEventLadder + 1) return 1'b1;
+  for (int e = 0; e < NumEngines; e++) if (r == RamEventLdpc + e * NumLdpcRams + LdpcRamTable) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Scrub passes of every RAM
 longint last_pass[int];
 longint longest_gap[int];
 longint scrub_start;
@@ -131,7 +137,7 @@ always @(posedge clk) begin
         patrol_total[u_top.usage[e].partition] += longint'(u_top.usage[e].cycles);
       end
     end
-    for (int r = 0; r < u_top.NumRamSources; r++) begin
+    for (int r = 0; r < NumRamEvents; r++) begin
       if (u_top.ram_events[r].scrub_pass) begin
         longint previous = last_pass.exists(r) ? last_pass[r] : scrub_start;
         if (!longest_gap.exists(r) || cycle - previous > longest_gap[r])
@@ -220,11 +226,14 @@ task automatic scrub_finish();
   // Every covered RAM passes within the bound
   read_reg(RegRamSources, value);
   sources = int'(value[7:0]);
-  read_reg(RegRamLate0, head0);
-  read_reg(RegRamLate1, head1);
-  check({head1, head0} == '0, $sformatf("RAM_LATE %h_%h", head1, head0));
+  check(sources == NumRamEvents, $sformatf("RAM_SOURCES %0d", sources));
+  for (int k = 0; k < 4; k++) begin
+    read_reg(RegRamLate + 12'(4 * k), value);
+    check(value == 0, $sformatf("RAM_LATE%0d %h", k, value));
+  end
   for (int r = 0; r < sources; r++) begin
     longint gap;
+    if (!scrubbed_ram(r)) continue;
     gap = last_pass.exists(r) ? longest_gap[r] : cycle - scrub_start;
     if (last_pass.exists(r) && cycle - last_pass[r] > gap) gap = cycle - last_pass[r];
     read_reg(RegRamPasses + 12'(4 * r), value);

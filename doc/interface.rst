@@ -882,6 +882,15 @@ interval of ``SCRUB_LIMIT`` cycles, and the instances that miss one are set in
      - 304
      - 47 + 14e
 
+A scrubbed RAM finishes a pass after one read of each word, and each read needs a
+scrub step and an idle cycle of the RAM's read port. With ``SCRUB_PERIOD`` at 15 or
+less, every scrubbed RAM must finish a pass within 131,072 cycles (2.05 ms) under
+full playback, and ``SCRUB_LIMIT`` should be set to that bound. This is also the
+longest time from an upset to its correction. A code table word that a decode reads
+is corrected sooner, because every iteration reads every word of the table (304
+cycles) and the write-back takes the next cycle of the write port, which decodes do
+not use.
+
 The channel merge planes, the codeword buffers, the engines' input, message and
 hard-decision memories and the BCH buffers are exempt, because every codeword
 rewrites them before it reads them. The completion slot RAMs are not scrubbed (see
@@ -939,7 +948,7 @@ Scrub registers
      - ``RAM_SOURCES``
      - RO
      - [7:0] number of RAM wrapper instances that report scrub passes (103)
-   * - 0x828 + 4k
+   * - 0x830 + 4k
      - ``RAM_LATE[k]``, k = 0 to 3
      - W1C
      - Bit n: RAM ``32k + n`` missed a pass in a ``SCRUB_LIMIT`` interval

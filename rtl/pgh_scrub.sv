@@ -75,7 +75,7 @@ module pgh_scrub
   localparam index_t RegRefreshPop = 8'd7;
   localparam index_t RegRefreshDropped = 8'd8;
   localparam index_t RegRamSources = 8'd9;
-  localparam index_t RegRamLate = 8'd10;
+  localparam index_t RegRamLate = 8'd12;
   localparam int unsigned LateRegs = MaxRams / ApbDataWidth;
   localparam index_t RegPatrol = 8'd16;
   localparam index_t RegRamPasses = 8'd128;
@@ -169,10 +169,10 @@ module pgh_scrub
   assign patrol_hit = index >= RegPatrol && index < PatrolEnd;
   assign patrol_select = partition_t'((index - RegPatrol) >> 3);
   assign patrol_field = index[2:0];
-  assign late_select = 2'(index - RegRamLate);
+  assign late_select = index[1:0];
   assign ram_hit = int'(index) >= int'(RegRamPasses) && int'(index) < int'(RegRamPasses) + NumRams;
   assign late_hit = index >= RegRamLate && index < RegRamLate + index_t'(LateRegs);
-  assign mapped = index < RegRamLate || late_hit || patrol_hit || ram_hit;
+  assign mapped = index <= RegRamSources || late_hit || patrol_hit || ram_hit;
   assign access_error = !mapped || apb_paddr_i[1:0] != 2'b00 ||
       (apb_pwrite_i && apb_pstrb_i != 4'hF);
 

@@ -62,29 +62,32 @@ module pgh_scrub_patrol
 
   // Find the first and the following channel and die of the region
   always_comb begin
+    logic first_channel_found;
+    logic first_die_found;
+    first_channel_found = 1'b0;
+    first_die_found = 1'b0;
     first_channel = '0;
     first_die = '0;
-    for (int c = NumChannels - 1; c >= 0; c--) begin
-      if (config_i.channels[c]) first_channel = channel_t'(c);
-    end
-    for (int d = NumDies - 1; d >= 0; d--) begin
-      if (config_i.dies[d]) first_die = DieWidth'(d);
-    end
-  end
-
-  always_comb begin
     later_channel_found = 1'b0;
     later_channel = '0;
     later_die_found = 1'b0;
     later_die = '0;
-    for (int c = NumChannels - 1; c >= 0; c--) begin
-      if (config_i.channels[c] && channel_t'(c) > offer_channel) begin
+    for (int c = 0; c < NumChannels; c++) begin
+      if (!first_channel_found && config_i.channels[c]) begin
+        first_channel_found = 1'b1;
+        first_channel = channel_t'(c);
+      end
+      if (!later_channel_found && config_i.channels[c] && channel_t'(c) > offer_channel) begin
         later_channel_found = 1'b1;
         later_channel = channel_t'(c);
       end
     end
-    for (int d = NumDies - 1; d >= 0; d--) begin
-      if (config_i.dies[d] && DieWidth'(d) > offer.die) begin
+    for (int d = 0; d < NumDies; d++) begin
+      if (!first_die_found && config_i.dies[d]) begin
+        first_die_found = 1'b1;
+        first_die = DieWidth'(d);
+      end
+      if (!later_die_found && config_i.dies[d] && DieWidth'(d) > offer.die) begin
         later_die_found = 1'b1;
         later_die = DieWidth'(d);
       end

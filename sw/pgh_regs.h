@@ -288,7 +288,7 @@ typedef struct {
 #define PGH_REFRESH_POP 0x81Cu
 #define PGH_REFRESH_DROPPED 0x820u
 #define PGH_RAM_SOURCES 0x824u
-#define PGH_RAM_LATE(k) (0x828u + 4u * (uint32_t)(k))
+#define PGH_RAM_LATE(k) (0x830u + 4u * (uint32_t)(k))
 #define PGH_PATROL_REG(p, offset) (0x840u + 0x20u * (uint32_t)(p) + (offset))
 #define PGH_PATROL_READS 0x00u
 #define PGH_PATROL_CORRECTED 0x04u

@@ -31,6 +31,7 @@ APB_GAP = 4
 
 # Window offsets of pgh_scrub
 SCRUB_IRQ_STATUS = 0x800
+SCRUB_IRQ_ENABLE = 0x804
 SCRUB_PERIOD = 0x808
 SCRUB_LIMIT = 0x80C
 REFRESH_COUNT = 0x810
@@ -39,7 +40,7 @@ REFRESH_HEAD1 = 0x818
 REFRESH_POP = 0x81C
 REFRESH_DROPPED = 0x820
 RAM_SOURCES = 0x824
-RAM_LATE0 = 0x828
+RAM_LATE0 = 0x830
 RAM_PASSES = 0xA00
 IRQ_QUEUED, IRQ_DROPPED, IRQ_LATE = 1, 2, 4
 
@@ -80,11 +81,24 @@ class Writer:
         self.at(cycle, f"write {address:03x} {value:08x}")
         return cycle + APB_GAP
 
+    def error(self, cycle, address):
+        self.at(cycle, f"error {address:03x}")
+        self.checks += 1
+        return cycle + APB_GAP
 
-def config_line(p, region, enable, budget):
-    return (f"config {p} {int(enable)} {region.channels:02x} {region.dies:02x} "
+
+def config_line(p, region, enable, budget, keyword="config"):
+    return (f"{keyword} {p} {int(enable)} {region.channels:02x} {region.dies:02x} "
             f"{region.first_block} {region.last_block} {region.first_page} {region.last_page} "
             f"{budget}")
+
+
+def admit_walk(out, cycle, p, codewords, count):
+    for n in range(count):
+        channel, die, block, page, codeword = codewords[n % len(codewords)]
+        out.at(cycle, f"admit {p} {channel} {die} {block} {page} {codeword}")
+        cycle += 3
+    return cycle
 
 
 def budget_section(out, rng, start):
@@ -158,7 +172,23 @@ def walk_section(out, start):
     position = codeword | channel << 3 | die << 6 | page << 9 | block << 19
     cycle = out.read(cycle, patrol_reg(4, POSITION), position)
     cycle = out.write(cycle, patrol_reg(4, PASSES), 0)
-    return out.read(cycle, patrol_reg(4, PASSES), 0)
+    cycle = out.read(cycle, patrol_reg(4, PASSES), 0)
+
+    # New regions that leave out the current channel, die, block or page restart the walk
+    regions = [
+        Region(channels=0b0000_0110, dies=WALK_REGION.dies, first_block=5, last_block=6,
+               first_page=3, last_page=4),
+        Region(channels=0b0000_0110, dies=0b0000_0100, first_block=5, last_block=6,
+               first_page=3, last_page=4),
+        Region(channels=0b0000_0110, dies=0b0000_0100, first_block=6, last_block=9,
+               first_page=3, last_page=4),
+        Region(channels=0b0000_0110, dies=0b0000_0100, first_block=6, last_block=9,
+               first_page=4, last_page=8),
+    ]
+    for region in regions:
+        out.at(cycle, config_line(4, region, True, 8192, "region"))
+        cycle = admit_walk(out, cycle + 2, 4, list(walk(region)), 10)
+    return cycle + 4
 
 
 def results_section(out, rng, start):
@@ -265,6 +295,17 @@ def sram_section(out, start):
     passes[3] += 1
     cycle = out.read(cycle + span + 410, RAM_LATE0, 0b1000)
     cycle = out.read(cycle, SCRUB_IRQ_STATUS, IRQ_LATE, IRQ_LATE)
+    out.at(cycle, "irq 0")
+    cycle = out.write(cycle, SCRUB_IRQ_ENABLE, IRQ_LATE)
+    out.at(cycle, "irq 1")
+    cycle = out.error(cycle, 0x802)
+    cycle = out.error(cycle, 0x828)
+    cycle = out.error(cycle, RAM_PASSES + 4 * NUM_RAMS)
+    cycle = out.write(cycle, RAM_LATE0, 0b1000)
+    cycle = out.read(cycle, RAM_LATE0, 0)
+    cycle = out.write(cycle, SCRUB_IRQ_STATUS, 0x7)
+    cycle = out.read(cycle, SCRUB_IRQ_STATUS, 0)
+    out.at(cycle, "irq 0")
     cycle = out.read(cycle, RAM_SOURCES, NUM_RAMS)
     for ram in range(NUM_RAMS):
         cycle = out.read(cycle, RAM_PASSES + 4 * ram, passes[ram])

@@ -121,6 +121,7 @@ module tb_pgh_scrub;
   // Run one APB transfer at a time beside the event stream
   typedef struct {
     bit write;
+    bit error;
     logic [11:0] address;
     logic [31:0] data;
     logic [31:0] mask;
@@ -140,8 +141,11 @@ module tb_pgh_scrub;
     error = apb_pslverr;
     #2;
     if (taken) begin
-      check(!error, $sformatf("APB %h without error", current.address));
-      if (!current.write) begin
+      check(error == current.error, $sformatf("APB %h error %0d, expected %0d",
+                                              current.address, error, current.error));
+      if (current.error) begin
+        check(data == '0, $sformatf("read of %h with error returns %h", current.address, data));
+      end else if (!current.write) begin
         check((data & current.mask) == current.data, $sformatf(
               "read %h gave %h, model expects %h (mask %h)",
               current.address,
@@ -305,10 +309,41 @@ module tb_pgh_scrub;
         join_none
       end
       "idle": void'($fscanf(fd, "%d", a));
+      "irq": begin
+        void'($fscanf(fd, "%d", a));
+        #1;
+        check(irq == 1'(a), $sformatf("irq %0d, expected %0d", irq, a));
+      end
+      "region": begin
+        int channels;
+        int dies;
+        void'($fscanf(fd, "%d %d %h %h %d %d %d %d %d", p, a, channels, dies, b, c, d, e, f));
+        patrol_config[p] = '{
+            enable: 1'(a),
+            channels: 8'(channels),
+            dies: 8'(dies),
+            first_block: 12'(b),
+            last_block: 12'(c),
+            first_page: 10'(d),
+            last_page: 10'(e),
+            budget: BudgetWidth'(f)
+        };
+      end
+      "error": begin
+        transfer_t item;
+        void'($fscanf(fd, "%h", x));
+        item.write = 1'b0;
+        item.error = 1'b1;
+        item.address = 12'(x);
+        item.data = '0;
+        item.mask = '1;
+        transfers.push_back(item);
+      end
       "read", "write": begin
         transfer_t item;
         void'($fscanf(fd, "%h %h", x, y));
         item.write = (op == "write");
+        item.error = 1'b0;
         item.address = 12'(x);
         item.data = y;
         item.mask = '1;

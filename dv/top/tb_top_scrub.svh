@@ -1,8 +1,8 @@
 // Patrol budget, refresh requests and SRAM scrub passes under full playback
 
 localparam int ScrubWindowCycles = 65536;
-localparam int ScrubPeriod = 0;
-localparam int ScrubPassBound = 400_000;
+localparam int ScrubPeriod = 15;
+localparam int ScrubPassBound = 131_072;
 localparam int PatrolPassCycles = 1_200_000;
 localparam int PatrolMinReads = 8;
 localparam logic [11:0] RegScrubIrqStatus = 12'h800;
@@ -14,7 +14,7 @@ localparam logic [11:0] RegRefreshHead1 = 12'h818;
 localparam logic [11:0] RegRefreshPop = 12'h81C;
 localparam logic [11:0] RegRefreshDropped = 12'h820;
 localparam logic [11:0] RegRamSources = 12'h824;
-localparam logic [11:0] RegRamLate = 12'h828;
+localparam logic [11:0] RegRamLate = 12'h830;
 localparam logic [11:0] RegRamPasses = 12'hA00;
 localparam logic [11:0] PatrolOffsets[4] = '{12'h58, 12'h5C, 12'h60, 12'h68};
 localparam int PatrolReads = 0;

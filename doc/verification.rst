@@ -82,6 +82,22 @@ Unit tests
        descriptor and memory errors, two partitions sharing a channel at quota,
        round-robin issue on a shared channel, patrol contexts, the scrubber racing a
        queue append, reset in mid-traffic.
+   * - ``test-scrub``
+     - Patrol balances over three and a half budget windows against the model
+       (bookings and refunds on the window edges, engine refunds, host usage that must
+       not count), grants, the walk order and its restart after a region change, pass
+       and result counters, the refresh queue (merging, a pop meeting a request for the
+       head's block, a full queue that drops), scrub step pacing, pass counts and the
+       late check, access errors, interrupts, and the apply check on the budget.
+   * - ``scrub-playback``
+     - The top-level proof that the patrol budget holds under full playback: 256 host
+       descriptors of partitions 0 to 6 on every channel at the operating point,
+       patrol at 8,192 engine cycles per window in all eight partitions (partition 7
+       patrols a damaged die and reads nothing else) and SRAM scrubbing on. It checks
+       every completion record, host throughput of at least 47 bits per cycle, patrol
+       engine cycles against the budget in every window, patrol progress in every
+       partition, the refresh requests that the model predicts for the codewords
+       patrolled, and a scrub pass of every scrubbed RAM within 131,072 cycles.
 
 Mutants
 -------

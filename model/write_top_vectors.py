@@ -45,7 +45,8 @@ ISOLATION_EVEN_PAGES = 240
 SCRUB_DIE = 7
 SCRUB_PAGES = 1
 SCRUB_DAMAGED_PARTITION = 7
-SCRUB_DAMAGED_HARD_LIMIT = 8
+SCRUB_DAMAGED_HARD_LIMIT = 2
+SCRUB_DAMAGED_SOFT_LIMIT = 10
 
 
 @dataclass
@@ -191,6 +192,7 @@ def run_ladder(code, stored, descriptor, partition, die_map):
 def patrol_section(scenario, code, rng, used, partitions, lines):
     """Pages of every patrol region, the patrol settings and the refresh requests expected."""
     tail = []
+    patrol_keys = set()
     for patrol in scenario.patrols:
         p = partitions[patrol.partition]
         r = patrol.region
@@ -198,7 +200,7 @@ def patrol_section(scenario, code, rng, used, partitions, lines):
                     f"{r.channels | r.dies << 8 | 1 << 31:08x} {patrol.budget:08x} "
                     f"{r.first_page | r.last_page << 16:08x} {scrub.pass_length(r)}")
         steps = {}
-        for address in scrub.walk(r):
+        for index, address in enumerate(scrub.walk(r)):
             if address in used:
                 raise ValueError(f"patrol address {address} also read by the host")
             used.add(address)
@@ -214,18 +216,23 @@ def patrol_section(scenario, code, rng, used, partitions, lines):
             reasons = scrub.refresh_reasons(record["status"], record["step"],
                                             record.get("ldpc", 0), p.settings.refresh_step,
                                             p.settings.refresh_corrected)
+            tail.append(f"walk {patrol.partition} {index} {address[0]} {address[1]} {address[2]} "
+                        f"{reasons}")
             if reasons:
                 key = (patrol.partition, address[0], address[1], address[2])
-                scenario.refresh[key] = scenario.refresh.get(key, 0) | reasons
+                patrol_keys.add(key)
         text = ", ".join(f"step {step}: {n}" for step, n in sorted(steps.items()))
         print(f"{scenario.name}: partition {patrol.partition} patrols "
               f"{scrub.pass_length(r)} codewords ({text})", flush=True)
-    if scenario.patrols and len(scenario.refresh) > scrub.REFRESH_DEPTH:
-        raise ValueError(f"{len(scenario.refresh)} refresh blocks overflow the queue")
+    # Host requests are listed here, patrol ones follow from the walk lines
+    blocks = len(set(scenario.refresh) | patrol_keys)
+    if scenario.patrols and blocks > scrub.REFRESH_DEPTH:
+        raise ValueError(f"{blocks} refresh blocks overflow the queue")
     for (partition, channel, die_number, block), reasons in sorted(scenario.refresh.items()):
         tail.append(f"refresh {partition} {channel} {die_number} {block} {reasons}")
     if scenario.patrols:
-        print(f"{scenario.name}: {len(scenario.refresh)} refresh requests expected", flush=True)
+        print(f"{scenario.name}: {len(scenario.refresh)} host and {len(patrol_keys)} patrol "
+              f"refresh blocks", flush=True)
     return tail
 
 
@@ -546,7 +553,7 @@ def isolation(seed, per_weight, weighted_quotas=False):
 
 
 def scrub_playback(seed, per_channel):
-    """Throughput traffic on dies 0 to 6 with patrol at the largest budget on die 7."""
+    """Throughput traffic of partitions 0 to 6 on dies 0 to 6, patrol of die 7 everywhere."""
     rng = np.random.default_rng(seed)
     kind, _ = operating_class()
     partitions = even_partitions(8)
@@ -556,18 +563,19 @@ def scrub_playback(seed, per_channel):
         p.ring_log2 = 8
         p.cpl_log2 = 8
         p.settings.hard_limit = 20
-    # Fail the damaged die's hard step early and go straight to the soft step, so that its
-    # patrol steps fit the budget
+    # The damaged die's partition only patrols. It fails the hard step early and goes
+    # straight to a short soft step, so that several of its codewords fit one budget.
     damaged = partitions[SCRUB_DAMAGED_PARTITION]
     damaged.settings.retry_count = 0
     damaged.settings.hard_limit = SCRUB_DAMAGED_HARD_LIMIT
+    damaged.settings.soft_limit = SCRUB_DAMAGED_SOFT_LIMIT
     damaged.settings.refresh_step = ladder.STEP_SOFT
     used = set()
     descriptors = []
     for number in range(8 * per_channel):
         channel = number % 8
         address = random_address(rng, used, channel, int(rng.integers(SCRUB_DIE)))
-        descriptors.append(Descriptor(int(number // 8) % 8, *address))
+        descriptors.append(Descriptor(int(number // 8) % SCRUB_DAMAGED_PARTITION, *address))
     die_map = {(c, d): kind for c in range(8) for d in range(NUM_DIES)}
     die_map[(SCRUB_DAMAGED_PARTITION, SCRUB_DIE)] = die.DAMAGED
     patrols = [

@@ -758,7 +758,7 @@ module tb_pgh_top;
     longint last = 0;
     foreach (descriptors[i]) if (descriptors[i].status == int'(StatusOk)) ok_sectors++;
     for (int p = 0; p < NumPartitions; p++) begin
-      if (!partition_used[p]) continue;
+      if (!partition_used[p] || order[p].size() == 0) continue;
       if (first == 0 || first_completion[p] < first) first = first_completion[p];
       if (last_completion[p] > last) last = last_completion[p];
     end

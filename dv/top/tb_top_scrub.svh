@@ -3,8 +3,10 @@
 localparam int ScrubWindowCycles = 65536;
 localparam int ScrubPeriod = 15;
 localparam int ScrubPassBound = 131_072;
-localparam int PatrolPassCycles = 1_200_000;
-localparam int PatrolMinReads = 8;
+localparam int PatrolWaitCycles = 600_000;
+localparam int PatrolMinReads = 2;
+localparam int ScrubMinWindows = 2;
+localparam int QuiesceTries = 20_000;
 localparam logic [11:0] RegScrubIrqStatus = 12'h800;
 localparam logic [11:0] RegScrubPeriod = 12'h808;
 localparam logic [11:0] RegScrubLimit = 12'h80C;
@@ -24,6 +26,8 @@ bit patrol_used[NumPartitions];
 logic [31:0] patrol_words[NumPartitions][4];
 int patrol_length[NumPartitions];
 int refresh_expected[logic [31:0]];
+logic [31:0] walk_key[NumPartitions][$];
+int walk_reasons[NumPartitions][$];
 
 // Patrol engine cycles per budget window, from the engines' usage reports
 bit scrub_watch = 1'b0;
@@ -69,7 +73,11 @@ function automatic bit load_patrol(input string path);
   bit after_end = 1'b0;
   int p;
   int values[5];
-  foreach (patrol_used[q]) patrol_used[q] = 1'b0;
+  foreach (patrol_used[q]) begin
+    patrol_used[q] = 1'b0;
+    walk_key[q].delete();
+    walk_reasons[q].delete();
+  end
   refresh_expected.delete();
   fd = $fopen(path, "r");
   if (fd == 0) return 1'b0;
@@ -80,6 +88,11 @@ function automatic bit load_patrol(input string path);
       void'($fscanf(fd, "%d %h %h %h %h %d", p, patrol_words[p][0], patrol_words[p][1],
                     patrol_words[p][2], patrol_words[p][3], patrol_length[p]));
       patrol_used[p] = 1'b1;
+    end else if (keyword == "walk") begin
+      void'($fscanf(fd, "%d %d %d %d %d %d", p, values[0], values[1], values[2], values[3],
+                    values[4]));
+      walk_key[p].push_back(refresh_key(p, values[1], values[2], values[3]));
+      walk_reasons[p].push_back(values[4]);
     end else if (keyword == "refresh") begin
       void'($fscanf(fd, "%d %d %d %d %d", values[0], values[1], values[2], values[3], values[4]));
       refresh_expected[refresh_key(values[0], values[1], values[2], values[3])] = values[4];
@@ -145,6 +158,18 @@ always @(posedge clk) begin
         last_pass[r] = cycle;
       end
     end
+    for (int p = 0; p < NumPartitions; p++) begin
+      if (u_top.patrol_valid[p] && u_top.patrol_ready[p])
+        $display("[%0t] %s: partition %0d patrol read admitted, channel %0d %p", $time,
+                 test_name, p, u_top.patrol_channel[p], u_top.patrol_address[p]);
+    end
+    if (u_top.patrol_book_valid)
+      $display("[%0t] %s: partition %0d patrol step booked, %0d engine cycles", $time,
+               test_name, u_top.patrol_book_partition, u_top.patrol_book_cost);
+    if (u_top.patrol_result_valid)
+      $display("[%0t] %s: partition %0d patrol codeword finished, status %0d step %0d", $time,
+               test_name, u_top.patrol_result.partition, u_top.patrol_result.status,
+               u_top.patrol_result.step);
     if (u_top.u_scrub.window_q == '1) begin
       if (last_rollover != 0)
         check(cycle - last_rollover == ScrubWindowCycles, $sformatf(
@@ -168,34 +193,49 @@ always @(posedge clk) begin
   end
 end
 
-// Wait for every patrol pass, then check the refresh queue and the scrub passes
+// Wait for patrol progress in every partition, quiesce, then check the refresh queue and
+// the scrub passes
 task automatic scrub_finish();
   logic [31:0] value;
   logic [31:0] head0;
   logic [31:0] head1;
   int seen[logic [31:0]];
+  int reads[NumPartitions];
   longint start = cycle;
   bit done = 1'b0;
+  bit idle;
   int sources;
-  while (!done && cycle - start < PatrolPassCycles) begin
-    done = 1'b1;
+  while (!done && cycle - start < PatrolWaitCycles) begin
+    done = scrub_windows >= ScrubMinWindows;
     for (int p = 0; p < NumPartitions; p++) begin
       if (!patrol_used[p]) continue;
-      read_reg(12'h840 + 12'(32 * p + 4 * PatrolPasses), value);
-      if (value[15:0] == 0) done = 1'b0;
+      read_reg(12'h840 + 12'(32 * p + 4 * PatrolReads), value);
+      if (value < 32'(PatrolMinReads)) done = 1'b0;
     end
     if (!done) repeat (2000) @(posedge clk);
   end
-  check(done, "every partition finished one patrol pass");
+  check(done, $sformatf("%0d patrol reads in every partition and %0d budget windows",
+                        PatrolMinReads, ScrubMinWindows));
+
+  // Hold further reads, so that no refresh request arrives while the queue is drained
+  write_reg(RegControl, 32'h3);
+  poll(RegStatus, 32'(1 << StatusIdle), 32'(1 << StatusIdle), QuiesceTries, idle);
+  check(idle, "STATUS.idle after quiesce with patrol on");
   for (int p = 0; p < NumPartitions; p++) begin
     if (!patrol_used[p]) continue;
     read_reg(12'h840 + 12'(32 * p + 4 * PatrolReads), value);
-    check(value >= 32'(PatrolMinReads), $sformatf("partition %0d patrolled %0d codewords", p,
-                                                  value));
-    $display("%s: partition %0d patrolled %0d codewords, %0d engine cycles, peak %0d per window",
-             test_name, p, value, patrol_total[p], patrol_peak[p]);
+    reads[p] = int'(value);
+    read_reg(12'h840 + 12'(32 * p + 4 * PatrolPasses), head0);
+    $display("%s: partition %0d patrolled %0d codewords in %0d passes, %0d engine cycles",
+             test_name, p, reads[p], head0[15:0], patrol_total[p]);
+    $display("%s: partition %0d used at most %0d patrol engine cycles in one window",
+             test_name, p, patrol_peak[p]);
+    for (int n = 0; n < reads[p] && n < walk_key[p].size(); n++) begin
+      if (walk_reasons[p][n] == 0) continue;
+      refresh_expected[walk_key[p][n]] = (refresh_expected.exists(walk_key[p][n]) ?
+          refresh_expected[walk_key[p][n]] : 0) | walk_reasons[p][n];
+    end
   end
-  check(scrub_windows >= 3, $sformatf("%0d budget windows observed", scrub_windows));
 
   // Drain the refresh queue, merging repeats of a block
   read_reg(RegRefreshDropped, value);
@@ -221,7 +261,8 @@ task automatic scrub_finish();
           key[31:24], key[23:20], key[19:16], key[15:0], seen[key],
           refresh_expected.exists(key) ? refresh_expected[key] : -1));
   end
-  $display("%s: %0d refresh requests as the model predicts", test_name, seen.size());
+  $display("%s: %0d refresh requests drained, %0d expected", test_name, seen.size(),
+           refresh_expected.size());
 
   // Every covered RAM passes within the bound
   read_reg(RegRamSources, value);

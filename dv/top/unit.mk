@@ -81,7 +81,7 @@ isolation-weighted: build-top $(TOP_WEIGHTED)/isolation.txt
 	$(call TOP_RUN,isolation,$(TOP_WEIGHTED))
 
 # Patrol at the largest budget beside full playback, with SRAM scrubbing on
-SCRUB_PER_CHANNEL ?= 64
+SCRUB_PER_CHANNEL ?= 32
 
 $(TOP_VECTORS)/scrub.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
 	@mkdir -p $(TOP_VECTORS)

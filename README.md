@@ -94,6 +94,8 @@ scheduling, the wrappers, the testbench models and the design review.
 |---|---|
 | Isolation stress target (95% of the weighted share per 100,000-cycle window) | missed after two attempts. `make isolation` (seed 1, partition 0 on a dead die in soft decode, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, every partition at quota 4 and reserve 2) gives partitions 3, 4 and 7 a lowest share of 92.0%, 50.0% and 93.7%. With every reserve at 2, each partition holds two buffers, which supply about 62,000 engine cycles per window, below the 117,000 that partition 4 needs. `make isolation-weighted` sizes quotas (2, 2, 3, 4, 6, 2, 3, 4) and reserves (1, 1, 1, 2, 4, 1, 1, 2) by weight. Its best figure is a lowest share of 80.5% (partition 1, weight 1), partition 4 reaches 91.2% and partition 0 takes 104% to 148%. In its last window partition 4 ran out of descriptors, so that run needs more pages. The first run, before credit was kept by backlog, gave 60.2%, 32.9% and 58.9%. Neither run is part of `make test` |
 | Replenish quantum | one round of replenishes (16,384 per unit of weight) is longer than the 100,000-cycle window at the weights above, and a model run in which every share is reachable gives weight-1 partitions 78% in their worst window (96% with a quantum of 4,096). The quantum is unchanged |
+| Completion slot RAMs in `pgh_cpl` | not scrubbed. The unit has no scrub step input yet, so these two long-lived RAMs rely on the correction of functional reads. The prefetch, descriptor, link and code table RAMs are scrubbed |
+| Patrol engine cycles in `make scrub-playback` | the testbench counts patrol cycles from the engines' usage reports, whose patrol flag the engine derives from the context number (120 and above), so a wrong flag would also mislead the check |
 | Safety unit (`pgh_safe`) and the upset campaign | not built yet. Events are counted in `pgh_regs` |
 | Upsets inside the RAM wrappers' sweep state and the FIFO pointers | corrected by the vote or not triplicated, and not counted, because those wrappers have no mismatch output |
 | Slot lookups in `pgh_cpl` | a sector lookup also reads the finish word of its slot, so a stale uncorrectable finish word left in a reused slot is counted as an uncorrectable error although no codeword uses it |

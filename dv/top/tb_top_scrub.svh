@@ -85,7 +85,9 @@ function automatic bit load_patrol(input string path);
     if (keyword == "end") after_end = 1'b1;
     if (!after_end) continue;
     if (keyword == "patrol") begin
-      void'($fscanf(fd, "%d %h %h %h %h %d", p, patrol_words[p][0], patrol_words[p][1],
+      // Read the partition first, because the other targets are indexed by it
+      void'($fscanf(fd, "%d", p));
+      void'($fscanf(fd, "%h %h %h %h %d", patrol_words[p][0], patrol_words[p][1],
                     patrol_words[p][2], patrol_words[p][3], patrol_length[p]));
       patrol_used[p] = 1'b1;
     end else if (keyword == "walk") begin

@@ -815,7 +815,9 @@ never exceed two budgets plus the cost of one step booked earlier. The windows r
 from reset and are common to all partitions.
 
 Patrol decodes are charged to the partition's deficit like host decodes, so patrol
-reads come out of the partition's own weighted share of the engines.
+reads come out of the partition's own weighted share of the engines. A step that waits
+for its booking counts as a context in flight, so an apply of the partition can wait up
+to one budget window for it.
 
 .. list-table:: Patrol result counters (any write clears a counter)
    :header-rows: 1

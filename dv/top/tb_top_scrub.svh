@@ -154,7 +154,8 @@ always @(posedge clk) begin
     end
     for (int r = 0; r < NumRamEvents; r++) begin
       if (u_top.ram_events[r].scrub_pass) begin
-        longint previous = last_pass.exists(r) ? last_pass[r] : scrub_start;
+        longint previous;
+        previous = last_pass.exists(r) ? last_pass[r] : scrub_start;
         if (!longest_gap.exists(r) || cycle - previous > longest_gap[r])
           longest_gap[r] = cycle - previous;
         last_pass[r] = cycle;

@@ -49,7 +49,7 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Corrected user bits per cycle, eight partitions, all channels streaming | at least 47 | 58.3 (63.5 after start-up) | `make throughput` |
-| Corrected user bits per cycle, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on | at least 47 | 53.3 (49.7 overall) | `make scrub-playback` |
+| Corrected user bits per cycle, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on | at least 47 | 49.7 (53.3 after start-up) | `make scrub-playback` |
 | Patrol engine cycles of one partition in one budget window, budget 8,192 | at most two budgets plus one step | 8,375 at most | `make scrub-playback` |
 | Corrected user bits per cycle, one partition | at least 47 | 58.6 (63.7 after start-up) | `make throughput` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.984% | `make test-match` |

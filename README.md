@@ -96,7 +96,6 @@ scheduling, the wrappers, the testbench models and the design review.
 |---|---|
 | Isolation stress target (95% of the weighted share per 100,000-cycle window) | missed after two attempts. `make isolation` (seed 1, partition 0 on a dead die in soft decode, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, every partition at quota 4 and reserve 2) gives partitions 3, 4 and 7 a lowest share of 92.0%, 50.0% and 93.7%. With every reserve at 2, each partition holds two buffers, which supply about 62,000 engine cycles per window, below the 117,000 that partition 4 needs. `make isolation-weighted` sizes quotas (2, 2, 3, 4, 6, 2, 3, 4) and reserves (1, 1, 1, 2, 4, 1, 1, 2) by weight. Its best figure is a lowest share of 80.5% (partition 1, weight 1), partition 4 reaches 91.2% and partition 0 takes 104% to 148%. In its last window partition 4 ran out of descriptors, so that run needs more pages. The first run, before credit was kept by backlog, gave 60.2%, 32.9% and 58.9%. Neither run is part of `make test` |
 | Replenish quantum | one round of replenishes (16,384 per unit of weight) is longer than the 100,000-cycle window at the weights above, and a model run in which every share is reachable gives weight-1 partitions 78% in their worst window (96% with a quantum of 4,096). The quantum is unchanged |
-| Scrub pass gap in `make scrub-playback` | the run that gave the figures above failed its seven checks of the longest gap between scrub passes (about 139,000 cycles against 131,072), because the testbench set the cycle of the previous pass only once. `RAM_LATE` stayed zero with `SCRUB_LIMIT` at 131,072, and `RAM_PASSES` counted 273 passes of the prefetch RAM and 10 of each code table. The testbench is fixed, and the run must be repeated to confirm the gap |
 | Completion slot RAMs in `pgh_cpl` | not scrubbed. The unit has no scrub step input yet, so these two long-lived RAMs rely on the correction of functional reads. The prefetch, descriptor, link and code table RAMs are scrubbed |
 | Patrol engine cycles in `make scrub-playback` | the testbench counts patrol cycles from the engines' usage reports, whose patrol flag the engine derives from the context number (120 and above), so a wrong flag would also mislead the check |
 | Safety unit (`pgh_safe`) and the upset campaign | not built yet. Events are counted in `pgh_regs` |

@@ -283,8 +283,10 @@ Steps 1 to ``retry_count`` are used, and step 8 only when ``soft_enable`` is set
 Before any decode, a step-0 read whose number of zero bits is at or below
 ``erased_threshold`` completes as erased. A channel error or memory error completes
 the read at once with that status. A finished read posts a refresh request when
-``refresh_step`` is not zero and the step is at or above it, or when
-``refresh_corrected`` is not zero and the LDPC corrected count is at or above it.
+``refresh_step`` is not zero and the step is at or above it, when
+``refresh_corrected`` is not zero and the LDPC corrected count is at or above it, or
+when the read is uncorrectable. The section "Patrol reads and refresh requests"
+describes the queue that holds these requests.
 
 Channel ports
 -------------
@@ -409,7 +411,7 @@ registers are at 0x000 and partition ``p`` has its registers at
      - ``IRQ_STATUS``
      - W1C
      - [7:0] record written for partition p, [15:8] error of partition p,
-       [16] refresh request queued, [20] table fault, [21] apply finished
+       [20] table fault, [21] apply finished
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
@@ -426,23 +428,6 @@ registers are at 0x000 and partition ``p`` has its registers at
      - ``TABLE_CONTROL``
      - WO
      - [0] commit, sets ``table_loaded``; [1] unload, clears it
-   * - 0x030
-     - ``REFRESH_COUNT``
-     - RO
-     - [4:0] requests queued (0 to 16)
-   * - 0x034
-     - ``REFRESH_HEAD0``
-     - RO
-     - Oldest request: [2:0] partition, [6:4] channel, [10:8] die, [16] reason step,
-       [17] reason corrected
-   * - 0x038
-     - ``REFRESH_HEAD1``
-     - RO
-     - Oldest request: [11:0] block, [25:16] page, [30:28] codeword
-   * - 0x03C
-     - ``REFRESH_POP``
-     - WO
-     - Any write removes the oldest request
    * - 0x040 + 4p
      - ``ENGINE_CYCLES[p]``
      - RO
@@ -532,22 +517,26 @@ registers are at 0x000 and partition ``p`` has its registers at
      - RW, shadow
      - Step ``2k`` in [15:0], step ``2k + 1`` in [31:16]
    * - 0x58
-     - ``SCRUB_RANGE``
+     - ``PATROL_BLOCKS``
      - RW, shadow
-     - [11:0] first block, [27:16] last block
+     - [11:0] first block, [27:16] last block of the patrol region
    * - 0x5C
-     - ``SCRUB_TARGET``
+     - ``PATROL_TARGET``
      - RW, shadow
-     - [2:0] channel, [6:4] die, [31:16] interval between patrol reads in units of
-       256 cycles (0 disables patrol reads)
+     - [7:0] channel mask, [15:8] die mask, [31] patrol enable
    * - 0x60
-     - ``SCRUB_BUDGET``
+     - ``PATROL_BUDGET``
      - RW, shadow
-     - [19:0] engine cycles per budget window of 65,536 cycles
+     - [19:0] engine cycles per budget window of 65,536 cycles (0 disables patrol
+       reads, at most 8,192)
    * - 0x64
      - ``RANK``
      - RO
      - Scheduling rank of the partition (deficit minus bookings), signed
+   * - 0x68
+     - ``PATROL_PAGES``
+     - RW, shadow
+     - [9:0] first page, [25:16] last page of the patrol region
 
 The LUT of one step has four 4-bit two's complement LLR entries. Entry ``n`` is at
 bits ``[4n+3:4n]`` of the step's 16 bits, where ``n = 2 * strong + center``. Hard
@@ -571,8 +560,9 @@ set and admission resumes. The apply is refused when any of the following holds.
   enabled partition.
 * The engine mask, the weight or the hard iteration limit is zero, or the soft
   iteration limit is zero while the soft step is enabled.
-* The scrub budget is not zero and is smaller than the booked cost of the most
-  expensive enabled step, ``(limit + 1) * 320 + 64`` engine cycles.
+* The patrol budget is not zero and is smaller than the booked cost of the most
+  expensive enabled step, ``(limit + 1) * 320 + 64`` engine cycles, or larger than
+  8,192.
 
 ``PART_CONTROL.enable`` can be set only while the table is loaded and the partition
 has applied settings without refusal since reset. Otherwise the write is ignored
@@ -667,10 +657,10 @@ cycle, so a single upset is corrected at the next clock edge and gives one cycle
 mismatch. This covers the state machines of every unit, the sweep and scrub state of
 every RAM wrapper, the FIFO pointers and the head descriptor that waits for admission
 in each partition. Every RAM carries SECDED. A corrected error is counted and the
-data is used. With ``CONTROL.scrub`` set, idle RAM cycles are used to read, correct and
-write back the long-lived RAMs (the descriptor prefetch RAM, the ladder's descriptor and
-link RAMs and the code table of each engine). A corrected error that an ordinary read
-finds in one of these RAMs is written back too, whether scrubbing is on or not.
+data is used. With ``CONTROL.scrub`` set, the long-lived RAMs (the descriptor prefetch
+RAM, the ladder's descriptor and link RAMs and the code table of each engine) are read,
+corrected and written back at the pace described in "SRAM scrub schedule", and a
+corrected error found by an ordinary read of these RAMs is written back as well.
 
 The safety unit counts these events by source and raises the safety interrupts. A TMR
 source is one unit instance, and a mismatch anywhere in it counts once per cycle. A RAM
@@ -860,6 +850,220 @@ codeword at once. It relies on the BCH code, which corrects up to eight flipped 
 per codeword, and a raw codeword (ladder step 9) carries the flipped bits into its
 sector as it carries channel errors.
 
+Patrol reads and refresh requests
+---------------------------------
+
+Each partition can read its own part of the flash in the background to find blocks
+that need a refresh before they become unreadable. You set the patrol region, the
+budget and the enable in the partition's shadow registers and apply them like any
+other setting. The block then walks every codeword of the region through the
+partition's patrol context (context 120 + p), with the same ladder, retries and soft
+step as a host read. A patrol read writes no sector and no completion record.
+
+The walk takes the codeword index fastest (0 to 7), then the channels of the channel
+mask in ascending order, then the dies of the die mask, then the pages from the
+first to the last, and the blocks last. After the last codeword of the region it
+starts again at the first and counts a pass in ``PATROL_PASSES``. A region is empty,
+and no patrol read is made, when either mask is zero or a first block or page lies
+above the last. If you apply a new region while the walk is outside it, the walk
+restarts at the first codeword of the new region.
+
+Budget
+~~~~~~
+
+Every patrol step costs the booked cost of its decode, ``(limit + 1) * 320 + 64``
+engine cycles, where the limit is the hard or soft iteration limit of the step and 0
+for the raw step. A patrol step is admitted to its read queue only after this cost
+has been taken from the partition's balance. While the balance is below the cost the
+step waits outside every queue and holds no buffer. When the decode stops, the cycles
+the engine did not use are returned to the balance. A step that ends before its
+decode (erased page, channel error or memory error) returns all of its cost.
+
+The balance is set to one budget when patrol is turned on. At the end of every
+budget window of 65,536 cycles it becomes the budget plus the unused balance, and the
+carried part is capped at one budget. A partition's patrol engine cycles over its
+first ``n`` windows therefore never exceed ``n`` budgets, and in any one window they
+never exceed two budgets plus the cost of one step booked earlier. The windows run
+from reset and are common to all partitions.
+
+Patrol decodes are charged to the partition's deficit like host decodes, so patrol
+reads come out of the partition's own weighted share of the engines. A step that waits
+for its booking counts as a context in flight, so an apply of the partition can wait up
+to one budget window for it.
+
+.. list-table:: Patrol result counters (any write clears a counter)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Counts
+   * - ``PATROL_READS``
+     - Finished patrol codewords
+   * - ``PATROL_CORRECTED``
+     - LDPC corrected bits of finished patrol codewords
+   * - ``PATROL_RETRIED``
+     - Patrol codewords that finished above step 0
+   * - ``PATROL_UNCORRECTABLE``
+     - Patrol codewords that finished uncorrectable
+   * - ``PATROL_ERRORS``
+     - Patrol codewords that finished with a channel or memory error
+   * - ``PATROL_PASSES``
+     - Completed passes over the region
+
+Refresh requests
+~~~~~~~~~~~~~~~~
+
+Host and patrol reads post their refresh requests (see "Recovery ladder") to one
+queue of 16 entries. An entry names the partition, channel, die and block, with
+three reason bits: step, corrected and uncorrectable. A request for a block that is
+already queued is merged into that entry by setting its reason bits, so the queue
+holds each block at most once. You read the oldest entry in ``REFRESH_HEAD0`` and
+``REFRESH_HEAD1`` and remove it by writing ``REFRESH_POP``. A request that finds the
+queue full and its block absent is dropped and counted in ``REFRESH_DROPPED``, and
+``SCRUB_IRQ_STATUS[1]`` is set. The ladder never waits for the queue.
+
+SRAM scrub schedule
+~~~~~~~~~~~~~~~~~~~
+
+While ``CONTROL.scrub`` is set, the block sends one scrub step to every long-lived
+RAM each ``SCRUB_PERIOD + 1`` cycles. On a step a RAM reads, corrects and writes back
+its next word in its next idle cycle. A correctable error found by a functional read
+is written back in the next free cycle of the RAM. Each RAM wrapper instance reports
+the end of each pass over its words, and ``RAM_PASSES[r]`` counts them. Here ``r``
+is the position of the instance in the top-level event vector, which lists the
+instances of each unit in the order of the safety unit's RAM sources. With
+``SCRUB_LIMIT`` not zero, every scrubbed instance must report a pass within each
+interval of ``SCRUB_LIMIT`` cycles, and the instances that miss one are set in
+``RAM_LATE`` and raise ``SCRUB_IRQ_STATUS[2]``.
+
+.. list-table:: Scrubbed RAMs
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Memory
+     - Words
+     - Instance r
+   * - Descriptor prefetch
+     - 32
+     - 0
+   * - Ladder descriptor words
+     - 128
+     - 1
+   * - Ladder queue links
+     - 128
+     - 2
+   * - Code table of engine e
+     - 304
+     - 47 + 14e
+
+A scrubbed RAM finishes a pass after one read of each word, and each read needs a
+scrub step and an idle cycle of the RAM's read port. With ``SCRUB_PERIOD`` at 15 or
+less, every scrubbed RAM must finish a pass within 131,072 cycles (2.05 ms) under
+full playback, and ``SCRUB_LIMIT`` should be set to that bound. This is also the
+longest time from an upset to its correction. A code table word that a decode reads
+is corrected sooner, because every iteration reads every word of the table (304
+cycles) and the write-back takes the next cycle of the write port, which decodes do
+not use.
+
+The channel merge planes, the codeword buffers, the engines' input, message and
+hard-decision memories and the BCH buffers are exempt, because every codeword
+rewrites them before it reads them. The completion slot RAMs are not scrubbed (see
+the known issues).
+
+Scrub registers
+~~~~~~~~~~~~~~~
+
+.. list-table:: Scrub registers (0x800 to 0xBFF)
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x800
+     - ``SCRUB_IRQ_STATUS``
+     - W1C
+     - [0] refresh request queued, [1] refresh request dropped, [2] RAM scrub late
+   * - 0x804
+     - ``SCRUB_IRQ_ENABLE``
+     - RW
+     - Same bits as ``SCRUB_IRQ_STATUS``
+   * - 0x808
+     - ``SCRUB_PERIOD``
+     - RW
+     - [15:0] cycles between scrub steps, minus one
+   * - 0x80C
+     - ``SCRUB_LIMIT``
+     - RW
+     - Interval in cycles in which every RAM must finish a pass (0 disables the check)
+   * - 0x810
+     - ``REFRESH_COUNT``
+     - RO
+     - [4:0] requests queued (0 to 16)
+   * - 0x814
+     - ``REFRESH_HEAD0``
+     - RO
+     - Oldest request: [2:0] partition, [6:4] channel, [10:8] die, [16] reason step,
+       [17] reason corrected, [18] reason uncorrectable, [31] valid
+   * - 0x818
+     - ``REFRESH_HEAD1``
+     - RO
+     - Oldest request: [11:0] block
+   * - 0x81C
+     - ``REFRESH_POP``
+     - WO
+     - Any write removes the oldest request
+   * - 0x820
+     - ``REFRESH_DROPPED``
+     - RC
+     - [15:0] requests dropped at a full queue, saturating, any write clears
+   * - 0x824
+     - ``RAM_SOURCES``
+     - RO
+     - [7:0] number of RAM wrapper instances that report scrub passes (103)
+   * - 0x830 + 4k
+     - ``RAM_LATE[k]``, k = 0 to 3
+     - W1C
+     - Bit n: RAM ``32k + n`` missed a pass in a ``SCRUB_LIMIT`` interval
+   * - 0x840 + 0x20p
+     - ``PATROL_READS[p]``
+     - RC
+     - 32 bits, wrapping
+   * - 0x844 + 0x20p
+     - ``PATROL_CORRECTED[p]``
+     - RC
+     - 32 bits, wrapping
+   * - 0x848 + 0x20p
+     - ``PATROL_RETRIED[p]``
+     - RC
+     - 32 bits, wrapping
+   * - 0x84C + 0x20p
+     - ``PATROL_UNCORRECTABLE[p]``
+     - RC
+     - 32 bits, wrapping
+   * - 0x850 + 0x20p
+     - ``PATROL_ERRORS[p]``
+     - RC
+     - 32 bits, wrapping
+   * - 0x854 + 0x20p
+     - ``PATROL_POSITION[p]``
+     - RO
+     - Next codeword of the walk: [2:0] codeword, [5:3] channel, [8:6] die,
+       [18:9] page, [30:19] block
+   * - 0x858 + 0x20p
+     - ``PATROL_BALANCE[p]``
+     - RO
+     - [21:0] engine cycles left to book in this window
+   * - 0x85C + 0x20p
+     - ``PATROL_PASSES[p]``
+     - RC
+     - [15:0] passes over the region, wrapping
+   * - 0xA00 + 4r
+     - ``RAM_PASSES[r]``
+     - RO
+     - [15:0] scrub passes of RAM wrapper instance r, wrapping
+
 Concurrent requests
 -------------------
 
@@ -890,9 +1094,9 @@ The cases below are the ones where two requests can meet on one address or resou
      - The read returns the value before the change.
    * - Status event in the cycle of a clearing write
      - The bit stays set.
-   * - ``REFRESH_POP`` while a request is queued in the same cycle
-     - The oldest request is removed and the new one is appended. A full queue
-       makes the ladder wait, so no request is dropped.
+   * - ``REFRESH_POP`` while a request arrives in the same cycle
+     - The oldest request is removed first. A request for the removed block is
+       queued again as a new request, and any other request is merged or appended.
    * - Apply while another partition's apply is pending
      - Applies are checked and copied one at a time, in partition order, so each
        check sees the settings of every earlier apply.

@@ -49,10 +49,6 @@ module pgh_regs
     output table_word_t table_data_o,
     output logic table_loaded_o,
     input logic table_fault_i,
-    // refresh queue
-    input logic refresh_valid_i,
-    output logic refresh_ready_o,
-    input refresh_request_t refresh_i,
     // status and safety events
     input logic busy_i,
     input logic init_done_i,
@@ -68,7 +64,6 @@ module pgh_regs
 
   `include "pgh_assert.svh"
 
-  localparam int unsigned RefreshCountWidth = $clog2(RefreshDepth + 1);
   localparam logic [ApbAddrWidth-1:0] PartitionBase = 12'h100;
   localparam logic [ApbAddrWidth-1:0] PartitionEnd = 12'h500;
   localparam global_index_t EngineCyclesEnd = RegEngineCycles + global_index_t'(NumPartitions);
@@ -113,12 +108,6 @@ module pgh_regs
   logic idle;
   logic unused_pprot;
 
-  // Refresh queue
-  refresh_request_t refresh_head;
-  logic refresh_head_valid;
-  logic refresh_pop;
-  logic [RefreshCountWidth-1:0] refresh_count;
-
   // Partition wiring
   logic [NumPartitions-1:0] register_write;
   logic [NumPartitions-1:0][ApbDataWidth-1:0] register_read;
@@ -138,7 +127,6 @@ module pgh_regs
   logic [NumPartitions-1:0] partition_mismatch;
   logic apply_mismatch;
   logic fetch_mismatch;
-  logic refresh_mismatch;
   logic fetch_allowed;
 
   // Prefetch RAM wiring
@@ -169,9 +157,9 @@ module pgh_regs
     mapped = 1'b0;
     if (global_hit) begin
       mapped = global_index <= RegTableControl ||
-          (global_index >= RegRefreshCount && global_index < EngineCyclesEnd);
+          (global_index >= RegEngineCycles && global_index < EngineCyclesEnd);
     end else if (partition_hit) begin
-      mapped = partition_index <= RegRank;
+      mapped = partition_index <= RegPatrolPages;
     end
   end
 
@@ -221,23 +209,6 @@ module pgh_regs
       RegIrqStatus: global_read[IrqBits-1:0] = irq_status_q;
       RegIrqEnable: global_read[IrqBits-1:0] = irq_enable_q;
       RegTableIndex: global_read[TableAddrWidth-1:0] = table_index_q;
-      RegRefreshCount: global_read[RefreshCountWidth-1:0] = refresh_count;
-      RegRefreshHead0: begin
-        if (refresh_head_valid) begin
-          global_read[2:0]  = refresh_head.partition;
-          global_read[6:4]  = refresh_head.channel;
-          global_read[10:8] = refresh_head.address.die;
-          global_read[16]   = refresh_head.reason_step;
-          global_read[17]   = refresh_head.reason_corrected;
-        end
-      end
-      RegRefreshHead1: begin
-        if (refresh_head_valid) begin
-          global_read[11:0]  = refresh_head.address.block;
-          global_read[25:16] = refresh_head.address.page;
-          global_read[30:28] = refresh_head.address.codeword;
-        end
-      end
       default: begin
         if (global_index >= RegEngineCycles && global_index < EngineCyclesEnd) begin
           global_read = engine_cycles_i[global_index-RegEngineCycles];
@@ -312,14 +283,13 @@ module pgh_regs
 
   // Gather the TMR mismatches of the unit
   assign tmr_mismatch_o = global_mismatch || apply_mismatch || fetch_mismatch ||
-      refresh_mismatch || (|partition_mismatch);
+      (|partition_mismatch);
 
   // Interrupt events
   always_comb begin
     irq_event = '0;
     irq_event[IrqRecord+:NumPartitions] = completion_written_i;
     irq_event[IrqError+:NumPartitions] = error_event;
-    irq_event[IrqRefresh] = refresh_valid_i && refresh_ready_o;
     irq_event[IrqTableFault] = table_fault_i && !global_q.table_fault;
     irq_event[IrqApply] = |apply_done;
   end
@@ -341,25 +311,6 @@ module pgh_regs
   end
 
   assign irq_o = |(irq_status_q & irq_enable_q);
-
-  // Refresh queue
-  assign refresh_pop = global_write && global_index == RegRefreshPop;
-
-  pgh_fifo #(
-      .Width($bits(refresh_request_t)),
-      .Depth(RefreshDepth)
-  ) u_refresh (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(refresh_valid_i),
-      .push_ready_o(refresh_ready_o),
-      .push_data_i (refresh_i),
-      .pop_valid_o (refresh_head_valid),
-      .pop_ready_i (refresh_pop),
-      .pop_data_o  (refresh_head),
-      .count_o     (refresh_count),
-    .tmr_mismatch_o(refresh_mismatch)
-  );
 
   // Partitions
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition

@@ -17,10 +17,6 @@ package pgh_regs_pkg;
   localparam global_index_t RegTableIndex = 6'd5;
   localparam global_index_t RegTableData = 6'd6;
   localparam global_index_t RegTableControl = 6'd7;
-  localparam global_index_t RegRefreshCount = 6'd12;
-  localparam global_index_t RegRefreshHead0 = 6'd13;
-  localparam global_index_t RegRefreshHead1 = 6'd14;
-  localparam global_index_t RegRefreshPop = 6'd15;
   localparam global_index_t RegEngineCycles = 6'd16;
 
   // Partition register word indices
@@ -44,16 +40,16 @@ package pgh_regs_pkg;
   localparam partition_index_t RegRetryB = 5'd15;
   localparam partition_index_t RegRefresh = 5'd16;
   localparam partition_index_t RegLut = 5'd17;
-  localparam partition_index_t RegScrubRange = 5'd22;
-  localparam partition_index_t RegScrubTarget = 5'd23;
-  localparam partition_index_t RegScrubBudget = 5'd24;
+  localparam partition_index_t RegPatrolBlocks = 5'd22;
+  localparam partition_index_t RegPatrolTarget = 5'd23;
+  localparam partition_index_t RegPatrolBudget = 5'd24;
   localparam partition_index_t RegRank = 5'd25;
+  localparam partition_index_t RegPatrolPages = 5'd26;
 
   // Interrupt bits
   localparam int unsigned IrqBits = 22;
   localparam int unsigned IrqRecord = 0;
   localparam int unsigned IrqError = 8;
-  localparam int unsigned IrqRefresh = 16;
   localparam int unsigned IrqTableFault = 20;
   localparam int unsigned IrqApply = 21;
 

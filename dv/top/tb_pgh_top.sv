@@ -756,7 +756,7 @@ module tb_pgh_top;
     longint last = 0;
     foreach (descriptors[i]) if (descriptors[i].status == int'(StatusOk)) ok_sectors++;
     for (int p = 0; p < NumPartitions; p++) begin
-      if (!partition_used[p]) continue;
+      if (!partition_used[p] || order[p].size() == 0) continue;
       if (first == 0 || first_completion[p] < first) first = first_completion[p];
       if (last_completion[p] > last) last = last_completion[p];
     end
@@ -784,6 +784,8 @@ module tb_pgh_top;
 
   `include "tb_top_upset.svh"
 
+  `include "tb_top_scrub.svh"
+
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
     bit ok;
@@ -798,7 +800,7 @@ module tb_pgh_top;
       return;
     end
     case (kind)
-      "smoke", "throughput", "upset": begin
+      "smoke", "throughput", "upset", "scrub": begin
         percent = 100;
         gap = 0;
       end
@@ -833,6 +835,7 @@ module tb_pgh_top;
         prepare_memory();
         if (kind == "nine" || kind == "erasedretry" || kind == "stallsoft" || mixed_run) map_addresses();
         if (mixed_run) plan_changes();
+        if (kind == "scrub") scrub_prepare(path);
         bring_up(ok);
         if (!ok) return;
         first_doorbell = 0;
@@ -875,7 +878,8 @@ module tb_pgh_top;
     if (mixed_run) finish_mixed();
     mixed_run = 1'b0;
     watch_reads = 1'b0;
-    if (kind == "throughput") report_throughput(finished);
+    if (kind == "throughput" || kind == "scrub") report_throughput(finished);
+    if (kind == "scrub") scrub_finish();
     if (is_isolation(kind)) report_isolation(kind);
   endtask
 

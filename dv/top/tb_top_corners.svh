@@ -163,7 +163,7 @@
     read_end.delete();
     timing_writes = 1'b1;
     for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
-    collect(longint'(slack_cycles), descriptors.size(), finished);
+    collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
     timing_writes = 1'b0;
     finish_checks(finished);
     foreach (first_write[i]) begin
@@ -252,7 +252,7 @@
         continue;
       end
       for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
-      collect(longint'(slack_cycles), descriptors.size(), finished);
+      collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
       finish_checks(finished);
     end
   endtask

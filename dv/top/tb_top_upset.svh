@@ -422,7 +422,7 @@
     write_reg(RegControl, ControlScrub);
 
     fork
-      collect(longint'(slack_cycles), descriptors.size(), finished);
+      collect("upset", longint'(slack_cycles), descriptors.size(), finished);
       begin
         tmr_trials(trials);
         $display("[%0t] %s: %0d TMR trials, copies %0d %0d %0d, %0d in a transition", $time,

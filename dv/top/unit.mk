@@ -128,3 +128,16 @@ upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSE
 
 # Kept out of make test until the traffic reads every array within its window and the
 # run fits the CI budget
+
+# Patrol at the largest budget beside full playback, with SRAM scrubbing on
+SCRUB_PER_CHANNEL ?= 32
+
+$(TOP_VECTORS)/scrub.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
+	@mkdir -p $(TOP_VECTORS)
+	$(PYTHON) model/write_top_vectors.py scrub --per-channel $(SCRUB_PER_CHANNEL) $@
+
+.PHONY: scrub-playback
+scrub-playback: build-top $(TOP_VECTORS)/scrub.txt
+	$(call TOP_RUN,scrub)
+
+UNIT_TESTS += scrub-playback

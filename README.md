@@ -43,6 +43,8 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Top level with every unit of the main path, end-to-end tests against the model | built |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | five of seven property sets proven, see the known issues |
 | Patrol scrub scheduler, top-level upset campaign, coverage, layout | not built yet |
+| Patrol reads under a per-partition engine budget, refresh queue with merging by block, SRAM scrub pacing and pass counts (`pgh_scrub`) | built, checked against the model |
+| Safety counters unit, coverage, layout | not built yet |
 
 ## Measured results
 
@@ -50,6 +52,10 @@ weighted deficits. The RTL is SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 |---|---|---|---|
 | Corrected user bits per cycle, eight partitions, all channels streaming | at least 47 | 57.8 (62.8 after start-up) | `make throughput` |
 | Corrected user bits per cycle, one partition | at least 47 | 58.4 (63.5 after start-up) | `make throughput` |
+| Corrected user bits per cycle, eight partitions, all channels streaming | at least 47 | 58.3 (63.5 after start-up) | `make throughput` |
+| Corrected user bits per cycle, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on | at least 47 | 49.7 (53.3 after start-up) | `make scrub-playback` |
+| Patrol engine cycles of one partition in one budget window, budget 8,192 | at most two budgets plus one step | 8,375 at most | `make scrub-playback` |
+| Corrected user bits per cycle, one partition | at least 47 | 58.6 (63.7 after start-up) | `make throughput` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.984% | `make test-match` |
 | Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 91.4% (partition 6, window 7, missed, see the known issues) | `make isolation` |
 | The same with every weight 4 | at least 95% | 95.2% (partition 5, window 7) | `make isolation-scenarios` |
@@ -85,6 +91,10 @@ as OK, from the first doorbell to the last completion.
 | `make isolation` | the isolation target run at the top level (not part of `make test` while it misses) |
 | `make isolation-scenarios` | the other isolation scenarios: equal weights, engine mask, idle partition, weight change (not part of `make test`) |
 | `make isolation-fixed` | the isolation run with every quota 4 and reserve 2, printed as a figure (not part of `make test`) |
+| `make test-scrub` | the scrub unit test against the model (part of `make test`) |
+| `make scrub-playback` | patrol at the largest budget beside full playback, with SRAM scrubbing on (part of `make test`) |
+| `make isolation` | the isolation stress target at the top level (not part of `make test`) |
+| `make isolation-weighted` | the same run with buffer quotas and reserves sized by weight (not part of `make test`) |
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
 | `make formal` | SymbiYosys proofs (not part of `make test`) |
 | `make synth` | Yosys synthesis to SG13G2 cells and SRAM macros, and slow-corner timing at 64 MHz with OpenROAD (not part of `make test`) |
@@ -127,6 +137,12 @@ review.
 | Uncorrectable error in an engine's hard-decision buffer | counted, but the codeword is not failed at once. The flipped bits reach the BCH decoder like channel errors, which corrects up to eight per codeword, and a raw codeword (step 9) writes them into its sector |
 | Scrub steps | `pgh_top` drives `scrub_step` from `CONTROL.scrub` in every cycle until `pgh_scrub` paces it |
 | Mutant M34 (`pgh_safe`, first-error search starting two entries past the end of the event vector) | survives `test-safe`. The two extra iterations read outside `ram_event_i`, which every simulator returns as no event, so no testbench can tell the difference. It is not waived, because the two waivers allowed are taken, so `make mutants` reports it. It was not checked with eqy, where the out-of-range read is undefined rather than zero |
+| Completion slot RAMs in `pgh_cpl` | not scrubbed. The unit has no scrub step input yet, so these two long-lived RAMs rely on the correction of functional reads. The prefetch, descriptor, link and code table RAMs are scrubbed |
+| Patrol engine cycles in `make scrub-playback` | the testbench counts patrol cycles from the engines' usage reports, whose patrol flag the engine derives from the context number (120 and above), so a wrong flag would also mislead the check |
+| Safety unit (`pgh_safe`) and the upset campaign | not built yet. Events are counted in `pgh_regs` |
+| Upsets inside the RAM wrappers' sweep state and the FIFO pointers | corrected by the vote or not triplicated, and not counted, because those wrappers have no mismatch output |
+| Slot lookups in `pgh_cpl` | a sector lookup also reads the finish word of its slot, so a stale uncorrectable finish word left in a reused slot is counted as an uncorrectable error although no codeword uses it |
+| Head descriptor of each partition in `pgh_regs` | the three queued behind it are in the SECDED prefetch RAM, but the one at the head waits in a plain 81-bit register, so an upset there while admission is blocked hands out a wrong descriptor |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges only 257 slots, nearly all with one possible pair, because the engines are busy most of the time. The 98% figure over 100,000 matrices rests on `make test-match`. `match-top` is not part of `make test` |
 | `make formal`, set `reserve-apply` | fails with a counterexample: after one partition holds a buffer above its reserve, an apply can raise the other reserves to 16 in total, and a partition below its reserve is then refused until that buffer is released. `make formal` is not part of CI |

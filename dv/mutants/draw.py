@@ -57,7 +57,7 @@ def main():
         raise SystemExit(f"no RTL files for unit {args.unit}")
 
     rows = [line for line in TABLE.read_text().splitlines() if line.startswith("M")]
-    next_id = len(rows) + 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in rows), default=0) + 1
     drawn = {(r.split("\t")[3], r.split("\t")[4]) for r in rows}
 
     # Draw each class with shuf over its candidate lines
@@ -65,13 +65,20 @@ def main():
         candidates = []
         for file in own:
             checker = 0
+            macro_depth = 0
             for number, text in enumerate((ROOT / file).read_text().split("\n"), 1):
                 # Skip simulation-only checker blocks, which no synthesized design contains
                 if re.match(r"\s*`ifn?def", text):
                     checker += 1 if checker or "SYNTHESIS" in text else 0
                 elif checker and re.match(r"\s*`endif", text):
                     checker -= 1
-                if checker or SKIP.search(text) or (file, str(number)) in drawn:
+
+                # Skip the continuation lines of an assertion macro
+                continued = macro_depth > 0
+                if continued or re.search(r"`PGH_(ASSERT|COVER)", text):
+                    macro_depth += text.count("(") - text.count(")")
+                    macro_depth = max(macro_depth, 0)
+                if continued or checker or SKIP.search(text) or (file, str(number)) in drawn:
                     continue
                 if mutate(text, op_class) is not None:
                     candidates.append(f"{file}:{number}")

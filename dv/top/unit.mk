@@ -75,19 +75,34 @@ throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.
 UNIT_TESTS += test-top
 UNIT_TESTS += throughput
 
-# Weighted engine shares while partition 0 sits in soft decode. The target run uses quotas
-# by the supply rule. It stays out of make test while it misses the target, so that a
-# known miss does not fail every landing.
+# Weighted engine shares while partition 0 sits in soft decode. The runs keep the share
+# target apart from their other checks: a share below the target prints a TARGET MISSED
+# line and counts in the closing target line, not in the passed and failed counts. The
+# target run is part of make test, which prints its figure, and isolation-target fails
+# while any partition misses the target.
 ISOLATION_SCENARIOS := isolation_equal isolation_mask isolation_idle isolation_weight
 ISOLATION_FIGURES := isolation_fixed
+ISOLATION_TARGET_LINE := $(TOP_BUILD)/runs/isolation.log
 
-.PHONY: isolation isolation-scenarios isolation-fixed
+.PHONY: isolation isolation-target isolation-scenarios isolation-fixed
 
 isolation: build-top $(TOP_VECTORS)/isolation.txt
 	$(call TOP_RUN,isolation)
+	@grep -h 'isolation target met' $(ISOLATION_TARGET_LINE) \
+	  || { echo "isolation: no target line"; exit 1; }
+
+isolation-target: isolation
+	@grep -q 'isolation target met by [0-9]*, missed by 0$$' $(ISOLATION_TARGET_LINE) \
+	  || { echo "isolation target missed"; exit 1; }
+
+UNIT_TESTS += isolation
 
 isolation-scenarios: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_SCENARIOS)))
 	$(call TOP_RUN,$(ISOLATION_SCENARIOS))
+	@for test in $(ISOLATION_SCENARIOS); do \
+	  grep -q 'isolation target met by [0-9]*, missed by 0$$' $(TOP_BUILD)/runs/$$test.log \
+	    || { echo "$$test: isolation target missed"; exit 1; }; \
+	done
 
 isolation-fixed: build-top $(TOP_VECTORS)/isolation_fixed.txt
 	$(call TOP_RUN,$(ISOLATION_FIGURES))

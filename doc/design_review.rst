@@ -51,8 +51,8 @@ also listed in the known issues of the README.
      - high
      - A grant books the decode's maximum cost at once. The booking is removed and the
        actual cycles are charged when the decode stops.
-     - ``test-match`` slot runs against the model, ``make isolation`` and
-       ``make isolation-weighted`` (both miss the 95% target, see the README).
+     - ``test-match`` slot runs against the model, and ``make isolation``, which is
+       part of ``make test`` and still misses the 95% target (see the README).
    * - A decode converges during its last allowed iteration but has fewer than 18
        clean layers at the limit, so a correctable codeword is reported as failed.
      - medium
@@ -90,9 +90,12 @@ also listed in the known issues of the README.
    * - A partition with a private engine is charged for engines nobody else uses, and
        its debt grows without bound.
      - medium
-     - Saturating deficit counters with a debt floor, in the model and the RTL alike.
-     - ``test-match`` asymmetric slot run (904 floored debts), deficit bound
-       assertions in ``pgh_match``, ``test_matcher.py``.
+     - A decode granted while its partition has no credit is charged only down to
+       zero, so engines that only one partition may use add no debt. The debt floor
+       stays as a saturation bound and is never reached.
+     - ``test-match`` asymmetric and rules slot runs, ``test_matcher.py`` case
+       ``test_private_engines_leave_no_debt``, assertions ``DeficitBounds`` and
+       ``FloorNeverReached`` in ``pgh_match``.
    * - The SRAM scrubber and the gate-level run from X read words that were never
        written and raise false uncorrectable errors.
      - medium
@@ -105,8 +108,9 @@ also listed in the known issues of the README.
      - medium
      - One patrol context per partition outside the host regions, granted a decode
        only when the budget covers its maximum cost.
-     - ``test-ladder`` case ``patrol``. The scrub budget test needs ``pgh_scrub``,
-       which is not built yet.
+     - ``test-ladder`` case ``patrol``, ``test-scrub`` (bookings, refunds and window
+       rollover against the model) and ``scrub-playback`` (patrol engine cycles
+       within the budget in every window under full playback).
    * - The input, hard-decision and table RAMs serve one column per cycle where the
        engine needs two, so an iteration takes 592 cycles.
      - high
@@ -140,8 +144,8 @@ also listed in the known issues of the README.
      - A buffer is reserved only for the read at the head of its queue, a patrol read
        is queued only when its budget is booked, and an apply with a nonzero budget
        below the most expensive step's cost is refused.
-     - Rule in the interface specification (apply refusal) and in ``pgh_ladder``.
-       The scrub unit and its test are not built yet.
+     - ``test-scrub`` (refused apply, bookings before queueing), ``test-ladder`` case
+       ``patrol``, ``scrub-playback`` (quiesce reaches idle with patrol on).
    * - The scrubber reads a context word, the ladder appends to that queue, and the
        scrubber writes the old word back, so a queued context is lost.
      - high
@@ -202,7 +206,55 @@ the fix or the reason for none, and the run that shows it.
      - high
      - Credit is kept and granted by backlog, a ready buffer or a context in flight.
        Only partitions with a ready buffer decide when the replenish happens.
-     - ``test_matcher.py`` cases ``test_credit_kept_while_in_flight`` and
-       ``test_isolation_credit_kept_through_reads``, ``test-match`` slot runs.
-       ``make isolation`` now gives 92.0%, 50.0% and 93.7% and still fails, and
-       ``make isolation-weighted`` gives at least 80.5%, see the README.
+     - ``test_matcher.py`` cases ``test_round_clock`` and
+       ``test_credit_dropped_when_idle``, ``test-match`` slot runs,
+       ``model/simulate_isolation.py``. ``make isolation`` still misses the target,
+       see the README.
+   * - One replenish round (16,384 per unit of weight) is longer than the 100,000-cycle
+       window, a light partition waits up to two rounds for its next decode, and a
+       partition without credit that takes an idle engine runs into debt and is then
+       starved while it pays it back.
+     - high
+     - Credit is handed out on a round clock at the rate the engines deliver cycles
+       (256 per unit of weight). Decodes granted without credit are charged only down
+       to zero, a buffer booked above 8,192 cycles waits for credit, and an engine
+       running such a long decode keeps its spare input half empty.
+     - ``test-match`` rules slot run against the model, ``model/simulate_isolation.py``
+       and ``make isolation``. The 95% target is still missed (91.4%), see the README.
+   * - A finish word left uncorrectable in a reused completion slot is read by a sector
+       lookup and counted as an uncorrectable error although no codeword uses it.
+     - medium
+     - The finish RAM is read only for retire lookups.
+     - ``test-cpl`` case for stale finish words.
+   * - The descriptor at the head of each partition waits in plain flops, so an upset
+       there while admission is blocked hands out a wrong descriptor.
+     - high
+     - The head descriptor is triplicated.
+     - ``test-regs`` upsets of each copy of the head descriptor.
+   * - The RAM wrappers' sweep state and the FIFO pointers are neither triplicated nor
+       counted, so an upset there is silent.
+     - medium
+     - Both are held in TMR registers whose mismatch counts toward their unit's TMR
+       source.
+     - ``test-common`` (``tb_pgh_ram``, ``tb_pgh_fifo``), ``test-upset`` register flips.
+   * - The code table is read in every decode cycle, so idle-cycle scrubbing may never
+       reach it under full playback and single-bit errors can pile up into an
+       uncorrectable word.
+     - medium
+     - A correctable error found by an ordinary read is written back in the next free
+       cycle, and a functional write to the word cancels the write-back.
+     - ``test-common`` write-back cases, ``scrub-playback`` (every scrubbed RAM
+       completes a pass within 131,072 cycles).
+   * - A full refresh queue would make the ladder wait, so a burst of weak pages stalls
+       every partition's recovery.
+     - medium
+     - A request for a block already queued is merged, and a request meeting a full
+       queue is dropped and counted.
+     - ``test-scrub`` merge, pop-and-append and full-queue cases.
+   * - The top-level testbench held reset low from time zero without an edge, so from
+       a random initial state the flops reached the first clock edge unreset and
+       assertions fired.
+     - low
+     - The testbench releases reset for one time step and then asserts it, and every
+       testbench runs from a random initial state on a fixed seed.
+     - Every ``test-top`` run (``+verilator+rand+reset+2``).

@@ -5,16 +5,14 @@ SAFE_SOURCES := $(shell cat rtl/pgh_safe.f) dv/safe/tb_pgh_safe.sv
 
 .PHONY: build-safe test-safe
 
-$(SAFE_BUILD)/Vtb_pgh_safe: $(SAFE_SOURCES) rtl/pgh_safe.f rtl/pgh_assert.svh dv/safe/tb_waivers.vlt
-	@mkdir -p $(SAFE_BUILD)
-	$(VERILATOR) $(VERILATOR_FLAGS) --timescale 1ns/1ps syn/verilator_waivers.vlt dv/safe/tb_waivers.vlt \
-	  --top-module tb_pgh_safe --Mdir $(SAFE_BUILD)/obj -o ../Vtb_pgh_safe $(SAFE_SOURCES) \
-	  > $(SAFE_BUILD)/build.log 2>&1 || { cat $(SAFE_BUILD)/build.log; exit 1; }
+$(SAFE_BUILD)/obj/tb_pgh_safe: $(SAFE_SOURCES) rtl/pgh_safe.f rtl/pgh_assert.svh dv/safe/tb_waivers.vlt
+	$(call VERILATE,$(SAFE_BUILD)/obj,tb_pgh_safe,--timescale 1ns/1ps syn/verilator_waivers.vlt \
+	  dv/safe/tb_waivers.vlt $(SAFE_SOURCES))
 
-build-safe: $(SAFE_BUILD)/Vtb_pgh_safe
+build-safe: $(SAFE_BUILD)/obj/tb_pgh_safe
 
-test-safe: $(SAFE_BUILD)/Vtb_pgh_safe
-	@set -o pipefail; $(SAFE_BUILD)/Vtb_pgh_safe 2>&1 | tee $(SAFE_BUILD)/sim.log
+test-safe: $(SAFE_BUILD)/obj/tb_pgh_safe
+	@set -o pipefail; $(SAFE_BUILD)/obj/tb_pgh_safe $(SIM_ARGS) 2>&1 | tee $(SAFE_BUILD)/sim.log
 	@grep -E '^[0-9]+ passed, 0 failed$$' $(SAFE_BUILD)/sim.log > /dev/null
 
 UNIT_TESTS += test-safe

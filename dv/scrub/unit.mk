@@ -7,19 +7,17 @@ SCRUB_SOURCES := $(shell cat rtl/pgh_scrub.f) rtl/pgh_regs_apply.sv dv/scrub/tb_
 .PHONY: test-scrub build-scrub
 
 $(SCRUB_CASES): dv/scrub/make_cases.py $(wildcard model/pgh_model/*.py)
+	@mkdir -p $(SCRUB_BUILD)
 	$(PYTHON) dv/scrub/make_cases.py --out $@
 
 # Unused package parameters and the assertion macros' use of rst_ni are common to every unit
-$(SCRUB_BUILD)/Vtb_pgh_scrub: $(SCRUB_SOURCES) rtl/pgh_scrub.f
-	mkdir -p $(SCRUB_BUILD)
-	$(VERILATOR) $(VERILATOR_FLAGS) --top-module tb_pgh_scrub --timescale 1ns/1ps \
-	  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Wno-UNUSEDSIGNAL \
-	  --Mdir $(SCRUB_BUILD)/obj -o ../Vtb_pgh_scrub $(SCRUB_SOURCES) > $(SCRUB_BUILD)/build.log 2>&1 \
-	  || { cat $(SCRUB_BUILD)/build.log; exit 1; }
+$(SCRUB_BUILD)/obj/tb_pgh_scrub: $(SCRUB_SOURCES) rtl/pgh_scrub.f rtl/pgh_assert.svh
+	$(call VERILATE,$(SCRUB_BUILD)/obj,tb_pgh_scrub,--timescale 1ns/1ps -Wno-UNUSEDPARAM \
+	  -Wno-SYNCASYNCNET -Wno-UNUSEDSIGNAL $(SCRUB_SOURCES))
 
-build-scrub: $(SCRUB_BUILD)/Vtb_pgh_scrub
+build-scrub: $(SCRUB_BUILD)/obj/tb_pgh_scrub $(SCRUB_CASES)
 
-test-scrub: $(SCRUB_BUILD)/Vtb_pgh_scrub $(SCRUB_CASES)
-	$(SCRUB_BUILD)/Vtb_pgh_scrub +cases=$(SCRUB_CASES)
+test-scrub: $(SCRUB_BUILD)/obj/tb_pgh_scrub $(SCRUB_CASES)
+	$(SCRUB_BUILD)/obj/tb_pgh_scrub $(SIM_ARGS) +cases=$(SCRUB_CASES)
 
 UNIT_TESTS += test-scrub

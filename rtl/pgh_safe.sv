@@ -78,6 +78,10 @@ module pgh_safe
   increment_t [NumRamSources-1:0] corrected_increment;
   increment_t [NumRamSources-1:0] uncorrectable_increment;
   logic [IrqBits-1:0] irq_event;
+  logic [NumRamEvents-1:0] uncorrectable_events;
+  logic [NumRamEvents-1:0][RamSourceWidth-1:0] source_of;
+  logic [NumRamEvents-1:0][RamBankWidth-1:0] bank_of;
+  logic [$clog2(NumRamEvents)-1:0] error_instance;
   logic any_uncorrectable;
   logic [RamSourceWidth-1:0] error_source;
   logic [RamBankWidth-1:0] error_bank;
@@ -187,20 +191,25 @@ module pgh_safe
   end
 
   // Pick the lowest instance when several fail in one cycle
-  always_comb begin
-    any_uncorrectable = 1'b0;
-    error_source = '0;
-    error_bank = '0;
-    error_address = '0;
-    for (int ram = NumRamEvents - 1; ram >= 0; ram--) begin
-      if (ram_event_i[ram].uncorrectable) begin
-        any_uncorrectable = 1'b1;
-        error_source = RamSourceWidth'(ram_source(ram));
-        error_bank = RamBankWidth'(ram_bank(ram));
-        error_address = ram_event_i[ram].address;
-      end
-    end
+  for (genvar ram = 0; ram < NumRamEvents; ram++) begin : g_ram_lookup
+    assign uncorrectable_events[ram] = ram_event_i[ram].uncorrectable;
+    assign source_of[ram] = RamSourceWidth'(ram_source(ram));
+    assign bank_of[ram] = RamBankWidth'(ram_bank(ram));
   end
+
+  pgh_match_argmax #(
+      .Count   (NumRamEvents),
+      .KeyWidth(1)
+  ) u_first_error (
+      .valid_i(uncorrectable_events),
+      .key_i  ('0),
+      .found_o(any_uncorrectable),
+      .index_o(error_instance)
+  );
+
+  assign error_source = source_of[error_instance];
+  assign error_bank = bank_of[error_instance];
+  assign error_address = ram_event_i[error_instance].address;
 
   always_comb begin
     irq_event = '0;

@@ -34,7 +34,10 @@ module tb_ladder;
   } case_header_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Assert reset one time step in, so that flops from any initial state see an edge
+  initial #1 rst_n = 1'b0;
 
   always #5 clk = ~clk;
 

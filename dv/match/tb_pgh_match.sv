@@ -50,8 +50,9 @@ module tb_pgh_match;
     int rank[NumPartitions];
   } slot_t;
 
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
   partition_config_t [NumPartitions-1:0] settings;
   logic ready_valid;
   logic ready_ready;
@@ -111,7 +112,6 @@ module tb_pgh_match;
       .tmr_mismatch_o(tmr_mismatch)
   );
 
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   function automatic void fail(input string message);
@@ -526,7 +526,7 @@ module tb_pgh_match;
     if (!$value$plusargs("slots=%s", slots_path)) $fatal(1, "missing +slots=<file>");
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 4_000_000;
 
-    rst_n = 1'b0;
+    #1 rst_n = 1'b0;
     repeat (2) @(negedge clk);
 
     // Run part of the file, reset in mid-slot, then run it whole from reset

@@ -25,7 +25,10 @@ module tb_pgh_regs;
   } register_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Assert reset one time step in, so that flops from any initial state see an edge
+  initial #1 rst_n = 1'b0;
   int unsigned cycle = 0;
   int passed = 0;
   int failed = 0;

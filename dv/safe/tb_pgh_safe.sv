@@ -15,7 +15,10 @@ module tb_pgh_safe;
   localparam int unsigned ModelOwnSource = 14;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Assert reset one time step in, so that flops from any initial state see an edge
+  initial #1 rst_n = 1'b0;
   logic psel = 1'b0;
   logic penable = 1'b0;
   logic pwrite = 1'b0;

@@ -39,7 +39,9 @@ define VERILATE
 	  --top-module $(2) --Mdir $(1) -o $(2) $(3) > $(1)/verilate.log 2>&1 \
 	  || { cat $(1)/verilate.log; echo "$(2): verilation FAILED"; exit 1; }
 	@echo "== $(2): compiling at $(call sim_opt,$(2))"
-	+@mkdir -p $(1) && $(MAKE) --no-print-directory -C $(1) -f V$(2).mk OPT_FAST=$(call sim_opt,$(2)) \
+	+@mkdir -p $(1) && $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
+	  $(if $(SIM_OPT_INITIAL_$(2)),-f $(CURDIR)/dv/initial_opt.mk TOP_CLASS=V$(2) \
+	  INITIAL_OPT=$(SIM_OPT_INITIAL_$(2))) OPT_FAST=$(call sim_opt,$(2)) \
 	  > $(1)/compile.log 2>&1 \
 	  || { tail -n 40 $(1)/compile.log; echo "$(2): compile FAILED"; exit 1; }
 endef

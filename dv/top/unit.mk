@@ -18,6 +18,7 @@ TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -
 .PHONY: build-top test-top test-top-models throughput
 
 SIM_OPT_tb_pgh_bfm := -O0
+SIM_OPT_INITIAL_tb_pgh_top := -O0
 
 # Model self-test, runs without the block
 $(TOP_BUILD)/models/bfm.txt: model/write_top_vectors.py model/pgh_model/*.py

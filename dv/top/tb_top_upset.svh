@@ -405,12 +405,20 @@
     int trials = 100;
     int shards = 1;
     int run_seed = 0;
+    string kinds = "all";
+    bit registers;
+    bit arrays;
     logic [31:0] value;
     if (!$value$plusargs("upset_trials=%d", trials)) trials = 100;
+    if (!$value$plusargs("upset_kinds=%s", kinds)) kinds = "all";
     if (!$value$plusargs("upset_shards=%d", shards)) shards = 1;
     if (!$value$plusargs("upset_poll=%d", ram_poll)) ram_poll = 64;
     if (!$value$plusargs("upset_window=%d", ram_window)) ram_window = 20_000;
     void'($sscanf(test_name, "upset%d", run_seed));
+    registers = kinds == "all" || kinds == "registers";
+    arrays = kinds == "all" || kinds == "arrays";
+    check(registers || arrays, $sformatf("upset_kinds=%s names registers, arrays or all", kinds));
+    $display("[%0t] %s: %s trials", $time, test_name, kinds);
 
     // Check the source count and the flip made right after reset
     read_reg(RegSources, value);
@@ -424,15 +432,19 @@
     fork
       collect("upset", longint'(slack_cycles), descriptors.size(), finished);
       begin
-        tmr_trials(trials);
-        $display("[%0t] %s: %0d TMR trials, copies %0d %0d %0d, %0d in a transition", $time,
-                 test_name, upset_trials_done, copy_trials[0], copy_trials[1], copy_trials[2],
-                 transition_trials);
-        check(transition_trials * 100 >= trials * UpsetTransitionPercent, $sformatf(
-              "%0d of %0d flips met a transition, at least %0d%% wanted", transition_trials,
-              trials, UpsetTransitionPercent));
-        foreach (upset_arrays[a]) if (a % shards == run_seed % shards) ram_trial(a, 1'b0);
-        double_trials(shards, run_seed);
+        if (registers) begin
+          tmr_trials(trials);
+          $display("[%0t] %s: %0d TMR trials, copies %0d %0d %0d, %0d in a transition", $time,
+                   test_name, upset_trials_done, copy_trials[0], copy_trials[1], copy_trials[2],
+                   transition_trials);
+          check(transition_trials * 100 >= trials * UpsetTransitionPercent, $sformatf(
+                "%0d of %0d flips met a transition, at least %0d%% wanted", transition_trials,
+                trials, UpsetTransitionPercent));
+        end
+        if (arrays) begin
+          foreach (upset_arrays[a]) if (a % shards == run_seed % shards) ram_trial(a, 1'b0);
+          double_trials(shards, run_seed);
+        end
       end
     join
     $display("[%0t] %s: %0d records with a memory error", $time, test_name,

@@ -48,16 +48,17 @@ $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/c
 	$(PYTHON) model/write_top_vectors.py $(if $(filter random%,$*),random --seed $(patsubst random%,%,$*) --count $(if $(filter random1,$*),64,32),$(if $(filter mix%,$*),mix --seed $(patsubst mix%,%,$*) --count 32,$*)) $@
 
 # Run tests side by side, one process each, then add up their result lines; the vector
-# folder defaults to $(TOP_VECTORS), and further plusargs may name $$test
+# folder defaults to $(TOP_VECTORS), further plusargs may name $$test, and the log folder
+# defaults to $(TOP_BUILD)/runs
 define TOP_RUN
-	@mkdir -p $(TOP_BUILD)/runs
+	@mkdir -p $(or $(4),$(TOP_BUILD)/runs)
 	@for test in $(1); do \
 	  { $(TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(or $(2),$(TOP_VECTORS)) +tests=$$test $(3) 2>&1 \
-	    | tee $(TOP_BUILD)/runs/$$test.log | sed "s/^/[$$test] /"; } & \
+	    | tee $(or $(4),$(TOP_BUILD)/runs)/$$test.log | sed "s/^/[$$test] /"; } & \
 	done; wait
 	@passed=0; failed=0; \
 	for test in $(1); do \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TOP_BUILD)/runs/$$test.log | tail -n 1); \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(or $(4),$(TOP_BUILD)/runs)/$$test.log | tail -n 1); \
 	  if [ -z "$$line" ]; then echo "$$test: no result line"; failed=$$((failed + 1)); continue; fi; \
 	  printf '%-12s %s\n' "$$test" "$$line"; \
 	  passed=$$((passed + $${line%% passed*})); \
@@ -105,7 +106,13 @@ UPSET_POLL := 8
 UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +upset_poll=$(UPSET_POLL) +verilator+seed+$${test\#upset}
 UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
 
-.PHONY: test-upset upset-full
+# Register trials alone on shorter traffic, for make test
+UPSET_REGISTER_SEEDS := 1 2
+UPSET_REGISTER_TRIALS := 100
+UPSET_REGISTER_COUNT := 64
+UPSET_REGISTERS := $(TOP_BUILD)/vectors_upset_registers
+
+.PHONY: test-upset test-upset-registers upset-full
 
 $(UPSET_TARGETS): dv/top/list_upset_targets.py rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null)
 	@mkdir -p $(TOP_BUILD)
@@ -118,6 +125,13 @@ $(TOP_VECTORS)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/te
 $(UPSET_FULL)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
 	@mkdir -p $(UPSET_FULL)
 	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_FULL_COUNT) $@
+
+$(UPSET_REGISTERS)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
+	@mkdir -p $(UPSET_REGISTERS)
+	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_REGISTER_COUNT) $@
+
+test-upset-registers: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_REGISTER_SEEDS),$(UPSET_REGISTERS)/upset$(seed).txt)
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_REGISTER_SEEDS)),$(UPSET_REGISTERS),$(UPSET_ARGS) +upset_trials=$(UPSET_REGISTER_TRIALS) +upset_kinds=registers,$(TOP_BUILD)/runs_upset_registers)
 
 test-upset: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
 	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +upset_trials=$(UPSET_TRIALS) +upset_shards=2)

@@ -215,7 +215,9 @@ Each trial reads the counters before its flip and expects them at zero, so an ev
 that no flip caused also fails. The trials of one run follow each other beside the
 traffic, and each must start before the last descriptor completes. The seed of a run
 chooses its vectors and, through ``+verilator+seed``, the registers, copies, bits and
-arrays that the testbench draws.
+arrays that the testbench draws. The plusarg ``+upset_kinds`` selects the register
+trials (``registers``), the RAM trials (``arrays``) or both (``all``, the default).
+The flip after reset is made and checked in every run.
 
 .. list-table::
    :header-rows: 1
@@ -223,11 +225,15 @@ arrays that the testbench draws.
 
    * - Target
      - Runs
+   * - ``test-upset-registers``
+     - Seeds 1 and 2 side by side, 64 descriptors and 100 register flips each, plus
+       the flip after reset, with register trials only. Not yet part of ``make test``,
+       because its run time has not been measured.
    * - ``test-upset``
      - Seeds 1 and 2 side by side, 240 descriptors and 100 register flips each, plus
        the flip after reset. The RAM arrays and RAM kinds are shared out between the
        two seeds (``+upset_shards=2``), so that each array gets single-bit errors and
-       each kind double-bit errors once. Not yet part of ``make test``, see below.
+       each kind double-bit errors once. Not part of ``make test``, see below.
    * - ``upset-full``
      - Seeds 3 to 10, 960 descriptors and 250 register flips each, every array and
        kind in every seed. Not part of ``make test``.
@@ -258,11 +264,19 @@ seeds, against a budget of 5.
      - every record equal, or memory error where allowed (4 records)
 
 In 33 of the 36 single-bit failures the traffic did not touch the array while its
-errors were held, because no error was overwritten or counted there. In the other
-three (hard-decision banks of engines 1 and 2) the errors were overwritten thousands
-of times and never counted. These three and the two double-bit cases have not been
-analysed yet, and they are listed as open. Until the traffic reaches every array and
-the open cases are settled, ``test-upset`` stays out of ``make test``.
+errors were held, because no error was overwritten or counted there. The other
+three (hard-decision banks of engines 1 and 2) were written but not read. A decode
+writes its hard decisions into its half of the buffer as it goes, and the half is
+read only when it is unloaded, which happens only after a decode that converged or
+was taken raw. A decode that fails frees its half unread. A quarter of the upset
+pages lie on damaged dies, where the first rungs of the ladder run hard decodes to
+their iteration limit, so one half can be rewritten for the whole window without a
+read. The two double-bit cases came near the end of the traffic. No word of either
+array was written during the window, so every error stayed in place and any read
+would have counted. The traffic did not reach either array in that time. None of
+these cases is a lost or misnumbered event. Until
+the traffic reaches every array within its window, ``test-upset`` stays out of
+``make test``.
 
 Two RAM kinds get no double-bit errors. In the descriptor prefetch RAM an
 uncorrectable error drops descriptors, and the testbench does not yet publish them

@@ -227,8 +227,8 @@ The flip after reset is made and checked in every run.
      - Runs
    * - ``test-upset-registers``
      - Seeds 1 and 2 side by side, 64 descriptors and 100 register flips each, plus
-       the flip after reset, with register trials only. Not yet part of ``make test``,
-       because its run time has not been measured.
+       the flip after reset, with register trials only. Not part of ``make test``
+       while it fails, see below.
    * - ``test-upset``
      - Seeds 1 and 2 side by side, 240 descriptors and 100 register flips each, plus
        the flip after reset. The RAM arrays and RAM kinds are shared out between the
@@ -277,6 +277,28 @@ would have counted. The traffic did not reach either array in that time. None of
 these cases is a lost or misnumbered event. Until
 the traffic reaches every array within its window, ``test-upset`` stays out of
 ``make test``.
+
+The last ``make test-upset-registers`` took 2.7 CPU-minutes for both seeds and
+failed as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Check
+     - Result
+   * - Register flips (200, and 2 after reset), own source counts 1 and no other
+     - every one passed
+   * - At least 10% of the flips meet a transition
+     - missed, 9 of 100 in seed 1 and 8 of 100 in seed 2
+   * - No ready output in reset
+     - seed 2 saw one cycle with a ready output while reset was asserted
+   * - Records and sectors against the model
+     - every record equal
+
+The shorter traffic leaves fewer registers changing during the trials, so the
+transition share is below the one that ``test-upset`` reached. The run goes into
+``make test`` once both checks pass.
 
 Two RAM kinds get no double-bit errors. In the descriptor prefetch RAM an
 uncorrectable error drops descriptors, and the testbench does not yet publish them

@@ -296,9 +296,11 @@ failed as follows.
    * - Records and sectors against the model
      - every record equal
 
-The shorter traffic leaves fewer registers changing during the trials, so the
-transition share is below the one that ``test-upset`` reached. The run goes into
-``make test`` once both checks pass.
+The shorter traffic leaves fewer registers changing during the trials. Two single
+runs with register trials only, outside any target, show the margin. Seed 3 on 64
+descriptors passed with 10 of 100 flips in a transition (1.5 CPU-minutes), and seed
+1 on the 240 descriptors of ``test-upset`` passed with 13 of 100 (4.5 CPU-minutes).
+The run goes into ``make test`` once both checks pass within the budget.
 
 Two RAM kinds get no double-bit errors. In the descriptor prefetch RAM an
 uncorrectable error drops descriptors, and the testbench does not yet publish them

@@ -46,10 +46,10 @@ module pgh_match_core
   core_state_t state_q;
 
   // Wrap an index sum back into range
+  // Every caller adds two indices below Channels, so one subtraction is enough.
   function automatic channel_index_t channel_wrap(input int unsigned sum);
     int unsigned wrapped;
     wrapped = sum;
-    if (wrapped >= Channels) wrapped = wrapped - Channels;
     if (wrapped >= Channels) wrapped = wrapped - Channels;
     return channel_index_t'(wrapped);
   endfunction

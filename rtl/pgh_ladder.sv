@@ -109,6 +109,15 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   buffer_t error_buffer;
   logic stranded_valid;
   context_t stranded_context;
+  localparam int unsigned StrandedChoiceWidth = ContextWidth + 2;
+  logic stranded_found;
+  context_t stranded_search;
+  logic stranded_taken_d;
+  logic stranded_found_q;
+  logic stranded_taken_q;
+  logic [StrandedChoiceWidth-1:0] stranded_choice_d;
+  logic [StrandedChoiceWidth-1:0] stranded_choice_q;
+  logic stranded_mismatch;
 
   logic append_block;
   logic append_valid;
@@ -324,18 +333,36 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   assign descriptor_uncorrectable = ram_event_o[0].uncorrectable;
   assign descriptor_error = descriptor_valid && descriptor_uncorrectable;
 
-  // Find a context left behind by a lost link. This encoder over the voted states matters only
-  // after an uncorrectable link word and is off the normal issue path.
+  // Find a context left behind by a lost link
   always_comb begin
-    stranded_valid   = 1'b0;
-    stranded_context = '0;
+    stranded_found   = 1'b0;
+    stranded_search  = '0;
     for (int unsigned i = 0; i < NumContexts; i++) begin
-      if (!stranded_valid && entry_q[i].state == ContextStranded) begin
-        stranded_valid   = 1'b1;
-        stranded_context = context_t'(i);
+      if (!stranded_found && entry_q[i].state == ContextStranded) begin
+        stranded_found  = 1'b1;
+        stranded_search = context_t'(i);
       end
     end
   end
+
+  // Register the stranded choice
+  // The search is registered to keep it off the event stage. A registered choice goes stale only
+  // when the event stage relinks that context, so it is held back for the cycle after the relink.
+  assign stranded_taken_d = write_valid && (write_context == stranded_search);
+  assign stranded_choice_d = {stranded_found, stranded_search, stranded_taken_d};
+  assign {stranded_found_q, stranded_context, stranded_taken_q} = stranded_choice_q;
+
+  pgh_tmr_reg #(
+      .Width(StrandedChoiceWidth)
+  ) u_stranded (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (stranded_choice_d),
+      .q_o       (stranded_choice_q),
+      .mismatch_o(stranded_mismatch)
+  );
+
+  assign stranded_valid = stranded_found_q && !stranded_taken_q;
 
   // Update context entries
   always_comb begin
@@ -383,7 +410,7 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   assign idle_o = !(|in_flight_o) && !queues_busy && !events_busy;
   assign active_o = contexts_active || queues_busy || events_busy;
   assign tmr_mismatch_o = (|entry_mismatch) || admit_mismatch || queues_mismatch ||
-      events_mismatch || descriptor_mismatch;
+      events_mismatch || descriptor_mismatch || stranded_mismatch;
 
   // Check context ownership
   `PGH_ASSERT(RetireFinishedContext,
@@ -394,6 +421,8 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       (issue_valid && retire_valid_i && issue_context == retire_context_i);
   `PGH_ASSERT(OneWriterPerContext, !writers_collide)
   `PGH_ASSERT(NoAdmissionBeforeStart, (|descriptor_ready_o || |patrol_ready_o) |-> start)
+  `PGH_ASSERT(StrandedChoiceCurrent,
+              stranded_valid |-> (entry_q[stranded_context].state == ContextStranded))
   `PGH_ASSERT(OneRamReader, !(queue_read && event_read))
   `PGH_ASSERT(BookOnlyGranted, patrol_book_valid_o |-> patrol_grant_i[patrol_book_partition_o])
   `PGH_ASSERT_KNOWN(ReserveKnown, reserve_valid_o)

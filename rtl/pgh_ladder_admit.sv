@@ -46,6 +46,11 @@ module pgh_ladder_admit
   logic winner_patrol;
   logic accept;
   logic retire_host;
+  admission_t winner_admission;
+  admission_t held_admission_q;
+  logic held_valid_d;
+  logic held_valid_q;
+  logic held_mismatch;
 
   // Collect admission requests
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_request
@@ -68,35 +73,61 @@ module pgh_ladder_admit
 
   assign winner_partition = partition_t'(winner[PartitionWidth-1:0]);
   assign winner_patrol = winner[PartitionWidth];
-  assign accept = winner_valid && admission_ready_i;
+  assign accept = winner_valid && !held_valid_q;
 
   // Build the admission of the winner
   always_comb begin
     descriptor_t descriptor;
     descriptor = descriptor_i[winner_partition];
-    admission_o = '0;
-    admission_o.partition = winner_partition;
-    admission_o.patrol = winner_patrol;
+    winner_admission = '0;
+    winner_admission.partition = winner_partition;
+    winner_admission.patrol = winner_patrol;
     if (winner_patrol) begin
-      admission_o.context_id = context_t'(NumHostContexts) + context_t'(winner_partition);
-      admission_o.channel = patrol_channel_i[winner_partition];
-      admission_o.address = patrol_address_i[winner_partition];
+      winner_admission.context_id = context_t'(NumHostContexts) + context_t'(winner_partition);
+      winner_admission.channel = patrol_channel_i[winner_partition];
+      winner_admission.address = patrol_address_i[winner_partition];
     end else begin
-      admission_o.context_id = config_i[winner_partition].region_base +
+      winner_admission.context_id = config_i[winner_partition].region_base +
           ring_q[winner_partition].tail;
-      admission_o.malformed = descriptor.channel[3] || descriptor.codeword[3] ||
+      winner_admission.malformed = descriptor.channel[3] || descriptor.codeword[3] ||
           (descriptor.destination[3:0] != 4'd0);
-      admission_o.channel = channel_t'(descriptor.channel[ChannelWidth-1:0]);
-      admission_o.address.die = descriptor.die;
-      admission_o.address.block = descriptor.block;
-      admission_o.address.page = descriptor.page;
-      admission_o.address.codeword = descriptor.codeword[CodewordIndexWidth-1:0];
-      admission_o.tag = descriptor.tag;
-      admission_o.destination = descriptor.destination;
+      winner_admission.channel = channel_t'(descriptor.channel[ChannelWidth-1:0]);
+      winner_admission.address.die = descriptor.die;
+      winner_admission.address.block = descriptor.block;
+      winner_admission.address.page = descriptor.page;
+      winner_admission.address.codeword = descriptor.codeword[CodewordIndexWidth-1:0];
+      winner_admission.tag = descriptor.tag;
+      winner_admission.destination = descriptor.destination;
     end
   end
 
-  assign admission_valid_o = winner_valid;
+  // Hold the admission for the event stage
+  // The admission waits in a register, so the event stage's accept never reaches the descriptor
+  // FIFOs in the same cycle. A new winner is taken only into an empty register, which leaves one
+  // admission per two cycles, far above the read rate. The patrol context stays free while its
+  // admission waits, and the empty-register rule keeps a second patrol of that partition out.
+  assign held_valid_d = accept || (held_valid_q && !admission_ready_i);
+
+  pgh_tmr_reg #(
+      .Width(1)
+  ) u_held (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (held_valid_d),
+      .q_o       (held_valid_q),
+      .mismatch_o(held_mismatch)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_admission_q <= '0;
+    end else if (accept) begin
+      held_admission_q <= winner_admission;
+    end
+  end
+
+  assign admission_valid_o = held_valid_q;
+  assign admission_o = held_admission_q;
 
   always_comb begin
     descriptor_ready_o = '0;
@@ -135,10 +166,11 @@ module pgh_ladder_admit
         .q_o       (ring_q[p]),
         .mismatch_o(ring_mismatch[p])
     );
-    assign host_in_flight_o[p] = (ring_q[p].count != '0);
+    assign host_in_flight_o[p] = (ring_q[p].count != '0) ||
+        (held_valid_q && held_admission_q.partition == partition_t'(p));
   end
 
-  assign tmr_mismatch_o = |ring_mismatch;
+  assign tmr_mismatch_o = (|ring_mismatch) || held_mismatch;
 
   // Check retirement order and ring bounds
   context_t retire_expected;
@@ -150,5 +182,8 @@ module pgh_ladder_admit
       RingWithinRegion,
       ring_q[winner_partition].count <= RingCountWidth'(config_i[winner_partition].region_size))
   `PGH_ASSERT(PatrolIsFree, (accept && winner_patrol) |-> patrol_free_i[winner_partition])
+  `PGH_ASSERT(ReadyOnlyWhenHeld, admission_ready_i |-> held_valid_q)
+  `PGH_ASSERT(HeldPatrolIsFree, (held_valid_q && held_admission_q.patrol) |->
+                                patrol_free_i[held_admission_q.partition])
 
 endmodule

@@ -29,6 +29,8 @@ module pgh_regs_apply
   partition_config_t candidate;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ReserveSumWidth-1:0] reserve_sum;
+  logic [ReserveSumWidth-1:0] active_total;
+  logic [ReserveSumWidth-1:0] active_total_q;
   logic [ContextWidth+1:0] candidate_end;
   logic [NumPartitions-1:0] overlap;
   iteration_t costly_limit;
@@ -64,15 +66,28 @@ module pgh_regs_apply
 
   assign candidate = shadow_i[select_q.partition];
 
-  // Sum reserves with the other partitions' active values
+  // Total the active reserves
   always_comb begin
-    reserve_sum = ReserveSumWidth'(candidate.reserve);
+    active_total = '0;
     for (int p = 0; p < NumPartitions; p++) begin
-      if (partition_t'(p) != select_q.partition) begin
-        reserve_sum = reserve_sum + ReserveSumWidth'(active_i[p].reserve);
-      end
+      active_total = active_total + ReserveSumWidth'(active_i[p].reserve);
     end
   end
+
+  // Register the active total
+  // The total is registered to keep the adder chain off the commit path. Active reserves change
+  // only on a commit, and the next check comes two cycles later, so the total is always current.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_total_q <= '0;
+    end else begin
+      active_total_q <= active_total;
+    end
+  end
+
+  // Swap the candidate reserve into the total
+  assign reserve_sum = active_total_q - ReserveSumWidth'(active_i[select_q.partition].reserve) +
+      ReserveSumWidth'(candidate.reserve);
 
   // Compare regions with every other enabled partition
   assign candidate_end = (ContextWidth + 2)'(candidate.region_base) +
@@ -114,5 +129,6 @@ module pgh_regs_apply
   end
 
   `PGH_ASSERT(OneOutcome, $onehot0(commit_o | refuse_o))
+  `PGH_ASSERT(ActiveTotalCurrent, select_q.valid |-> active_total_q == active_total)
 
 endmodule

@@ -79,15 +79,30 @@ module pgh_llr_quota
   end
 
   // Count releases per partition
-  always_comb begin
-    released = '0;
-    released_total = '0;
+  // The counts use an adder tree, because a chain of one increment per buffer sat between the
+  // loader control and the held counts.
+  function automatic logic [BufferWidth:0] count_ones(input logic [NumBuffers-1:0] bits);
+    logic [NumBuffers-1:0][BufferWidth:0] level;
     for (int buffer = 0; buffer < NumBuffers; buffer++) begin
-      if (release_i[buffer]) begin
-        released[state_q.owner[buffer]] = released[state_q.owner[buffer]] + QuotaWidth'(1);
-        released_total = released_total + (BufferWidth + 1)'(1);
+      level[buffer] = (BufferWidth + 1)'(bits[buffer]);
+    end
+    for (int width = NumBuffers / 2; width >= 1; width = width / 2) begin
+      for (int buffer = 0; buffer < width; buffer++) begin
+        level[buffer] = level[2*buffer] + level[2*buffer+1];
       end
     end
+    return level[0];
+  endfunction
+
+  always_comb begin
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      logic [NumBuffers-1:0] owned;
+      for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+        owned[buffer] = state_q.owner[buffer] == partition_t'(partition);
+      end
+      released[partition] = QuotaWidth'(count_ones(release_i & owned));
+    end
+    released_total = count_ones(release_i);
   end
 
   // Update the free list and held counts
@@ -124,6 +139,10 @@ module pgh_llr_quota
   assign free_count_o = state_q.free_count;
 
   // Reservation and release rules
+  if ((NumBuffers & (NumBuffers - 1)) != 0) begin : gen_buffers_power_of_two
+    $error("the release count tree needs a power-of-two buffer count");
+  end
+
   `PGH_ASSERT(ReserveAllowed_A, reserve_valid_i |-> can_reserve_o[reserve_partition_i])
   `PGH_ASSERT(ReserveFound_A, reserve |-> found)
   `PGH_ASSERT(ReleaseHeld_A, (release_i & state_q.free) == '0)

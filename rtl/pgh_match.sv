@@ -468,17 +468,27 @@ module pgh_match
   end
 
   // Book the maximum cost of every committed load
+  // The costs are summed in a balanced tree, because a chain over the channels sat between the
+  // slot control and the booking state.
+  localparam int unsigned BookingTerms = 2 ** $clog2(Channels);
   logic [NumPartitions-1:0][BookingSumWidth-1:0] booked;
 
   always_comb begin
     for (int p = 0; p < NumPartitions; p++) begin
       wide_t booking_next;
-      booked[p] = '0;
+      logic [BookingTerms-1:0][BookingSumWidth-1:0] level;
+      level = '0;
       for (int i = 0; i < Channels; i++) begin
         if (commit_valid[i] && commit_command[i].job.partition == partition_t'(p)) begin
-          booked[p] = booked[p] + BookingSumWidth'(commit_cost[i]);
+          level[i] = BookingSumWidth'(commit_cost[i]);
         end
       end
+      for (int width = BookingTerms / 2; width >= 1; width = width / 2) begin
+        for (int k = 0; k < width; k++) begin
+          level[k] = level[2*k] + level[2*k+1];
+        end
+      end
+      booked[p] = level[0];
       booking_next = booking_used[p] + wide_t'(booked[p]);
       if (booking_next > wide_t'(BookingMax)) booking_next = wide_t'(BookingMax);
       booking_d[p] = booking_t'(booking_next);

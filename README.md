@@ -151,7 +151,7 @@ review.
 | Coverage, synthesis timing and layout | not run yet |
 | CI duration | not yet timed end to end after the build changes. The sum of per-target CPU times, measured on a shared and heavily loaded machine, is about 40 CPU-minutes for lint, test and elab and about 18 for the mutants, against 205 CPU-minutes for the last full `bash .ci/run` before them. That points to about 12 minutes on 8 cores, where the top-level build and its runs are the longest chain, and about 30 minutes under `taskset -c 0,1`. Time both with `bash .ci/run` on an idle machine before relying on them |
 | Coverage and layout | not run yet |
-| Timing at 64 MHz outside the engines | the -8.015 ns and 20,814 failing endpoints above were measured before three paths were cut. The stranded-context search of `pgh_ladder` is registered, each admission waits in a register between the partition arbiter and the event stage (so the descriptor and patrol ready signals no longer depend on the event stage, and a waiting admission counts as in flight), the apply check of `pgh_regs` uses a registered total of the active reserves, and the release counts of `pgh_llr` use an adder tree. The event stage of the ladder (arbiter, context lookup and decision) still runs combinationally into the ready signals of the channels and BCH decoders, and the path from the control of `pgh_match` into its booking state (-1.4 ns) is not changed |
+| Timing at 64 MHz outside the engines | the -8.015 ns and 20,814 failing endpoints above were measured before these paths were cut. The stranded-context search of `pgh_ladder` is registered. Each admission waits in a register between the partition arbiter and the event stage, so the descriptor and patrol ready signals no longer depend on the event stage, and a waiting admission counts as in flight. The apply check of `pgh_regs` uses a registered total of the active reserves. The release counts of `pgh_llr` and the booked costs of `pgh_match` are summed in balanced trees, with the same results. The event stage of the ladder (arbiter, context lookup and decision) still runs combinationally into the ready signals of the channels and BCH decoders |
 | RAM shapes | the APP banks (74 x 1296), check summaries (18 x 2448) and message queues (32 x 2349) of the engines fill a small part of each two-port macro and take 63.4 of the 96.7 mm2 of macros. They are not reshaped |
 | Two-port macros | the macros have no collision handling, so each two-port array holds its writes for one cycle, which costs two words of flip-flops per array (about 15,000 flip-flops per engine) |
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes phases 1 and 2 (304.00 cycles per iteration, bit-exact) and fails 4 checks of phase 3, because the testbench flips stored bits through `u_array.words_q`, which the macro build does not use |

@@ -29,6 +29,10 @@ RANK_MAX = DEFICIT_MAX
 LOAD_CYCLES = 148 + 12
 MAX_READY_PER_SLOT = 3
 
+# Core size of the second random run, the formal harness's size
+SMALL_CHANNELS = 3
+SMALL_ENGINES = 2
+
 
 def pack_request(request):
     word = 0
@@ -108,6 +112,23 @@ def write_core(path, count, seed):
             if (n + 1) % 20000 == 0:
                 print(f"  {n + 1} random cases written")
     print(f"wrote {len(directed)} directed and {count} random core cases to {path}")
+
+
+def write_small_core(path, count, seed, channels, engines):
+    """Random core cases at a size whose channel count is not a power of two."""
+    rng = np.random.default_rng(seed)
+    with open(path, "w") as out:
+        for _ in range(count):
+            request = (rng.random((channels, engines)) < 0.5).astype(int).tolist()
+            value = rng.integers(-2000, 2000, (channels, engines)).tolist()
+            start = int(rng.integers(channels))
+            accepted = decide(request, value, start)
+            assert not check_matching(request, accepted)
+            word = sum(1 << (i * engines + j) for i in range(channels) for j in range(engines)
+                       if request[i][j])
+            values = " ".join(str(value[i][j]) for i in range(channels) for j in range(engines))
+            out.write(f"{start} {word:08x} {values} {' '.join(str(a) for a in accepted)}\n")
+    print(f"wrote {count} random core cases of {channels} channels and {engines} engines to {path}")
 
 
 # Slot-level runs
@@ -410,6 +431,8 @@ def write_slots(path, slots, seed, traffic):
 def main():
     parser = argparse.ArgumentParser(description="Write matcher core and slot vectors")
     parser.add_argument("--count", type=int, default=10000, help="random core cases")
+    parser.add_argument("--small-count", type=int, default=5000,
+                        help="random core cases at three channels and two engines")
     parser.add_argument("--slots", type=int, default=8000, help="slots of the mixed run")
     parser.add_argument("--asymmetric-slots", type=int, default=20000)
     parser.add_argument("--rules-slots", type=int, default=16000)
@@ -419,6 +442,8 @@ def main():
 
     os.makedirs(args.out, exist_ok=True)
     write_core(os.path.join(args.out, "match_core_cases.txt"), args.count, args.seed)
+    write_small_core(os.path.join(args.out, "match_core_small_cases.txt"), args.small_count,
+                     args.seed, SMALL_CHANNELS, SMALL_ENGINES)
     write_slots(os.path.join(args.out, "match_slot_cases.txt"), args.slots, args.seed,
                 MixedTraffic(args.slots))
     write_slots(os.path.join(args.out, "match_slot_asymmetric_cases.txt"), args.asymmetric_slots,

@@ -5,8 +5,8 @@
 module tb_pgh_match_core;
   import pgh_pkg::*;
 
-  localparam int unsigned Channels = NumChannels;
-  localparam int unsigned Engines = NumEngines;
+  parameter int unsigned Channels = NumChannels;
+  parameter int unsigned Engines = NumEngines;
   localparam int unsigned ValueWidth = DeficitWidth + 1;
   localparam int unsigned ChannelIndexWidth = $clog2(Channels);
   localparam int unsigned EngineIndexWidth = $clog2(Engines);
@@ -92,6 +92,36 @@ module tb_pgh_match_core;
     @(negedge clk);
   endtask
 
+  // Read the fields of one case line: start, request bits in hex, values, expected engines
+  function automatic int parse_case(input string line, output int start_value,
+                                    output logic [31:0] request_bits,
+                                    output int values[Channels*Engines],
+                                    output int expected[Channels]);
+    string tokens[$];
+    string token = "";
+    int fields = 0;
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line[i] == " " || line[i] == "\n" || line[i] == "\t") begin
+        if (token.len() > 0) tokens.push_back(token);
+        token = "";
+      end else begin
+        token = {token, line.substr(i, i)};
+      end
+    end
+    start_value = 0;
+    request_bits = '0;
+    values = '{default: 0};
+    expected = '{default: 0};
+    foreach (tokens[t]) begin
+      if (t == 0) start_value = tokens[t].atoi();
+      else if (t == 1) request_bits = 32'(tokens[t].atohex());
+      else if (t < 2 + Channels * Engines) values[t-2] = tokens[t].atoi();
+      else if (t < CaseFields) expected[t-2-Channels*Engines] = tokens[t].atoi();
+      fields++;
+    end
+    return fields;
+  endfunction
+
   initial begin
     string cases_path;
     string results_path;
@@ -133,52 +163,7 @@ module tb_pgh_match_core;
         line, cases_file
     ) != 0) begin
       if (line.len() <= 1 || line.substr(0, 0) == "#") continue;
-      fields = $sscanf(
-          line,
-          "%d %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-          start_value,
-          request_bits,
-          values[0],
-          values[1],
-          values[2],
-          values[3],
-          values[4],
-          values[5],
-          values[6],
-          values[7],
-          values[8],
-          values[9],
-          values[10],
-          values[11],
-          values[12],
-          values[13],
-          values[14],
-          values[15],
-          values[16],
-          values[17],
-          values[18],
-          values[19],
-          values[20],
-          values[21],
-          values[22],
-          values[23],
-          values[24],
-          values[25],
-          values[26],
-          values[27],
-          values[28],
-          values[29],
-          values[30],
-          values[31],
-          expected[0],
-          expected[1],
-          expected[2],
-          expected[3],
-          expected[4],
-          expected[5],
-          expected[6],
-          expected[7]
-      );
+      fields = parse_case(line, start_value, request_bits, values, expected);
       if (fields != CaseFields) begin
         $display("FAIL: case %0d has %0d fields, expected %0d: %s", count, fields, CaseFields,
                  line);
@@ -207,10 +192,8 @@ module tb_pgh_match_core;
         failed++;
         if (failed <= 10) begin
           $display("FAIL: case %0d start %0d request %08h", count, start_value, request_bits);
-          $display("  got      %0d %0d %0d %0d %0d %0d %0d %0d", accepted[0], accepted[1],
-                   accepted[2], accepted[3], accepted[4], accepted[5], accepted[6], accepted[7]);
-          $display("  expected %0d %0d %0d %0d %0d %0d %0d %0d", expected[0], expected[1],
-                   expected[2], expected[3], expected[4], expected[5], expected[6], expected[7]);
+          $display("  got      %p", accepted);
+          $display("  expected %p", expected);
         end
       end
 

@@ -3,7 +3,8 @@
 MATCH_BUILD := $(BUILD)/match
 MATCH_SOURCES := $(shell cat rtl/pgh_match.f)
 MATCH_VECTORS := $(MATCH_BUILD)/match_core_cases.txt $(MATCH_BUILD)/match_slot_cases.txt \
-  $(MATCH_BUILD)/match_slot_asymmetric_cases.txt $(MATCH_BUILD)/match_slot_rules_cases.txt
+  $(MATCH_BUILD)/match_slot_asymmetric_cases.txt $(MATCH_BUILD)/match_slot_rules_cases.txt \
+  $(MATCH_BUILD)/match_core_small_cases.txt
 MATCH_CORE_COUNT ?= 100000
 MATCH_LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET
 
@@ -14,6 +15,12 @@ UNIT_TESTS += test-match
 $(MATCH_BUILD)/core/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv
 	$(call VERILATE,$(MATCH_BUILD)/core/obj,tb_pgh_match_core,$(MATCH_LINT_WAIVERS) $(MATCH_SOURCES) \
 	  dv/match/tb_pgh_match_core.sv)
+	@ln -sf obj/tb_pgh_match_core $@
+
+# The same core at three channels and two engines, where the channel wrap is not a power of two
+$(MATCH_BUILD)/core_small/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv
+	$(call VERILATE,$(MATCH_BUILD)/core_small/obj,tb_pgh_match_core,$(MATCH_LINT_WAIVERS) \
+	  -GChannels=3 -GEngines=2 $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv)
 	@ln -sf obj/tb_pgh_match_core $@
 
 $(MATCH_BUILD)/slot/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match.sv
@@ -29,7 +36,7 @@ $(MATCH_BUILD)/match_directed_cases.txt: dv/tests/cases/match_directed.txt dv/ma
 	mkdir -p $(MATCH_BUILD)
 	$(PYTHON) dv/match/expect_directed.py $< $@
 
-test-match: $(MATCH_BUILD)/core/tb $(MATCH_BUILD)/slot/tb $(MATCH_VECTORS) $(MATCH_BUILD)/match_directed_cases.txt
+test-match: $(MATCH_BUILD)/core/tb $(MATCH_BUILD)/core_small/tb $(MATCH_BUILD)/slot/tb $(MATCH_VECTORS) $(MATCH_BUILD)/match_directed_cases.txt
 	@echo "matcher core: random cases"
 	$(MATCH_BUILD)/core/tb $(SIM_ARGS) +cases=$(MATCH_BUILD)/match_core_cases.txt \
 	  +results=$(MATCH_BUILD)/match_core_results.txt
@@ -40,6 +47,9 @@ test-match: $(MATCH_BUILD)/core/tb $(MATCH_BUILD)/slot/tb $(MATCH_VECTORS) $(MAT
 	  +results=$(MATCH_BUILD)/match_directed_results.txt
 	$(PYTHON) model/judge_matching.py $(MATCH_BUILD)/match_directed_cases.txt \
 	  $(MATCH_BUILD)/match_directed_results.txt
+	@echo "matcher core: random cases at three channels and two engines"
+	$(MATCH_BUILD)/core_small/tb $(SIM_ARGS) +cases=$(MATCH_BUILD)/match_core_small_cases.txt \
+	  +results=$(MATCH_BUILD)/match_core_small_results.txt
 	@echo "matcher: slot-level run"
 	$(MATCH_BUILD)/slot/tb $(SIM_ARGS) +slots=$(MATCH_BUILD)/match_slot_cases.txt \
 	  +asymmetric=$(MATCH_BUILD)/match_slot_asymmetric_cases.txt \
@@ -50,4 +60,4 @@ lint-match:
 	slang -Irtl $(MATCH_SOURCES) --top pgh_match
 
 .PHONY: build-match
-build-match: $(MATCH_BUILD)/core/tb $(MATCH_BUILD)/slot/tb
+build-match: $(MATCH_BUILD)/core/tb $(MATCH_BUILD)/core_small/tb $(MATCH_BUILD)/slot/tb

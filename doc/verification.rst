@@ -67,10 +67,13 @@ Unit tests
        cycles per sector, buffer ECC errors, reset in mid-sector, and four engine
        streams through the arbiter.
    * - ``test-match``
-     - 100,000 random request matrices and 56 directed ones through the matcher core,
-       compared bit for bit with the model and judged against SciPy, and slot-level
-       runs of 8,000 and 20,000 slots (deficits, bookings, replenish, credit loss,
-       debt floor, oldest buffer) with a reset in mid-decision.
+     - 100,000 random request matrices and 53 directed ones through the matcher core,
+       compared bit for bit with the model and judged against SciPy, 5,000 random
+       matrices through a core of three channels and two engines, where the channel
+       wrap is not a power of two, and slot-level runs of 8,000, 20,000 and 16,000
+       slots (deficits, bookings, the round clock, credit loss, long decodes held to
+       credit, uncredited decodes, weight changes, oldest buffer) with a reset in
+       mid-decision.
    * - ``test-chan``
      - Eight channels of hard and soft reads with gaps and backpressure, the merge
        rule, zero counts, error flags, short and long transfers, two reads outstanding,
@@ -318,4 +321,10 @@ half a datapath operator (arithmetic, bitwise, shift). These are deliberate test
 test there, and a mutant counts as killed only when its test fails, which includes a
 failure reported by the testbench's cycle watchdog. A mutant that does not build or
 that runs into the wall-clock limit is not killed. Equivalent mutants are listed with
-their reasons in ``dv/mutants/waivers.tsv``.
+their reasons in ``dv/mutants/waivers.tsv``. A row leaves the table only when its line
+is gone, and a row whose line moved or whose signal was renamed follows it. Rows that
+left: three matcher rows whose lines the deficit rules replaced, and a safety-unit row
+on the bound of the first-error loop, which became an argmax tree. The channel wrap in
+the matcher core lost a second subtraction that no caller reaches. Its row, which had
+survived on that line because the full-size core wraps by truncation, now points at
+the remaining subtraction, and the three-channel core run kills it.

@@ -386,11 +386,11 @@ of about 1,250 cycles started just inside or just outside a window moves the sha
 4 to 8%. With the earlier rules (quantum 16,384, replenish when no waiting partition
 had credit, floor at one quantum) the same model gives 45.2% in the weighted run.
 
-At the top level, ``make isolation-weighted`` (quotas 2, 2, 3, 4, 6, 2, 3, 4, reserves
-1, 1, 1, 2, 4, 1, 1, 2, partition 0 through seven retries, four windows 100,000 cycles
-apart) gives a lowest share of 92.4% (partition 1, second window) with these rules,
-where the earlier rules gave 80.5%. Partition 0 takes 96.2% to 110.8% of its share,
-and ``make throughput`` still gives 58.4 and 57.8 bits per cycle.
+At the top level, ``make isolation`` runs the weighted scenario with quotas and
+reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
+1, 2) and gives a lowest share of 93.3% (partition 4, window 8), while the weight-1
+partitions take about 114% of theirs. ``make throughput`` gives 58.5 bits per cycle
+overall for eight partitions and for one.
 
 After an idle spell, partition 4 needs about 70,000 cycles to reach its share. While it
 was away, the partitions whose buffers could not feed their larger share kept the

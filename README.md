@@ -63,13 +63,13 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 63.6 (58.5) | `make throughput` |
-| The same, one partition | at least 47 | 63.7 (58.5) | `make throughput` |
+| The same, one partition | at least 47 | 63.4 (58.4) | `make throughput` |
 | The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on | at least 47 | 49.0 (45.9) | `make scrub-playback` |
 | Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192 | at most two budgets plus one step | 8,375 at most | `make scrub-playback` |
 | Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 93.3% (partition 4, window 8, missed) | `make isolation` |
 | The same in the system model of the scheduler, seeds 1 to 3 | at least 95% | 94.2% | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
-| Decision slots at maximum size in the top-level runs (slots with a request) | at least 98% | 100% (257 of 257, 244 of them with a maximum of one pair) | `make match-top` |
+| Decision slots at maximum size in the top-level runs (slots with a request) | at least 98% | 100% (257 of 257, 244 of them with a maximum of one pair), measured before the current deficit rules and not run again since | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset (the run fails its transition share, see the known issues) | `make test-upset-registers` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
@@ -79,7 +79,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | -9.127 ns, 21,757 failing endpoints (missed, see the known issues) | `make synth` |
 | Cell and macro area of four engines and the rest of the top, before placement | none given | 126 mm2, of which 96.7 mm2 are SRAM macros | `make synth` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
-| `bash .ci/run`, 8 cores | at most 20 minutes | CI_TIME_8 | `bash .ci/run` |
+| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 20 minutes | 18 minutes 15 seconds on 6 of the 8 cores (`taskset -c 2-7`, while the 2-core run below used the other two), 91 passed, 0 failed | `bash .ci/run` |
 | `bash .ci/run` under `taskset -c 0,1` | at most 60 minutes | CI_TIME_2 | `bash .ci/run` |
 
 The throughput runs use pages at the operating point's bit error rate, where the

@@ -85,6 +85,7 @@ module pgh_ldpc
   // APP and alignment
   logic lookup_valid;
   logic [LayerWidth-1:0] lookup_layer;
+  logic [WordIndexWidth-1:0] lookup_word_index;
   logic [TableAddrWidth-1:0] lookup_address;
   logic aligned_valid;
   logic aligned_first_pass;
@@ -229,6 +230,7 @@ module pgh_ldpc
       .write_data_i        (app_data),
       .lookup_valid_o      (lookup_valid),
       .lookup_layer_o      (lookup_layer),
+      .lookup_word_index_o (lookup_word_index),
       .lookup_address_o    (lookup_address),
       .aligned_valid_o     (aligned_valid),
       .aligned_first_pass_o(aligned_first_pass),
@@ -254,6 +256,7 @@ module pgh_ldpc
       .flush_i                (flush),
       .lookup_valid_i         (lookup_valid),
       .lookup_layer_i         (lookup_layer),
+      .lookup_word_index_i    (lookup_word_index),
       .lookup_address_i       (lookup_address),
       .aligned_valid_i        (aligned_valid),
       .aligned_first_pass_i   (aligned_first_pass),

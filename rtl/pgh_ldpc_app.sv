@@ -22,6 +22,7 @@ module pgh_ldpc_app
     // check-memory lookup, one cycle ahead of the aligned values
     output logic lookup_valid_o,
     output logic [LayerWidth-1:0] lookup_layer_o,
+    output logic [WordIndexWidth-1:0] lookup_word_index_o,
     output logic [TableAddrWidth-1:0] lookup_address_o,
     // values in check-row order
     output logic aligned_valid_o,
@@ -149,6 +150,7 @@ module pgh_ldpc_app
 
   assign lookup_valid_o = stage_q[2].valid;
   assign lookup_layer_o = stage_q[2].control.layer;
+  assign lookup_word_index_o = stage_q[2].control.word_index;
   assign lookup_address_o = stage_q[2].control.address;
   assign aligned_valid_o = stage_q[3].valid;
   assign aligned_first_pass_o = stage_q[3].control.first_pass;

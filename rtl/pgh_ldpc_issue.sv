@@ -241,6 +241,8 @@ module pgh_ldpc_issue
   `PGH_ASSERT(LastWordEndsLayer, fire && head.address == LastAddress |-> head.entry.layer_end)
   `PGH_ASSERT(LayerIndexRange, state_q.layer < LayerWidth'(NumLayers))
   `PGH_ASSERT(LayerWordsRange, fire && !head.entry.layer_end |-> state_q.word_index != '1)
+  `PGH_ASSERT(LayerCoversSummaryParts,
+              fire && head.entry.layer_end |-> state_q.word_index >= WordIndexWidth'(SummaryParts))
   `PGH_ASSERT(ClearOnlyPending, (cleared_columns & ~state_q.pending) == '0)
   `PGH_ASSERT(StartWhileIdle, start_i |-> !run_i)
 

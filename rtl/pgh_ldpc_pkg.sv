@@ -20,6 +20,8 @@ package pgh_ldpc_pkg;
   localparam int unsigned QueueAddrWidth = $clog2(QueueDepth);
   localparam int unsigned ResultDepth = 2;
   localparam int unsigned UnloadColumns = 2;
+  localparam int unsigned SummaryParts = 8;
+  localparam int unsigned SummaryPartWidth = $clog2(SummaryParts);
 
   typedef logic [MagnitudeWidth-1:0] magnitude_t;
   typedef logic [EdgeWidth-1:0] edge_t;

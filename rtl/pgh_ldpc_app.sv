@@ -67,8 +67,9 @@ module pgh_ldpc_app
   // APP memories, one per bank
   for (genvar bank = 0; bank < Slots; bank++) begin : gen_bank
     pgh_ram_1r1w #(
-        .Width(Lanes * (AppWidth + 1)),
-        .Depth(BankDepth)
+        .Width       (Lanes * (AppWidth + 1)),
+        .Depth       (BankDepth),
+        .SameWordRead(1'b0)
     ) u_ram (
         .clk_i,
         .rst_ni,

@@ -97,8 +97,9 @@ module pgh_ldpc_check
 
   // Summaries of the previous iteration, one word per part of a layer
   pgh_ram_1r1w #(
-      .Width($bits(summary_part_t)),
-      .Depth(SummaryDepth)
+      .Width       ($bits(summary_part_t)),
+      .Depth       (SummaryDepth),
+      .SameWordRead(1'b0)
   ) u_summary (
       .clk_i,
       .rst_ni,
@@ -117,8 +118,9 @@ module pgh_ldpc_check
 
   // Edge signs of the previous iteration, one word per table word
   pgh_ram_1r1w #(
-      .Width(Slots * Lanes),
-      .Depth(TableWords)
+      .Width       (Slots * Lanes),
+      .Depth       (TableWords),
+      .SameWordRead(1'b0)
   ) u_sign (
       .clk_i,
       .rst_ni,

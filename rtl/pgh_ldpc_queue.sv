@@ -77,8 +77,9 @@ module pgh_ldpc_queue
   end
 
   pgh_ram_1r1w #(
-      .Width($bits(entry_t)),
-      .Depth(QueueDepth)
+      .Width       ($bits(entry_t)),
+      .Depth       (QueueDepth),
+      .SameWordRead(1'b0)
   ) u_ram (
       .clk_i,
       .rst_ni,

@@ -6,7 +6,8 @@ module pgh_ram_1r1w
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
     parameter int unsigned SegmentWidth = 64,
-    parameter bit Scrub = 1'b0
+    parameter bit Scrub = 1'b0,
+    parameter bit SameWordRead = 1'b1
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -111,9 +112,11 @@ module pgh_ram_1r1w
   assign array_write_address = functional_write ? write_address_i : sweep_write_address;
   assign array_write_word = functional_write ? encoded_word : sweep_word;
 
+  // Keep the write hold of the macros while the scrubber may read the word being written
   pgh_ram_array_1r1w #(
-      .Width(StoredWidth),
-      .Depth(Depth)
+      .Width       (StoredWidth),
+      .Depth       (Depth),
+      .SameWordRead(SameWordRead || Scrub)
   ) u_array (
       .clk_i,
       .read_request_i (array_read),
@@ -150,6 +153,11 @@ module pgh_ram_1r1w
   `PGH_ASSERT(ReadAfterInit, read_request_i |-> init_done_o)
   `PGH_ASSERT(WriteAfterInit, write_request_i |-> init_done_o)
   `PGH_ASSERT(OneReadAtATime, !(read_valid && scrub_result))
+
+  if (!SameWordRead) begin : gen_no_same_word_read
+    `PGH_ASSERT(NoSameWordRead,
+                !(array_read && array_write && array_read_address == array_write_address))
+  end
 
   if (Depth < 2 ** AddressWidth) begin : gen_address_range
     `PGH_ASSERT(ReadAddressRange, read_request_i |-> read_address_i <= AddressWidth'(Depth - 1))

@@ -3,6 +3,7 @@
 module pgh_ram_array_1r1w #(
     parameter int unsigned Width = 72,
     parameter int unsigned Depth = 64,
+    parameter bit SameWordRead = 1'b1,
     localparam int unsigned AddressWidth = $clog2(Depth)
 ) (
     input  logic                    clk_i,
@@ -60,45 +61,68 @@ module pgh_ram_array_1r1w #(
     logic [RowWidth-1:0] read_row;
     logic [RowWidth-1:0] write_row;
     logic [RowWidth-1:0] read_row_q;
-    logic pending_write_q;
-    logic [AddressWidth-1:0] pending_address_q;
-    logic [Width-1:0] pending_data_q;
-    logic forward_q;
-    logic [Width-1:0] forward_data_q;
+    logic macro_write;
+    logic [AddressWidth-1:0] macro_write_address;
+    logic [Width-1:0] macro_write_data;
     logic [Width-1:0] macro_read_data;
 
-    // The macros have no collision handling, so each write is held for one cycle before it
-    // reaches them, and a read of the held word takes it from the hold register instead.
-    // This keeps the old-word result of a read that meets a write to the same address.
-    // The hold flops have no reset, because the array has none. The one write they may
-    // issue after power-up lands before the clearing sweep of the wrapper ends.
-    always_ff @(posedge clk_i) begin
-      pending_write_q <= write_request_i;
-      if (write_request_i) begin
-        pending_address_q <= write_address_i;
-        pending_data_q <= write_data_i;
+    if (SameWordRead) begin : gen_hold
+      logic pending_write_q;
+      logic [AddressWidth-1:0] pending_address_q;
+      logic [Width-1:0] pending_data_q;
+      logic forward_q;
+      logic [Width-1:0] forward_data_q;
+
+      // The macros have no collision handling, so each write is held for one cycle before it
+      // reaches them, and a read of the held word takes it from the hold register instead.
+      // This keeps the old-word result of a read that meets a write to the same address.
+      // The hold flops have no reset, because the array has none. The one write they may
+      // issue after power-up lands before the clearing sweep of the wrapper ends.
+      always_ff @(posedge clk_i) begin
+        pending_write_q <= write_request_i;
+        if (write_request_i) begin
+          pending_address_q <= write_address_i;
+          pending_data_q <= write_data_i;
+        end
       end
+
+      // Remember whether the read hit the held write
+      always_ff @(posedge clk_i) begin
+        if (read_request_i) begin
+          forward_q <= pending_write_q && pending_address_q == read_address_i;
+        end
+        if (read_request_i && pending_write_q && pending_address_q == read_address_i) begin
+          forward_data_q <= pending_data_q;
+        end
+      end
+
+      assign macro_write = pending_write_q;
+      assign macro_write_address = pending_address_q;
+      assign macro_write_data = pending_data_q;
+      assign read_data_o = forward_q ? forward_data_q : macro_read_data;
+    end else begin : gen_direct
+      // Write straight through, because the wrapper never reads the word it writes
+      assign macro_write = write_request_i;
+      assign macro_write_address = write_address_i;
+      assign macro_write_data = write_data_i;
+      assign read_data_o = macro_read_data;
     end
 
     // Split the addresses into row and tile address
     if (Rows > 1) begin : gen_row
       assign read_row  = RowWidth'(read_address_i >> TileAddressWidth);
-      assign write_row = RowWidth'(pending_address_q >> TileAddressWidth);
+      assign write_row = RowWidth'(macro_write_address >> TileAddressWidth);
     end else begin : gen_single_row
       assign read_row  = '0;
       assign write_row = '0;
     end
 
-    assign padded_write_data = (Columns * TileWidth)'(pending_data_q);
+    assign padded_write_data = (Columns * TileWidth)'(macro_write_data);
 
-    // Remember the row of the last read and whether it hit the held write
+    // Remember the row of the last read
     always_ff @(posedge clk_i) begin
       if (read_request_i) begin
         read_row_q <= read_row;
-        forward_q  <= pending_write_q && pending_address_q == read_address_i;
-      end
-      if (read_request_i && pending_write_q && pending_address_q == read_address_i) begin
-        forward_data_q <= pending_data_q;
       end
     end
 
@@ -113,9 +137,9 @@ module pgh_ram_array_1r1w #(
         logic [TileWidth-1:0] unused_write_port_data;
 
         assign tile_read = read_request_i && (read_row == RowWidth'(tile_row));
-        assign tile_write = pending_write_q && (write_row == RowWidth'(tile_row));
+        assign tile_write = macro_write && (write_row == RowWidth'(tile_row));
         assign tile_read_address = TileAddressWidth'(read_address_i);
-        assign tile_write_address = TileAddressWidth'(pending_address_q);
+        assign tile_write_address = TileAddressWidth'(macro_write_address);
         assign tile_write_data = padded_write_data[column*TileWidth+:TileWidth];
         assign row_read_data[tile_row][column*TileWidth+:TileWidth] = tile_read_data;
 
@@ -339,7 +363,6 @@ module pgh_ram_array_1r1w #(
     end
 
     assign macro_read_data = row_read_data[read_row_q][Width-1:0];
-    assign read_data_o = forward_q ? forward_data_q : macro_read_data;
 
   end else begin : gen_flops
     // Read the old word on an address collision

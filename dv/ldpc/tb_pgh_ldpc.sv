@@ -625,6 +625,16 @@ module tb_pgh_ldpc
     watchdog_limit = 0;
   endtask
 
+  // Name the words that hold bits 1:0 of an input buffer word. On the macros these sit in
+  // the first macro of the first row, which covers all 74 words of a bank.
+`ifdef PGH_SRAM_MACROS
+`define INPUT_WORDS(half, bank) \
+  dut.u_input.gen_half[half].gen_bank[bank].u_ram.u_array.gen_macros.gen_row_tiles[0] \
+      .gen_column_tiles[0].gen_256x64.u_macro.u_core.words_q
+`else
+`define INPUT_WORDS(half, bank) dut.u_input.gen_half[half].gen_bank[bank].u_ram.u_array.words_q
+`endif
+
   // Flip two bits of every input word while a decode runs, then decode a clean case
   task automatic memory_error_in_decode(input int number);
     memory_error_case[number] = 1'b1;
@@ -639,10 +649,10 @@ module tb_pgh_ldpc
           @(posedge clk);
         end
         for (int address = 0; address < NumColumns / 2; address++) begin
-          dut.u_input.gen_half[0].gen_bank[0].u_ram.u_array.words_q[address][1:0] ^= 2'b11;
-          dut.u_input.gen_half[0].gen_bank[1].u_ram.u_array.words_q[address][1:0] ^= 2'b11;
-          dut.u_input.gen_half[1].gen_bank[0].u_ram.u_array.words_q[address][1:0] ^= 2'b11;
-          dut.u_input.gen_half[1].gen_bank[1].u_ram.u_array.words_q[address][1:0] ^= 2'b11;
+          `INPUT_WORDS(0, 0)[address][1:0] ^= 2'b11;
+          `INPUT_WORDS(0, 1)[address][1:0] ^= 2'b11;
+          `INPUT_WORDS(1, 0)[address][1:0] ^= 2'b11;
+          `INPUT_WORDS(1, 1)[address][1:0] ^= 2'b11;
         end
       end
     join

@@ -33,7 +33,9 @@ Code table
 The code is delivered as a table of 304 words, one pair of circulants per processing
 cycle. Layers follow one another in table order, and the word with ``layer_end`` set
 closes a layer. A layer of 33 circulants takes 17 words and leaves the odd or even slot
-of its last word empty. A layer of 32 takes 16 words and has no empty slot.
+of its last word empty. A layer of 32 takes 16 words and has no empty slot. A layer must
+have at least nine words, because the engine reads the next layer's check summaries in
+eight parts during the first eight words of a layer.
 
 .. list-table:: Table word (``table_word_t``, 31 bits)
    :header-rows: 1

@@ -39,6 +39,13 @@ in a register for one cycle before it reaches the macros. A read of the held add
 answered from that register. This costs two words of flip-flops and one address per
 two-port array, and it adds one multiplexer after the macro output.
 
+A user that never reads a word in the cycle it writes that word can set the wrapper
+parameter ``SameWordRead`` to 0. The array then writes the macros directly and has no
+hold register, and the wrapper asserts that no read meets a write of the same word. A
+wrapper with ``Scrub`` set keeps the hold, because its scrub reads are not under your
+control. The five two-port RAMs of each engine (both APP banks, the check summaries,
+the edge signs and the message queue) set ``SameWordRead`` to 0.
+
 Simulation models
 -----------------
 
@@ -57,7 +64,9 @@ Verilator flags, for example::
       -Wall -Wno-fatal -O2 -j 2 -Irtl +define+PGH_SRAM_MACROS dv/sram/pgh_sram_models.sv"
 
 Note that testbenches that flip stored bits through ``u_array.words_q`` reach nothing in
-this build, so their memory error cases fail there.
+this build, so their memory error cases fail there. ``tb_pgh_ldpc`` flips the bits in the
+macro models instead when ``PGH_SRAM_MACROS`` is defined, and it passes on the macros.
+The testbenches of ``pgh_bch``, ``pgh_chan`` and ``pgh_cpl`` still use ``words_q``.
 
 RAM table
 ---------
@@ -87,14 +96,6 @@ bits or fewer stay as flip-flops. ``make synth`` reports the same macro counts.
      - 3.947
      - 31.58
    * - ``pgh_ldpc``
-     - ``u_check.u_summary``
-     - 4
-     - 1R1W
-     - 18 x 2448
-     - 77 x 2P 64x32
-     - 4.052
-     - 16.21
-   * - ``pgh_ldpc``
      - ``u_queue.u_ram``
      - 4
      - 1R1W
@@ -118,6 +119,14 @@ bits or fewer stay as flip-flops. ``make synth`` reports the same macro counts.
      - 9 x 2P 512x32
      - 1.356
      - 5.42
+   * - ``pgh_ldpc``
+     - ``u_check.u_summary``
+     - 4
+     - 1R1W
+     - 144 x 312
+     - 10 x 2P 256x32
+     - 0.963
+     - 3.85
    * - ``pgh_ldpc``
      - ``u_hard.gen_half[*].gen_bank[*].u_ram``
      - 16
@@ -199,19 +208,34 @@ bits or fewer stay as flip-flops. ``make synth`` reports the same macro counts.
      -
      -
 
-The macros add up to 96.7 mm2, of which the four engines take 86.2 mm2. Three arrays
-map badly, because they are shallow and wide while the two-port macros are at most 32
-bits wide and at least 64 words deep. The APP banks fill 74 of 256 words, the check
-summaries 18 of 64 and the message queues 32 of 64. Together they take 63.4 mm2.
-They are not reshaped yet. The ways out keep one access per cycle and change the engine:
+The macros add up to 84.3 mm2, of which the four engines take 73.8 mm2.
 
-* The check summary of a layer is read for every word of the layer. A register that
-  holds the summary of the current and the next layer would let the RAM be read over
-  several cycles, for example 8 reads of 306 bits into 2P 256x32 macros (about 1 mm2
-  per engine instead of 4.05 mm2).
-* The APP banks and the message queue need their full width in every cycle. They can
-  only shrink if the words are split over more banks that are read in turn, which the
-  schedule of 304 cycles per iteration must allow.
+The check summaries are stored in eight parts per layer, so that the RAM is deep enough
+for the macros. A part holds the summaries of 16 check rows, and its address is the
+layer times eight plus the part. The first eight words of a layer each read one part of
+the next layer's summary into a register, and that register becomes the summary of the
+layer when its first word is looked up. A finished layer is written back one part per
+cycle from its final set. This is why every layer of the code table must have at least
+nine words. ``pgh_ldpc_issue`` asserts it, and the shipped table has 16 or 17 words in
+every layer. The reshape leaves the cycles per iteration at 304.00 and the results bit
+for bit unchanged (``make test-ldpc``). It adds two summary registers of 2,176 flip-flops
+each and removes the write hold of the old array (4,896 flip-flops), so the summaries
+take 0.96 mm2 of macros per engine instead of 4.05 mm2.
+
+Two arrays still map badly. The APP banks (74 x 1296) fill 74 of 256 words of 41
+macros each, and the message queues (32 x 2349) fill 32 of 64 words of 74 macros each.
+Together they take 47.2 mm2. Both are read and written with their full width in every
+cycle, so they need at least 41 two-port columns (or 21 one-port columns per bank) no
+matter how deep they are. The ways out change the engine and were not taken:
+
+* One-port macros in two banks per APP slot would take about 2.1 mm2 instead of
+  3.95 mm2 per bank. The read and the write-back of a cycle must then reach different
+  banks. The code table fixes both, so the table construction would have to guarantee
+  it, or a write buffer would have to wait for a free bank and hold its column pending.
+* The queue holds at most 32 words. Halving its width over two cycles needs two reads
+  and two writes per cycle, which no macro has. A one-port queue of double words is
+  hardly smaller (3.74 mm2 against 3.89 mm2), because its depth is already below one
+  macro.
 
 Synthesis and timing
 --------------------

@@ -69,6 +69,7 @@ module pgh_ldpc_app
     pgh_ram_1r1w #(
         .Width       (Lanes * (AppWidth + 1)),
         .Depth       (BankDepth),
+        .SegmentWidth(WideSegmentWidth),
         .SameWordRead(1'b0)
     ) u_ram (
         .clk_i,

@@ -23,6 +23,9 @@ package pgh_ldpc_pkg;
   localparam int unsigned SummaryParts = 8;
   localparam int unsigned SummaryPartWidth = $clog2(SummaryParts);
 
+  // SECDED segments of 72 bits, so that an APP word fits 40 two-port macro columns
+  localparam int unsigned WideSegmentWidth = 72;
+
   typedef logic [MagnitudeWidth-1:0] magnitude_t;
   typedef logic [EdgeWidth-1:0] edge_t;
 

@@ -79,6 +79,7 @@ module pgh_ldpc_queue
   pgh_ram_1r1w #(
       .Width       ($bits(entry_t)),
       .Depth       (QueueDepth),
+      .SegmentWidth(WideSegmentWidth),
       .SameWordRead(1'b0)
   ) u_ram (
       .clk_i,

@@ -91,18 +91,18 @@ bits or fewer stay as flip-flops. ``make synth`` reports the same macro counts.
      - ``u_app.gen_bank[*].u_ram``
      - 8
      - 1R1W
-     - 74 x 1296
-     - 41 x 2P 256x32
-     - 3.947
-     - 31.58
+     - 74 x 1280
+     - 40 x 2P 256x32
+     - 3.851
+     - 30.81
    * - ``pgh_ldpc``
      - ``u_queue.u_ram``
      - 4
      - 1R1W
-     - 32 x 2349
-     - 74 x 2P 64x32
-     - 3.894
-     - 15.58
+     - 32 x 2317
+     - 73 x 2P 64x32
+     - 3.841
+     - 15.37
    * - ``pgh_ldpc``
      - ``u_input.gen_half[*].gen_bank[*].u_ram``
      - 16
@@ -208,7 +208,7 @@ bits or fewer stay as flip-flops. ``make synth`` reports the same macro counts.
      -
      -
 
-The macros add up to 84.3 mm2, of which the four engines take 73.8 mm2.
+The macros add up to 83.4 mm2, of which the four engines take 72.8 mm2.
 
 The check summaries are stored in eight parts per layer, so that the RAM is deep enough
 for the macros. A part holds the summaries of 16 check rows, and its address is the
@@ -222,19 +222,20 @@ for bit unchanged (``make test-ldpc``). It adds two summary registers of 2,176 f
 each and removes the write hold of the old array (4,896 flip-flops), so the summaries
 take 0.96 mm2 of macros per engine instead of 4.05 mm2.
 
-Two arrays still map badly. The APP banks (74 x 1296) fill 74 of 256 words of 41
-macros each, and the message queues (32 x 2349) fill 32 of 64 words of 74 macros each.
-Together they take 47.2 mm2. Both are read and written with their full width in every
-cycle, so they need at least 41 two-port columns (or 21 one-port columns per bank) no
-matter how deep they are. The ways out change the engine and were not taken:
+Two arrays still map badly. The APP banks (74 x 1280) fill 74 of 256 words of 40
+macros each, and the message queues (32 x 2317) fill 32 of 64 words of 73 macros each.
+Together they take 46.2 mm2. Their SECDED segments hold 72 data bits instead of 64,
+which saves one macro column in each. Both are read and written with their full width
+in every cycle, so they need at least 40 two-port columns (or 20 one-port columns per
+bank) no matter how deep they are. The ways out change the engine and were not taken:
 
-* One-port macros in two banks per APP slot would take about 2.1 mm2 instead of
-  3.95 mm2 per bank. The read and the write-back of a cycle must then reach different
+* One-port macros in two banks per APP slot would take about 2.0 mm2 instead of
+  3.85 mm2 per bank. The read and the write-back of a cycle must then reach different
   banks. The code table fixes both, so the table construction would have to guarantee
   it, or a write buffer would have to wait for a free bank and hold its column pending.
 * The queue holds at most 32 words. Halving its width over two cycles needs two reads
   and two writes per cycle, which no macro has. A one-port queue of double words is
-  hardly smaller (3.74 mm2 against 3.89 mm2), because its depth is already below one
+  hardly smaller (3.69 mm2 against 3.84 mm2), because its depth is already below one
   macro.
 
 Synthesis and timing

@@ -129,7 +129,7 @@ module pgh_ldpc
   logic layer_clean;
   logic [Slots-1:0] app_write;
   logic [Slots-1:0][BankAddrWidth-1:0] write_address;
-  logic [Slots-1:0][Lanes-1:0][AppWidth:0] app_data;
+  app_t [Slots-1:0][Lanes-1:0] app_data;
   logic [Slots-1:0] update_hard_write;
   logic [Slots-1:0][Lanes-1:0] update_hard_data;
   logic [Slots-1:0] clear;

@@ -18,7 +18,7 @@ module pgh_ldpc_app
     // write-back
     input logic [Slots-1:0] write_i,
     input logic [Slots-1:0][BankAddrWidth-1:0] write_address_i,
-    input logic [Slots-1:0][Lanes-1:0][AppWidth:0] write_data_i,
+    input app_t [Slots-1:0][Lanes-1:0] write_data_i,
     // check-memory lookup, one cycle ahead of the aligned values
     output logic lookup_valid_o,
     output logic [LayerWidth-1:0] lookup_layer_o,
@@ -54,7 +54,7 @@ module pgh_ldpc_app
 
   stage_t [Stages-1:0] stage_d;
   stage_t [Stages-1:0] stage_q;
-  logic [Slots-1:0][Lanes-1:0][AppWidth:0] ram_data;
+  app_t [Slots-1:0][Lanes-1:0] ram_data;
   logic [Slots-1:0] ram_init_done;
   logic [Slots-1:0] ram_mismatch;
   logic state_mismatch;
@@ -67,9 +67,8 @@ module pgh_ldpc_app
   // APP memories, one per bank
   for (genvar bank = 0; bank < Slots; bank++) begin : gen_bank
     pgh_ram_1r1w #(
-        .Width       (Lanes * (AppWidth + 1)),
+        .Width       (Lanes * AppWidth),
         .Depth       (BankDepth),
-        .SegmentWidth(WideSegmentWidth),
         .SameWordRead(1'b0)
     ) u_ram (
         .clk_i,
@@ -108,19 +107,18 @@ module pgh_ldpc_app
       .mismatch_o(state_mismatch)
   );
 
-  // Take the channel LLR on a first visit and the APP otherwise
+  // Take the channel LLR on a first visit and the APP otherwise. The channel sign comes
+  // from the input buffer on every visit, which keeps it out of the APP word.
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         if (!stage_q[0].control.slot_valid[slot]) begin
           selected[slot][lane] = '0;
           selected_channel[slot][lane] = 1'b0;
-        end else if (stage_q[0].control.first_visit[slot]) begin
-          selected[slot][lane] = app_t'(llr_t'(input_data_i[slot][lane*LlrWidth+:LlrWidth]));
-          selected_channel[slot][lane] = input_data_i[slot][lane*LlrWidth+LlrWidth-1];
         end else begin
-          selected[slot][lane] = ram_data[slot][lane][AppWidth-1:0];
-          selected_channel[slot][lane] = ram_data[slot][lane][AppWidth];
+          selected[slot][lane] = stage_q[0].control.first_visit[slot] ?
+              app_t'(llr_t'(input_data_i[slot][lane*LlrWidth+:LlrWidth])) : ram_data[slot][lane];
+          selected_channel[slot][lane] = input_data_i[slot][lane*LlrWidth+LlrWidth-1];
         end
       end
     end

@@ -135,7 +135,7 @@ module pgh_ldpc_issue
     assign slot_pending[slot] = slot_valid[slot] && state_q.pending[slot_column[slot]];
     assign slot_visited[slot] = slot_valid[slot] && state_q.visited[slot_column[slot]];
     assign app_read_o[slot] = fire && slot_valid[slot] && slot_visited[slot];
-    assign input_read_o[slot] = fire && slot_valid[slot] && !slot_visited[slot];
+    assign input_read_o[slot] = fire && slot_valid[slot];
     assign read_address_o[slot] = slot_column[slot][ColumnWidth-1:1];
   end
 

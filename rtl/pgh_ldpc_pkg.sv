@@ -23,7 +23,7 @@ package pgh_ldpc_pkg;
   localparam int unsigned SummaryParts = 8;
   localparam int unsigned SummaryPartWidth = $clog2(SummaryParts);
 
-  // SECDED segments of 72 bits, so that an APP word fits 40 two-port macro columns
+  // SECDED segments of 72 bits, so that a queue entry fits 73 two-port macro columns
   localparam int unsigned WideSegmentWidth = 72;
 
   typedef logic [MagnitudeWidth-1:0] magnitude_t;

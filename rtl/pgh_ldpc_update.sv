@@ -25,7 +25,7 @@ module pgh_ldpc_update
     // APP and hard-decision writes
     output logic           [         Slots-1:0]                                app_write_o,
     output logic           [         Slots-1:0][BankAddrWidth-1:0]             write_address_o,
-    output logic           [         Slots-1:0][        Lanes-1:0][AppWidth:0] app_data_o,
+    output app_t           [         Slots-1:0][        Lanes-1:0]             app_data_o,
     output logic           [         Slots-1:0]                                hard_write_o,
     output logic           [         Slots-1:0][        Lanes-1:0]             hard_data_o,
     output logic           [         Slots-1:0]                                clear_o,
@@ -201,8 +201,8 @@ module pgh_ldpc_update
 
     for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
       assign hard[slot][lane] = written[slot][lane] < 0;
-      assign app_data_o[slot][lane] = {channel_q[3][slot][lane], written[slot][lane]};
     end
+    assign app_data_o[slot] = written[slot];
     assign hard_data_o[slot] = hard[slot];
 
     always_comb begin

@@ -91,10 +91,10 @@ bits or fewer stay as flip-flops. ``make synth`` reports the same macro counts.
      - ``u_app.gen_bank[*].u_ram``
      - 8
      - 1R1W
-     - 74 x 1280
-     - 40 x 2P 256x32
-     - 3.851
-     - 30.81
+     - 74 x 1152
+     - 36 x 2P 256x32
+     - 3.466
+     - 27.72
    * - ``pgh_ldpc``
      - ``u_queue.u_ram``
      - 4
@@ -208,7 +208,7 @@ bits or fewer stay as flip-flops. ``make synth`` reports the same macro counts.
      -
      -
 
-The macros add up to 83.4 mm2, of which the four engines take 72.8 mm2.
+The macros add up to 80.3 mm2, of which the four engines take 69.7 mm2.
 
 The check summaries are stored in eight parts per layer, so that the RAM is deep enough
 for the macros. A part holds the summaries of 16 check rows, and its address is the
@@ -222,15 +222,20 @@ for bit unchanged (``make test-ldpc``). It adds two summary registers of 2,176 f
 each and removes the write hold of the old array (4,896 flip-flops), so the summaries
 take 0.96 mm2 of macros per engine instead of 4.05 mm2.
 
-Two arrays still map badly. The APP banks (74 x 1280) fill 74 of 256 words of 40
-macros each, and the message queues (32 x 2317) fill 32 of 64 words of 73 macros each.
-Together they take 46.2 mm2. Their SECDED segments hold 72 data bits instead of 64,
-which saves one macro column in each. Both are read and written with their full width
-in every cycle, so they need at least 40 two-port columns (or 20 one-port columns per
-bank) no matter how deep they are. The ways out change the engine and were not taken:
+The APP word holds the APP values of 128 lanes only. The channel sign of each lane,
+which the corrected count needs, is read from the input buffer on every visit of a
+column rather than stored with the APP. This saves 4 of 40 macro columns in each APP
+bank. The SECDED segments of the message queue hold 72 data bits instead of 64, which
+saves one of its 74 columns.
 
-* One-port macros in two banks per APP slot would take about 2.0 mm2 instead of
-  3.85 mm2 per bank. The read and the write-back of a cycle must then reach different
+Two arrays still map badly. The APP banks (74 x 1152) fill 74 of 256 words of 36
+macros each, and the message queues (32 x 2317) fill 32 of 64 words of 73 macros each.
+Together they take 43.1 mm2. Both are read and written with their full width in every
+cycle, so they need at least 36 two-port columns (or 18 one-port columns per bank) no
+matter how deep they are. The ways out change the engine and were not taken:
+
+* One-port macros in two banks per APP slot would take about 1.8 mm2 instead of
+  3.47 mm2 per bank. The read and the write-back of a cycle must then reach different
   banks. The code table fixes both, so the table construction would have to guarantee
   it, or a write buffer would have to wait for a free bank and hold its column pending.
 * The queue holds at most 32 words. Halving its width over two cycles needs two reads

@@ -138,7 +138,7 @@ and the design review.
 | Completion slot RAMs in `pgh_cpl` | not scrubbed, because the unit has no scrub step input yet, so these two long-lived RAMs rely on the write-back of corrected functional reads |
 | Scrub playback | the patrol of the damaged die in partition 7 finishes 6 of its 8 codewords in the run, so it checks one refresh request. The testbench counts patrol cycles from the engines' usage reports, whose patrol flag comes from the context number, so a wrong flag would also mislead that check |
 | Timing at 64 MHz outside the engines | missed after two rounds of fixes. `make synth` gives -9.127 ns and 21,757 failing endpoints with `pgh_scrub` and `pgh_safe` in the top (the first run, without them, gave -8.015 ns). `pgh_regs` (+2.1 ns) and `pgh_llr` (+1.9 ns) meet timing since the ladder's stranded-context search and each admission were registered, the apply check's reserve total was registered and the release and booking sums were built as trees. The worst path is the patrol booking loop from a patrol context through the `pgh_scrub` grant and the ladder's event stage back into the `pgh_scrub` patrol state. The ladder's event stage still reaches its context entries (-2.4 ns) and the channel port control (-1.0 ns), and `pgh_match` (-0.17 ns) and one BCH decoder (-0.02 ns) miss narrowly. The figure was taken before the balanced booking sum in `pgh_match` was in the build |
-| RAM shapes | the APP banks (74 x 1280) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 46.2 of the 83.4 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are not reshaped beyond 72-bit SECDED segments (one macro column less each). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
+| RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes (56 checks, 304.00 cycles per iteration, bit-exact), and its memory error case flips bits in the macro models. The testbenches of `pgh_bch`, `pgh_chan` and `pgh_cpl` still flip stored bits through `u_array.words_q`, which the macro build does not use, and were not run on the macros |
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |

@@ -658,9 +658,10 @@ mismatch. This covers the state machines of every unit, the sweep and scrub stat
 every RAM wrapper, the FIFO pointers and the head descriptor that waits for admission
 in each partition. Every RAM carries SECDED. A corrected error is counted and the
 data is used. With ``CONTROL.scrub`` set, the long-lived RAMs (the descriptor prefetch
-RAM, the ladder's descriptor and link RAMs and the code table of each engine) are read,
-corrected and written back at the pace described in "SRAM scrub schedule", and a
-corrected error found by an ordinary read of these RAMs is written back as well.
+RAM, the ladder's descriptor and link RAMs, the code table of each engine and the two
+completion slot RAMs) are read, corrected and written back at the pace described in
+"SRAM scrub schedule", and a corrected error found by an ordinary read of these RAMs is
+written back as well.
 
 The safety unit counts these events by source and raises the safety interrupts. A TMR
 source is one unit instance, and a mismatch anywhere in it counts once per cycle. A RAM
@@ -832,8 +833,9 @@ flops, so an upset in a counter changes a count but no data.
    * - 58
      - Completion slot words written at finish
      - ``u_cpl.u_finish_ram``
-     - The record is written with status memory error. The word is read only to
-       retire its slot, so the stale word of a reused slot is never counted.
+     - The record is written with status memory error. Only the retire lookup reads
+       the word, so the stale word of a reused slot never reaches a record. Scrub
+       reads count its errors all the same (see "SRAM scrub schedule").
 
 Fetched descriptors wait in the descriptor prefetch RAM. An uncorrectable error in a
 descriptor read from it puts the partition into its error state in the same way as a
@@ -955,6 +957,12 @@ interval of ``SCRUB_LIMIT`` cycles, and the instances that miss one are set in
    * - Code table of engine e
      - 304
      - 47 + 14e
+   * - Completion slot words written at admission
+     - 128
+     - 101
+   * - Completion slot words written at finish
+     - 128
+     - 102
 
 A scrubbed RAM finishes a pass after one read of each word, and each read needs a
 scrub step and an idle cycle of the RAM's read port. With ``SCRUB_PERIOD`` at 15 or
@@ -967,8 +975,17 @@ not use.
 
 The channel merge planes, the codeword buffers, the engines' input, message and
 hard-decision memories and the BCH buffers are exempt, because every codeword
-rewrites them before it reads them. The completion slot RAMs are not scrubbed (see
-the known issues).
+rewrites them before it reads them.
+
+The scrubber reads every word of the completion slot RAMs, so it also reads the stale
+words of free slots and the words of the patrol contexts, which are written only by the
+clearing sweep. Such a read counts its errors like any other scrub read, but it never
+changes the status of a record, because a sector or record lookup takes only the result
+of its own read. A single error in such a word is corrected and written back once. A
+double error is left in place and counted in ``ECC_UNCORRECTABLE`` of source 57 or 58
+once in every pass, with the first error registers set, until the next open or finish
+of the slot rewrites the word. The words of the patrol contexts are never rewritten, so
+a double error there is counted in every pass until reset.
 
 Scrub registers
 ~~~~~~~~~~~~~~~

@@ -46,7 +46,9 @@ module pgh_cpl
     output logic              [NumPartitions-1:0]             completion_written_o,
     output logic              [NumPartitions-1:0]             completion_error_o,
     output logic                                              idle_o,
-    output ram_event_t [NumCplRams-1:0] ram_event_o,
+    // memory protection
+    input  logic                                              scrub_step_i,
+    output ram_event_t        [NumCplRams-1:0]                ram_event_o,
     output logic                                              tmr_mismatch_o
 );
 
@@ -175,49 +177,53 @@ module pgh_cpl
 
   pgh_ram_1r1w #(
       .Width($bits(slot_open_entry_t)),
-      .Depth(NumContexts)
+      .Depth(NumContexts),
+      .Scrub(1'b1)
   ) u_open_ram (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .read_request_i     (lookup_grant_valid),
-      .read_address_i     (read_context),
-      .read_data_o        (lookup_open),
-      .read_valid_o       (open_read_valid),
-      .write_request_i    (open_write),
-      .write_address_i    (open_i.context_id),
-      .write_data_i       (open_entry),
-      .init_done_o        (open_init_done),
-      .scrub_step_i  (1'b0),
-      .event_o       (ram_event_o[0]),
-      .tmr_mismatch_o(ram_mismatch[0])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_request_i (lookup_grant_valid),
+      .read_address_i (read_context),
+      .read_data_o    (lookup_open),
+      .read_valid_o   (open_read_valid),
+      .write_request_i(open_write),
+      .write_address_i(open_i.context_id),
+      .write_data_i   (open_entry),
+      .init_done_o    (open_init_done),
+      .scrub_step_i   (scrub_step_i),
+      .event_o        (ram_event_o[0]),
+      .tmr_mismatch_o (ram_mismatch[0])
   );
 
   pgh_ram_1r1w #(
       .Width($bits(slot_finish_entry_t)),
-      .Depth(NumContexts)
+      .Depth(NumContexts),
+      .Scrub(1'b1)
   ) u_finish_ram (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .read_request_i     (finish_lookup),
-      .read_address_i     (read_context),
-      .read_data_o        (lookup_finish),
-      .read_valid_o       (finish_read_valid),
-      .write_request_i    (finish_write),
-      .write_address_i    (finish_i.context_id),
-      .write_data_i       (finish_entry),
-      .init_done_o        (finish_init_done),
-      .scrub_step_i  (1'b0),
-      .event_o       (ram_event_o[1]),
-      .tmr_mismatch_o(ram_mismatch[1])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_request_i (finish_lookup),
+      .read_address_i (read_context),
+      .read_data_o    (lookup_finish),
+      .read_valid_o   (finish_read_valid),
+      .write_request_i(finish_write),
+      .write_address_i(finish_i.context_id),
+      .write_data_i   (finish_entry),
+      .init_done_o    (finish_init_done),
+      .scrub_step_i   (scrub_step_i),
+      .event_o        (ram_event_o[1]),
+      .tmr_mismatch_o (ram_mismatch[1])
   );
 
-  assign ram_uncorrectable[0] = ram_event_o[0].uncorrectable;
-  assign ram_uncorrectable[1] = ram_event_o[1].uncorrectable;
+  // Take lookup errors from functional reads only. A scrub read of a stale or unused slot word
+  // pulses the same event field, and it must never fail the slot that holds the context now.
+  assign ram_uncorrectable[0] = ram_event_o[0].uncorrectable && open_read_valid;
+  assign ram_uncorrectable[1] = ram_event_o[1].uncorrectable && finish_read_valid;
   assign lookup_error = |ram_uncorrectable;
 
-  // Replies are timed by the lookup grant, and the record sources take no stream handshake
+  // Record sources take no stream handshake
   logic unused_outputs;
-  assign unused_outputs = ^{open_read_valid, finish_read_valid, beat_ready[NumSources-1:NumBch],
+  assign unused_outputs = ^{beat_ready[NumSources-1:NumBch],
                             sector_done[NumSources-1:NumBurstSources]};
 
   // Grant one slot lookup per cycle round-robin
@@ -295,8 +301,8 @@ module pgh_cpl
       .pop_valid_o (fill_valid),
       .pop_ready_i (start_ready[FillSource]),
       .pop_data_o  (fill_context),
-      .count_o     (fill_count),
-    .tmr_mismatch_o(fill_mismatch)
+      .count_o       (fill_count),
+      .tmr_mismatch_o(fill_mismatch)
   );
 
   assign start_valid[FillSource] = fill_valid;

@@ -125,6 +125,8 @@ module pgh_top
     mask[RamEventLadder] = 1'b1;
     mask[RamEventLadder+1] = 1'b1;
     for (int e = 0; e < NumEngines; e++) mask[RamEventLdpc+e*NumLdpcRams+LdpcRamTable] = 1'b1;
+    mask[RamEventCpl] = 1'b1;
+    mask[RamEventCpl+1] = 1'b1;
     return mask;
   endfunction
 
@@ -621,6 +623,7 @@ module pgh_top
     .completion_written_o (completion_written),
     .completion_error_o   (completion_error),
     .idle_o               (cpl_idle),
+    .scrub_step_i         (scrub_step),
     .ram_event_o          (ram_events[RamEventCpl+:NumCplRams]),
     .tmr_mismatch_o       (tmr_events[TmrCpl])
   );

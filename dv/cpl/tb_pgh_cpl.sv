@@ -18,6 +18,19 @@ module tb_pgh_cpl;
   localparam int unsigned NumTmrRegisters = 5 + NumBch + 1 + NumPartitions;
   localparam int unsigned FinishStatusLow = $bits(pgh_cpl_pkg::slot_finish_entry_t) -
       $bits(cpl_status_e);
+  localparam int unsigned ScrubPassBound = 131_072;
+  localparam int unsigned ScrubPeriod = 16;
+  localparam int unsigned ScrubIssues = 150;
+  localparam int unsigned UnusedContext = NumContexts - 1;
+
+  // Slot RAMs in event order
+  localparam int OpenRam = 0;
+  localparam int FinishRam = 1;
+
+  // Uses of the output trace
+  localparam int TraceOff = 0;
+  localparam int TraceRecord = 1;
+  localparam int TraceCompare = 2;
 
   // Kinds of finished reads
   localparam int KindOk = 0;
@@ -77,6 +90,7 @@ module tb_pgh_cpl;
   logic ecc_corrected;
   logic ecc_uncorrectable;
   ram_event_t [NumCplRams-1:0] ram_event;
+  logic scrub_step;
   logic tmr_mismatch;
 
   pgh_cpl dut (
@@ -118,7 +132,8 @@ module tb_pgh_cpl;
       .completion_written_o (written),
       .completion_error_o   (record_error),
       .idle_o               (idle),
-      .ram_event_o        (ram_event),
+      .scrub_step_i         (scrub_step),
+      .ram_event_o          (ram_event),
       .tmr_mismatch_o       (tmr_mismatch)
   );
 
@@ -209,6 +224,26 @@ module tb_pgh_cpl;
   int corrected_cycles;
   int uncorrectable_cycles;
   int lookup_waits[NumLookups];
+
+  // Scrub driver and monitors
+  int scrub_period;
+  bit pass_now[NumCplRams];
+  int scrub_passes[NumCplRams];
+  int busy_passes[NumCplRams];
+  longint last_pass[NumCplRams];
+  longint longest_gap[NumCplRams];
+  int scrub_corrected[NumCplRams][NumContexts];
+  int scrub_uncorrectable[NumCplRams][NumContexts];
+  int read_corrected[NumCplRams];
+  int read_uncorrectable[NumCplRams];
+  int pass_corrected[NumCplRams][NumContexts];
+  int pass_uncorrectable[NumCplRams][NumContexts];
+
+  // Output trace of a run without scrub steps
+  int trace_mode;
+  int trace_position;
+  int trace_mismatches;
+  logic [63:0] trace_reference[$];
 
   // Stream drivers
   int stream_uid[NumBch];
@@ -598,6 +633,91 @@ module tb_pgh_cpl;
     d_stage.delete(uid);
   endtask
 
+  function automatic bit functional_read(int ram);
+    return (ram == OpenRam) ? dut.u_open_ram.read_valid_o : dut.u_finish_ram.read_valid_o;
+  endfunction
+
+  task automatic clear_scrub_counts();
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      scrub_passes[ram] = 0;
+      busy_passes[ram] = 0;
+      last_pass[ram] = cycle;
+      longest_gap[ram] = 0;
+      read_corrected[ram] = 0;
+      read_uncorrectable[ram] = 0;
+      for (int word = 0; word < NumContexts; word++) begin
+        scrub_corrected[ram][word] = 0;
+        scrub_uncorrectable[ram][word] = 0;
+      end
+    end
+  endtask
+
+  function automatic int scrub_total(int ram, bit uncorrectable);
+    int total;
+    total = 0;
+    for (int word = 0; word < NumContexts; word++) begin
+      total += uncorrectable ? scrub_uncorrectable[ram][word] : scrub_corrected[ram][word];
+    end
+    return total;
+  endfunction
+
+  // Sort slot RAM events into scrub reads and functional reads
+  task automatic observe_scrub();
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      int word;
+      word = int'(ram_event[ram].address);
+      pass_now[ram] = ram_event[ram].scrub_pass;
+      if (functional_read(ram)) begin
+        if (ram_event[ram].corrected) read_corrected[ram]++;
+        if (ram_event[ram].uncorrectable) read_uncorrectable[ram]++;
+      end else if (word >= NumContexts) begin
+        if (ram_event[ram].corrected || ram_event[ram].uncorrectable) begin
+          fail($sformatf("slot RAM %0d event at word %0d", ram, word));
+        end
+      end else begin
+        if (ram_event[ram].corrected) scrub_corrected[ram][word]++;
+        if (ram_event[ram].uncorrectable) scrub_uncorrectable[ram][word]++;
+      end
+      if (ram_event[ram].scrub_pass) begin
+        scrub_passes[ram]++;
+        if (!model_empty()) busy_passes[ram]++;
+        if (cycle - last_pass[ram] > longest_gap[ram]) longest_gap[ram] = cycle - last_pass[ram];
+        last_pass[ram] = cycle;
+      end
+    end
+  endtask
+
+  // Fold the outputs of one cycle into a signature, with payloads only where they are valid
+  function automatic logic [63:0] cycle_signature();
+    logic [511:0] outputs;
+    logic [63:0] signature;
+    outputs = 512'({awvalid, awvalid ? {awaddr, awlen} : '0, wvalid, wvalid ? {wdata, wlast} : '0,
+                    bready, open_ready, finish_ready, sector_ready, retire_valid,
+                    retire_valid ? retire_context : '0, producer, written, record_error, idle});
+    signature = 64'hCBF2_9CE4_8422_2325;
+    for (int chunk = 0; chunk < 8; chunk++) begin
+      signature = (signature ^ outputs[64*chunk+:64]) * 64'h0000_0100_0000_01B3;
+    end
+    return signature;
+  endfunction
+
+  // Record the outputs of a run, or compare them with the recorded run
+  task automatic trace_cycle();
+    logic [63:0] signature;
+    signature = cycle_signature();
+    if (trace_mode == TraceRecord) begin
+      trace_reference.push_back(signature);
+    end else if (trace_position >= trace_reference.size() ||
+                 trace_reference[trace_position] != signature) begin
+      if (trace_mismatches == 0) begin
+        fail($sformatf("outputs differ from the run without scrub steps in its cycle %0d",
+                       trace_position));
+      end
+      trace_mismatches++;
+    end
+    trace_position++;
+  endtask
+
   // Observe every handshake of the coming clock edge
   task automatic observe();
     seen_aw_accept = 1'b0;
@@ -614,6 +734,8 @@ module tb_pgh_cpl;
     if ((tmr_mismatch || ecc_corrected || ecc_uncorrectable) && !upset_expected) begin
       fail("safety event without an injected upset");
     end
+    observe_scrub();
+    if (trace_mode != TraceOff) trace_cycle();
 
     // Serve every waiting lookup within one round of the other requesters
     for (int r = 0; r < NumLookups; r++) begin
@@ -811,6 +933,7 @@ module tb_pgh_cpl;
       $fatal(1, "watchdog expired");
     end
     if (rst_n) ladder_step();
+    scrub_step = rst_n && scrub_period != 0 && (cycle % longint'(scrub_period) == 0);
     drive_inputs();
     drive_memory();
     #(Period / 2 - 1);
@@ -1196,7 +1319,8 @@ module tb_pgh_cpl;
     finish_test("finish slot memory error", errors_before);
   endtask
 
-  // Stale finish words of unfinished slots are never read, so their errors are never reported
+  // Lookups never read the stale finish words of unfinished slots, so without scrub steps
+  // their errors are never reported
   task automatic test_stale_finish_word();
     int errors_before;
     int broken;
@@ -1255,6 +1379,326 @@ module tb_pgh_cpl;
     flip_finish_bit(d_context[uid], FinishStatusLow);
     upset_expected = 1'b0;
     finish_test("corrected slot errors", errors_before);
+  endtask
+
+  // Run the same traffic from reset with a chosen scrub step period
+  task automatic scrub_phase(int period, int trace, int first_uid, int traffic_seed, string name);
+    apply_reset();
+    memory.delete();
+    next_uid = first_uid;
+    void'($urandom(traffic_seed));
+    set_defaults();
+    scrub_period = period;
+    clear_scrub_counts();
+    if (trace == TraceRecord) trace_reference.delete();
+    trace_position = 0;
+    trace_mismatches = 0;
+    trace_mode = trace;
+    issue_limit = ScrubIssues;
+    while (issued < issue_limit) run_cycles(1000);
+    partition_active = '0;
+    drain(40000, name);
+    trace_mode = TraceOff;
+    scrub_period = 0;
+    if (trace == TraceCompare && trace_position != trace_reference.size()) begin
+      fail($sformatf("%s ran %0d cycles, the run without scrub steps %0d", name, trace_position,
+                     trace_reference.size()));
+    end
+    $display("  %s: %0d cycles, %0d retired in all", name, trace_position, retired_total);
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      $display("    slot RAM %0d: %0d passes, %0d of them with busy slots, longest gap %0d cycles",
+               ram, scrub_passes[ram], busy_passes[ram], longest_gap[ram]);
+    end
+  endtask
+
+  // Check the passes of one scrub phase
+  task automatic check_passes(string name);
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      longint gap;
+      gap = longest_gap[ram];
+      if (cycle - last_pass[ram] > gap) gap = cycle - last_pass[ram];
+      if (busy_passes[ram] == 0) begin
+        fail($sformatf("%s: no pass of slot RAM %0d with busy slots", name, ram));
+      end
+      if (gap > ScrubPassBound) begin
+        fail($sformatf("%s: slot RAM %0d went %0d cycles without a pass", name, ram, gap));
+      end
+    end
+  endtask
+
+  // Scrub steps take no cycle from the traffic
+  task automatic test_scrub_traffic();
+    int errors_before;
+    int first_uid;
+    int traffic_seed;
+    errors_before = errors;
+    $display("scrub steps under random traffic against the same traffic without them");
+    first_uid = next_uid;
+    traffic_seed = int'(seed) + 17;
+    scrub_phase(0, TraceRecord, first_uid, traffic_seed, "no scrub steps");
+    if (scrub_passes[OpenRam] != 0 || scrub_passes[FinishRam] != 0) begin
+      fail("pass without scrub steps");
+    end
+    scrub_phase(ScrubPeriod, TraceCompare, first_uid, traffic_seed, "a step every 16 cycles");
+    check_passes("a step every 16 cycles");
+    scrub_phase(1, TraceCompare, first_uid, traffic_seed, "a step in every cycle");
+    check_passes("a step in every cycle");
+    finish_test("scrub steps under traffic", errors_before);
+  endtask
+
+  // Keep the scrub counts of one RAM as they stand at the end of a pass
+  task automatic take_snapshot(int ram);
+    for (int word = 0; word < NumContexts; word++) begin
+      pass_corrected[ram][word] = scrub_corrected[ram][word];
+      pass_uncorrectable[ram][word] = scrub_uncorrectable[ram][word];
+    end
+  endtask
+
+  function automatic int pass_total(int ram, bit uncorrectable);
+    int total;
+    total = 0;
+    for (int word = 0; word < NumContexts; word++) begin
+      total += uncorrectable ? pass_uncorrectable[ram][word] : pass_corrected[ram][word];
+    end
+    return total;
+  endfunction
+
+  // Run until each slot RAM has finished some more passes, and keep its counts at the last one
+  task automatic run_passes(int passes, string name);
+    int target[NumCplRams];
+    int waited;
+    for (int ram = 0; ram < NumCplRams; ram++) target[ram] = scrub_passes[ram] + passes;
+    waited = 0;
+    while ((scrub_passes[OpenRam] < target[OpenRam] || scrub_passes[FinishRam] < target[FinishRam])
+           && waited < 20000) begin
+      run_cycle();
+      waited++;
+      for (int ram = 0; ram < NumCplRams; ram++) begin
+        if (pass_now[ram] && scrub_passes[ram] == target[ram]) take_snapshot(ram);
+      end
+    end
+    if (waited >= 20000) fail($sformatf("%s: %0d passes not reached", name, passes));
+  endtask
+
+  // Flip the same bits of one slot word
+  task automatic flip_slot_word(int ram, int slot, int first_bit, int bits);
+    for (int b = first_bit; b < first_bit + bits; b++) begin
+      if (ram == OpenRam) flip_open_bit(slot, b);
+      else flip_finish_bit(slot, b);
+    end
+  endtask
+
+  function automatic logic [127:0] stored_word(int ram, int slot);
+    return (ram == OpenRam) ? 128'(dut.u_open_ram.u_array.words_q[slot]) :
+        128'(dut.u_finish_ram.u_array.words_q[slot]);
+  endfunction
+
+  // Single errors in a live slot are repaired before the record reads them
+  task automatic test_scrub_live_word();
+    int errors_before;
+    int head;
+    int uid;
+    int slot;
+    int waited;
+    logic [127:0] open_word;
+    logic [127:0] finish_word;
+    localparam int P = 4;
+    errors_before = errors;
+    $display("single bit errors in a live slot scrubbed before its record, partition %0d", P);
+    start_safety_case(P);
+    clear_scrub_counts();
+    hold_head[P] = 1'b1;
+    create_directed(P, KindOk, head);
+    create_directed(P, KindOk, uid);
+    d_iterations[uid] = 11;
+    d_ldpc[uid] = 456;
+    d_bch[uid] = 5;
+    wait_stage(uid, StageRetire, "live slot scrub");
+    slot = d_context[uid];
+    open_word = stored_word(OpenRam, slot);
+    finish_word = stored_word(FinishRam, slot);
+    flip_open_bit(slot, 8);
+    flip_finish_bit(slot, FinishStatusLow);
+
+    // Scrub until both words are written back
+    scrub_period = 1;
+    waited = 0;
+    while ((stored_word(OpenRam, slot) != open_word || stored_word(FinishRam, slot) != finish_word)
+           && waited < 2000) begin
+      run_cycle();
+      waited++;
+    end
+    $display("  both words written back %0d cycles after the first step", waited);
+    if (stored_word(OpenRam, slot) != open_word) fail("open word not written back");
+    if (stored_word(FinishRam, slot) != finish_word) fail("finish word not written back");
+    run_passes(1, "live slot scrub");
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      if (scrub_corrected[ram][slot] != 1 || scrub_total(ram, 1'b0) != 1) begin
+        fail($sformatf("slot RAM %0d: %0d scrub corrections at slot %0d, %0d in all", ram,
+                       scrub_corrected[ram][slot], slot, scrub_total(ram, 1'b0)));
+      end
+      if (read_corrected[ram] != 0) begin
+        fail($sformatf("slot RAM %0d: slot read before the scrub", ram));
+      end
+    end
+
+    // Retire the slot, whose reads now find clean words
+    hold_head[P] = 1'b0;
+    partition_active = '0;
+    drain(40000, "live slot scrub");
+    scrub_period = 0;
+    run_cycles(4);
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      if (read_corrected[ram] != 0 || read_uncorrectable[ram] != 0 ||
+          scrub_total(ram, 1'b1) != 0 || scrub_total(ram, 1'b0) != 1) begin
+        fail($sformatf("slot RAM %0d: %0d/%0d read events, %0d/%0d scrub events", ram,
+                       read_corrected[ram], read_uncorrectable[ram], scrub_total(ram, 1'b0),
+                       scrub_total(ram, 1'b1)));
+      end
+    end
+    upset_expected = 1'b0;
+    finish_test("live slot scrubbed before its record", errors_before);
+  endtask
+
+  // Errors in stale and never written slot words count in scrub passes only
+  task automatic test_scrub_stale_word();
+    int errors_before;
+    int stale;
+    int uid;
+    int waited;
+    bit flipped[NumCplRams];
+    int flip_pass[NumCplRams];
+    logic [127:0] saved[NumCplRams][2];
+    int slots[2];
+    localparam int P = 3;
+    errors_before = errors;
+    set_defaults();
+    patrol_percent = 0;
+    bus_error_percent = 0;
+    partition_active = '0;
+    stale = P * RegionSize + ring_tail[P];
+    slots[0] = stale;
+    slots[1] = UnusedContext;
+    $display("errors in the stale word of slot %0d and the never written word of slot %0d", stale,
+             UnusedContext);
+    upset_expected = 1'b1;
+    clear_scrub_counts();
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      for (int s = 0; s < 2; s++) saved[ram][s] = stored_word(ram, slots[s]);
+      if (saved[ram][1] != '0) fail($sformatf("slot RAM %0d: unused word not clear", ram));
+    end
+    if (saved[OpenRam][0] == '0) fail($sformatf("slot %0d was never opened", stale));
+
+    // Single errors are corrected and written back once
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      for (int s = 0; s < 2; s++) flip_slot_word(ram, slots[s], 3 + s, 1);
+    end
+    scrub_period = 1;
+    run_passes(2, "stale single errors");
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (scrub_corrected[ram][slots[s]] != 1) begin
+          fail($sformatf("slot RAM %0d word %0d: %0d corrections", ram, slots[s],
+                         scrub_corrected[ram][slots[s]]));
+        end
+        if (stored_word(ram, slots[s]) != saved[ram][s]) begin
+          fail($sformatf("slot RAM %0d word %0d not written back", ram, slots[s]));
+        end
+      end
+      if (scrub_total(ram, 1'b0) != 2 || scrub_total(ram, 1'b1) != 0) begin
+        fail($sformatf("slot RAM %0d: %0d corrected and %0d uncorrectable after single errors",
+                       ram, scrub_total(ram, 1'b0), scrub_total(ram, 1'b1)));
+      end
+    end
+    $display("  single errors: %0d and %0d corrections, words written back",
+             scrub_total(OpenRam, 1'b0), scrub_total(FinishRam, 1'b0));
+
+    // Double errors put in at the end of a pass count once in each later pass
+    clear_scrub_counts();
+    flipped = '{default: 1'b0};
+    waited = 0;
+    while ((!flipped[OpenRam] || !flipped[FinishRam] ||
+            scrub_passes[OpenRam] < flip_pass[OpenRam] + 2 ||
+            scrub_passes[FinishRam] < flip_pass[FinishRam] + 2) && waited < 20000) begin
+      run_cycle();
+      waited++;
+      for (int ram = 0; ram < NumCplRams; ram++) begin
+        if (flipped[ram] && pass_now[ram] && scrub_passes[ram] == flip_pass[ram] + 2) begin
+          take_snapshot(ram);
+        end
+        if (!flipped[ram] && pass_now[ram]) begin
+          for (int s = 0; s < 2; s++) flip_slot_word(ram, slots[s], 3 + s, 2);
+          flipped[ram] = 1'b1;
+          flip_pass[ram] = scrub_passes[ram];
+        end
+      end
+    end
+    if (waited >= 20000) fail("double errors: two passes not reached");
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (pass_uncorrectable[ram][slots[s]] != 2) begin
+          fail($sformatf("slot RAM %0d word %0d: %0d uncorrectable in two passes", ram, slots[s],
+                         pass_uncorrectable[ram][slots[s]]));
+        end
+        if (stored_word(ram, slots[s]) == saved[ram][s]) begin
+          fail($sformatf("slot RAM %0d word %0d rewritten", ram, slots[s]));
+        end
+      end
+      if (pass_total(ram, 1'b0) != 0 || pass_total(ram, 1'b1) != 4) begin
+        fail($sformatf("slot RAM %0d: %0d corrected and %0d uncorrectable after double errors",
+                       ram, pass_total(ram, 1'b0), pass_total(ram, 1'b1)));
+      end
+    end
+    $display("  double errors: %0d and %0d uncorrectable in two passes, words left as they are",
+             pass_total(OpenRam, 1'b1), pass_total(FinishRam, 1'b1));
+
+    // Reuse the stale slot while scrubbing, and expect a clean record
+    clear_scrub_counts();
+    create_directed(P, KindOk, uid);
+    d_time[uid] = cycle + 1500;
+    if (d_context[uid] != stale) fail($sformatf("descriptor took slot %0d", d_context[uid]));
+    drain(40000, "stale slot reuse");
+    if (scrub_uncorrectable[FinishRam][stale] == 0) begin
+      fail("stale finish word of the open slot never scrubbed");
+    end
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      if (read_corrected[ram] != 0 || read_uncorrectable[ram] != 0) begin
+        fail($sformatf("slot RAM %0d: %0d/%0d read events on reuse", ram, read_corrected[ram],
+                       read_uncorrectable[ram]));
+      end
+    end
+    $display("  slot reused with %0d and %0d uncorrectable scrub reads of its stale words",
+             scrub_uncorrectable[OpenRam][stale], scrub_uncorrectable[FinishRam][stale]);
+
+    // The rewritten words are clean, the unused ones stay counted
+    clear_scrub_counts();
+    run_passes(2, "after reuse");
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      if (pass_uncorrectable[ram][stale] != 0 || pass_total(ram, 1'b0) != 0) begin
+        fail($sformatf("slot RAM %0d: rewritten word %0d still counted", ram, stale));
+      end
+      if (pass_uncorrectable[ram][UnusedContext] != 2 || pass_total(ram, 1'b1) != 2) begin
+        fail($sformatf("slot RAM %0d: unused word counted %0d times in two passes, %0d in all",
+                       ram, pass_uncorrectable[ram][UnusedContext], pass_total(ram, 1'b1)));
+      end
+    end
+
+    // Repair the unused words so that no later case counts them
+    scrub_period = 0;
+    run_cycles(4);
+    for (int ram = 0; ram < NumCplRams; ram++) flip_slot_word(ram, UnusedContext, 4, 2);
+    clear_scrub_counts();
+    scrub_period = 1;
+    run_passes(1, "repaired");
+    scrub_period = 0;
+    run_cycles(4);
+    for (int ram = 0; ram < NumCplRams; ram++) begin
+      if (scrub_total(ram, 1'b0) != 0 || scrub_total(ram, 1'b1) != 0) begin
+        fail($sformatf("slot RAM %0d: events after the repair", ram));
+      end
+    end
+    upset_expected = 1'b0;
+    finish_test("stale and unused slot words", errors_before);
   endtask
 
   // Invert copy b of one triplicated register for one cycle
@@ -1378,6 +1822,9 @@ module tb_pgh_cpl;
     sector_data = '0;
     open_payload = '0;
     finish_payload = '0;
+    scrub_step = 1'b0;
+    scrub_period = 0;
+    trace_mode = TraceOff;
     awready = 1'b0;
     wready = 1'b0;
     bvalid = 1'b0;
@@ -1413,6 +1860,9 @@ module tb_pgh_cpl;
     test_open_memory_error();
     test_finish_memory_error();
     test_corrected_error();
+    test_scrub_traffic();
+    test_scrub_live_word();
+    test_scrub_stale_word();
     test_stale_finish_word();
     test_tmr();
 

@@ -135,7 +135,6 @@ and the design review.
 | Code table reload after a table fault | seed 1 of `make test-upset` stopped on assertion `TableWriteWhileIdle` in engine 1. `TABLE_DATA` is accepted once `table_loaded` clears after a fault and reaches engines that are still decoding. The interface specification does not yet say that you must wait for `STATUS.idle` first |
 | Double-bit errors in the descriptor prefetch RAM and the hard-decision buffers | not injected by the campaign. The testbench does not publish dropped descriptors again, and errors in the hard-decision buffers change the BCH corrected count in a way the model does not predict |
 | Uncorrectable error in an engine's hard-decision buffer | counted, but the codeword is not failed at once. The flipped bits reach the BCH decoder like channel errors, which corrects up to eight per codeword, and a raw codeword (step 9) writes them into its sector |
-| Completion slot RAMs in `pgh_cpl` | not scrubbed, because the unit has no scrub step input yet, so these two long-lived RAMs rely on the write-back of corrected functional reads |
 | Scrub playback | the patrol of the damaged die in partition 7 finishes 6 of its 8 codewords in the run, so it checks one refresh request. The testbench counts patrol cycles from the engines' usage reports, whose patrol flag comes from the context number, so a wrong flag would also mislead that check |
 | Timing at 64 MHz outside the engines | missed after two rounds of fixes. `make synth` gives -9.127 ns and 21,757 failing endpoints with `pgh_scrub` and `pgh_safe` in the top (the first run, without them, gave -8.015 ns). `pgh_regs` (+2.1 ns) and `pgh_llr` (+1.9 ns) meet timing since the ladder's stranded-context search and each admission were registered, the apply check's reserve total was registered and the release and booking sums were built as trees. The worst path is the patrol booking loop from a patrol context through the `pgh_scrub` grant and the ladder's event stage back into the `pgh_scrub` patrol state. The ladder's event stage still reaches its context entries (-2.4 ns) and the channel port control (-1.0 ns), and `pgh_match` (-0.17 ns) and one BCH decoder (-0.02 ns) miss narrowly. The figure was taken before the balanced booking sum in `pgh_match` was in the build |
 | RAM shapes | the APP banks (74 x 1296), check summaries (18 x 2448) and message queues (32 x 2349) of the engines fill a small part of each two-port macro and take 63.4 of the 96.7 mm2 of macros. They are not reshaped |

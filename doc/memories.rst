@@ -44,7 +44,9 @@ parameter ``SameWordRead`` to 0. The array then writes the macros directly and h
 hold register, and the wrapper asserts that no read meets a write of the same word. A
 wrapper with ``Scrub`` set keeps the hold, because its scrub reads are not under your
 control. The five two-port RAMs of each engine (both APP banks, the check summaries,
-the edge signs and the message queue) set ``SameWordRead`` to 0.
+the edge signs and the message queue) set ``SameWordRead`` to 0. With the reshaped
+check summaries described below, an engine has 36,778 flip-flops instead of 47,037
+(``make synth-pgh_ldpc``).
 
 Simulation models
 -----------------
@@ -276,11 +278,11 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      - Macros
      - Worst slack (ns)
    * - ``pgh_ldpc`` (one engine)
-     - 284,615
-     - 47,037
-     - 26.86
-     - 12 1P 256x48, 36 1P 256x64, 3 1P 512x16, 82 2P 256x32, 9 2P 512x32, 151 2P 64x32
-     - 0.301
+     - 237,110
+     - 36,778
+     - 21.75
+     - 12 1P 256x48, 36 1P 256x64, 3 1P 512x16, 82 2P 256x32, 9 2P 512x32, 73 2P 64x32
+     - 1.032
    * - ``pgh_top`` without the engines
      - 470,790
      - 68,408
@@ -330,10 +332,14 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      - 3 2P 256x16, 2 2P 256x32
      - 5.474
 
-Cells and area are counted after Yosys, before the buffers of ``repair_design`` (1.6% of
+Cells and area are counted after Yosys, before the buffers of ``repair_design`` (1.9% of
 the area of ``pgh_ldpc``, 5.9% of the rest). Area includes the macros. The slack of a
 unit is the worst slack at its own endpoints. With four engines the design holds about
-126 mm2 of cells and macros.
+105 mm2 of cells and macros.
+
+The ``pgh_ldpc`` row was measured with ``make synth-pgh_ldpc`` after the engine RAMs
+were reshaped. The other rows come from the earlier ``make synth`` run, because the
+reshape does not change the rest of the top.
 
 The engine meets 64 MHz. Its worst path runs from a sign RAM macro (6.6 ns from clock to
 data at the slow corner) through the SECDED decoder to the ECC event output. The rest of

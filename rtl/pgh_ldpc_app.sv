@@ -73,17 +73,17 @@ module pgh_ldpc_app
     ) u_ram (
         .clk_i,
         .rst_ni,
-        .read_request_i     (read_i[bank]),
-        .read_address_i     (read_address_i[bank]),
-        .read_data_o        (ram_data[bank]),
-        .read_valid_o       (unused_read_valid[bank]),
-        .write_request_i    (write_i[bank]),
-        .write_address_i    (write_address_i[bank]),
-        .write_data_i       (write_data_i[bank]),
-        .init_done_o        (ram_init_done[bank]),
-        .scrub_step_i  (1'b0),
-        .event_o       (ram_event_o[bank]),
-        .tmr_mismatch_o(ram_mismatch[bank])
+        .read_request_i (read_i[bank]),
+        .read_address_i (read_address_i[bank]),
+        .read_data_o    (ram_data[bank]),
+        .read_valid_o   (unused_read_valid[bank]),
+        .write_request_i(write_i[bank]),
+        .write_address_i(write_address_i[bank]),
+        .write_data_i   (write_data_i[bank]),
+        .init_done_o    (ram_init_done[bank]),
+        .scrub_step_i   (1'b0),
+        .event_o        (ram_event_o[bank]),
+        .tmr_mismatch_o (ram_mismatch[bank])
     );
   end
 

@@ -92,13 +92,13 @@ module pgh_ldpc_issue
   ) u_table (
       .clk_i,
       .rst_ni,
-      .request_i          (table_write_i || fetch),
-      .write_i            (table_write_i),
-      .address_i          (table_write_i ? table_address_i : state_q.fetch_address),
-      .write_data_i       (table_data_i),
-      .read_data_o        (table_read_data),
-      .read_valid_o       (unused_table_read_valid),
-      .init_done_o        (table_init_done),
+      .request_i     (table_write_i || fetch),
+      .write_i       (table_write_i),
+      .address_i     (table_write_i ? table_address_i : state_q.fetch_address),
+      .write_data_i  (table_data_i),
+      .read_data_o   (table_read_data),
+      .read_valid_o  (unused_table_read_valid),
+      .init_done_o   (table_init_done),
       .scrub_step_i  (scrub_step_i),
       .event_o       (table_event_o),
       .tmr_mismatch_o(table_mismatch)
@@ -114,14 +114,14 @@ module pgh_ldpc_issue
   ) u_prefetch (
       .clk_i,
       .rst_ni,
-      .push_valid_i(state_q.fetch_inflight),
-      .push_ready_o(unused_push_ready),
-      .push_data_i (fetched),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (head_pop),
-      .pop_data_o  (head),
-      .count_o     (prefetch_count),
-    .tmr_mismatch_o(prefetch_mismatch)
+      .push_valid_i  (state_q.fetch_inflight),
+      .push_ready_o  (unused_push_ready),
+      .push_data_i   (fetched),
+      .pop_valid_o   (head_valid),
+      .pop_ready_i   (head_pop),
+      .pop_data_o    (head),
+      .count_o       (prefetch_count),
+      .tmr_mismatch_o(prefetch_mismatch)
   );
 
   // Unpack the head word

@@ -27,7 +27,7 @@ module pgh_ldpc_queue
     // status
     output logic                                  idle_o,
     output logic                                  init_done_o,
-    output ram_event_t                     ram_event_o,
+    output ram_event_t                            ram_event_o,
     output logic                                  tmr_mismatch_o
 );
 
@@ -92,9 +92,9 @@ module pgh_ldpc_queue
       .write_address_i(state_q.write_pointer),
       .write_data_i   (push_entry),
       .init_done_o,
-      .scrub_step_i  (1'b0),
-      .event_o       (ram_event_o),
-      .tmr_mismatch_o(ram_mismatch)
+      .scrub_step_i   (1'b0),
+      .event_o        (ram_event_o),
+      .tmr_mismatch_o (ram_mismatch)
   );
 
   // Start a layer's write phase in the cycle its last word comes in, or right after the

@@ -6,35 +6,35 @@ module pgh_ldpc_update
 #(
     parameter int unsigned Lanes = Circulant
 ) (
-    input  logic                                                               clk_i,
-    input  logic                                                               rst_ni,
-    input  logic                                                               start_i,
-    input  logic                                                               flush_i,
-    input  logic                                                               abort_i,
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   start_i,
+    input  logic                                                   flush_i,
+    input  logic                                                   abort_i,
     // words from the queue with their new messages
-    input  logic                                                               pop_valid_i,
-    input  logic                                                               pop_last_i,
-    input  write_control_t                                                     pop_control_i,
-    input  message_t       [         Slots-1:0][        Lanes-1:0]             pop_q_i,
-    input  logic           [         Slots-1:0][        Lanes-1:0]             pop_sign_before_i,
-    input  logic           [         Slots-1:0][        Lanes-1:0]             pop_channel_i,
-    input  message_t       [         Slots-1:0][        Lanes-1:0]             r_i,
+    input  logic                                                   pop_valid_i,
+    input  logic                                                   pop_last_i,
+    input  write_control_t                                         pop_control_i,
+    input  message_t       [         Slots-1:0][        Lanes-1:0] pop_q_i,
+    input  logic           [         Slots-1:0][        Lanes-1:0] pop_sign_before_i,
+    input  logic           [         Slots-1:0][        Lanes-1:0] pop_channel_i,
+    input  message_t       [         Slots-1:0][        Lanes-1:0] r_i,
     // layer check result
-    output logic                                                               layer_done_o,
-    output logic                                                               layer_clean_o,
+    output logic                                                   layer_done_o,
+    output logic                                                   layer_clean_o,
     // APP and hard-decision writes
-    output logic           [         Slots-1:0]                                app_write_o,
-    output logic           [         Slots-1:0][BankAddrWidth-1:0]             write_address_o,
-    output app_t           [         Slots-1:0][        Lanes-1:0]             app_data_o,
-    output logic           [         Slots-1:0]                                hard_write_o,
-    output logic           [         Slots-1:0][        Lanes-1:0]             hard_data_o,
-    output logic           [         Slots-1:0]                                clear_o,
-    output column_t        [         Slots-1:0]                                clear_column_o,
+    output logic           [         Slots-1:0]                    app_write_o,
+    output logic           [         Slots-1:0][BankAddrWidth-1:0] write_address_o,
+    output app_t           [         Slots-1:0][        Lanes-1:0] app_data_o,
+    output logic           [         Slots-1:0]                    hard_write_o,
+    output logic           [         Slots-1:0][        Lanes-1:0] hard_data_o,
+    output logic           [         Slots-1:0]                    clear_o,
+    output column_t        [         Slots-1:0]                    clear_column_o,
     // information bits changed against the channel
-    output logic           [CorrectedWidth-1:0]                                corrected_o,
+    output logic           [CorrectedWidth-1:0]                    corrected_o,
     // status
-    output logic                                                               idle_o,
-    output logic                                                               tmr_mismatch_o
+    output logic                                                   idle_o,
+    output logic                                                   tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
@@ -202,7 +202,7 @@ module pgh_ldpc_update
     for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
       assign hard[slot][lane] = written[slot][lane] < 0;
     end
-    assign app_data_o[slot] = written[slot];
+    assign app_data_o[slot]  = written[slot];
     assign hard_data_o[slot] = hard[slot];
 
     always_comb begin

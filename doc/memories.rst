@@ -226,8 +226,8 @@ take 0.96 mm2 of macros per engine instead of 4.05 mm2.
 
 The APP word holds the APP values of 128 lanes only. The channel sign of each lane,
 which the corrected count needs, is read from the input buffer on every visit of a
-column rather than stored with the APP. This saves 4 of 40 macro columns in each APP
-bank. The SECDED segments of the message queue hold 72 data bits instead of 64, which
+column rather than stored with the APP, so each APP bank takes 36 macro columns
+instead of 41. The SECDED segments of the message queue hold 72 data bits instead of 64, which
 saves one of its 74 columns.
 
 Two arrays still map badly. The APP banks (74 x 1152) fill 74 of 256 words of 36

@@ -833,9 +833,10 @@ flops, so an upset in a counter changes a count but no data.
    * - 58
      - Completion slot words written at finish
      - ``u_cpl.u_finish_ram``
-     - The record is written with status memory error. Only the retire lookup reads
-       the word, so the stale word of a reused slot never reaches a record. Scrub
-       reads count its errors all the same (see "SRAM scrub schedule").
+     - The record is written with status memory error. Of the lookups, only the
+       record lookup reads the word, so the stale word of a reused slot never reaches
+       a record. Scrub reads count its errors all the same (see "SRAM scrub
+       schedule").
 
 Fetched descriptors wait in the descriptor prefetch RAM. An uncorrectable error in a
 descriptor read from it puts the partition into its error state in the same way as a
@@ -982,10 +983,10 @@ words of free slots and the words of the patrol contexts, which are written only
 clearing sweep. Such a read counts its errors like any other scrub read, but it never
 changes the status of a record, because a sector or record lookup takes only the result
 of its own read. A single error in such a word is corrected and written back once. A
-double error is left in place and counted in ``ECC_UNCORRECTABLE`` of source 57 or 58
-once in every pass, with the first error registers set, until the next open or finish
-of the slot rewrites the word. The words of the patrol contexts are never rewritten, so
-a double error there is counted in every pass until reset.
+double error is left in place. It is counted in ``ECC_UNCORRECTABLE`` of source 57 or
+58 in every pass, and it sets the first error registers if they are clear, until the
+next open or finish of the slot rewrites the word. The words of the patrol contexts are
+never rewritten, so a double error there is counted in every pass until reset.
 
 Scrub registers
 ~~~~~~~~~~~~~~~

@@ -18,6 +18,7 @@ from pgh_model.ldpc import DecodeStatus, decode  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE_PATH = ROOT / "dv/tests/cases/pgh_code_table.hex"
+INTERFACE_PATH = ROOT / "doc/interface.rst"
 OPERATING_POINT_PATH = ROOT / "dv/tests/cases/operating_point.txt"
 
 HARD_LUT = [4, -4, 7, -7]
@@ -72,12 +73,18 @@ NINE_DIES = [(0, 0), (2, 1), (5, 1), (6, 3)]
 SHALLOW_RETRIES = [6, 4, 2, 0, 31, 30, 29]
 WORN_OFFSET = 22
 
-# Patrol of die 7 in every channel, with the die of partition 7's channel damaged
+# Patrol of die 7 in every channel. Partition 7 walks die 7 of channels 5 to 7, where
+# channel 7's die is damaged, and leaves the codewords past the first few of each page erased
 SCRUB_DIE = 7
 SCRUB_PAGES = 1
 SCRUB_DAMAGED_PARTITION = 7
+SCRUB_DAMAGED_CHANNELS = (5, 6, 7)
+SCRUB_DAMAGED_WRITTEN = (3, 3, 4)
 SCRUB_DAMAGED_HARD_LIMIT = 2
 SCRUB_DAMAGED_SOFT_LIMIT = 10
+SCRUB_DAMAGED_CORRECTED = 10
+SCRUB_PLANTED_ERRORS = 12
+SCRUB_REFRESH_BLOCKS = 3
 
 
 @dataclass
@@ -166,6 +173,8 @@ class Patrol:
     partition: int
     region: scrub.Region
     budget: int
+    erased: set = field(default_factory=set)
+    planted: dict = field(default_factory=dict)
 
 
 def die_classes(die_map):
@@ -193,8 +202,19 @@ def malformed(descriptor):
     return not ladder.descriptor_valid(descriptor.channel, descriptor.codeword, descriptor.destination)
 
 
-def run_ladder(code, stored, descriptor, partition, die_map, trace=None):
-    """Completion of one descriptor on exactly what the die model returns."""
+def decode_words(code, layers):
+    """Table words that a decode of the given number of layers reads, one per engine cycle."""
+    counts = code.layer_word_counts
+    full, rest = divmod(int(layers), len(counts))
+    return full * sum(counts) + sum(counts[:rest])
+
+
+def run_ladder(code, stored, descriptor, partition, die_map, trace=None, steps=None):
+    """Completion of one descriptor on exactly what the die model returns.
+
+    With steps given, every channel read is appended as (step, kind, offset, words, cost):
+    the table words its decode reads and the booked cost of a decode that stops where
+    this one stops, both zero for a read that ends before any decode."""
     s = partition.settings
     address = (descriptor.channel, descriptor.die, descriptor.block, descriptor.page,
                descriptor.codeword)
@@ -214,15 +234,23 @@ def run_ladder(code, stored, descriptor, partition, die_map, trace=None):
             read = die.hard_read(stored, offset, *address, die_map=die_map)
             zeros = int((read == 0).sum())
             if ladder.is_erased(step, zeros, s):
+                if steps is not None:
+                    steps.append((step, int(ladder.read_kind(step)), offset, 0, 0))
                 return dict(status=Status.ERASED, step=0), np.full(2064, 0xFF, np.uint8)
             llr = lut[read.astype(np.int64)]
 
         # Raw step writes the hard decisions of the channel values
         if step == ladder.STEP_RAW:
+            if steps is not None:
+                steps.append((step, int(ladder.read_kind(step)), offset, 0, scrub.max_cost(0)))
             raw = (llr[:SECTOR_BITS] < 0).astype(np.uint8)
             return dict(status=Status.UNCORRECTABLE, step=step), bch.sector_bytes(raw)
 
         result = decode(code, llr, ladder.iteration_limit(step, s))
+        if steps is not None:
+            steps.append((step, int(ladder.read_kind(step)), offset,
+                          decode_words(code, result.layers[0]),
+                          scrub.max_cost(int(result.iterations[0]))))
         if result.status[0] == DecodeStatus.CONVERGED:
             outer = bch.decode(result.hard[0][: bch.BITS])
             if trace is not None:
@@ -237,50 +265,121 @@ def run_ladder(code, stored, descriptor, partition, die_map, trace=None):
 
 
 def patrol_section(scenario, code, rng, used, partitions, lines):
-    """Pages of every patrol region, the patrol settings and the refresh requests expected."""
+    """Pages of every patrol region, the patrol settings, the walk and the refresh queue."""
     tail = []
-    patrol_keys = set()
+    queue = scrub.RefreshQueue()
+    requests = {}
+    mixed = set()
+    posting = set()
     for patrol in scenario.patrols:
         p = partitions[patrol.partition]
         r = patrol.region
         tail.append(f"patrol {patrol.partition} {r.first_block | r.last_block << 16:08x} "
                     f"{r.channels | r.dies << 8 | 1 << 31:08x} {patrol.budget:08x} "
                     f"{r.first_page | r.last_page << 16:08x} {scrub.pass_length(r)}")
-        steps = {}
+        outcomes = {}
         for index, address in enumerate(scrub.walk(r)):
             if address in used:
                 raise ValueError(f"patrol address {address} also read by the host")
             used.add(address)
-            data = rng.integers(0, 2, SECTOR_BITS, dtype=np.uint8)
-            info = np.zeros(INFO_BITS, dtype=np.uint8)
-            info[: bch.BITS] = bch.encode(data)
-            stored = code.encode(info)[0]
-            lines.append("page " + " ".join(str(v) for v in address))
-            lines.append(" ".join(hex_words(stored, CIRCULANT)))
+
+            # Leave the page erased, or write it with any planted BCH errors
+            stored = np.ones(CODE_BITS, dtype=np.uint8)
+            if index not in patrol.erased:
+                data = rng.integers(0, 2, SECTOR_BITS, dtype=np.uint8)
+                info = np.zeros(INFO_BITS, dtype=np.uint8)
+                info[: bch.BITS] = bch.encode(data)
+                info[patrol.planted.get(index, [])] ^= 1
+                stored = code.encode(info)[0]
+                lines.append("page " + " ".join(str(v) for v in address))
+                lines.append(" ".join(hex_words(stored, CIRCULANT)))
+
+            # Walk line: outcome, reasons and every channel read with its engine cycles
+            steps = []
             record, _ = run_ladder(code, stored, Descriptor(patrol.partition, *address), p,
-                                   scenario.die_map)
-            steps[record["step"]] = steps.get(record["step"], 0) + 1
+                                   scenario.die_map, steps=steps)
+            outcome = (Status(record["status"]).name, record["step"])
+            outcomes[outcome] = outcomes.get(outcome, 0) + 1
             reasons = scrub.refresh_reasons(record["status"], record["step"],
                                             record.get("ldpc", 0), p.settings.refresh_step,
                                             p.settings.refresh_corrected)
-            tail.append(f"walk {patrol.partition} {index} {address[0]} {address[1]} {address[2]} "
-                        f"{reasons}")
+            reads = " ".join(f"{kind} {offset} {words} {cost}"
+                             for _, kind, offset, words, cost in steps)
+            tail.append(f"walk {patrol.partition} {index} "
+                        + " ".join(str(v) for v in address)
+                        + f" {int(record['status'])} {record['step']} {record.get('ldpc', 0)} "
+                        f"{reasons} {len(steps)} {reads}")
+
+            # Queue the request as the block would, in walk order
             if reasons:
                 key = (patrol.partition, address[0], address[1], address[2])
-                patrol_keys.add(key)
-        text = ", ".join(f"step {step}: {n}" for step, n in sorted(steps.items()))
+                if key in requests and (queue_reasons(queue, key) | reasons) != reasons:
+                    mixed.add(key)
+                queue.push(key, reasons)
+                requests[key] = requests.get(key, 0) + 1
+                posting.add(patrol.partition)
+        text = ", ".join(f"{name} step {step}: {n}" for (name, step), n in sorted(outcomes.items()))
         print(f"{scenario.name}: partition {patrol.partition} patrols "
               f"{scrub.pass_length(r)} codewords ({text})", flush=True)
-    # Host requests are listed here, patrol ones follow from the walk lines
-    blocks = len(set(scenario.refresh) | patrol_keys)
-    if scenario.patrols and blocks > scrub.REFRESH_DEPTH:
-        raise ValueError(f"{blocks} refresh blocks overflow the queue")
-    for (partition, channel, die_number, block), reasons in sorted(scenario.refresh.items()):
-        tail.append(f"refresh {partition} {channel} {die_number} {block} {reasons}")
-    if scenario.patrols:
-        print(f"{scenario.name}: {len(scenario.refresh)} host and {len(patrol_keys)} patrol "
-              f"refresh blocks", flush=True)
+
+    # Only one partition's walk fixes the order of the queue
+    if not scenario.patrols:
+        return tail
+    tail += [f"scrubbed {r}" for r in scrubbed_instances()]
+    if scenario.refresh or len(posting) > 1:
+        raise ValueError("refresh requests of several sources leave the queue order to timing")
+    if len(queue.entries) < SCRUB_REFRESH_BLOCKS or not mixed or queue.dropped:
+        raise ValueError(f"{len(queue.entries)} refresh blocks, {len(mixed)} merged with "
+                         f"other reasons, {queue.dropped} dropped")
+    for (partition, channel, die_number, block), reasons in queue.entries:
+        tail.append(f"refresh {partition} {channel} {die_number} {block} {reasons} "
+                    f"{requests[(partition, channel, die_number, block)]}")
+        print(f"{scenario.name}: refresh partition {partition} channel {channel} die "
+              f"{die_number} block {block}, reasons {reasons} from "
+              f"{requests[(partition, channel, die_number, block)]} requests", flush=True)
     return tail
+
+
+def scrubbed_instances(path=INTERFACE_PATH):
+    """Instances r of the "Scrubbed RAMs" table of the interface chapter."""
+    lines = path.read_text().splitlines()
+    start = lines.index(".. list-table:: Scrubbed RAMs")
+    rows = []
+    for line in lines[start + 1:]:
+        text = line.strip()
+        if line and not line.startswith(" "):
+            break
+        if text.startswith("* - "):
+            rows.append([text[4:]])
+        elif text.startswith("- ") and rows:
+            rows[-1].append(text[2:])
+    instances = []
+    for row in rows[1:]:
+        if len(row) != 3:
+            raise ValueError(f"scrubbed RAM row {row} has no instance column")
+        instances += expand_instances(row[2])
+    if not instances or len(set(instances)) != len(instances):
+        raise ValueError(f"scrubbed RAM instances {instances}")
+    return sorted(instances)
+
+
+def expand_instances(text):
+    """Instance numbers of one table cell, such as 0, 101 and 102, or 47 + 14e."""
+    values = []
+    for part in text.replace(" and ", ",").split(","):
+        part = part.replace("``", "").replace(" ", "")
+        if part.isdigit():
+            values.append(int(part))
+        elif part.endswith("e") and part.count("+") == 1:
+            base, stride = part[:-1].split("+")
+            values += [int(base) + int(stride) * engine for engine in range(NUM_ENGINES)]
+        else:
+            raise ValueError(f"scrubbed RAM instance {text!r} not understood")
+    return values
+
+
+def queue_reasons(queue, key):
+    return next((reasons for entry, reasons in queue.entries if entry == key), 0)
 
 
 def build(scenario, code, out):
@@ -846,6 +945,7 @@ def scrub_playback(seed, per_channel):
     damaged.settings.hard_limit = SCRUB_DAMAGED_HARD_LIMIT
     damaged.settings.soft_limit = SCRUB_DAMAGED_SOFT_LIMIT
     damaged.settings.refresh_step = ladder.STEP_SOFT
+    damaged.settings.refresh_corrected = SCRUB_DAMAGED_CORRECTED
     used = set()
     descriptors = []
     for number in range(8 * per_channel):
@@ -853,13 +953,27 @@ def scrub_playback(seed, per_channel):
         address = random_address(rng, used, channel, int(rng.integers(SCRUB_DIE)))
         descriptors.append(Descriptor(int(number // 8) % SCRUB_DAMAGED_PARTITION, *address))
     die_map = {(c, d): kind for c in range(8) for d in range(NUM_DIES)}
+    for channel in SCRUB_DAMAGED_CHANNELS:
+        die_map[(channel, SCRUB_DIE)] = die.GOOD
     die_map[(SCRUB_DAMAGED_PARTITION, SCRUB_DIE)] = die.DAMAGED
     patrols = [
         Patrol(p, scrub.Region(channels=1 << p, dies=1 << SCRUB_DIE, first_block=100 + p,
                                last_block=100 + p, first_page=0, last_page=SCRUB_PAGES - 1),
                scrub.MAX_BUDGET)
-        for p in range(8)
+        for p in range(SCRUB_DAMAGED_PARTITION)
     ]
+
+    # Erase the tail of each page and plant BCH errors in the first codeword
+    walked = Patrol(SCRUB_DAMAGED_PARTITION,
+                    scrub.Region(channels=sum(1 << c for c in SCRUB_DAMAGED_CHANNELS),
+                                 dies=1 << SCRUB_DIE, first_block=100 + SCRUB_DAMAGED_PARTITION,
+                                 last_block=100 + SCRUB_DAMAGED_PARTITION, first_page=0,
+                                 last_page=SCRUB_PAGES - 1),
+                    scrub.MAX_BUDGET)
+    for position, written in enumerate(SCRUB_DAMAGED_WRITTEN):
+        walked.erased |= set(range(8 * position + written, 8 * position + 8))
+    walked.planted[0] = sorted(rng.choice(bch.BITS, SCRUB_PLANTED_ERRORS, replace=False))
+    patrols.append(walked)
     return Scenario("scrub", seed, partitions, descriptors, die_map, slack_cycles=800_000,
                     patrols=patrols)
 

@@ -162,7 +162,9 @@ upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSE
 # Patrol at the largest budget beside full playback, with SRAM scrubbing on
 SCRUB_PER_CHANNEL ?= 32
 
-$(TOP_VECTORS)/scrub.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
+# The scrubbed RAM instances come from the table in doc/interface.rst
+$(TOP_VECTORS)/scrub.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex \
+  doc/interface.rst
 	@mkdir -p $(TOP_VECTORS)
 	$(PYTHON) model/write_top_vectors.py scrub --per-channel $(SCRUB_PER_CHANNEL) $@
 

@@ -104,12 +104,23 @@ Unit tests
    * - ``scrub-playback``
      - The top-level proof that the patrol budget holds under full playback: 256 host
        descriptors of partitions 0 to 6 on every channel at the operating point,
-       patrol at 8,192 engine cycles per window in all eight partitions (partition 7
-       patrols a damaged die and reads nothing else) and SRAM scrubbing on. It checks
-       every completion record, host throughput of at least 47 bits per cycle, patrol
-       engine cycles against the budget in every window, patrol progress in every
-       partition, the refresh requests that the model predicts for the codewords
-       patrolled, and a scrub pass of every scrubbed RAM within 131,072 cycles.
+       patrol at 8,192 engine cycles per window in all eight partitions and SRAM
+       scrubbing on. Partition 7 reads nothing else. It walks die 7 of channels 5 to 7,
+       where the die on channel 7 is damaged, the first codeword on channel 5 carries
+       twelve planted BCH errors and the codewords after the first three or four of each
+       page are erased. The run checks every completion record and prints the host
+       throughput of every budget window between the first and the last completion
+       against 47 bits per cycle (``scrub-playback-target`` fails on a miss). It checks
+       the patrol engine cycles of every window against the budget twice, once from the
+       engines' usage reports and once from the patrol reads at the channel ports, each
+       costed at the table words that the model's decode of that step reads. Every
+       patrol read must have the kind and offset of the model's step, the usage reports
+       must lie between the table words and the booked cost of decodes stopped where the
+       model stops, and the patrol result counters must match the model's walk. The
+       refresh queue is drained and compared entry by entry with the model's queue
+       (three blocks, one of them merged from requests with different reasons). Every
+       RAM that the "Scrubbed RAMs" table of the interface chapter lists must pass
+       within 131,072 cycles, and no other RAM may report a pass.
 
 Top-level corner tests
 ----------------------

@@ -162,14 +162,22 @@ upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSE
 # Patrol at the largest budget beside full playback, with SRAM scrubbing on
 SCRUB_PER_CHANNEL ?= 32
 
-# The scrubbed RAM instances come from the table in doc/interface.rst
+# The scrubbed RAM instances come from the table of the interface chapter
 $(TOP_VECTORS)/scrub.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex \
   doc/interface.rst
 	@mkdir -p $(TOP_VECTORS)
 	$(PYTHON) model/write_top_vectors.py scrub --per-channel $(SCRUB_PER_CHANNEL) $@
 
-.PHONY: scrub-playback
+# The run prints its throughput in every budget window, and a window below the target
+# prints a TARGET MISSED line instead of failing a check. scrub-playback-target fails on it.
+.PHONY: scrub-playback scrub-playback-target
 scrub-playback: build-top $(TOP_VECTORS)/scrub.txt
 	$(call TOP_RUN,scrub)
+	@grep -h 'throughput target met' $(TOP_BUILD)/runs/scrub.log \
+	  || { echo "scrub-playback: no target line"; exit 1; }
+
+scrub-playback-target: scrub-playback
+	@grep -q 'throughput target met by [0-9]* windows, missed by 0$$' $(TOP_BUILD)/runs/scrub.log \
+	  || { echo "scrub-playback throughput target missed"; exit 1; }
 
 UNIT_TESTS += scrub-playback

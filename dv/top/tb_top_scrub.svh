@@ -57,6 +57,7 @@ longint patrol_total[NumPartitions];
 longint patrol_peak[NumPartitions];
 longint last_rollover;
 longint rollovers[$];
+longint reset_cycle;
 
 // Patrol reads at the channel ports, costed by the model
 int port_reads_at[logic [31:0]];
@@ -307,6 +308,7 @@ endtask
 
 // Watch usage reports, channel and AXI ports and RAM events, and close each window
 always @(posedge clk) begin
+  if (!rst_n) reset_cycle = cycle;
   if (scrub_watch && rst_n) begin
     for (int e = 0; e < NumEngines; e++) begin
       if (u_top.usage_valid[e] && u_top.usage[e].patrol) begin
@@ -352,9 +354,13 @@ always @(posedge clk) begin
                test_name, u_top.patrol_result.partition, u_top.patrol_result.status,
                u_top.patrol_result.step);
     if (u_top.u_scrub.window_q == '1) begin
+      // The windows run from reset, give or take the cycle in which the count starts
       if (last_rollover != 0)
         check(cycle - last_rollover == ScrubWindowCycles, $sformatf(
               "budget window of %0d cycles", cycle - last_rollover));
+      else
+        check((cycle - reset_cycle + 2) % ScrubWindowCycles <= 4, $sformatf(
+              "first budget window ends %0d cycles after reset", cycle - reset_cycle));
       last_rollover = cycle;
       rollovers.push_back(cycle);
       $display("[%0t] %s: budget window %0d closed, %0d records, patrol engine cycles %p, table words at the ports %p",

@@ -64,8 +64,9 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 |---|---|---|---|
 | Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 63.6 (58.5) | `make throughput` |
 | The same, one partition | at least 47 | 63.4 (58.4) | `make throughput` |
-| The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on | at least 47 | 49.0 (45.9) | `make scrub-playback` |
-| Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192 | at most two budgets plus one step | 8,375 at most | `make scrub-playback` |
+| The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in every budget window between the first and the last completion (lowest window; after start-up and overall in parentheses) | at least 47 in every window | 45.1 in window 0 and 63.4 in window 1 (50.7 and 47.3), missed | `make scrub-playback` |
+| Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 9,573 and 9,325 at most (partition 7) | `make scrub-playback` |
+| Refresh queue after partition 7's pass over its 24 codewords (damaged die, planted BCH errors, erased tails) | the model's queue | 3 of 3 entries in the model's order, with reasons 7, 2 and 3 merged from 2, 2 and 4 requests | `make scrub-playback` |
 | Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 93.3% (partition 4, window 8, missed) | `make isolation` |
 | The same in the system model of the scheduler, seeds 1 to 3 | at least 95% | 94.2% | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
@@ -98,7 +99,8 @@ initial state drawn from it, so each figure repeats exactly.
 | `make mutants` | the committed mutant table against each unit's test |
 | `make test-top` | the top-level scenarios, corner cases and mixed traffic (part of `make test`) |
 | `make throughput` | the throughput target (part of `make test`) |
-| `make scrub-playback` | patrol at the largest budget beside full playback, with SRAM scrubbing on (part of `make test`) |
+| `make scrub-playback` | patrol at the largest budget beside full playback, with SRAM scrubbing on, which prints its throughput per budget window (part of `make test`) |
+| `make scrub-playback-target` | the same run, failing while a budget window misses 47 bits per cycle (not part of `make test`) |
 | `make isolation` | the isolation target run, which prints its figure (part of `make test`) |
 | `make isolation-target` | the same run, failing while any partition misses 95% (not part of `make test`) |
 | `make isolation-scenarios` | equal weights, engine mask, idle partition and weight change (not part of `make test`) |
@@ -136,7 +138,8 @@ and the design review.
 | Double-bit errors in the descriptor prefetch RAM and the hard-decision buffers | not injected by the campaign. The testbench does not publish dropped descriptors again, and errors in the hard-decision buffers change the BCH corrected count in a way the model does not predict |
 | Uncorrectable error in an engine's hard-decision buffer | counted, but the codeword is not failed at once. The flipped bits reach the BCH decoder like channel errors, which corrects up to eight per codeword, and a raw codeword (step 9) writes them into its sector |
 | Completion slot RAMs in `pgh_cpl` | not scrubbed, because the unit has no scrub step input yet, so these two long-lived RAMs rely on the write-back of corrected functional reads |
-| Scrub playback | the patrol of the damaged die in partition 7 finishes 6 of its 8 codewords in the run, so it checks one refresh request. The testbench counts patrol cycles from the engines' usage reports, whose patrol flag comes from the context number, so a wrong flag would also mislead that check |
+| Scrub playback throughput | missed in the first budget window. `make scrub-playback` gives 45.1 bits per cycle from the first completion (cycle 8,497) to the end of window 0 (cycle 65,545) and 63.4 in window 1, or 50.7 after start-up. At the ports, host reads leave at an even 27 to 33 per 8,192 cycles from the start, but only 8 records are written by cycle 22,000, so the decodes fall behind and window 1 drains the backlog. The same traffic gives 51.3 in window 0 with patrol off in every partition and 53.3 with patrol on in partition 7 alone. The patrol of partitions 0 to 6 takes 13,879 engine cycles in window 0 but costs 34 records (157 against 191 with patrol in partition 7 alone), whose decodes take about three times as many engine cycles. The run prints TARGET MISSED, and `make scrub-playback-target` fails on it |
+| Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | Timing at 64 MHz outside the engines | missed after two rounds of fixes. `make synth` gives -9.127 ns and 21,757 failing endpoints with `pgh_scrub` and `pgh_safe` in the top (the first run, without them, gave -8.015 ns). `pgh_regs` (+2.1 ns) and `pgh_llr` (+1.9 ns) meet timing since the ladder's stranded-context search and each admission were registered, the apply check's reserve total was registered and the release and booking sums were built as trees. The worst path is the patrol booking loop from a patrol context through the `pgh_scrub` grant and the ladder's event stage back into the `pgh_scrub` patrol state. The ladder's event stage still reaches its context entries (-2.4 ns) and the channel port control (-1.0 ns), and `pgh_match` (-0.17 ns) and one BCH decoder (-0.02 ns) miss narrowly. The figure was taken before the balanced booking sum in `pgh_match` was in the build |
 | RAM shapes | the APP banks (74 x 1296), check summaries (18 x 2448) and message queues (32 x 2349) of the engines fill a small part of each two-port macro and take 63.4 of the 96.7 mm2 of macros. They are not reshaped |
 | Two-port macros | the macros have no collision handling, so each two-port array holds its writes for one cycle, which costs two words of flip-flops per array (about 15,000 flip-flops per engine) |

@@ -137,7 +137,6 @@ and the design review.
 | Code table reload after a table fault | seed 1 of `make test-upset` stopped on assertion `TableWriteWhileIdle` in engine 1. `TABLE_DATA` is accepted once `table_loaded` clears after a fault and reaches engines that are still decoding. The interface specification does not yet say that you must wait for `STATUS.idle` first |
 | Double-bit errors in the descriptor prefetch RAM and the hard-decision buffers | not injected by the campaign. The testbench does not publish dropped descriptors again, and errors in the hard-decision buffers change the BCH corrected count in a way the model does not predict |
 | Uncorrectable error in an engine's hard-decision buffer | counted, but the codeword is not failed at once. The flipped bits reach the BCH decoder like channel errors, which corrects up to eight per codeword, and a raw codeword (step 9) writes them into its sector |
-| Completion slot RAMs in `pgh_cpl` | not scrubbed, because the unit has no scrub step input yet, so these two long-lived RAMs rely on the write-back of corrected functional reads |
 | Scrub playback throughput | missed in the first budget window. `make scrub-playback` gives 45.1 bits per cycle from the first completion (cycle 8,497) to the end of window 0 (cycle 65,545) and 63.4 in window 1, or 50.7 after start-up. At the ports, host reads leave at an even 27 to 33 per 8,192 cycles from the start, but only 8 records are written by cycle 22,000, so the decodes fall behind and window 1 drains the backlog. The same traffic gives 51.3 in window 0 with patrol off in every partition and 53.3 with patrol on in partition 7 alone. The patrol of partitions 0 to 6 takes 13,879 engine cycles in window 0 but costs 34 records (157 against 191 with patrol in partition 7 alone), whose decodes take about three times as many engine cycles. The run prints TARGET MISSED, and `make scrub-playback-target` fails on it |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | Timing at 64 MHz outside the engines | missed after two rounds of fixes. `make synth` gives -9.127 ns and 21,757 failing endpoints with `pgh_scrub` and `pgh_safe` in the top (the first run, without them, gave -8.015 ns). `pgh_regs` (+2.1 ns) and `pgh_llr` (+1.9 ns) meet timing since the ladder's stranded-context search and each admission were registered, the apply check's reserve total was registered and the release and booking sums were built as trees. The worst path is the patrol booking loop from a patrol context through the `pgh_scrub` grant and the ladder's event stage back into the `pgh_scrub` patrol state. The ladder's event stage still reaches its context entries (-2.4 ns) and the channel port control (-1.0 ns), and `pgh_match` (-0.17 ns) and one BCH decoder (-0.02 ns) miss narrowly. The figure was taken before the balanced booking sum in `pgh_match` was in the build |

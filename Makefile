@@ -58,6 +58,7 @@ include syn/lint.mk
 include syn/elab.mk
 include syn/synth.mk
 include $(sort $(wildcard dv/*/unit.mk))
+include dv/coverage.mk
 
 model-test:
 	$(PYTHON) -m pytest -q model/tests

@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+# RTL line and branch coverage summary
+
+import argparse
+import collections
+import fnmatch
+import os
+import re
+import sys
+
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def read_points(path, problems):
+    """Coverage points of a Verilator coverage file as (fields, count)."""
+    points = []
+    with open(path, errors="replace") as lines:
+        for number, line in enumerate(lines, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = POINT.match(line)
+            if not match:
+                problems.append(f"{path}:{number}: cannot parse: {line[:80]}")
+                continue
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_exclusions(path, problems):
+    """Rows of file pattern, line, kind and reason; a row without a reason is a problem."""
+    rows = []
+    with open(path) as lines:
+        for number, line in enumerate(lines, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 4 or not fields[3].strip():
+                problems.append(f"{path}:{number}: needs file, line, kind and reason")
+                continue
+            rows.append({"file": fields[0], "line": fields[1], "kind": fields[2],
+                         "reason": fields[3], "used": 0})
+    return rows
+
+
+def span_lines(span):
+    """Source lines of a span such as 111-117,120."""
+    lines = []
+    for part in span.split(","):
+        low, _, high = part.partition("-")
+        lines += range(int(low), int(high or low) + 1)
+    return lines
+
+
+def excluded(rows, source, line, kind):
+    for row in rows:
+        if not fnmatch.fnmatch(source, row["file"]):
+            continue
+        if row["line"] != "*" and int(row["line"]) != line:
+            continue
+        if row["kind"] not in ("*", kind):
+            continue
+        row["used"] += 1
+        return True
+    return False
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Sum line and branch coverage per RTL file.")
+    parser.add_argument("data", help="merged coverage file of verilator_coverage --write")
+    parser.add_argument("--exclusions", required=True, help="exclusion table with reasons")
+    parser.add_argument("--sources", nargs="+", required=True, help="RTL files to judge")
+    parser.add_argument("--target", type=float, default=90.0, help="percent of lines and branches")
+    parser.add_argument("--uncovered", help="write the uncovered points to this file")
+    arguments = parser.parse_args()
+
+    problems = []
+    points = read_points(arguments.data, problems)
+    rows = read_exclusions(arguments.exclusions, problems)
+    sources = {os.path.normpath(path) for path in arguments.sources}
+    print(f"coverage: {len(points)} points read from {arguments.data}")
+
+    # Merge instances of one source point over every hierarchy and testbench
+    hits = collections.defaultdict(int)
+    user = collections.defaultdict(int)
+    for fields, count in points:
+        source = os.path.relpath(os.path.normpath(fields.get("f", "")))
+        kind = fields.get("t", "")
+        if kind == "user" or fields.get("page", "").startswith("v_user"):
+            user[(source, int(fields.get("l", 0)), fields.get("o", ""))] += count
+            continue
+        if source not in sources:
+            continue
+
+        # Count a line point on every source line of its block, and a branch point once
+        if kind == "line":
+            for line in span_lines(fields.get("S", fields["l"])):
+                hits[(source, line, "", kind, "")] += count
+        elif kind == "branch":
+            key = (source, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
+            hits[key] += count
+
+    # Count each file's points, leaving out the listed exclusions
+    totals = {source: {"line": [0, 0], "branch": [0, 0], "excluded": 0} for source in sources}
+    uncovered = []
+    for (source, line, column, kind, label), count in sorted(hits.items()):
+        if excluded(rows, source, line, kind):
+            totals[source]["excluded"] += 1
+            continue
+        totals[source][kind][1] += 1
+        if count:
+            totals[source][kind][0] += 1
+        else:
+            uncovered.append(f"{source}:{line}{':' + column if column else ''} {kind} {label}".rstrip())
+
+    def percent(pair):
+        return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
+
+    # Print every file and the total
+    print(f"{'file':32} {'lines':>16} {'branches':>16} {'excluded':>8}")
+    line_sum = [0, 0]
+    branch_sum = [0, 0]
+    for source in sorted(sources):
+        counts = totals[source]
+        if not counts["line"][1] and not counts["branch"][1] and not counts["excluded"]:
+            print(f"{os.path.basename(source):32} no line or branch points")
+            continue
+        for index in range(2):
+            line_sum[index] += counts["line"][index]
+            branch_sum[index] += counts["branch"][index]
+        flag = "" if min(percent(counts["line"]), percent(counts["branch"])) >= arguments.target \
+            else "  below target"
+        print(f"{os.path.basename(source):32} "
+              f"{counts['line'][0]:5}/{counts['line'][1]:<5} {percent(counts['line']):5.1f}% "
+              f"{counts['branch'][0]:5}/{counts['branch'][1]:<5} {percent(counts['branch']):5.1f}% "
+              f"{counts['excluded']:8}{flag}")
+    print(f"{'total':32} {line_sum[0]:5}/{line_sum[1]:<5} {percent(line_sum):5.1f}% "
+          f"{branch_sum[0]:5}/{branch_sum[1]:<5} {percent(branch_sum):5.1f}%")
+
+    # List the exclusions with their reasons
+    for row in rows:
+        print(f"exclusion {row['file']} line {row['line']} {row['kind']}: {row['used']} points, "
+              f"{row['reason']}")
+        if not row["used"]:
+            problems.append(f"exclusion {row['file']} line {row['line']} matches no point")
+
+    # Print the cover points of the RTL and the testbenches
+    for (source, line, label), count in sorted(user.items()):
+        print(f"cover {source}:{line} {label}: {count}")
+
+    if arguments.uncovered:
+        with open(arguments.uncovered, "w") as out:
+            out.write("\n".join(uncovered) + "\n")
+        print(f"coverage: {len(uncovered)} uncovered points written to {arguments.uncovered}")
+
+    # Judge the totals against the target
+    for name, pair in (("line", line_sum), ("branch", branch_sum)):
+        if percent(pair) < arguments.target:
+            problems.append(f"{name} coverage {percent(pair):.1f}% is below {arguments.target:.0f}%")
+    for problem in problems:
+        print(f"FAIL {problem}")
+    print(f"coverage: {'failed' if problems else 'passed'}")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

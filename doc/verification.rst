@@ -155,6 +155,43 @@ check that no partition has more reads open than its buffer quota.
        after a third of its descriptors (accepted), partition 2 applies a reserve above
        its quota under traffic (refused), and the block is quiesced and resumed halfway.
 
+Matching at the top level
+-------------------------
+
+``make match-top`` builds the top-level testbench again with a monitor bound to the
+matcher core (``dv/match_top/pgh_match_monitor.sv``), which writes every decision slot
+with its requests, values, start channel and accepts. The scenarios ``throughput8``,
+``random1``, ``mix1`` and ``isolation_mask`` run side by side, each must pass its own
+checks, and ``model/judge_top_matching.py`` then checks every slot against the model
+and judges the slots with a request against SciPy. ``dv/match_top/count_wraps.py``
+counts the slots whose passing chain crosses the wrap of the channel ring.
+
+The engines are busy most of the time, so a slot with a request usually sees one free
+engine and has one possible pair. ``isolation_mask`` was added because it keeps seven
+partitions backlogged through its 240,000-cycle measurement while partition 0 is
+masked to engines 0 and 1, and it gives the most slots with a request of the four. Slots with two
+possible pairs stay rare, because two engines rarely free within one slot. The 98%
+target is therefore judged on random matrices by ``test-match``.
+
+.. list-table:: Last ``make match-top``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Result
+   * - Slots with a request at maximum size (SciPy)
+     - 1,272 of 1,272 (100%): 186 in ``throughput8``, 73 in ``random1``, 124 in
+       ``mix1`` and 889 in ``isolation_mask``
+   * - Slots with two possible pairs
+     - 27, all at maximum size (11 of them in ``isolation_mask``), and none with more
+   * - Slots checked against the model, and grants of requested pairs only
+     - 51,959 of 51,959, of which 50,687 had no request
+   * - Passes across the wrap of the ring
+     - 2 slots (one in ``mix1``, one in ``isolation_mask``), one of them over a channel
+       that did not request the engine
+   * - CPU time
+     - 13.2 minutes for the four simulations, 8.5 of them in ``isolation_mask``
+
 Upset campaign
 --------------
 

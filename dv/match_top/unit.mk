@@ -1,7 +1,7 @@
 # Matching quality at the top level
 
 MATCH_TOP_BUILD := $(BUILD)/match_top
-MATCH_TOP_TESTS := throughput8 random1 mix1
+MATCH_TOP_TESTS := throughput8 random1 mix1 isolation_mask
 
 .PHONY: build-match-top match-top
 

@@ -13,8 +13,9 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 .PHONY: coverage coverage-top
 
-# Run every unit testbench and the top-level tests in a build with coverage, one data file
-# per simulation, then merge and judge them. A failing test fails the run after the report.
+# Run every unit testbench, then the top-level tests, in a build with coverage, one data
+# file per simulation, then merge and judge them. A failing test fails the run after the
+# report. The units go first so that their runs do not wait behind the top-level compile.
 coverage:
 	@rm -rf $(COVERAGE_DATA) $(COVERAGE_BUILD)/top/coverage_runs
 	@find $(COVERAGE_BUILD) -name run.log -delete 2> /dev/null || true
@@ -22,10 +23,12 @@ coverage:
 	@echo "== coverage: units $(COVERAGE_UNITS)"
 	@echo "== coverage: top-level tests $(COVERAGE_TOP_TESTS)"
 	@failed=0; \
-	$(MAKE) --no-print-directory -k BUILD=$(COVERAGE_BUILD) \
-	  'VERILATOR_FLAGS=$(VERILATOR_FLAGS) $(COVERAGE_FLAGS)' \
-	  'SIM_ARGS=$(SIM_ARGS) +verilator+coverage+file+$$$$(mktemp -p $(COVERAGE_DATA) --suffix=.dat run.XXXXXX)' \
-	  $(COVERAGE_UNITS) coverage-top || failed=1; \
+	for stage in '$(COVERAGE_UNITS)' coverage-top; do \
+	  $(MAKE) --no-print-directory -k BUILD=$(COVERAGE_BUILD) \
+	    'VERILATOR_FLAGS=$(VERILATOR_FLAGS) $(COVERAGE_FLAGS)' \
+	    'SIM_ARGS=$(SIM_ARGS) +verilator+coverage+file+$$$$(mktemp -p $(COVERAGE_DATA) --suffix=.dat run.XXXXXX)' \
+	    $$stage || failed=1; \
+	done; \
 	echo "== coverage: merging $$(ls $(COVERAGE_DATA) | wc -l) data files"; \
 	find $(COVERAGE_DATA) -name 'run.*.dat' -empty -printf 'empty coverage file %f\n' \
 	  -exec false {} + || failed=1; \
@@ -41,7 +44,7 @@ COVERAGE_TOP_RUNS := $(TOP_BUILD)/coverage_runs
 
 coverage-top: $(addprefix $(COVERAGE_TOP_RUNS)/,$(addsuffix .log,$(COVERAGE_TOP_TESTS)))
 
-$(COVERAGE_TOP_RUNS)/%.log: $(TOP_BUILD)/obj/tb_pgh_top $(TOP_VECTORS)/scrub.txt \
+$(COVERAGE_TOP_RUNS)/%.log: $(TOP_BUILD)/obj/tb_pgh_top \
   $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_SCENARIOS)))
 	@mkdir -p $(COVERAGE_TOP_RUNS)
 	@echo "== $*: running"

@@ -365,3 +365,154 @@ on the bound of the first-error loop, which became an argmax tree. The channel w
 the matcher core lost a second subtraction that no caller reaches. Its row, which had
 survived on that line because the full-size core wraps by truncation, now points at
 the remaining subtraction, and the three-channel core run kills it.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL. It builds every unit
+testbench and the top-level testbench again under ``build/coverage`` with Verilator's
+``--coverage-line`` and ``--coverage-user``, runs them on the usual seeds, and lets each
+simulation write its own coverage file. ``verilator_coverage`` merges the files, and
+``dv/coverage_report.py`` prints the figures of every file in ``rtl/pgh_top.f`` and the
+total. The run is not part of ``make test`` or CI.
+
+Verilator places a line point on every block of procedural statements and on every
+case item, and a branch point on each arm of an ``if`` (the ``else`` arm included,
+whether or not it is written) and of a ``?:`` in procedural code. Continuous
+assignments carry no point, so the line figure counts the lines of procedural blocks.
+A source line is covered when a block that contains it ran, and a branch when its arm
+was taken, in any instance of any testbench. Packages of types and constants have no
+points.
+
+The run fails when a test fails, when a simulation leaves an empty coverage file, or
+when the total line or branch figure is below 90%. A file below 90% is marked in the
+report but does not fail the run. Exclusions are listed in
+``dv/coverage_exclusions.tsv``, one a line with its reason, and the report prints each
+with the number of points it removed. There are no exclusions. Every uncovered point
+is written to ``build/coverage/uncovered.txt``.
+
+.. list-table:: Simulations of ``make coverage``
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Runs
+   * - Unit testbenches
+     - ``test-common``, ``test-ldpc``, ``test-bch``, ``test-match``, ``test-chan``,
+       ``test-llr``, ``test-ladder``, ``test-regs``, ``test-scrub``, ``test-safe`` and
+       ``test-cpl``, as in ``make test``
+   * - Top-level tests
+     - ``smoke``, ``random1``, ``quota``, ``dead``, ``erased``, ``reset``, ``quiesce``,
+       ``stall``, ``ringfull``, ``nine``, ``erasedretry``, ``resetsoft``, ``stallsoft``
+       and ``mix1`` to ``mix3``
+   * - Not run
+     - ``random2`` and ``random3`` (the traffic of ``random1`` on other seeds),
+       ``throughput``, ``isolation``, ``scrub-playback``, the upset campaign,
+       ``test-tmr-netlist`` (a gate netlist in Icarus) and the model tests. The long
+       top-level runs were left out to keep the run short
+
+The last ``make coverage`` took 25.7 CPU-minutes with the unit builds already in place
+and the top-level build partly in the compiler cache. The simulations took 2.0
+CPU-minutes in the unit testbenches and 13.9 in the 15 top-level tests that passed.
+The run failed, because ``mix3`` fails in the coverage build (see below), so its
+coverage file is empty and the figures below merge the other 34 simulations.
+
+.. list-table:: Last ``make coverage``, total and every file below 100%
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - Total
+     - 1,457 of 1,519 (95.9%)
+     - 992 of 1,012 (98.0%)
+   * - ``pgh_bch.sv``
+     - 15 of 16
+     - 30 of 30
+   * - ``pgh_bch_output.sv``
+     - 21 of 21
+     - 23 of 24
+   * - ``pgh_bch_syndrome.sv``
+     - 18 of 29 (62.1%)
+     - 26 of 26
+   * - ``pgh_cpl_source.sv``
+     - 19 of 19
+     - 19 of 20
+   * - ``pgh_cpl_writer.sv``
+     - 16 of 16
+     - 29 of 30
+   * - ``pgh_ladder_events.sv``
+     - 140 of 140
+     - 39 of 40
+   * - ``pgh_ladder_pkg.sv``
+     - 10 of 10
+     - 4 of 8 (50.0%)
+   * - ``pgh_match.sv``
+     - 154 of 154
+     - 87 of 90
+   * - ``pgh_match_core.sv``
+     - 99 of 99
+     - 27 of 28
+   * - ``pgh_ram_array_1p.sv``
+     - 2 of 10 (20.0%)
+     - 6 of 8 (75.0%)
+   * - ``pgh_ram_array_1r1w.sv``
+     - 4 of 12 (33.3%)
+     - 12 of 14 (85.7%)
+   * - ``pgh_scrub.sv``
+     - 79 of 79
+     - 64 of 68
+   * - ``pgh_secded_dec.sv``
+     - 0 of 13
+     - 2 of 2
+   * - ``pgh_secded_enc.sv``
+     - 0 of 13
+     - none
+   * - ``pgh_top.sv``
+     - 0 of 8
+     - none
+
+The other 41 files with points reach 100% in both. The unit testbenches alone give
+96.2% of lines and 97.9% of branches. The lines never reached in ``pgh_secded_enc``,
+``pgh_secded_dec``, ``pgh_top``, both array modules and ``pgh_bch_syndrome`` form
+blocks that begin in the middle of a line (column 35 to 47), as the body of a function
+does, and none of those blocks counted once in any run. Functions that are evaluated
+only while the design is elaborated would give exactly this, but the RTL was not read
+to confirm it, so these lines are neither explained nor excluded.
+
+In the coverage build ``mix3`` fails its check that the block stays quiet while
+quiesced (two completion records were written, at cycle 653,245), while the normal
+build passes it on the same seed and vectors. The two runs already differ in timing
+before that point (the normal build quiesces at cycle 683,605, the coverage build at
+653,285). The cause has not been found.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan in this chapter names no cover points. The RTL holds one cover property,
+``WritePhaseWaits`` in ``pgh_ldpc_queue``, which ``make coverage`` counts through
+``--coverage-user`` and which was reached 6,877 times. The corner cases of the
+requirements are checked by named tests instead of cover points.
+
+.. list-table:: Corner cases and the tests that reach them
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Corner case
+     - Test and last result
+   * - A passing chain that wraps the ring and stops at a channel that never requested
+     - directed cases of ``test-match``. At the top level, ``make match-top`` saw 2
+       slots with a pass across the wrap, one of them over a channel that did not
+       request the engine
+   * - An erased page
+     - ``erased`` and ``erasedretry``, passed in the coverage run
+   * - Exactly nine residual errors reaching BCH
+     - ``nine``, passed in the coverage run
+   * - An AXI write stall during a soft sense, with every reorder slot of a partition
+       held
+     - ``stallsoft``, passed in the coverage run
+   * - An upset in the same cycle as an FSM transition
+     - ``test-upset-registers`` and ``test-upset``, not run for this section
+   * - Reset in the middle of a soft sense
+     - ``resetsoft``, passed in the coverage run

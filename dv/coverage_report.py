@@ -163,7 +163,7 @@ def main():
             problems.append(f"{name} coverage {percent(pair):.1f}% is below {arguments.target:.0f}%")
     for problem in problems:
         print(f"FAIL {problem}")
-    print(f"coverage: {'failed' if problems else 'passed'}")
+    print(f"coverage figures: {'failed' if problems else 'passed'}")
     return 1 if problems else 0
 
 

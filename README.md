@@ -56,7 +56,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, outside `make test`, see the known issues |
 | Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, timing missed outside the engines |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | five of seven property sets proven, see the known issues |
-| Coverage and layout | not built yet |
+| Line and branch coverage of the RTL from the unit and top-level testbenches (`make coverage`) | built, outside CI |
+| Layout | not built yet |
 
 ## Measured results
 
@@ -71,6 +72,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,272 of 1,272, of which 27 have two possible pairs and the rest one) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
+| Line and branch coverage of the RTL, every unit testbench and 16 top-level tests (`mix3` failed, so its share is missing) | at least 90% each | 95.9% and 98.0% | `make coverage` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset (the run fails its transition share, see the known issues) | `make test-upset-registers` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
@@ -107,6 +109,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make test-tmr-netlist` | triplicated registers synthesized to gates, with every flop flipped (part of `make test`) |
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
 | `make formal` | SymbiYosys proofs (not part of `make test`) |
+| `make coverage` | line and branch coverage of the RTL over the unit testbenches and 16 top-level tests, failing below 90% (not part of `make test`) |
 | `make synth` | Yosys synthesis to SG13G2 cells and SRAM macros, and slow-corner timing at 64 MHz with OpenROAD (not part of `make test`) |
 | `bash .ci/run` | lint, test, elab and the mutants of every unit whose tests passed, as CI runs them |
 
@@ -148,5 +151,6 @@ and the design review.
 | `make formal`, set `reserve-quiescent` | undecided, the induction times out at 300 seconds, which counts as a failure |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
-| Coverage and layout | not run yet |
+| Coverage | `make coverage` (not part of `make test` or CI) fails, because `mix3` fails in the coverage build: two completion records are written while the block is quiesced (cycle 653,245), which the normal build does not do on the same seed and vectors. Over the other 34 simulations the RTL reaches 95.9% of lines and 98.0% of branches, but `pgh_secded_enc`, `pgh_secded_dec`, `pgh_top`, both array modules and `pgh_bch_syndrome` (lines) and `pgh_ladder_pkg` (branches) stay below 90%. Their unreached lines are blocks that begin in the middle of a line, as function bodies do, and are neither explained nor excluded. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
+| Layout | not run yet |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

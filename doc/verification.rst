@@ -485,7 +485,10 @@ In the coverage build ``mix3`` fails its check that the block stays quiet while
 quiesced (two completion records were written, at cycle 653,245), while the normal
 build passes it on the same seed and vectors. The two runs already differ in timing
 before that point (the normal build quiesces at cycle 683,605, the coverage build at
-653,285). The cause has not been found.
+653,285). The normal build fails ``mix3`` as well on other initial states. With
+``SIM_SEED=3`` one record is written while quiesced (cycle 630,605), after
+``STATUS.idle`` was read with no AXI transaction open, and with ``SIM_SEED=2`` the
+port rule for reset fails in one cycle (975,005). The cause has not been found.
 
 Cover points
 ~~~~~~~~~~~~

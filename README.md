@@ -151,6 +151,7 @@ and the design review.
 | `make formal`, set `reserve-quiescent` | undecided, the induction times out at 300 seconds, which counts as a failure |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
-| Coverage | `make coverage` (not part of `make test` or CI) fails, because `mix3` fails in the coverage build: two completion records are written while the block is quiesced (cycle 653,245), which the normal build does not do on the same seed and vectors. Over the other 34 simulations the RTL reaches 95.9% of lines and 98.0% of branches, but `pgh_secded_enc`, `pgh_secded_dec`, `pgh_top`, both array modules and `pgh_bch_syndrome` (lines) and `pgh_ladder_pkg` (branches) stay below 90%. Their unreached lines are blocks that begin in the middle of a line, as function bodies do, and are neither explained nor excluded. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
+| Coverage | `make coverage` (not part of `make test` or CI) fails, because `mix3` fails in the coverage build (see the next row). Over the other 34 simulations the RTL reaches 95.9% of lines and 98.0% of branches, but `pgh_secded_enc`, `pgh_secded_dec`, `pgh_top`, both array modules and `pgh_bch_syndrome` (lines) and `pgh_ladder_pkg` (branches) stay below 90%. Their unreached lines are blocks that begin in the middle of a line, as function bodies do, and are neither explained nor excluded. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
+| `mix3` on other initial states | `make test` runs seed 1, where `mix3` passes. With `SIM_SEED=3` it fails the quiesce check: a completion record is written at cycle 630,605, after `STATUS.idle` was read with no AXI transaction open. With `SIM_SEED=2` it sees one cycle with a ready output while reset is asserted (cycle 975,005), like seed 2 of `make test-upset-registers`. The coverage build on seed 1 writes two records while quiesced (cycle 653,245). The cause is not known |
 | Layout | not run yet |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -166,6 +166,43 @@ check that no partition has more reads open than its buffer quota.
        after a third of its descriptors (accepted), partition 2 applies a reserve above
        its quota under traffic (refused), and the block is quiesced and resumed halfway.
 
+Matching at the top level
+-------------------------
+
+``make match-top`` builds the top-level testbench again with a monitor bound to the
+matcher core (``dv/match_top/pgh_match_monitor.sv``), which writes every decision slot
+with its requests, values, start channel and accepts. The scenarios ``throughput8``,
+``random1``, ``mix1`` and ``isolation_mask`` run side by side, each must pass its own
+checks, and ``model/judge_top_matching.py`` then checks every slot against the model
+and judges the slots with a request against SciPy. ``dv/match_top/count_wraps.py``
+counts the slots whose passing chain crosses the wrap of the channel ring.
+
+The engines are busy most of the time, so a slot with a request usually sees one free
+engine and has one possible pair. ``isolation_mask`` was added because it keeps seven
+partitions backlogged through its 240,000-cycle measurement while partition 0 is
+masked to engines 0 and 1, and it gives the most slots with a request of the four. Slots with two
+possible pairs stay rare, because two engines rarely free within one slot. The 98%
+target is therefore judged on random matrices by ``test-match``.
+
+.. list-table:: Last ``make match-top``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Result
+   * - Slots with a request at maximum size (SciPy)
+     - 1,272 of 1,272 (100%): 186 in ``throughput8``, 73 in ``random1``, 124 in
+       ``mix1`` and 889 in ``isolation_mask``
+   * - Slots with two possible pairs
+     - 27, all at maximum size (11 of them in ``isolation_mask``), and none with more
+   * - Slots checked against the model, and grants of requested pairs only
+     - 51,959 of 51,959, of which 50,687 had no request
+   * - Passes across the wrap of the ring
+     - 2 slots (one in ``mix1``, one in ``isolation_mask``), one of them over a channel
+       that did not request the engine
+   * - CPU time
+     - 13.2 minutes for the four simulations, 8.5 of them in ``isolation_mask``
+
 Upset campaign
 --------------
 
@@ -339,3 +376,157 @@ on the bound of the first-error loop, which became an argmax tree. The channel w
 the matcher core lost a second subtraction that no caller reaches. Its row, which had
 survived on that line because the full-size core wraps by truncation, now points at
 the remaining subtraction, and the three-channel core run kills it.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL. It builds every unit
+testbench and the top-level testbench again under ``build/coverage`` with Verilator's
+``--coverage-line`` and ``--coverage-user``, runs them on the usual seeds, and lets each
+simulation write its own coverage file. ``verilator_coverage`` merges the files, and
+``dv/coverage_report.py`` prints the figures of every file in ``rtl/pgh_top.f`` and the
+total. The run is not part of ``make test`` or CI.
+
+Verilator places a line point on every block of procedural statements and on every
+case item, and a branch point on each arm of an ``if`` (the ``else`` arm included,
+whether or not it is written) and of a ``?:`` in procedural code. Continuous
+assignments carry no point, so the line figure counts the lines of procedural blocks.
+A source line is covered when a block that contains it ran, and a branch when its arm
+was taken, in any instance of any testbench. Packages of types and constants have no
+points.
+
+The run fails when a test fails, when a simulation leaves an empty coverage file, or
+when the total line or branch figure is below 90%. A file below 90% is marked in the
+report but does not fail the run. Exclusions are listed in
+``dv/coverage_exclusions.tsv``, one a line with its reason, and the report prints each
+with the number of points it removed. There are no exclusions. Every uncovered point
+is written to ``build/coverage/uncovered.txt``.
+
+.. list-table:: Simulations of ``make coverage``
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Runs
+   * - Unit testbenches
+     - ``test-common``, ``test-ldpc``, ``test-bch``, ``test-match``, ``test-chan``,
+       ``test-llr``, ``test-ladder``, ``test-regs``, ``test-scrub``, ``test-safe`` and
+       ``test-cpl``, as in ``make test``
+   * - Top-level tests
+     - ``smoke``, ``random1``, ``quota``, ``dead``, ``erased``, ``reset``, ``quiesce``,
+       ``stall``, ``ringfull``, ``nine``, ``erasedretry``, ``resetsoft``, ``stallsoft``
+       and ``mix1`` to ``mix3``
+   * - Not run
+     - ``random2`` and ``random3`` (the traffic of ``random1`` on other seeds),
+       ``throughput``, ``isolation``, ``scrub-playback``, the upset campaign,
+       ``test-tmr-netlist`` (a gate netlist in Icarus) and the model tests. The long
+       top-level runs were left out to keep the run short
+
+The last ``make coverage`` took 25.7 CPU-minutes with the unit builds already in place
+and the top-level build partly in the compiler cache. The simulations took 2.0
+CPU-minutes in the unit testbenches and 13.9 in the 15 top-level tests that passed.
+The run failed, because ``mix3`` fails in the coverage build (see below), so its
+coverage file is empty and the figures below merge the other 34 simulations.
+
+.. list-table:: Last ``make coverage``, total and every file below 100%
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - Total
+     - 1,457 of 1,519 (95.9%)
+     - 992 of 1,012 (98.0%)
+   * - ``pgh_bch.sv``
+     - 15 of 16
+     - 30 of 30
+   * - ``pgh_bch_output.sv``
+     - 21 of 21
+     - 23 of 24
+   * - ``pgh_bch_syndrome.sv``
+     - 18 of 29 (62.1%)
+     - 26 of 26
+   * - ``pgh_cpl_source.sv``
+     - 19 of 19
+     - 19 of 20
+   * - ``pgh_cpl_writer.sv``
+     - 16 of 16
+     - 29 of 30
+   * - ``pgh_ladder_events.sv``
+     - 140 of 140
+     - 39 of 40
+   * - ``pgh_ladder_pkg.sv``
+     - 10 of 10
+     - 4 of 8 (50.0%)
+   * - ``pgh_match.sv``
+     - 154 of 154
+     - 87 of 90
+   * - ``pgh_match_core.sv``
+     - 99 of 99
+     - 27 of 28
+   * - ``pgh_ram_array_1p.sv``
+     - 2 of 10 (20.0%)
+     - 6 of 8 (75.0%)
+   * - ``pgh_ram_array_1r1w.sv``
+     - 4 of 12 (33.3%)
+     - 12 of 14 (85.7%)
+   * - ``pgh_scrub.sv``
+     - 79 of 79
+     - 64 of 68
+   * - ``pgh_secded_dec.sv``
+     - 0 of 13
+     - 2 of 2
+   * - ``pgh_secded_enc.sv``
+     - 0 of 13
+     - none
+   * - ``pgh_top.sv``
+     - 0 of 8
+     - none
+
+The other 41 files with points reach 100% in both. The unit testbenches alone give
+96.2% of lines and 97.9% of branches. The lines never reached in ``pgh_secded_enc``,
+``pgh_secded_dec``, ``pgh_top``, both array modules and ``pgh_bch_syndrome`` form
+blocks that begin in the middle of a line (column 35 to 47), as the body of a function
+does, and none of those blocks counted once in any run. Functions that are evaluated
+only while the design is elaborated would give exactly this, but the RTL was not read
+to confirm it, so these lines are neither explained nor excluded.
+
+In the coverage build ``mix3`` fails its check that the block stays quiet while
+quiesced (two completion records were written, at cycle 653,245), while the normal
+build passes it on the same seed and vectors. The two runs already differ in timing
+before that point (the normal build quiesces at cycle 683,605, the coverage build at
+653,285). The normal build fails ``mix3`` as well on other initial states. With
+``SIM_SEED=3`` one record is written while quiesced (cycle 630,605), after
+``STATUS.idle`` was read with no AXI transaction open, and with ``SIM_SEED=2`` the
+port rule for reset fails in one cycle (975,005). The cause has not been found.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan in this chapter names no cover points. The RTL holds one cover property,
+``WritePhaseWaits`` in ``pgh_ldpc_queue``, which ``make coverage`` counts through
+``--coverage-user`` and which was reached 6,877 times. The corner cases of the
+requirements are checked by named tests instead of cover points.
+
+.. list-table:: Corner cases and the tests that reach them
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Corner case
+     - Test and last result
+   * - A passing chain that wraps the ring and stops at a channel that never requested
+     - directed cases of ``test-match``. At the top level, ``make match-top`` saw 2
+       slots with a pass across the wrap, one of them over a channel that did not
+       request the engine
+   * - An erased page
+     - ``erased`` and ``erasedretry``, passed in the coverage run
+   * - Exactly nine residual errors reaching BCH
+     - ``nine``, passed in the coverage run
+   * - An AXI write stall during a soft sense, with every reorder slot of a partition
+       held
+     - ``stallsoft``, passed in the coverage run
+   * - An upset in the same cycle as an FSM transition
+     - ``test-upset-registers`` and ``test-upset``, not run for this section
+   * - Reset in the middle of a soft sense
+     - ``resetsoft``, passed in the coverage run

@@ -56,7 +56,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, outside `make test`, see the known issues |
 | Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, timing missed outside the engines |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | five of seven property sets proven, see the known issues |
-| Coverage and layout | not built yet |
+| Line and branch coverage of the RTL from the unit and top-level testbenches (`make coverage`) | built, outside CI |
+| Layout | not built yet |
 
 ## Measured results
 
@@ -70,8 +71,9 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 93.3% (partition 4, window 8, missed) | `make isolation` |
 | The same in the system model of the scheduler, seeds 1 to 3 | at least 95% | 94.2% | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
-| Decision slots at maximum size in the top-level runs (slots with a request) | at least 98% | 100% (257 of 257, 244 of them with a maximum of one pair), measured before the current deficit rules and not run again since | `make match-top` |
+| Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,272 of 1,272, of which 27 have two possible pairs and the rest one) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
+| Line and branch coverage of the RTL, every unit testbench and 16 top-level tests (`mix3` failed, so its share is missing) | at least 90% each | 95.9% and 98.0% | `make coverage` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset (the run fails its transition share, see the known issues) | `make test-upset-registers` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
@@ -109,6 +111,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make test-tmr-netlist` | triplicated registers synthesized to gates, with every flop flipped (part of `make test`) |
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
 | `make formal` | SymbiYosys proofs (not part of `make test`) |
+| `make coverage` | line and branch coverage of the RTL over the unit testbenches and 16 top-level tests, failing below 90% (not part of `make test`) |
 | `make synth` | Yosys synthesis to SG13G2 cells and SRAM macros, and slow-corner timing at 64 MHz with OpenROAD (not part of `make test`) |
 | `bash .ci/run` | lint, test, elab and the mutants of every unit whose tests passed, as CI runs them |
 
@@ -132,7 +135,7 @@ and the design review.
 | Item | Reason |
 |---|---|
 | Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 94.8%, 93.7%, 93.3%, 94.5% and 94.1% to partitions 2, 3, 4, 6 and 7, while the weight-1 partitions 1 and 5 take 114%. When an engine frees, a partition with credit often has no buffer ready, and the engine goes to a partition without credit. The system model gives 94.2% at best. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss. The scheduling rules have been redesigned three times, and the miss stays listed |
-| Other isolation scenarios | `make isolation-scenarios` was last run before the final matcher rule (half of each booking counted in the partition value): 95.2% with equal weights, 90.8% with partition 0 on two engines, 81.9% while partition 4 drains for an idle spell and 83.4% for it in the first window after its return, and 65.2% for partition 5 after a weight swap gives it weight 8. The top-level runs also judge windows in which another partition drains or applies a new weight, which the scheduling chapter does not judge |
+| Other isolation scenarios | missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. The top-level runs also judge windows in which another partition drains or applies a new weight, which the scheduling chapter does not judge |
 | Upset campaign | not part of `make test`. `make test-upset-registers` (two seeds, 64 descriptors, 100 flips each) counts every flip correctly, but only 9 and 8 of 100 flips meet a transition of their register, against 10% required, and seed 2 sees one cycle with a ready output while reset is asserted, which is not explained yet. On 240 descriptors (`make test-upset`) the register flips pass. Its RAM trials leave 33 of 103 arrays without a single-bit count within the 6,000-cycle window, because the traffic does not read them then (channel merge planes, codeword buffer planes, hard-decision halves of decodes that fail), and the double-bit trials on the sector buffer of BCH decoder 1 and the completion finish RAM fall late in the traffic, when neither is read |
 | Code table reload after a table fault | seed 1 of `make test-upset` stopped on assertion `TableWriteWhileIdle` in engine 1. `TABLE_DATA` is accepted once `table_loaded` clears after a fault and reaches engines that are still decoding. The interface specification does not yet say that you must wait for `STATUS.idle` first |
 | Double-bit errors in the descriptor prefetch RAM and the hard-decision buffers | not injected by the campaign. The testbench does not publish dropped descriptors again, and errors in the hard-decision buffers change the BCH corrected count in a way the model does not predict |
@@ -145,10 +148,12 @@ and the design review.
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes (56 checks, 304.00 cycles per iteration, bit-exact), and its memory error case flips bits in the macro models. The testbenches of `pgh_bch`, `pgh_chan` and `pgh_cpl` still flip stored bits through `u_array.words_q`, which the macro build does not use, and were not run on the macros |
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
-| Matching figure at the top level | `make match-top` judges only a few hundred slots, nearly all with one possible pair, because the engines are busy most of the time. The 98% figure over 100,000 matrices rests on `make test-match` |
+| Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
 | `make formal`, set `reserve-apply` | fails with a counterexample: after one partition holds a buffer above its reserve, an apply can raise the other reserves to 16 in total, and a partition below its reserve is then refused until that buffer is released. `make formal` is not part of CI |
 | `make formal`, set `reserve-quiescent` | undecided, the induction times out at 300 seconds, which counts as a failure |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
-| Coverage and layout | not run yet |
+| Coverage | `make coverage` (not part of `make test` or CI) fails, because `mix3` fails in the coverage build (see the next row). Over the other 34 simulations the RTL reaches 95.9% of lines and 98.0% of branches, but `pgh_secded_enc`, `pgh_secded_dec`, `pgh_top`, both array modules and `pgh_bch_syndrome` (lines) and `pgh_ladder_pkg` (branches) stay below 90%. Their unreached lines are blocks that begin in the middle of a line, as function bodies do, and are neither explained nor excluded. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
+| `mix3` on other initial states | `make test` runs seed 1, where `mix3` passes. With `SIM_SEED=3` it fails the quiesce check: a completion record is written at cycle 630,605, after `STATUS.idle` was read with no AXI transaction open. With `SIM_SEED=2` it sees one cycle with a ready output while reset is asserted (cycle 975,005), like seed 2 of `make test-upset-registers`. The coverage build on seed 1 writes two records while quiesced (cycle 653,245). The cause is not known |
+| Layout | not run yet |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

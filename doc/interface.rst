@@ -818,8 +818,9 @@ flops, so an upset in a counter changes a count but no data.
    * - 33 + 7e
      - Engine e hard decisions (bank = 2 * half + bank)
      - ``g_engine[e].u_ldpc.u_hard.gen_half[h].gen_bank[k].u_ram``
-     - The flipped bits go on to the BCH decoder like channel errors. It corrects
-       them, or the codeword completes as uncorrectable.
+     - The codeword completes with status memory error and no sector is written,
+       whatever the decode and the BCH decoder found, and for a raw codeword
+       (ladder step 9) too. The codeword is not read again.
    * - 55 + d
      - BCH decoder d sector buffer
      - ``g_bch[d].u_bch.u_buffer``
@@ -844,11 +845,7 @@ context in flight, every descriptor below ``RING_CONSUMER`` that has no completi
 record was dropped. Publish these descriptors again after you clear the error. Other
 partitions go on.
 
-A mismatch of a TMR source changes no output, because the vote hides it. Note that
-the hard-decision buffer is the one memory whose uncorrectable error does not fail its
-codeword at once. It relies on the BCH code, which corrects up to eight flipped bits
-per codeword, and a raw codeword (ladder step 9) carries the flipped bits into its
-sector as it carries channel errors.
+A mismatch of a TMR source changes no output, because the vote hides it.
 
 Patrol reads and refresh requests
 ---------------------------------

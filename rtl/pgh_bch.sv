@@ -12,6 +12,7 @@ module pgh_bch
     input  logic                              in_first_i,
     input  logic                              in_last_i,
     input  logic           [ UnloadWidth-1:0] in_data_i,
+    input  logic                              in_error_i,
     output logic                              sector_valid_o,
     input  logic                              sector_ready_i,
     output context_t                          sector_context_o,
@@ -45,6 +46,7 @@ module pgh_bch
     logic [SectorWordWidth-1:0] check_word;
     logic check_inflight;
     logic memory_error;
+    logic input_error;
   } control_t;
 
   control_t control_d;
@@ -109,6 +111,7 @@ module pgh_bch
       .in_first_i,
       .in_last_i,
       .in_data_i,
+      .in_error_i,
       .slot_available_i(slot_available),
       .free_slot_i     (free_slot),
       .claim_o         (claim),
@@ -173,7 +176,7 @@ module pgh_bch
     if (control_q.corrected != '0) begin
       sector_job.errors = errors;
     end
-    if (control_q.memory_error && control_q.status != BchFailed) begin
+    if ((control_q.memory_error && control_q.status != BchFailed) || control_q.input_error) begin
       sector_job.status = BchMemoryError;
       sector_job.corrected = '0;
     end
@@ -207,6 +210,7 @@ module pgh_bch
           control_d.corrected = '0;
           control_d.check_word = '0;
           control_d.memory_error = 1'b0;
+          control_d.input_error = syndrome_job.input_error;
         end
       end
       DecodeSolve: begin
@@ -305,7 +309,7 @@ module pgh_bch
   `PGH_ASSERT_KNOWN(SectorValidKnown, sector_valid_o)
   `PGH_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
   `PGH_ASSERT_STABLE(InStable, in_valid_i, in_ready_o, {in_header_i, in_first_i, in_last_i,
-                                                        in_data_i})
+                                                        in_data_i, in_error_i})
   `PGH_ASSERT_STABLE(SectorStable, sector_valid_o, sector_ready_i, {sector_context_o,
                                                                     sector_last_o, sector_data_o})
   `PGH_ASSERT_STABLE(ResultStable, result_valid_o, result_ready_i, result_o)

@@ -15,6 +15,7 @@ module pgh_bch_arb
     input  logic           [ Engines-1:0]                  engine_first_i,
     input  logic           [ Engines-1:0]                  engine_last_i,
     input  logic           [ Engines-1:0][UnloadWidth-1:0] engine_data_i,
+    input  logic           [ Engines-1:0]                  engine_error_i,
     // Decoder input streams
     output logic           [Decoders-1:0]                  bch_valid_o,
     input  logic           [Decoders-1:0]                  bch_ready_i,
@@ -22,6 +23,7 @@ module pgh_bch_arb
     output logic           [Decoders-1:0]                  bch_first_o,
     output logic           [Decoders-1:0]                  bch_last_o,
     output logic           [Decoders-1:0][UnloadWidth-1:0] bch_data_o,
+    output logic           [Decoders-1:0]                  bch_error_o,
     output logic                                           tmr_mismatch_o
 );
 
@@ -93,6 +95,7 @@ module pgh_bch_arb
       bch_first_o[d] = engine_first_i[control_q.owner[d]];
       bch_last_o[d] = engine_last_i[control_q.owner[d]];
       bch_data_o[d] = engine_data_i[control_q.owner[d]];
+      bch_error_o[d] = engine_error_i[control_q.owner[d]];
       transfer[d] = bch_valid_o[d] && bch_ready_i[d];
       if (control_q.busy[d] && bch_ready_i[d]) begin
         engine_ready_o[control_q.owner[d]] = 1'b1;
@@ -143,7 +146,8 @@ module pgh_bch_arb
   for (genvar d = 0; d < Decoders; d++) begin : gen_decoder_checks
     `PGH_ASSERT_KNOWN(ReadyKnown, bch_ready_i[d])
     `PGH_ASSERT_STABLE(DecoderStable, bch_valid_o[d], bch_ready_i[d], {
-                       bch_header_o[d], bch_first_o[d], bch_last_o[d], bch_data_o[d]})
+                       bch_header_o[d], bch_first_o[d], bch_last_o[d], bch_data_o[d],
+                       bch_error_o[d]})
     `PGH_ASSERT(FirstStartsCodeword, transfer[d] |-> bch_first_o[d] == !started_q[d])
     `PGH_ASSERT(OwnerHeldThroughCodeword,
                 started_q[d] |-> control_q.busy[d] && $stable(control_q.owner[d]))
@@ -157,7 +161,8 @@ module pgh_bch_arb
   for (genvar e = 0; e < Engines; e++) begin : gen_engine_checks
     `PGH_ASSERT_KNOWN(ValidKnown, engine_valid_i[e])
     `PGH_ASSERT_STABLE(EngineStable, engine_valid_i[e], engine_ready_o[e], {
-                       engine_header_i[e], engine_first_i[e], engine_last_i[e], engine_data_i[e]})
+                       engine_header_i[e], engine_first_i[e], engine_last_i[e], engine_data_i[e],
+                       engine_error_i[e]})
     `PGH_ASSERT(ReadyOnlyWhenBound, engine_ready_o[e] |-> assigned[e])
     `PGH_ASSERT(UnboundStartsCodeword, engine_valid_i[e] && !assigned[e] |-> engine_first_i[e])
   end

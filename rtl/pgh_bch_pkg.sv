@@ -49,6 +49,7 @@ package pgh_bch_pkg;
   typedef struct packed {
     unload_header_t header;
     logic slot;
+    logic input_error;
     odd_syndromes_t syndromes;
   } syndrome_job_t;
 

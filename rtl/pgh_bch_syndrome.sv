@@ -13,6 +13,7 @@ module pgh_bch_syndrome
     input  logic                                 in_first_i,
     input  logic                                 in_last_i,
     input  logic           [    UnloadWidth-1:0] in_data_i,
+    input  logic                                 in_error_i,
     // Buffer slot for the next sector
     input  logic                                 slot_available_i,
     input  logic                                 free_slot_i,
@@ -40,11 +41,13 @@ module pgh_bch_syndrome
     logic active;
     logic slot;
     logic [BeatCountWidth-1:0] beat;
+    logic error;
     logic stage_valid;
     logic [BeatCountWidth-1:0] stage_beat;
     logic stage_slot;
     logic job_valid;
     logic job_slot;
+    logic job_error;
   } control_t;
 
   typedef logic [GfWidth-1:0][UnloadWidth-1:0] beat_rows_t;
@@ -112,12 +115,16 @@ module pgh_bch_syndrome
         control_d.active = 1'b1;
         control_d.slot = free_slot_i;
         control_d.beat = BeatCountWidth'(1);
+        control_d.error = in_error_i;
         header_d = in_header_i;
-      end else if (control_q.beat == LastBeat) begin
-        control_d.active = 1'b0;
-        control_d.beat   = '0;
       end else begin
-        control_d.beat = control_q.beat + 1'b1;
+        control_d.error = control_q.error || in_error_i;
+        if (control_q.beat == LastBeat) begin
+          control_d.active = 1'b0;
+          control_d.beat   = '0;
+        end else begin
+          control_d.beat = control_q.beat + 1'b1;
+        end
       end
     end
 
@@ -127,6 +134,7 @@ module pgh_bch_syndrome
     if (stage_last) begin
       control_d.job_valid = 1'b1;
       control_d.job_slot = control_q.stage_slot;
+      control_d.job_error = control_q.error;
       job_header_d = header_q;
     end
   end
@@ -223,12 +231,17 @@ module pgh_bch_syndrome
   end
 
   assign job_valid_o = control_q.job_valid;
-  assign job_o = '{header: job_header_q, slot: control_q.job_slot, syndromes: job_syndromes_q};
+  assign job_o = '{
+          header: job_header_q,
+          slot: control_q.job_slot,
+          input_error: control_q.job_error,
+          syndromes: job_syndromes_q
+      };
 
   // Handshakes and framing
   `PGH_ASSERT_KNOWN(InValidKnown, in_valid_i)
   `PGH_ASSERT_STABLE(InStable, in_valid_i, in_ready_o, {in_header_i, in_first_i, in_last_i,
-                                                        in_data_i})
+                                                        in_data_i, in_error_i})
   `PGH_ASSERT_STABLE(JobStable, job_valid_o, job_ready_i, job_o)
   `PGH_ASSERT(FirstOnFirstBeat, accept |-> (in_first_i == !control_q.active))
   `PGH_ASSERT(LastOnLastBeat,

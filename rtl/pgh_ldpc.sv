@@ -32,6 +32,7 @@ module pgh_ldpc
     output logic                                unload_first_o,
     output logic                                unload_last_o,
     output logic           [    UnloadBits-1:0] unload_data_o,
+    output logic                                unload_error_o,
     // decode result
     output logic                                result_valid_o,
     input  logic                                result_ready_i,
@@ -423,6 +424,7 @@ module pgh_ldpc
       .unload_first_o,
       .unload_last_o,
       .unload_data_o,
+      .unload_error_o,
       .init_done_o        (hard_init_done),
       .ram_event_o        (ram_event_o[LdpcRamHard+:2*Slots]),
       .tmr_mismatch_o     (hard_mismatch)

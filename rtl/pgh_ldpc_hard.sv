@@ -25,6 +25,7 @@ module pgh_ldpc_hard
     output logic                                               unload_first_o,
     output logic                                               unload_last_o,
     output logic           [UnloadBits-1:0]                    unload_data_o,
+    output logic                                               unload_error_o,
     // status
     output logic                                               init_done_o,
     output ram_event_t [2 * Slots-1:0] ram_event_o,
@@ -74,6 +75,8 @@ module pgh_ldpc_hard
   logic buffer_mismatch;
   logic state_mismatch;
   logic [Halves-1:0][Slots-1:0] unused_read_valid;
+  logic read_uncorrectable;
+  logic [Lanes:0] buffer_entry;
   logic [Lanes-1:0] buffer_data;
   logic buffer_valid;
   logic buffer_pop;
@@ -178,29 +181,35 @@ module pgh_ldpc_hard
     end
   end
 
+  // Mark a column whose read found an uncorrectable error
+  assign read_uncorrectable =
+      ram_event_o[Slots*int'(state_q.unload_half)+int'(state_q.read_bank)].uncorrectable;
+
   // Hold up to two columns for the 64-bit beats
   pgh_fifo #(
-      .Width(Lanes),
+      .Width(Lanes + 1),
       .Depth(UnloadColumns)
   ) u_buffer (
       .clk_i,
       .rst_ni,
       .push_valid_i(state_q.read_inflight),
       .push_ready_o(unused_push_ready),
-      .push_data_i (ram_data[state_q.unload_half][state_q.read_bank]),
+      .push_data_i ({read_uncorrectable, ram_data[state_q.unload_half][state_q.read_bank]}),
       .pop_valid_o (buffer_valid),
       .pop_ready_i (buffer_pop),
-      .pop_data_o  (buffer_data),
+      .pop_data_o  (buffer_entry),
       .count_o     (buffer_count),
     .tmr_mismatch_o(buffer_mismatch)
   );
 
+  assign buffer_data = buffer_entry[Lanes-1:0];
   assign unload_valid_o = buffer_valid && state_q.unload_active;
   assign unload_header_o = state_q.header[state_q.unload_half];
   assign unload_first_o = state_q.beat_column == '0 && !state_q.beat_high;
   assign unload_last_o = state_q.beat_column == LastColumn && state_q.beat_high;
   assign unload_data_o = state_q.beat_high ? buffer_data[Lanes-1:UnloadBits] :
       buffer_data[UnloadBits-1:0];
+  assign unload_error_o = buffer_entry[Lanes];
 
   assign init_done_o = &ram_init_done;
   assign tmr_mismatch_o = state_mismatch || buffer_mismatch || (|ram_mismatch);
@@ -209,7 +218,7 @@ module pgh_ldpc_hard
   `PGH_ASSERT_KNOWN(UnloadValidKnown, unload_valid_o)
   `PGH_ASSERT_KNOWN(UnloadReadyKnown, unload_ready_i)
   `PGH_ASSERT_STABLE(UnloadStable, unload_valid_o, unload_ready_i, {
-                     unload_header_o, unload_first_o, unload_last_o, unload_data_o})
+                     unload_header_o, unload_first_o, unload_last_o, unload_data_o, unload_error_o})
   `PGH_ASSERT(BufferRoom, state_q.read_inflight |-> unused_push_ready)
   `PGH_ASSERT(StartOnFreeHalf, start_i |-> free_o)
   `PGH_ASSERT(WriteDecodedHalf, |write_i |-> state_q.half[state_q.decode_half] == HalfDecode)

@@ -178,6 +178,7 @@ module pgh_top
   logic [NumEngines-1:0] unload_first;
   logic [NumEngines-1:0] unload_last;
   logic [NumEngines-1:0][UnloadWidth-1:0] unload_data;
+  logic [NumEngines-1:0] unload_error;
   logic [NumEngines-1:0] decode_valid;
   logic [NumEngines-1:0] decode_ready;
   decode_result_t [NumEngines-1:0] decode;
@@ -194,6 +195,7 @@ module pgh_top
   logic [NumBch-1:0] bch_in_first;
   logic [NumBch-1:0] bch_in_last;
   logic [NumBch-1:0][UnloadWidth-1:0] bch_in_data;
+  logic [NumBch-1:0] bch_in_error;
   logic [NumBch-1:0] sector_valid;
   logic [NumBch-1:0] sector_ready;
   context_t [NumBch-1:0] sector_context;
@@ -525,6 +527,7 @@ module pgh_top
       .unload_first_o     (unload_first[engine]),
       .unload_last_o      (unload_last[engine]),
       .unload_data_o      (unload_data[engine]),
+      .unload_error_o     (unload_error[engine]),
       .result_valid_o     (decode_valid[engine]),
       .result_ready_i     (decode_ready[engine]),
       .result_o           (decode[engine]),
@@ -548,12 +551,14 @@ module pgh_top
     .engine_first_i (unload_first),
     .engine_last_i  (unload_last),
     .engine_data_i  (unload_data),
+    .engine_error_i (unload_error),
     .bch_valid_o    (bch_in_valid),
     .bch_ready_i    (bch_in_ready),
     .bch_header_o   (bch_in_header),
     .bch_first_o    (bch_in_first),
     .bch_last_o     (bch_in_last),
     .bch_data_o     (bch_in_data),
+    .bch_error_o    (bch_in_error),
     .tmr_mismatch_o (tmr_events[TmrBchArb])
   );
 
@@ -568,6 +573,7 @@ module pgh_top
       .in_first_i         (bch_in_first[decoder]),
       .in_last_i          (bch_in_last[decoder]),
       .in_data_i          (bch_in_data[decoder]),
+      .in_error_i         (bch_in_error[decoder]),
       .sector_valid_o     (sector_valid[decoder]),
       .sector_ready_i     (sector_ready[decoder]),
       .sector_context_o   (sector_context[decoder]),

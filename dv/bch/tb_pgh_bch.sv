@@ -27,6 +27,7 @@ module tb_pgh_bch;
   logic in_first;
   logic in_last;
   logic [UnloadWidth-1:0] in_data;
+  logic in_error;
   logic sector_valid;
   logic sector_ready;
   context_t sector_context;
@@ -62,6 +63,7 @@ module tb_pgh_bch;
       .in_first_i         (in_first),
       .in_last_i          (in_last),
       .in_data_i          (in_data),
+      .in_error_i         (in_error),
       .sector_valid_o     (sector_valid),
       .sector_ready_i     (sector_ready),
       .sector_context_o   (sector_context),
@@ -177,7 +179,8 @@ module tb_pgh_bch;
   end
 
   // Send one codeword with random gaps
-  task automatic send_case(input int case_number, input int status_override = -1);
+  task automatic send_case(input int case_number, input int status_override = -1,
+                           input int error_beat = -1);
     expected_t expected;
     bch_case_t this_case;
     bit accepted;
@@ -204,6 +207,7 @@ module tb_pgh_bch;
       in_first  = beat == 0;
       in_last   = beat == UnloadBeats - 1;
       in_data   = this_case.beats[beat];
+      in_error  = beat == error_beat;
       // Sample the ready between edges, where it is settled
       accepted  = 1'b0;
       while (!accepted && !abort_drive) begin
@@ -275,6 +279,15 @@ module tb_pgh_bch;
     return -1;
   endfunction
 
+  function automatic int find_raw_case();
+    foreach (cases[c]) begin
+      if (cases[c].raw) begin
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
   // Measure steady cycles per sector for one case sent back to back
   task automatic measure(input string label, input int case_number);
     longint span;
@@ -308,6 +321,7 @@ module tb_pgh_bch;
     int load_errors;
     int error_case;
     int clean_case;
+    int flagged_cases[4];
 
     rst_n = 1'b0;
     in_valid = 1'b0;
@@ -315,6 +329,7 @@ module tb_pgh_bch;
     in_first = 1'b0;
     in_last = 1'b0;
     in_data = '0;
+    in_error = 1'b0;
     if (!$value$plusargs("cases=%s", path)) begin
       path = "bch_cases.txt";
     end
@@ -421,7 +436,26 @@ module tb_pgh_bch;
       failed++;
     end
 
-    $display("Phase 8: upset of one TMR copy during the search");
+    $display("Phase 8: input beats flagged with a memory error");
+    gap_percent = 20;
+    stall_percent = 30;
+    result_stall_percent = 30;
+    flagged_cases = '{clean_case, error_case, find_case(1, 0, UnloadBeats), find_raw_case()};
+    foreach (flagged_cases[n]) begin
+      if (flagged_cases[n] < 0) begin
+        $display("ERROR: no case of kind %0d for the flagged input", n);
+        failed++;
+        continue;
+      end
+      send_case(flagged_cases[n], int'(BchMemoryError), (n % 2 == 0) ? 0 : UnloadBeats - 1);
+      send_case(flagged_cases[n]);
+    end
+    wait_idle(8 * 3000);
+    gap_percent = 0;
+    stall_percent = 0;
+    result_stall_percent = 0;
+
+    $display("Phase 9: upset of one TMR copy during the search");
     fork
       send_case(error_case);
       begin

@@ -16,6 +16,7 @@ module tb_pgh_bch_arb;
     int order;
     unload_header_t header;
     int input_beats;
+    int error_beat;
     int sector_beats;
     bit started;
     bit finished;
@@ -30,12 +31,14 @@ module tb_pgh_bch_arb;
   logic [Engines-1:0] engine_first;
   logic [Engines-1:0] engine_last;
   logic [Engines-1:0][UnloadWidth-1:0] engine_data;
+  logic [Engines-1:0] engine_error;
   logic [Decoders-1:0] bch_valid;
   logic [Decoders-1:0] bch_ready;
   unload_header_t [Decoders-1:0] bch_header;
   logic [Decoders-1:0] bch_first;
   logic [Decoders-1:0] bch_last;
   logic [Decoders-1:0][UnloadWidth-1:0] bch_data;
+  logic [Decoders-1:0] bch_error;
   logic arb_mismatch;
   logic [Decoders-1:0] sector_valid;
   logic [Decoders-1:0] sector_ready;
@@ -71,12 +74,14 @@ module tb_pgh_bch_arb;
       .engine_first_i (engine_first),
       .engine_last_i  (engine_last),
       .engine_data_i  (engine_data),
+      .engine_error_i (engine_error),
       .bch_valid_o    (bch_valid),
       .bch_ready_i    (bch_ready),
       .bch_header_o   (bch_header),
       .bch_first_o    (bch_first),
       .bch_last_o     (bch_last),
       .bch_data_o     (bch_data),
+      .bch_error_o    (bch_error),
       .tmr_mismatch_o (arb_mismatch)
   );
 
@@ -90,6 +95,7 @@ module tb_pgh_bch_arb;
         .in_first_i         (bch_first[d]),
         .in_last_i          (bch_last[d]),
         .in_data_i          (bch_data[d]),
+        .in_error_i         (bch_error[d]),
         .sector_valid_o     (sector_valid[d]),
         .sector_ready_i     (sector_ready[d]),
         .sector_context_o   (sector_context[d]),
@@ -162,6 +168,7 @@ module tb_pgh_bch_arb;
         end else begin
           if (bch_header[d] !== codewords[id].header ||
               bch_data[d] !== cases[codewords[id].case_number].beats[codewords[id].input_beats] ||
+              bch_error[d] !== (codewords[id].input_beats == codewords[id].error_beat) ||
               bch_last[d] !== (codewords[id].input_beats == UnloadBeats - 1)) begin
             if (!codewords[id].bad) begin
               $display("ERROR: codeword %0d beat %0d corrupted on decoder %0d", id,
@@ -186,7 +193,8 @@ module tb_pgh_bch_arb;
         bch_case_t expected_case;
         id = int'(sector_context[d]);
         expected_case = cases[codewords[id].case_number];
-        if (!(expected_case.status inside {0, 2}) || codewords[id].sector_beats >= SectorBeats ||
+        if (!(expected_case.status inside {0, 2}) || codewords[id].error_beat >= 0 ||
+            codewords[id].sector_beats >= SectorBeats ||
             sector_data[d] !== expected_case.sector[codewords[id].sector_beats] ||
             sector_last[d] !== (codewords[id].sector_beats == SectorBeats - 1)) begin
           if (!codewords[id].bad) begin
@@ -199,15 +207,20 @@ module tb_pgh_bch_arb;
 
       if (rst_n && result_valid[d] && result_ready[d]) begin
         int id;
-        bch_case_t expected_case;
+        int status;
+        int count;
         id = int'(result[d].context_id);
-        expected_case = cases[codewords[id].case_number];
+        status = cases[codewords[id].case_number].status;
+        count = cases[codewords[id].case_number].count;
+        if (codewords[id].error_beat >= 0) begin
+          status = int'(BchMemoryError);
+          count  = 0;
+        end
         if (codewords[id].finished || !codewords[id].started ||
-            result[d].status !== bch_status_e'(expected_case.status) ||
-            result[d].corrected !== BchCountWidth'(expected_case.count) ||
+            result[d].status !== bch_status_e'(status) ||
+            result[d].corrected !== BchCountWidth'(count) ||
             result[d].step !== codewords[id].header.step ||
-            codewords[id].sector_beats != ((expected_case.status inside {0, 2}) ?
-                                           SectorBeats : 0)) begin
+            codewords[id].sector_beats != ((status inside {0, 2}) ? SectorBeats : 0)) begin
           $display("ERROR: codeword %0d: result status %0d count %0d after %0d sector beats", id,
                    result[d].status, result[d].corrected, codewords[id].sector_beats);
           codewords[id].bad = 1'b1;
@@ -234,6 +247,7 @@ module tb_pgh_bch_arb;
       engine_first[e]  = 1'b0;
       engine_last[e]   = 1'b0;
       engine_data[e]   = '0;
+      engine_error[e]  = 1'b0;
       wait (start_engines);
       @(negedge clk);
       for (int order = 0; order < OrderSpan; order++) begin
@@ -253,6 +267,7 @@ module tb_pgh_bch_arb;
           engine_first[e] = beat == 0;
           engine_last[e] = beat == UnloadBeats - 1;
           engine_data[e] = cases[codewords[id].case_number].beats[beat];
+          engine_error[e] = beat == codewords[id].error_beat;
           accepted = 1'b0;
           while (!accepted) begin
             #1;
@@ -302,6 +317,7 @@ module tb_pgh_bch_arb;
         codewords[id].header.step = step_t'(order % NumSteps);
         codewords[id].header.raw = cases[codewords[id].case_number].raw;
         codewords[id].input_beats = 0;
+        codewords[id].error_beat = (id % 7 == 3) ? id % UnloadBeats : -1;
         codewords[id].sector_beats = 0;
         codewords[id].started = 1'b0;
         codewords[id].finished = 1'b0;

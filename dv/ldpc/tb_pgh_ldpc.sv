@@ -12,6 +12,7 @@ module tb_pgh_ldpc
   localparam int unsigned LoadValidPercent = 85;
   localparam int unsigned UnloadReadyPercent = 60;
   localparam int unsigned ResultReadyPercent = 50;
+  localparam int unsigned HardErrorColumn = 41;
 
 
   typedef logic [Lanes*LlrWidth-1:0] llr_column_t;
@@ -42,6 +43,7 @@ module tb_pgh_ldpc
   logic unload_first;
   logic unload_last;
   logic [UnloadBits-1:0] unload_data;
+  logic unload_error;
   logic result_valid;
   logic result_ready;
   decode_result_t result;
@@ -80,6 +82,7 @@ module tb_pgh_ldpc
       .unload_first_o     (unload_first),
       .unload_last_o      (unload_last),
       .unload_data_o      (unload_data),
+      .unload_error_o     (unload_error),
       .result_valid_o     (result_valid),
       .result_ready_i     (result_ready),
       .result_o           (result),
@@ -122,6 +125,7 @@ module tb_pgh_ldpc
   bit unload_seen[MaxCases];
   bit unload_good[MaxCases];
   bit memory_error_case[MaxCases];
+  bit hard_error_case[MaxCases];
   bit expect_ecc;
   int case_cycles[MaxCases];
 
@@ -140,6 +144,8 @@ module tb_pgh_ldpc
   longint busy_cycles;
   int overlap_beats;
   hard_column_t unload_buffer[InfoColumns];
+  bit unload_flagged[InfoColumns];
+  bit hold_unload;
   unload_header_t unload_first_header;
   int unload_beat;
   bit traffic_enable;
@@ -412,7 +418,7 @@ module tb_pgh_ldpc
       unload_ready <= 1'b0;
       unload_beat  <= 0;
     end else begin
-      unload_ready <= chance(UnloadReadyPercent);
+      unload_ready <= chance(UnloadReadyPercent) && !hold_unload;
       if (unload_valid && unload_ready) begin
         int column;
         column = unload_beat / 2;
@@ -426,6 +432,10 @@ module tb_pgh_ldpc
                    unload_first, unload_last, unload_header != unload_first_header);
           failed++;
         end
+        if (unload_beat == 0) begin
+          unload_flagged = '{default: 1'b0};
+        end
+        unload_flagged[column] |= unload_error;
         if (unload_beat % 2 == 0) begin
           unload_buffer[column][UnloadBits-1:0] = unload_data;
         end else begin
@@ -444,6 +454,7 @@ module tb_pgh_ldpc
   task automatic check_unload();
     int number;
     int wrong_bits;
+    int wrong_flags;
     if (unload_queue.size() == 0) begin
       $display("FAIL unload for context %0d with no converged or raw case",
                unload_first_header.context_id);
@@ -452,14 +463,21 @@ module tb_pgh_ldpc
     end
     number = unload_queue.pop_front();
     wrong_bits = 0;
+    wrong_flags = 0;
     for (int column = 0; column < InfoColumns; column++) begin
-      wrong_bits += $countones(unload_buffer[column] ^ case_hard[number][column]);
+      bit corrupted;
+      corrupted = hard_error_case[number] && column == HardErrorColumn;
+      if (!corrupted) begin
+        wrong_bits += $countones(unload_buffer[column] ^ case_hard[number][column]);
+      end
+      wrong_flags += int'(unload_flagged[column] != corrupted);
     end
     unload_seen[number] = 1'b1;
-    unload_good[number] = wrong_bits == 0 && unload_first_header == header_of(number);
+    unload_good[number] = wrong_bits == 0 && wrong_flags == 0 &&
+        unload_first_header == header_of(number);
     if (!unload_good[number]) begin
-      $display("FAIL case %0d unload: %0d wrong bits, header context %0d raw %0d",
-               case_index[number], wrong_bits, unload_first_header.context_id,
+      $display("FAIL case %0d unload: %0d wrong bits, %0d wrong error flags, header context %0d raw %0d",
+               case_index[number], wrong_bits, wrong_flags, unload_first_header.context_id,
                unload_first_header.raw);
     end
     report_case(number);
@@ -670,6 +688,53 @@ module tb_pgh_ldpc
     run_cases(number + 1, number + 2);
   endtask
 
+  // Flip two bits of one hard-decision word while the unload is held, then decode a clean case
+  task automatic hard_error_in_unload(input int number);
+    int half;
+    hard_error_case[number] = 1'b1;
+    result_seen[number] = 1'b0;
+    unload_seen[number] = 1'b0;
+    expect_ecc = 1'b1;
+    hold_unload = 1'b1;
+    $display("hard-decision error test: case %0d raw %0d with column %0d corrupted",
+             case_index[number], case_raw[number], HardErrorColumn);
+    fork
+      run_cases(number, number + 1);
+      begin
+        while (!(unload_valid && unload_first && unload_header.context_id == context_t'(number)))
+        begin
+          @(posedge clk);
+        end
+        half = int'(dut.u_hard.state_q.unload_half);
+        if (half == 0) begin
+          dut.u_hard.gen_half[0].gen_bank[HardErrorColumn%2].u_ram.u_array.words_q[
+              HardErrorColumn/2][1:0] ^= 2'b11;
+        end else begin
+          dut.u_hard.gen_half[1].gen_bank[HardErrorColumn%2].u_ram.u_array.words_q[
+              HardErrorColumn/2][1:0] ^= 2'b11;
+        end
+        hold_unload = 1'b0;
+      end
+    join
+    expect_true(result_good[number] && unload_good[number],
+                "hard-decision error flags exactly its column on the unload");
+    hard_error_case[number] = 1'b0;
+    expect_ecc = 1'b0;
+    result_seen[number+1] = 1'b0;
+    unload_seen[number+1] = 1'b0;
+    run_cases(number + 1, number + 2);
+  endtask
+
+  // First case with the given status and raw flag
+  function automatic int find_case(input int status, input bit raw);
+    for (int number = 0; number + 1 < case_count; number++) begin
+      if (case_status[number] == status && case_raw[number] == raw) begin
+        return number;
+      end
+    end
+    return -1;
+  endfunction
+
   // Cycles per iteration against the table's word count
   task automatic measure_throughput();
     real stalls_per_iteration;
@@ -720,6 +785,7 @@ module tb_pgh_ldpc
   initial begin
     string table_path;
     string case_path;
+    int hard_cases[2];
 
     void'($urandom(32'h1d9c));
     if (!$value$plusargs("table=%s", table_path)) begin
@@ -737,6 +803,7 @@ module tb_pgh_ldpc
     cycle = 0;
     watchdog_limit = 0;
     traffic_enable = 1'b0;
+    hold_unload = 1'b0;
     load_valid = 1'b0;
     table_write = 1'b0;
     table_loaded = 1'b0;
@@ -764,6 +831,16 @@ module tb_pgh_ldpc
     $display("phase 3: memory error");
     memory_error_in_decode(0);
     load_error_in_decode(2);
+    $display("phase 4: hard-decision buffer error");
+    foreach (hard_cases[kind]) begin
+      hard_cases[kind] = find_case(kind == 0 ? 0 : 2, kind == 1);
+      if (hard_cases[kind] < 0) begin
+        $display("FAIL no %s case for the hard-decision error test", kind == 0 ? "converged" : "raw");
+        failed++;
+      end else begin
+        hard_error_in_unload(hard_cases[kind]);
+      end
+    end
 
     expect_true(!table_fault && mismatch_cycles == 0,
                 "no table fault, TMR mismatch or corrected ECC event");

@@ -297,6 +297,7 @@ module tb_pgh_regs;
   int unsigned ring_size[NumPartitions];
   bit axi_enable = 1'b0;
   int unsigned ar_ready_percent = 60;
+  logic [NumPartitions-1:0] r_hold = '0;
   int unsigned interleaved = 0;
   int unsigned most_outstanding = 0;
 
@@ -347,7 +348,7 @@ module tb_pgh_regs;
         ready_ids  = {};
         axi_rvalid = 1'b0;
         for (int p = 0; p < NumPartitions; p++) begin
-          if (bursts[p].size() != 0 && bursts[p][0].due <= cycle) begin
+          if (bursts[p].size() != 0 && bursts[p][0].due <= cycle && !r_hold[p]) begin
             ready_ids.push_back(p);
           end
         end
@@ -1318,6 +1319,79 @@ module tb_pgh_regs;
     apb_write(12'h00C, 32'h3F_FFFF);
   endtask
 
+  // Fail a refill read while a later fetch waits for its data, then publish the dropped ones again
+  task automatic test_prefetch_drop();
+    descriptor_t expected[$];
+    int unsigned start;
+    int unsigned fetches;
+    int address;
+    bit same;
+    $display("[%0d] uncorrectable prefetch word with a fetch in flight", cycle);
+    received[7] = {};
+    sent[7] = {};
+    start = published[7];
+    fetches = fetch_count[7];
+    clear_safety();
+    hold[7] = 1'b1;
+    apb_write(part(7, 'h20), 32'h1);
+    publish_count(7, 3);
+    wait_fetched(7, start + 3);
+
+    // Hold the read data of a fourth fetch
+    r_hold[7] = 1'b1;
+    publish_count(7, 1);
+    while (fetch_count[7] != fetches + 4 && cycle < WatchdogCycles) @(negedge clk);
+    wait_cycles(30);
+    expect_read(part(7, 'h0C), start + 3, "fourth fetch waits for its data");
+    address = find_word(7, sent[7][1]);
+    check(address >= 0, "second descriptor held in the prefetch RAM");
+    flip_bits(address, 2);
+
+    // The refill read after the first take fails
+    hold[7] = 1'b0;
+    wait_cycles(50);
+    check(received[7].size() == 1 && received[7][0] == sent[7][0], $sformatf(
+          "only the descriptor ahead of the failed word is taken (%0d taken)",
+          received[7].size()));
+    expect_read(part(7, 'h24), 32'h9, "partition 7 in error after an uncorrectable refill");
+    check(uncorrectable_count == 1, $sformatf(
+          "%0d uncorrectable events, expected 1", uncorrectable_count));
+    r_hold[7] = 1'b0;
+    wait_cycles(50);
+    expect_read(part(7, 'h0C), start + 3, "RING_CONSUMER passes the dropped descriptors only");
+    check(received[7].size() == 1 && !admit_enable[7], "nothing taken in the error state");
+    check(!dut.gen_partition[7].u_partition.fetch_pending_o, "data of the fetch in flight dropped");
+
+    // Clear the error and publish the two dropped descriptors again
+    apb_write(part(7, 'h20), 32'h0);
+    apb_write(part(7, 'h20), 32'h4);
+    expect_read(part(7, 'h24), 32'h0, "clear error accepted");
+    expected_fetch[7] = start + 3;
+    apb_write(part(7, 'h20), 32'h1);
+    for (int k = 1; k < 3; k++) begin
+      put_descriptor(7, published[7], sent[7][k]);
+      published[7]++;
+    end
+    apb_write(part(7, 'h08), published[7]);
+    expected = {sent[7][0], sent[7][3], sent[7][1], sent[7][2]};
+    while (received[7].size() < expected.size() && cycle < WatchdogCycles) @(negedge clk);
+    wait_cycles(50);
+    same = received[7].size() == expected.size();
+    foreach (expected[k]) begin
+      if (same && received[7][k] != expected[k]) same = 1'b0;
+    end
+    check(same, $sformatf(
+          "every descriptor taken once in ring order after publishing again (%0d taken)",
+          received[7].size()));
+    check(fetch_count[7] == fetches + 7, $sformatf(
+          "the fetch in flight is repeated from RING_CONSUMER (%0d fetches)",
+          fetch_count[7] - fetches));
+    expect_read(part(7, 'h0C), start + 6, "RING_CONSUMER reaches the producer");
+    check(uncorrectable_count == 1, "no further uncorrectable event");
+    apb_write(part(7, 'h20), 32'h0);
+    apb_write(12'h00C, 32'h3F_FFFF);
+  endtask
+
   task automatic test_reset_in_fetch();
     int unsigned target[NumPartitions];
     logic [31:0] data;
@@ -1355,6 +1429,7 @@ module tb_pgh_regs;
     test_counters();
     test_irq();
     test_prefetch_ecc();
+    test_prefetch_drop();
     test_reset_in_fetch();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin

@@ -258,3 +258,23 @@ the fix or the reason for none, and the run that shows it.
      - The testbench releases reset for one time step and then asserts it, and every
        testbench runs from a random initial state on a fixed seed.
      - Every ``test-top`` run (``+verilator+rand+reset+2``).
+   * - An uncorrectable word in an engine's hard-decision buffer reaches the BCH
+       decoder as flipped bits. BCH corrects them or fails, and a raw codeword (step 9)
+       writes them into its sector with status uncorrectable.
+     - high
+     - Each unloaded column carries a mark when its read was uncorrectable, the BCH
+       router passes it on, and the BCH decoder then reports memory error whatever its
+       own outcome, so no sector is written.
+     - ``test-ldpc`` phase 4, ``test-bch`` phase 8 and the router run, ``test-top``
+       test ``memerr`` (a converged and a raw codeword).
+   * - A random initial state can start the synchronized reset low, so it has no
+       falling edge when ``rst_ni`` falls. In simulation the flops behind it keep their
+       initial values until the first clock edge, and a ready output was high in the
+       first reset cycle (``make test-upset-registers`` seed 2, ``test-top`` test
+       ``smoke`` at ``SIM_SEED=2``).
+     - low
+     - Every ready output of ``pgh_top`` is gated with the synchronized reset, and
+       assertion ``NoReadyInReset`` checks the ports in reset and in the
+       synchronizer's delay.
+     - Every ``test-top`` run counts ready outputs in reset and in the two edges after
+       it, ``make test-upset-registers``.

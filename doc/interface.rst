@@ -1107,7 +1107,10 @@ Reset and quiesce
 Reset clears all control state, every ring index, the active and shadow settings
 and ``table_loaded``. No port accepts a transfer while the logic behind it is in
 reset, and during the RAM clearing sweep after reset the block issues no channel
-request and no AXI transfer.
+request and no AXI transfer. The ready outputs ``apb_pready_o``, ``axi_bready_o``,
+``axi_rready_o`` and ``chan_data_ready_o`` are low while ``rst_ni`` is low and until
+the second rising clock edge after ``rst_ni`` rises, when the synchronized reset is
+released.
 
 An asynchronous reset cannot finish an AXI burst or a channel transfer. You must
 therefore reset the AXI interconnect and the channel sequencers together with the

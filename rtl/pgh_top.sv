@@ -64,6 +64,12 @@ module pgh_top
 
   logic rst_n;
 
+  // Ready outputs before the reset gate
+  logic apb_pready;
+  logic axi_bready;
+  logic axi_rready;
+  logic [NumChannels-1:0] chan_data_ready;
+
   // APB windows
   logic [NumApbWindows-1:0] apb_window_psel;
   logic [NumApbWindows-1:0] apb_window_pready;
@@ -232,6 +238,14 @@ module pgh_top
     .rst_no(rst_n)
   );
 
+  // Gate every ready output with the synchronized reset, so that no port accepts a transfer
+  // before the units behind it leave reset. In simulation a flop whose reset is already low at
+  // start-up sees no reset edge and keeps its initial value until the first clock edge.
+  assign apb_pready_o = apb_pready && rst_n;
+  assign axi_bready_o = axi_bready && rst_n;
+  assign axi_rready_o = axi_rready && rst_n;
+  assign chan_data_ready_o = chan_data_ready & {NumChannels{rst_n}};
+
   // Split the register space into windows
   pgh_apb_split #(
     .NumWindows(NumApbWindows)
@@ -240,7 +254,7 @@ module pgh_top
     .rst_ni   (rst_n),
     .psel_i   (apb_psel_i),
     .paddr_i  (apb_paddr_i),
-    .pready_o (apb_pready_o),
+    .pready_o (apb_pready),
     .prdata_o (apb_prdata_o),
     .pslverr_o(apb_pslverr_o),
     .psel_o   (apb_window_psel),
@@ -272,7 +286,7 @@ module pgh_top
     .axi_arsize_o         (axi_arsize_o),
     .axi_arburst_o        (axi_arburst_o),
     .axi_rvalid_i         (axi_rvalid_i),
-    .axi_rready_o         (axi_rready_o),
+    .axi_rready_o         (axi_rready),
     .axi_rid_i            (axi_rid_i),
     .axi_rdata_i          (axi_rdata_i),
     .axi_rresp_i          (axi_rresp_i),
@@ -433,7 +447,7 @@ module pgh_top
     .chan_req_ready_i   (chan_req_ready_i),
     .chan_req_o         (chan_req_o),
     .chan_data_valid_i  (chan_data_valid_i),
-    .chan_data_ready_o  (chan_data_ready_o),
+    .chan_data_ready_o  (chan_data_ready),
     .chan_data_i        (chan_data_i),
     .chan_data_last_i   (chan_data_last_i),
     .chan_data_error_i  (chan_data_error_i),
@@ -618,7 +632,7 @@ module pgh_top
     .axi_wstrb_o          (axi_wstrb_o),
     .axi_wlast_o          (axi_wlast_o),
     .axi_bvalid_i         (axi_bvalid_i),
-    .axi_bready_o         (axi_bready_o),
+    .axi_bready_o         (axi_bready),
     .axi_bid_i            (axi_bid_i),
     .axi_bresp_i          (axi_bresp_i),
     .retire_valid_o       (retire_valid),
@@ -667,5 +681,10 @@ module pgh_top
   `PGH_ASSERT(ChannelRequestKnown, !$isunknown(chan_req_valid_o), clk_i, rst_n)
   `PGH_ASSERT(AxiWriteValidKnown, !$isunknown({axi_awvalid_o, axi_wvalid_o, axi_arvalid_o}), clk_i,
               rst_n)
+
+  // No port accepts a transfer in reset or in the synchronizer's delay after it
+  `PGH_ASSERT(NoReadyInReset,
+              !rst_ni || !rst_n |-> !apb_pready_o && !axi_bready_o && !axi_rready_o &&
+                                    chan_data_ready_o == '0, clk_i, 1'b1)
 
 endmodule

@@ -259,6 +259,7 @@ module tb_pgh_top;
   bit in_sweep = 1'b0;
   int sweep_transfers = 0;
   int reset_accepts = 0;
+  int release_edges = 2;
   int stray_requests = 0;
   bit known_address[logic [31:0]];
 
@@ -314,9 +315,16 @@ module tb_pgh_top;
         end
       end
     end
-    if (!rst_n && ((|chan_data_ready) === 1'b1 || axi_bready === 1'b1 || axi_rready === 1'b1
-        || (apb_psel && apb_penable && apb_pready === 1'b1)))
+    // Count ready outputs in reset and in the two edges the synchronizer takes to release it
+    release_edges <= rst_n ? release_edges + 1 : 0;
+    if ((!rst_n || release_edges < 2) && ((|chan_data_ready) === 1'b1 || axi_bready === 1'b1
+        || axi_rready === 1'b1 || (apb_psel && apb_penable && apb_pready === 1'b1))) begin
       reset_accepts++;
+      if (reset_accepts <= 5)
+        $display("[%0t] ready in reset at cycle %0d, %0d edges after release: channel data %b, bready %b, rready %b, pready %b",
+                 $time, cycle, rst_n ? release_edges : -1, chan_data_ready, axi_bready,
+                 axi_rready, apb_psel && apb_penable && apb_pready);
+    end
   end
 
   // Reset block and models
@@ -786,6 +794,8 @@ module tb_pgh_top;
 
   `include "tb_top_scrub.svh"
 
+  `include "tb_top_memerr.svh"
+
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
     bit ok;
@@ -926,6 +936,8 @@ module tb_pgh_top;
         run_test({directory, "/stall.txt"}, "stallsoft", "");
       end else if (names[t] == "resetsoft") begin
         run_soft_resets({directory, "/softreset.txt"});
+      end else if (names[t] == "memerr") begin
+        run_memerr(directory);
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
       end else if (names[t].substr(0, 4) == "upset") begin

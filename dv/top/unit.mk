@@ -10,7 +10,7 @@ TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
 
 # Ladder, reset and mixed-traffic corner cases
-TOP_CORNER_TESTS := nine erasedretry resetsoft stallsoft mix1 mix2 mix3
+TOP_CORNER_TESTS := nine erasedretry resetsoft stallsoft mix1 mix2 mix3 memerr
 TOP_TESTS += $(TOP_CORNER_TESTS)
 TOP_SCENARIOS += nine erasedretry softreset mix1 mix2 mix3
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'

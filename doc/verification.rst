@@ -60,12 +60,16 @@ Unit tests
        never converge and ones that converge only in the extension at the limit):
        hard decisions, status, iterations, corrected counts, cycles per iteration,
        load overlapping a decode, unload backpressure, reset in mid-decode, memory
-       errors in the input RAM and on the load stream. ``test-ldpc-full`` runs 233 cases.
+       errors in the input RAM and on the load stream, and an uncorrectable word in the
+       hard-decision buffer of a converged and a raw case, which must mark exactly its
+       column on the unload. ``test-ldpc-full`` runs 233 cases.
    * - ``test-bch``
      - Model cases with 0 to 8 errors anywhere (parity included), exactly nine errors
        (a reported failure, never a miscorrection), raw sectors, backpressure,
-       cycles per sector, buffer ECC errors, reset in mid-sector, and four engine
-       streams through the arbiter.
+       cycles per sector, buffer ECC errors, reset in mid-sector, input beats marked
+       with a memory error (status memory error and no sector, whatever the decode
+       would give), and four engine streams through the arbiter with some codewords
+       marked.
    * - ``test-match``
      - 100,000 random request matrices and 53 directed ones through the matcher core,
        compared bit for bit with the model and judged against SciPy, 5,000 random
@@ -154,6 +158,12 @@ check that no partition has more reads open than its buffer quota.
        by partition. Descriptor and completion rings of four entries wrap. Partition 1 applies new limits, offsets and LUTs
        after a third of its descriptors (accepted), partition 2 applies a reserve above
        its quota under traffic (refused), and the block is quiesced and resumed halfway.
+   * - ``memerr``
+     - The ``smoke`` and ``dead`` vectors, each with two bits flipped in one column of
+       the hard-decision buffer as the first converged (``smoke``) or raw (``dead``)
+       codeword starts to unload. Exactly that codeword must complete with status
+       memory error and no sector, its engine's ``ECC_UNCORRECTABLE`` count must be 1,
+       and every other record must match the model.
 
 Upset campaign
 --------------

@@ -476,8 +476,9 @@ module tb_pgh_ldpc
     unload_good[number] = wrong_bits == 0 && wrong_flags == 0 &&
         unload_first_header == header_of(number);
     if (!unload_good[number]) begin
-      $display("FAIL case %0d unload: %0d wrong bits, %0d wrong error flags, header context %0d raw %0d",
-               case_index[number], wrong_bits, wrong_flags, unload_first_header.context_id,
+      $display("FAIL case %0d unload: %0d wrong bits, %0d wrong error flags,", case_index[number],
+               wrong_bits, wrong_flags);
+      $display("     header context %0d raw %0d", unload_first_header.context_id,
                unload_first_header.raw);
     end
     report_case(number);
@@ -835,7 +836,8 @@ module tb_pgh_ldpc
     foreach (hard_cases[kind]) begin
       hard_cases[kind] = find_case(kind == 0 ? 0 : 2, kind == 1);
       if (hard_cases[kind] < 0) begin
-        $display("FAIL no %s case for the hard-decision error test", kind == 0 ? "converged" : "raw");
+        $display("FAIL no %s case for the hard-decision error test",
+                 kind == 0 ? "converged" : "raw");
         failed++;
       end else begin
         hard_error_in_unload(hard_cases[kind]);

@@ -321,7 +321,7 @@ module tb_pgh_top;
         || axi_rready === 1'b1 || (apb_psel && apb_penable && apb_pready === 1'b1))) begin
       reset_accepts++;
       if (reset_accepts <= 5)
-        $display("[%0t] ready in reset at cycle %0d, %0d edges after release: channel data %b, bready %b, rready %b, pready %b",
+        $display("[%0t] ready in reset, cycle %0d, release edge %0d: data %b b %b r %b apb %b",
                  $time, cycle, rst_n ? release_edges : -1, chan_data_ready, axi_bready,
                  axi_rready, apb_psel && apb_penable && apb_pready);
     end

@@ -33,12 +33,13 @@
     if (engine < 0) return;
 
     // Column c sits in bank c % 2 at word c / 2
-    path = $sformatf("tb_pgh_top.u_top.g_engine[%0d].u_ldpc.u_hard.gen_half[%0d].gen_bank[%0d].u_ram.u_array.words_q",
+    path = $sformatf("tb_pgh_top.u_top.g_engine[%0d].u_ldpc.u_hard.gen_half[%0d].gen_bank[%0d]",
                      engine, unload_half[engine], HardErrorColumn % 2);
+    path = {path, ".u_ram.u_array.words_q"};
     check(upset_flip_pair(path, HardErrorColumn / 2, 0, 1) == 0, $sformatf("flip in %s", path));
-    $display("[%0t] %s: column %0d of context %0d (partition %0d, step %0d) corrupted in engine %0d",
-             $time, test_name, HardErrorColumn, header.context_id, header.partition, header.step,
-             engine);
+    $display("[%0t] %s: column %0d of context %0d (partition %0d, step %0d) corrupted, engine %0d",
+             $time, test_name, HardErrorColumn, header.context_id, header.partition,
+             header.step, engine);
   endtask
 
   // Check that exactly the corrupted codeword completed with a memory error

@@ -64,6 +64,12 @@ module pgh_top
 
   logic rst_n;
 
+  // Ready outputs before the reset gate
+  logic apb_pready;
+  logic axi_bready;
+  logic axi_rready;
+  logic [NumChannels-1:0] chan_data_ready;
+
   // APB windows
   logic [NumApbWindows-1:0] apb_window_psel;
   logic [NumApbWindows-1:0] apb_window_pready;
@@ -180,6 +186,7 @@ module pgh_top
   logic [NumEngines-1:0] unload_first;
   logic [NumEngines-1:0] unload_last;
   logic [NumEngines-1:0][UnloadWidth-1:0] unload_data;
+  logic [NumEngines-1:0] unload_error;
   logic [NumEngines-1:0] decode_valid;
   logic [NumEngines-1:0] decode_ready;
   decode_result_t [NumEngines-1:0] decode;
@@ -196,6 +203,7 @@ module pgh_top
   logic [NumBch-1:0] bch_in_first;
   logic [NumBch-1:0] bch_in_last;
   logic [NumBch-1:0][UnloadWidth-1:0] bch_in_data;
+  logic [NumBch-1:0] bch_in_error;
   logic [NumBch-1:0] sector_valid;
   logic [NumBch-1:0] sector_ready;
   context_t [NumBch-1:0] sector_context;
@@ -232,6 +240,14 @@ module pgh_top
     .rst_no(rst_n)
   );
 
+  // Gate every ready output with the synchronized reset, so that no port accepts a transfer
+  // before the units behind it leave reset. In simulation a flop whose reset is already low at
+  // start-up sees no reset edge and keeps its initial value until the first clock edge.
+  assign apb_pready_o = apb_pready && rst_n;
+  assign axi_bready_o = axi_bready && rst_n;
+  assign axi_rready_o = axi_rready && rst_n;
+  assign chan_data_ready_o = chan_data_ready & {NumChannels{rst_n}};
+
   // Split the register space into windows
   pgh_apb_split #(
     .NumWindows(NumApbWindows)
@@ -240,7 +256,7 @@ module pgh_top
     .rst_ni   (rst_n),
     .psel_i   (apb_psel_i),
     .paddr_i  (apb_paddr_i),
-    .pready_o (apb_pready_o),
+    .pready_o (apb_pready),
     .prdata_o (apb_prdata_o),
     .pslverr_o(apb_pslverr_o),
     .psel_o   (apb_window_psel),
@@ -272,7 +288,7 @@ module pgh_top
     .axi_arsize_o         (axi_arsize_o),
     .axi_arburst_o        (axi_arburst_o),
     .axi_rvalid_i         (axi_rvalid_i),
-    .axi_rready_o         (axi_rready_o),
+    .axi_rready_o         (axi_rready),
     .axi_rid_i            (axi_rid_i),
     .axi_rdata_i          (axi_rdata_i),
     .axi_rresp_i          (axi_rresp_i),
@@ -433,7 +449,7 @@ module pgh_top
     .chan_req_ready_i   (chan_req_ready_i),
     .chan_req_o         (chan_req_o),
     .chan_data_valid_i  (chan_data_valid_i),
-    .chan_data_ready_o  (chan_data_ready_o),
+    .chan_data_ready_o  (chan_data_ready),
     .chan_data_i        (chan_data_i),
     .chan_data_last_i   (chan_data_last_i),
     .chan_data_error_i  (chan_data_error_i),
@@ -527,6 +543,7 @@ module pgh_top
       .unload_first_o     (unload_first[engine]),
       .unload_last_o      (unload_last[engine]),
       .unload_data_o      (unload_data[engine]),
+      .unload_error_o     (unload_error[engine]),
       .result_valid_o     (decode_valid[engine]),
       .result_ready_i     (decode_ready[engine]),
       .result_o           (decode[engine]),
@@ -550,12 +567,14 @@ module pgh_top
     .engine_first_i (unload_first),
     .engine_last_i  (unload_last),
     .engine_data_i  (unload_data),
+    .engine_error_i (unload_error),
     .bch_valid_o    (bch_in_valid),
     .bch_ready_i    (bch_in_ready),
     .bch_header_o   (bch_in_header),
     .bch_first_o    (bch_in_first),
     .bch_last_o     (bch_in_last),
     .bch_data_o     (bch_in_data),
+    .bch_error_o    (bch_in_error),
     .tmr_mismatch_o (tmr_events[TmrBchArb])
   );
 
@@ -570,6 +589,7 @@ module pgh_top
       .in_first_i         (bch_in_first[decoder]),
       .in_last_i          (bch_in_last[decoder]),
       .in_data_i          (bch_in_data[decoder]),
+      .in_error_i         (bch_in_error[decoder]),
       .sector_valid_o     (sector_valid[decoder]),
       .sector_ready_i     (sector_ready[decoder]),
       .sector_context_o   (sector_context[decoder]),
@@ -614,7 +634,7 @@ module pgh_top
     .axi_wstrb_o          (axi_wstrb_o),
     .axi_wlast_o          (axi_wlast_o),
     .axi_bvalid_i         (axi_bvalid_i),
-    .axi_bready_o         (axi_bready_o),
+    .axi_bready_o         (axi_bready),
     .axi_bid_i            (axi_bid_i),
     .axi_bresp_i          (axi_bresp_i),
     .retire_valid_o       (retire_valid),
@@ -664,5 +684,10 @@ module pgh_top
   `PGH_ASSERT(ChannelRequestKnown, !$isunknown(chan_req_valid_o), clk_i, rst_n)
   `PGH_ASSERT(AxiWriteValidKnown, !$isunknown({axi_awvalid_o, axi_wvalid_o, axi_arvalid_o}), clk_i,
               rst_n)
+
+  // No port accepts a transfer in reset or in the synchronizer's delay after it
+  `PGH_ASSERT(NoReadyInReset,
+              !rst_ni || !rst_n |-> !apb_pready_o && !axi_bready_o && !axi_rready_o &&
+                                    chan_data_ready_o == '0, clk_i, 1'b1)
 
 endmodule

@@ -1137,7 +1137,9 @@ admission, descriptor fetches and new channel requests. Transfers already starte
 finish, decodes and sector writes finish, and ``STATUS.idle`` is set once no AXI
 transaction, channel transfer, decode or write is outstanding. Contexts that were
 waiting for a read stay parked and are lost by the reset, so re-post their
-descriptors afterwards.
+descriptors afterwards. A finished record that waits for space in a full completion
+ring counts as an outstanding write, so ``STATUS.idle`` stays clear until you consume
+records and the record is written.
 
 Proposed rules
 ~~~~~~~~~~~~~~

@@ -168,7 +168,9 @@ module pgh_cpl_retire
   assign burst_valid_o = (retire_q.state == RetireWrite);
   assign record_o = {{(AxiDataWidth - RecordWidth) {1'b0}}, record_q};
   assign producer_o = retire_q.producer;
-  assign idle_o = (retire_q.state == RetireIdle) || (retire_q.state == RetireStopped);
+  // Stay busy while a finished record waits for ring space, because a reset would lose it
+  assign idle_o = (retire_q.state == RetireIdle && !head_ready) ||
+      (retire_q.state == RetireStopped);
 
   always_comb begin
     burst_o = '0;

@@ -14,4 +14,5 @@ rtl/pgh_regs_pkg.sv
 rtl/pgh_regs_apply.sv
 rtl/pgh_regs_fetch.sv
 rtl/pgh_regs_partition.sv
+rtl/pgh_apb_target.sv
 rtl/pgh_regs.sv

@@ -64,8 +64,9 @@ module pgh_regs
 
   `include "pgh_assert.svh"
 
-  localparam logic [ApbAddrWidth-1:0] PartitionBase = 12'h100;
-  localparam logic [ApbAddrWidth-1:0] PartitionEnd = 12'h500;
+  localparam int unsigned IndexWidth = ApbAddrWidth - 2;
+  localparam logic [IndexWidth-1:0] PartitionBase = 10'h040;
+  localparam logic [IndexWidth-1:0] PartitionEnd = 10'h140;
   localparam global_index_t EngineCyclesEnd = RegEngineCycles + global_index_t'(NumPartitions);
 
   typedef struct packed {
@@ -76,17 +77,14 @@ module pgh_regs
   } global_state_t;
 
   // APB decode
-  logic access;
-  logic pready_q;
-  logic [ApbDataWidth-1:0] prdata_q;
-  logic pslverr_q;
+  logic [IndexWidth-1:0] index;
   logic global_hit;
   logic partition_hit;
   global_index_t global_index;
   partition_index_t partition_index;
   partition_t partition_select;
   logic mapped;
-  logic access_error;
+  logic refuse;
   logic write_enable;
   logic global_write;
   logic [ApbDataWidth-1:0] global_read;
@@ -145,13 +143,31 @@ module pgh_regs
   assign unused_pprot = ^apb_pprot_i;
 
   // Decode the address
-  assign access = apb_psel_i && apb_penable_i;
+  pgh_apb_target #(
+      .IndexWidth(IndexWidth)
+  ) u_apb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .apb_psel_i   (apb_psel_i),
+      .apb_penable_i(apb_penable_i),
+      .apb_pwrite_i (apb_pwrite_i),
+      .apb_paddr_i  (apb_paddr_i),
+      .apb_pstrb_i  (apb_pstrb_i),
+      .apb_pready_o (apb_pready_o),
+      .apb_prdata_o (apb_prdata_o),
+      .apb_pslverr_o(apb_pslverr_o),
+      .index_o      (index),
+      .refuse_i     (refuse),
+      .read_data_i  (read_data),
+      .write_o      (write_enable)
+  );
+
   assign wdata = apb_pwdata_i;
-  assign global_index = apb_paddr_i[GlobalIndexWidth+1:2];
-  assign partition_select = apb_paddr_i[PartitionWidth+6:7] - partition_t'(PartitionBase >> 7);
-  assign partition_index = apb_paddr_i[PartitionIndexWidth+1:2];
-  assign global_hit = apb_paddr_i < PartitionBase;
-  assign partition_hit = apb_paddr_i >= PartitionBase && apb_paddr_i < PartitionEnd;
+  assign global_index = index[GlobalIndexWidth-1:0];
+  assign partition_select = index[PartitionWidth+4:5] - partition_t'(PartitionBase >> 5);
+  assign partition_index = index[PartitionIndexWidth-1:0];
+  assign global_hit = index < PartitionBase;
+  assign partition_hit = index >= PartitionBase && index < PartitionEnd;
 
   always_comb begin
     mapped = 1'b0;
@@ -163,29 +179,8 @@ module pgh_regs
     end
   end
 
-  assign access_error = !mapped || apb_paddr_i[1:0] != 2'b00 ||
-      (apb_pwrite_i && apb_pstrb_i != 4'hF);
-
-  // Answer after one wait state so that the read mux is registered
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pready_q  <= 1'b0;
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-    end else begin
-      pready_q <= access && !pready_q;
-      if (access && !pready_q) begin
-        prdata_q  <= (apb_pwrite_i || access_error) ? '0 : read_data;
-        pslverr_q <= access_error;
-      end
-    end
-  end
-
-  assign apb_pready_o  = pready_q;
-  assign apb_prdata_o  = prdata_q;
-  assign apb_pslverr_o = pslverr_q;
-  assign write_enable  = access && pready_q && apb_pwrite_i && !pslverr_q;
-  assign global_write  = write_enable && global_hit;
+  assign refuse = !mapped;
+  assign global_write = write_enable && global_hit;
 
   always_comb begin
     register_write = '0;
@@ -410,10 +405,7 @@ module pgh_regs
       .tmr_mismatch_o      (fetch_mismatch)
   );
 
-  // Bus rules
-  `PGH_ASSERT_KNOWN(ApbSelectKnown, apb_psel_i)
-  `PGH_ASSERT(ApbStableAddress, apb_psel_i && apb_penable_i && !apb_pready_o |=> $stable
-                                (apb_paddr_i) && $stable(apb_pwrite_i))
+  // Table and prefetch rules
   `PGH_ASSERT(TableWriteInRange, table_write_o |-> table_address_o < TableAddrWidth'(TableWords))
   `PGH_ASSERT_KNOWN(IrqKnown, irq_o)
   `PGH_ASSERT(ReadAfterGrant, prefetch_valid == $past(|read_grant))

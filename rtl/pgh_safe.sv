@@ -62,13 +62,8 @@ module pgh_safe
   } safe_state_t;
 
   // APB decode
-  logic access;
-  logic pready_q;
-  logic [ApbDataWidth-1:0] prdata_q;
-  logic pslverr_q;
   logic [IndexWidth-1:0] index;
   logic mapped;
-  logic access_error;
   logic write_enable;
   logic [ApbDataWidth-1:0] read_data;
   logic unused_wdata;
@@ -101,8 +96,24 @@ module pgh_safe
   endfunction
 
   // Decode the address
-  assign access = apb_psel_i && apb_penable_i;
-  assign index = apb_paddr_i[IndexWidth+1:2];
+  pgh_apb_target #(
+      .IndexWidth(IndexWidth)
+  ) u_apb (
+      .clk_i,
+      .rst_ni,
+      .apb_psel_i,
+      .apb_penable_i,
+      .apb_pwrite_i,
+      .apb_paddr_i,
+      .apb_pstrb_i,
+      .apb_pready_o,
+      .apb_prdata_o,
+      .apb_pslverr_o,
+      .index_o    (index),
+      .refuse_i   (!mapped),
+      .read_data_i(read_data),
+      .write_o    (write_enable)
+  );
 
   always_comb begin
     mapped = index <= RegSources;
@@ -117,28 +128,6 @@ module pgh_safe
     end
   end
 
-  assign access_error = !mapped || apb_paddr_i[1:0] != 2'b00 ||
-      (apb_pwrite_i && apb_pstrb_i != 4'hF);
-
-  // Answer after one wait state so that the read mux is registered
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pready_q  <= 1'b0;
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-    end else begin
-      pready_q <= access && !pready_q;
-      if (access && !pready_q) begin
-        prdata_q  <= (apb_pwrite_i || access_error) ? '0 : read_data;
-        pslverr_q <= access_error;
-      end
-    end
-  end
-
-  assign apb_pready_o = pready_q;
-  assign apb_prdata_o = prdata_q;
-  assign apb_pslverr_o = pslverr_q;
-  assign write_enable = access && pready_q && apb_pwrite_i && !pslverr_q;
   assign unused_wdata = ^apb_pwdata_i[ApbDataWidth-1:IrqBits];
 
   // Read mux
@@ -280,10 +269,7 @@ module pgh_safe
     end
   end
 
-  // Bus and event rules
-  `PGH_ASSERT_KNOWN(ApbSelectKnown, apb_psel_i)
-  `PGH_ASSERT(ApbStableAddress, apb_psel_i && apb_penable_i && !apb_pready_o |=> $stable
-                                (apb_paddr_i) && $stable(apb_pwrite_i))
+  // Event rules
   `PGH_ASSERT_KNOWN(TmrEventsKnown, tmr_mismatch_i)
   `PGH_ASSERT_KNOWN(IrqKnown, irq_o)
   `PGH_ASSERT(OwnSourceFromInside, !tmr_mismatch_i[TmrSafe])

@@ -110,13 +110,8 @@ module pgh_scrub
   } schedule_t;
 
   // APB decode
-  logic access;
-  logic pready_q;
-  logic [ApbDataWidth-1:0] prdata_q;
-  logic pslverr_q;
   index_t index;
   logic mapped;
-  logic access_error;
   logic write;
   logic [ApbDataWidth-1:0] read_data;
   logic [ApbDataWidth-1:0] wdata;
@@ -163,9 +158,26 @@ module pgh_scrub
   logic refresh_mismatch;
 
   // Decode the address
-  assign access = apb_psel_i && apb_penable_i;
+  pgh_apb_target #(
+      .IndexWidth(IndexWidth)
+  ) u_apb (
+      .clk_i,
+      .rst_ni,
+      .apb_psel_i,
+      .apb_penable_i,
+      .apb_pwrite_i,
+      .apb_paddr_i,
+      .apb_pstrb_i,
+      .apb_pready_o,
+      .apb_prdata_o,
+      .apb_pslverr_o,
+      .index_o    (index),
+      .refuse_i   (!mapped),
+      .read_data_i(read_data),
+      .write_o    (write)
+  );
+
   assign wdata = apb_pwdata_i;
-  assign index = apb_paddr_i[IndexWidth+1:2];
   assign patrol_hit = index >= RegPatrol && index < PatrolEnd;
   assign patrol_select = partition_t'((index - RegPatrol) >> 3);
   assign patrol_field = index[2:0];
@@ -173,28 +185,6 @@ module pgh_scrub
   assign ram_hit = int'(index) >= int'(RegRamPasses) && int'(index) < int'(RegRamPasses) + NumRams;
   assign late_hit = index >= RegRamLate && index < RegRamLate + index_t'(LateRegs);
   assign mapped = index <= RegRamSources || late_hit || patrol_hit || ram_hit;
-  assign access_error = !mapped || apb_paddr_i[1:0] != 2'b00 ||
-      (apb_pwrite_i && apb_pstrb_i != 4'hF);
-
-  // Answer after one wait state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pready_q  <= 1'b0;
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-    end else begin
-      pready_q <= access && !pready_q;
-      if (access && !pready_q) begin
-        prdata_q  <= (apb_pwrite_i || access_error) ? '0 : read_data;
-        pslverr_q <= access_error;
-      end
-    end
-  end
-
-  assign apb_pready_o = pready_q;
-  assign apb_prdata_o = prdata_q;
-  assign apb_pslverr_o = pslverr_q;
-  assign write = access && pready_q && apb_pwrite_i && !pslverr_q;
 
   // Read mux
   always_comb begin
@@ -461,10 +451,6 @@ module pgh_scrub
 
   assign irq_o = |(irq_status_q & irq_enable_q);
   assign tmr_mismatch_o = schedule_mismatch || refresh_mismatch || |patrol_mismatch;
-
-  // Only the window's own offsets are decoded
-  logic unused_address;
-  assign unused_address = ^apb_paddr_i[ApbAddrWidth-1:IndexWidth+2];
 
   `PGH_ASSERT(OneBookingPerCycle, patrol_book_valid_i |-> $onehot(book))
 

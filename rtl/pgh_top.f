@@ -59,6 +59,7 @@ rtl/pgh_regs.sv
 rtl/pgh_scrub_patrol.sv
 rtl/pgh_scrub_refresh.sv
 rtl/pgh_scrub.sv
+rtl/pgh_apb_target.sv
 rtl/pgh_apb_split.sv
 rtl/pgh_safe.sv
 rtl/pgh_top.sv

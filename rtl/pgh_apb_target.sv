@@ -25,7 +25,9 @@ module pgh_apb_target
 
   `include "pgh_assert.svh"
 
-  if (IndexWidth + 2 > ApbAddrWidth) begin : gen_bad_index
+  localparam int unsigned DecodedWidth = IndexWidth + 2;
+
+  if (DecodedWidth > ApbAddrWidth) begin : gen_bad_index
     $error("pgh_apb_target: the word index is wider than the address");
   end
 
@@ -39,7 +41,7 @@ module pgh_apb_target
   // Decode the word index
   assign access = apb_psel_i && apb_penable_i;
   assign respond = access && !pready_q;
-  assign index_o = apb_paddr_i[IndexWidth+1:2];
+  assign index_o = apb_paddr_i[DecodedWidth-1:2];
   assign access_error = refuse_i || apb_paddr_i[1:0] != 2'b00 ||
       (apb_pwrite_i && apb_pstrb_i != 4'hF);
 
@@ -64,9 +66,9 @@ module pgh_apb_target
   assign write_o = access && pready_q && apb_pwrite_i && !pslverr_q;
 
   // Only the window's own offsets are decoded
-  if (IndexWidth + 2 < ApbAddrWidth) begin : gen_unused_address
+  if (DecodedWidth < ApbAddrWidth) begin : gen_unused_address
     logic unused_address;
-    assign unused_address = ^apb_paddr_i[ApbAddrWidth-1:IndexWidth+2];
+    assign unused_address = ^apb_paddr_i[ApbAddrWidth-1:DecodedWidth];
   end
 
   `PGH_ASSERT_KNOWN(ApbSelectKnown, apb_psel_i)

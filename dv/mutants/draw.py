@@ -48,11 +48,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("unit")
     parser.add_argument("count", type=int)
+    parser.add_argument("--file", help="draw only from this file of the unit's list, such as a shared module")
     args = parser.parse_args()
 
     # List the unit's own files
     listed = (ROOT / f"rtl/pgh_{args.unit}.f").read_text().split()
     own = [f for f in listed if re.fullmatch(rf"rtl/pgh_{args.unit}[a-z_]*\.sv", f) and not f.endswith("_pkg.sv")]
+    if args.file:
+        own = [f for f in listed if f == args.file]
     if not own:
         raise SystemExit(f"no RTL files for unit {args.unit}")
 

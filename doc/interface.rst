@@ -108,6 +108,22 @@ You bring the block up as follows.
    yields exactly one completion record in the partition's completion ring, in
    descriptor order. Consume records and advance ``CPL_CONSUMER``.
 
+Code table reload
+~~~~~~~~~~~~~~~~~
+
+An uncorrectable error in an engine's code table sets ``STATUS.table_fault`` and
+``IRQ_STATUS[20]`` and clears ``table_loaded``. The engines finish the codewords they
+already hold, and descriptors that wait for an engine stay parked. To reload the
+table, poll ``STATUS`` until ``engines_idle`` is set, then write ``TABLE_INDEX`` with
+0, the 304 table words and ``TABLE_CONTROL.commit`` as in step 2. The commit sets
+``table_loaded``, clears ``table_fault`` and lets the parked descriptors go on.
+
+``engines_idle`` is set while no engine holds a codeword, either decoding or loaded
+and waiting to decode. ``TABLE_DATA`` and a ``TABLE_CONTROL`` write with ``commit``
+set are refused with ``PSLVERR`` while it is clear, because a decode reads the table
+words throughout and a word written under it would corrupt the decode. Codewords decoded with the faulty table complete
+with status memory error, and every later one decodes normally.
+
 Descriptor ring
 ~~~~~~~~~~~~~~~
 
@@ -406,7 +422,7 @@ registers are at 0x000 and partition ``p`` has its registers at
    * - 0x008
      - ``STATUS``
      - RO
-     - [0] idle, [1] table_loaded, [2] table_fault, [3] init_done
+     - [0] idle, [1] table_loaded, [2] table_fault, [3] init_done, [4] engines_idle
    * - 0x00C
      - ``IRQ_STATUS``
      - W1C
@@ -590,6 +606,15 @@ The reserves must add up to 16 or less. If they do not, the weights ask for more
 their share. Reapply the settings of every partition when you change a weight, and
 lower the reserves that shrink before you raise the others, because every apply is
 checked against the reserves already active.
+
+A partition can hold more buffers than its reserve, up to its quota, so the buffer
+pool takes a new reserve in two ways. A lowered reserve takes effect at once. A raised
+reserve takes effect only when the new reserves plus the buffers that partitions hold
+above their reserves add up to 16 or less. Until then the partition keeps its previous
+reserve, and no partition that holds at least its reserve is given another buffer, so
+the buffers above the reserves drain as their loads end. A partition below its reserve
+is served as before. The apply itself completes at once and ``PART_STATUS`` does not
+show the wait.
 
 .. list-table:: Quotas and reserves of the isolation runs
    :header-rows: 1
@@ -797,8 +822,9 @@ flops, so an upset in a counter changes a count but no data.
      - Engine e code table
      - ``g_engine[e].u_ldpc.u_issue.u_table``
      - The running decode completes with status memory error.
-       ``STATUS.table_fault`` is set and ``table_loaded`` cleared, so no decode starts
-       until you load the table again.
+       ``STATUS.table_fault`` is set and ``table_loaded`` cleared. Codewords already
+       in an engine still decode, and no further codeword is loaded until you load
+       the table again (section Code table reload).
    * - 29 + 7e
      - Engine e APP memory (bank = slot)
      - ``g_engine[e].u_ldpc.u_app.gen_bank[k].u_ram``
@@ -1090,6 +1116,10 @@ The cases below are the ones where two requests can meet on one address or resou
    * - ``TABLE_DATA`` written while ``table_loaded`` is set
      - Ignored. Unload the table first, which is accepted only while
        ``STATUS.idle`` is set.
+   * - ``TABLE_DATA`` or ``TABLE_CONTROL`` with ``commit`` set, written while
+       ``STATUS.engines_idle`` is clear
+     - Ignored and answered with ``PSLVERR``, whether the table is loaded or not.
+       ``TABLE_INDEX`` does not advance.
    * - Register read in the cycle a counter or status changes
      - The read returns the value before the change.
    * - Status event in the cycle of a clearing write

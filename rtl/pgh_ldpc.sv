@@ -41,6 +41,7 @@ module pgh_ldpc
     output engine_usage_t                       usage_o,
     output logic                                busy_o,
     output partition_t                          busy_partition_o,
+    output logic                                idle_o,
     // safety events
     input  logic                                scrub_step_i,
     output ram_event_t     [   NumLdpcRams-1:0] ram_event_o,
@@ -59,6 +60,7 @@ module pgh_ldpc
 
   // Input buffer
   logic input_full;
+  logic input_empty;
   decode_job_t input_job;
   logic input_start;
   logic input_release;
@@ -172,6 +174,7 @@ module pgh_ldpc
       .load_llr_i,
       .load_error_i,
       .full_o             (input_full),
+      .empty_o            (input_empty),
       .job_o              (input_job),
       .start_i            (input_start),
       .release_i          (input_release),
@@ -439,6 +442,9 @@ module pgh_ldpc
 
   `PGH_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
   `PGH_ASSERT_KNOWN(UnloadValidKnown, unload_valid_o)
+  // Hold no codeword, so that the code table can be written
+  assign idle_o = !busy_o && input_empty;
+
   `PGH_ASSERT_KNOWN(BusyKnown, busy_o)
   `PGH_ASSERT_KNOWN(TableWriteKnown, table_write_i)
   `PGH_ASSERT(RawCopyAlone, raw_write |-> update_hard_write == '0)

@@ -20,6 +20,7 @@ module pgh_ldpc_input
     input  logic                                                 load_error_i,
     // decoder side
     output logic                                                 full_o,
+    output logic                                                 empty_o,
     output decode_job_t                                          job_o,
     input  logic                                                 start_i,
     input  logic                                                 release_i,
@@ -74,6 +75,7 @@ module pgh_ldpc_input
 
   assign full_o = state_q.half[state_q.decode_half] == HalfFull;
   assign job_o = state_q.job[state_q.decode_half];
+  assign empty_o = state_q.half[0] == HalfFree && state_q.half[1] == HalfFree;
 
   // Track both halves
   always_comb begin

@@ -179,7 +179,7 @@ module pgh_ldpc_issue
   always_comb begin
     state_d = state_q;
     state_d.fetch_inflight = fetch;
-    state_d.fault = state_q.fault || table_uncorrectable;
+    state_d.fault = (state_q.fault && !table_write_i) || table_uncorrectable;
     state_d.visited = state_q.visited | issued_columns;
     state_d.pending = (state_q.pending & ~cleared_columns) | issued_columns;
 

@@ -51,6 +51,7 @@ module pgh_regs
     input logic table_fault_i,
     // status and safety events
     input logic busy_i,
+    input logic engines_idle_i,
     input logic init_done_i,
     input logic [NumPartitions-1:0][31:0] engine_cycles_i,
     input logic signed [NumPartitions-1:0][DeficitWidth:0] rank_i,
@@ -85,6 +86,7 @@ module pgh_regs
   partition_t partition_select;
   logic mapped;
   logic refuse;
+  logic table_refused;
   logic write_enable;
   logic global_write;
   logic [ApbDataWidth-1:0] global_read;
@@ -179,7 +181,10 @@ module pgh_regs
     end
   end
 
-  assign refuse = !mapped;
+  // Refuse table writes while an engine holds a codeword
+  assign table_refused = apb_pwrite_i && global_hit && !engines_idle_i &&
+      (global_index == RegTableData || (global_index == RegTableControl && wdata[0]));
+  assign refuse = !mapped || table_refused;
   assign global_write = write_enable && global_hit;
 
   always_comb begin
@@ -200,6 +205,7 @@ module pgh_regs
         global_read[1] = global_q.table_loaded;
         global_read[2] = global_q.table_fault;
         global_read[3] = init_done_i && prefetch_init_done;
+        global_read[4] = engines_idle_i;
       end
       RegIrqStatus: global_read[IrqBits-1:0] = irq_status_q;
       RegIrqEnable: global_read[IrqBits-1:0] = irq_enable_q;

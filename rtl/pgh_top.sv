@@ -184,6 +184,7 @@ module pgh_top
   logic [NumEngines-1:0] usage_valid;
   engine_usage_t [NumEngines-1:0] usage;
   logic [NumEngines-1:0] engine_busy;
+  logic [NumEngines-1:0] engine_idle;
   partition_t [NumEngines-1:0] engine_partition;
   logic [NumEngines-1:0] engine_init_done;
 
@@ -292,6 +293,7 @@ module pgh_top
     .table_loaded_o       (table_loaded),
     .table_fault_i        (|table_fault),
     .busy_i               (busy),
+    .engines_idle_i       (&engine_idle),
     .init_done_i          (&engine_init_done),
     .engine_cycles_i      (engine_cycles),
     .rank_i               (rank),
@@ -532,6 +534,7 @@ module pgh_top
       .usage_o            (usage[engine]),
       .busy_o             (engine_busy[engine]),
       .busy_partition_o   (engine_partition[engine]),
+      .idle_o             (engine_idle[engine]),
       .scrub_step_i       (scrub_step),
       .ram_event_o        (ram_events[RamEventLdpc+engine*NumLdpcRams+:NumLdpcRams]),
       .tmr_mismatch_o     (tmr_events[TmrLdpc+engine])

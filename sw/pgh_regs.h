@@ -59,6 +59,8 @@
 #define PGH_STATUS_TABLE_LOADED (1u << 1)
 #define PGH_STATUS_TABLE_FAULT (1u << 2)
 #define PGH_STATUS_INIT_DONE (1u << 3)
+/* TABLE_DATA and TABLE_CONTROL commit get PSLVERR while this bit is clear */
+#define PGH_STATUS_ENGINES_IDLE (1u << 4)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define PGH_IRQ_RECORD(p) (1u << (uint32_t)(p))

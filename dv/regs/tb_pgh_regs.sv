@@ -73,6 +73,7 @@ module tb_pgh_regs;
   logic table_loaded;
   logic table_fault = 1'b0;
   logic busy = 1'b0;
+  logic engines_idle = 1'b1;
   logic init_done = 1'b0;
   logic [NumPartitions-1:0][31:0] engine_cycles;
   logic signed [NumPartitions-1:0][DeficitWidth:0] rank;
@@ -128,6 +129,7 @@ module tb_pgh_regs;
       .table_loaded_o            (table_loaded),
       .table_fault_i             (table_fault),
       .busy_i                    (busy),
+      .engines_idle_i            (engines_idle),
       .init_done_i               (init_done),
       .engine_cycles_i           (engine_cycles),
       .rank_i                    (rank),
@@ -468,10 +470,10 @@ module tb_pgh_regs;
       end
       expect_read(part(p, 'h20), 0, "PART_CONTROL reset value");
     end
-    expect_read(12'h008, 32'h1, "STATUS after reset (idle)");
+    expect_read(12'h008, 32'h11, "STATUS after reset (idle)");
     init_done = 1'b1;
     @(negedge clk);
-    expect_read(12'h008, 32'h9, "STATUS with init_done");
+    expect_read(12'h008, 32'h19, "STATUS with init_done");
     expect_read(12'h01C, 0, "TABLE_CONTROL reads zero");
   endtask
 
@@ -537,7 +539,7 @@ module tb_pgh_regs;
     end
     check(same, "every table word reaches its address");
     check(table_loaded, "table_loaded output after commit");
-    expect_read(12'h008, 32'hB, "STATUS table_loaded");
+    expect_read(12'h008, 32'h1B, "STATUS table_loaded");
     expect_read(12'h014, 32'(TableWords), "TABLE_INDEX after the last word");
 
     // Refusals
@@ -550,7 +552,7 @@ module tb_pgh_regs;
     busy = 1'b1;
     apb_write(12'h01C, 32'h2);
     check(table_loaded, "unload refused while busy");
-    expect_read(12'h008, 32'hA, "STATUS not idle while busy");
+    expect_read(12'h008, 32'h1A, "STATUS not idle while busy");
     busy = 1'b0;
     apb_write(12'h01C, 32'h2);
     check(!table_loaded, "unload accepted while idle");
@@ -571,10 +573,61 @@ module tb_pgh_regs;
     @(negedge clk);
     table_fault = 1'b0;
     check(!table_loaded, "table fault clears table_loaded");
-    expect_read(12'h008, 32'hD, "STATUS table_fault");
+    expect_read(12'h008, 32'h1D, "STATUS table_fault");
     expect_read(12'h00C, 32'h1 << 20, "IRQ_STATUS table fault bit");
     apb_write(12'h01C, 32'h1);
-    expect_read(12'h008, 32'hB, "commit after a fault reloads the table");
+    expect_read(12'h008, 32'h1B, "commit after a fault reloads the table");
+    apb_write(12'h00C, 32'h3F_FFFF);
+  endtask
+
+  // Table writes while an engine holds a codeword
+  task automatic table_access(input logic [11:0] address, input logic [31:0] data,
+                              input bit refused, input string what);
+    logic [31:0] unused_data;
+    bit error;
+    apb_access(1'b1, address, data, 4'hF, unused_data, error);
+    check(error == refused, $sformatf("%s: PSLVERR %0d, expected %0d", what, error, refused));
+  endtask
+
+  task automatic test_table_while_decoding();
+    $display("[%0d] code table writes while engines decode", cycle);
+    engines_idle = 1'b0;
+    expect_read(12'h008, 32'h0B, "STATUS engines_idle clear while an engine decodes");
+
+    // Table loaded
+    table_writes = 0;
+    apb_write(12'h014, 7);
+    table_access(12'h018, 32'h55, 1'b1, "TABLE_DATA while decoding and loaded");
+    table_access(12'h01C, 32'h1, 1'b1, "commit while decoding and loaded");
+    wait_cycles(2);
+    check(table_writes == 0, "no table write while decoding and loaded");
+    expect_read(12'h014, 7, "TABLE_INDEX unchanged by a refused write");
+    check(table_loaded, "table stays loaded after a refused commit");
+
+    // Table fault while decoding
+    @(negedge clk);
+    table_fault = 1'b1;
+    @(negedge clk);
+    table_fault = 1'b0;
+    expect_read(12'h008, 32'h0D, "STATUS after a table fault while decoding");
+    table_access(12'h018, 32'h66, 1'b1, "TABLE_DATA after a fault while decoding");
+    table_access(12'h01C, 32'h1, 1'b1, "commit after a fault while decoding");
+    table_access(12'h01C, 32'h0, 1'b0, "TABLE_CONTROL without commit while decoding");
+    wait_cycles(2);
+    check(table_writes == 0, "no table write after a fault while decoding");
+    check(!table_loaded, "refused commit leaves the table unloaded");
+    expect_read(12'h014, 7, "TABLE_INDEX unchanged after refused writes");
+    expect_read(12'h008, 32'h0D, "STATUS keeps table_fault after a refused commit");
+
+    // Reload once the engines are idle
+    engines_idle = 1'b1;
+    expect_read(12'h008, 32'h1D, "STATUS engines_idle once the engines finish");
+    table_access(12'h018, 32'(table_image[7]), 1'b0, "TABLE_DATA once the engines are idle");
+    wait_cycles(2);
+    check(table_writes == 1 && table_seen[7] == table_image[7], "reload reaches the table");
+    table_access(12'h01C, 32'h1, 1'b0, "commit once the engines are idle");
+    check(table_loaded, "commit loads the table once the engines are idle");
+    expect_read(12'h008, 32'h1B, "STATUS after the reload");
     apb_write(12'h00C, 32'h3F_FFFF);
   endtask
 
@@ -1047,7 +1100,7 @@ module tb_pgh_regs;
     apb_write(12'h004, 32'h1);
     check(quiesce && !admit_enable[0], "quiesce output and admission stop");
     wait_cycles(60);
-    expect_read(12'h008, 32'hB, "idle once fetches drained");
+    expect_read(12'h008, 32'h1B, "idle once fetches drained");
     fetches_before = fetch_count[0];
     target[0] = published[0] + 2;
     publish(target, 5000);
@@ -1337,7 +1390,7 @@ module tb_pgh_regs;
       expect_read(part(p, 'h48), lut_reset(1), "shadow LUT back to default");
       check(config_active[p] == tb_default_config(), "active settings back to default");
     end
-    expect_read(12'h008, 32'h9, "table unloaded by reset");
+    expect_read(12'h008, 32'h19, "table unloaded by reset");
     check(!axi_arvalid && descriptor_valid == '0, "no fetch and no descriptor after reset");
   endtask
 
@@ -1349,6 +1402,7 @@ module tb_pgh_regs;
     test_reset_values();
     test_access_types();
     test_table();
+    test_table_while_decoding();
     test_apply();
     test_fetch();
     test_quiesce();

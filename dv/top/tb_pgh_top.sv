@@ -784,6 +784,8 @@ module tb_pgh_top;
 
   `include "tb_top_upset.svh"
 
+  `include "tb_top_table.svh"
+
   `include "tb_top_scrub.svh"
 
   // Run one test from reset to the last completion
@@ -846,6 +848,11 @@ module tb_pgh_top;
       end
       if (kind == "upset") begin
         run_upset(upset_register, finished);
+        finish_checks(finished);
+        continue;
+      end
+      if (kind == "tablereload") begin
+        run_table_reload(finished);
         finish_checks(finished);
         continue;
       end
@@ -926,6 +933,8 @@ module tb_pgh_top;
         run_test({directory, "/stall.txt"}, "stallsoft", "");
       end else if (names[t] == "resetsoft") begin
         run_soft_resets({directory, "/softreset.txt"});
+      end else if (names[t] == "tablereload") begin
+        run_test({directory, "/random2.txt"}, "tablereload", "");
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
       end else if (names[t].substr(0, 4) == "upset") begin

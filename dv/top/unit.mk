@@ -7,6 +7,7 @@ TOP_MODELS := dv/top/pgh_die_pkg.sv dv/top/pgh_vector_pkg.sv dv/top/pgh_apb_mast
   dv/top/pgh_axi_memory.sv dv/top/pgh_nand_channel.sv
 TOP_UPSET := dv/top/tb_upset_public.vlt dv/top/tb_upset_dpi.cpp
 TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall ringfull
+TOP_TESTS += tablereload
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
 
 # Ladder, reset and mixed-traffic corner cases

@@ -323,8 +323,12 @@ failure reported by the testbench's cycle watchdog. A mutant that does not build
 that runs into the wall-clock limit is not killed. Equivalent mutants are listed with
 their reasons in ``dv/mutants/waivers.tsv``. A row leaves the table only when its line
 is gone, and a row whose line moved or whose signal was renamed follows it. Rows that
-left: three matcher rows whose lines the deficit rules replaced, and a safety-unit row
-on the bound of the first-error loop, which became an argmax tree. The channel wrap in
+left: three matcher rows whose lines the deficit rules replaced, a safety-unit row
+on the bound of the first-error loop, which became an argmax tree, and three rows on the
+APB front ends of the safety and scrub units, which the shared APB target replaced. The
+target's own rows are drawn from its file with ``draw.py safe <count> --file
+rtl/pgh_apb_target.sv`` and run with ``test-safe``. Its lines hold no datapath operator, so
+all three are control rows. The channel wrap in
 the matcher core lost a second subtraction that no caller reaches. Its row, which had
 survived on that line because the full-size core wraps by truncation, now points at
 the remaining subtraction, and the three-channel core run kills it.

@@ -117,19 +117,25 @@ its quota. The task of partition 0 also checks the free count and that a reserve
 free and not released in the same cycle, and the other tasks take the free count as proven.
 
 The reserve sets check that an enabled partition below its reserve can always reserve,
-and that the free buffers cover every outstanding reserve. They assume two consequences
-of the counts proven in ``quota``: the held counts and the free count add up to 16, and a
-partition never releases more buffers than it owns.
+and that the free buffers cover every outstanding reserve. Both are stated for the reserve
+in force in the buffer pool, which follows the configured reserve as the interface
+specification describes (section Buffer quotas and reserves): a lowered reserve at once, a
+raised one only when the reserves and the buffers held above them fit in the 16 buffers.
+The sets assume two consequences of the counts proven in ``quota``: the held counts and
+the free count add up to 16, and a partition never releases more buffers than it owns. The
+release counts themselves are cut points (Yosys ``cutpoint``), so they are free values
+bounded only by those two facts. This adds behaviour and keeps the solver away from the
+population counts of the free list. The invariant that carries the induction is
+``DemandFits``: summed over the partitions, the larger of the held count and the reserve in
+force is at most 16. ``ReserveHonoured`` is checked for a partition below both its reserve
+in force and its configured reserve.
 
-``reserve-apply`` fails. The apply check limits the sum of the reserves, but a partition
-can hold more buffers than its own reserve when the others apply theirs. In the
-counterexample, partition 1 (reserve 0) reserves one buffer, then the other partitions,
-which hold none, apply reserves that add up to 16. Fifteen buffers are free against 16
-owed, so a partition with reserve 1 that holds nothing is refused. The rule in the
-chapter "Engine scheduling", section "Buffer quotas", that only a partition's own quota can
-refuse it while it is below its reserve, holds only until such an apply.
-``reserve-quiescent`` checks the same properties when settings change only while no
-partition holds a buffer.
+Without the rule, ``reserve-apply`` failed. The apply check limits the sum of the
+reserves, but a partition can hold more buffers than its own reserve when the others apply
+theirs. In that counterexample partition 1 (reserve 0) reserved one buffer, then the other
+partitions, which held none, applied reserves that added up to 16, and a partition with
+reserve 1 that held nothing was refused with 15 buffers free. ``reserve-quiescent`` checks
+the same properties when settings change only while no partition holds a buffer.
 
 Codeword conservation
 ---------------------

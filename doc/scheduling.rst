@@ -236,12 +236,16 @@ following hold.
 * ``held[p] < quota[p]``.
 * The number of free buffers is greater than the sum, over every other partition
   ``q``, of ``max(reserve[q] - held[q], 0)``.
+* No raised reserve is waiting, or ``held[p]`` is below both its reserve and its new
+  reserve.
 
 At most one buffer is reserved per cycle. A buffer is released exactly once, either at
 the end of its engine load (when the engine accepts the last column) or by a release
 verdict from the ladder. A release of a free buffer, a second release and a release by
-both paths are assertion failures. Because the reserves add up to at most 16, the free
-buffers always cover every outstanding reserve, so a partition below its reserve is
+both paths are assertion failures. ``reserve`` is the reserve in force. A raised reserve
+comes into force only when the reserves and the buffers held above them fit in the 16
+buffers (interface specification, section Buffer quotas and reserves). The free buffers
+therefore always cover every outstanding reserve, so a partition below its reserve is
 refused only by its own quota.
 
 Buffer supply

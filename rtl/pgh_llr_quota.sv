@@ -28,6 +28,7 @@ module pgh_llr_quota
     logic [NumBuffers-1:0]                    free;
     partition_t [NumBuffers-1:0]              owner;
     logic [NumPartitions-1:0][QuotaWidth-1:0] held;
+    logic [NumPartitions-1:0][QuotaWidth-1:0] reserve;
     logic [BufferWidth:0]                     free_count;
   } state_t;
 
@@ -35,32 +36,60 @@ module pgh_llr_quota
       free: '1,
       owner: '0,
       held: '0,
+      reserve: '0,
       free_count: (BufferWidth + 1)'(NumBuffers)
   };
 
   state_t state_d, state_q;
   logic [NumPartitions-1:0][QuotaWidth-1:0] shortfall;
   logic [NeedWidth-1:0] total_shortfall;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] lowered;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] new_shortfall;
+  logic [NeedWidth-1:0] new_total_shortfall;
+  logic raise;
+  logic adopt;
+  logic [NumPartitions-1:0] hold_back;
   logic [NumPartitions-1:0][QuotaWidth-1:0] released;
   logic [BufferWidth:0] released_total;
   logic found;
   logic reserve;
 
-  // Count buffers still owed to each reserve
+  // Count buffers still owed to each reserve in force
   always_comb begin
     total_shortfall = '0;
     for (int partition = 0; partition < NumPartitions; partition++) begin
-      shortfall[partition] = (reserve_i[partition] > state_q.held[partition]) ?
-          reserve_i[partition] - state_q.held[partition] : '0;
+      shortfall[partition] = (state_q.reserve[partition] > state_q.held[partition]) ?
+          state_q.reserve[partition] - state_q.held[partition] : '0;
       total_shortfall = total_shortfall + NeedWidth'(shortfall[partition]);
     end
   end
+
+  // Take new reserves
+  // A raised reserve is taken only once the free buffers cover every new reserve, and until then
+  // no partition at or above its reserve gets another buffer. Otherwise a buffer held above one
+  // reserve could leave another partition below its reserve with none free.
+  always_comb begin
+    raise = 1'b0;
+    new_total_shortfall = '0;
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      lowered[partition] = (reserve_i[partition] < state_q.reserve[partition]) ?
+          reserve_i[partition] : state_q.reserve[partition];
+      raise = raise || reserve_i[partition] > state_q.reserve[partition];
+      new_shortfall[partition] = (reserve_i[partition] > state_q.held[partition]) ?
+          reserve_i[partition] - state_q.held[partition] : '0;
+      new_total_shortfall = new_total_shortfall + NeedWidth'(new_shortfall[partition]);
+      hold_back[partition] = state_q.held[partition] >= lowered[partition];
+    end
+  end
+
+  assign adopt = raise && new_total_shortfall <= NeedWidth'(state_q.free_count);
 
   // Decide which partitions can reserve now
   always_comb begin
     for (int partition = 0; partition < NumPartitions; partition++) begin
       can_reserve_o[partition] = enable_i && partition_enable_i[partition] &&
           (state_q.held[partition] < quota_i[partition]) &&
+          !(raise && hold_back[partition]) &&
           (NeedWidth'(state_q.free_count) >
            total_shortfall - NeedWidth'(shortfall[partition]));
     end
@@ -115,6 +144,7 @@ module pgh_llr_quota
       state_d.held[partition] = state_q.held[partition] - released[partition];
     end
     state_d.free_count = state_q.free_count + released_total;
+    state_d.reserve = adopt ? reserve_i : lowered;
     if (reserve) begin
       state_d.free[reserve_buffer_o] = 1'b0;
       state_d.owner[reserve_buffer_o] = reserve_partition_i;

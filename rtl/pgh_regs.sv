@@ -413,6 +413,7 @@ module pgh_regs
 
   // Table and prefetch rules
   `PGH_ASSERT(TableWriteInRange, table_write_o |-> table_address_o < TableAddrWidth'(TableWords))
+  `PGH_ASSERT(TableWriteWhileEnginesIdle, table_write_o |-> engines_idle_i)
   `PGH_ASSERT_KNOWN(IrqKnown, irq_o)
   `PGH_ASSERT(ReadAfterGrant, prefetch_valid == $past(|read_grant))
 

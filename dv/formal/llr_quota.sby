@@ -14,7 +14,7 @@ reserve_quiescent_prove reserve_quiescent prove
 [options]
 prove: mode prove
 prove: depth 1
-reserve: depth 4
+reserve: depth 1
 cover: mode cover
 cover: depth 12
 
@@ -39,6 +39,9 @@ setattr -unset keep
 setattr -unset keep w:*
 opt_merge -share_all
 opt_clean
+# Take the release counts as free values in the reserve sets, bounded by the facts proven in quota
+reserve: cutpoint pgh_llr_quota/w:released pgh_llr_quota/w:released_total
+reserve: opt_clean
 
 [files]
 rtl ../../rtl

@@ -2,7 +2,9 @@
 
 module pgh_llr_quota_props
   import pgh_pkg::*;
-(
+#(
+    parameter int unsigned SumWidth = QuotaWidth + PartitionWidth
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic enable_i,
@@ -18,11 +20,12 @@ module pgh_llr_quota_props
     input logic [NumBuffers-1:0] free,
     input partition_t [NumBuffers-1:0] owner,
     input logic [NumPartitions-1:0][QuotaWidth-1:0] held,
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] reserve_active,
     input logic [BufferWidth:0] free_count,
-    input logic [NumPartitions-1:0][QuotaWidth-1:0] released
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] released,
+    input logic [BufferWidth:0] released_total,
+    input logic [SumWidth-1:0] owed
 );
-
-  localparam int unsigned SumWidth = QuotaWidth + PartitionWidth;
 
   logic [NumPartitions-1:0][QuotaWidth-1:0] quota_q;
   logic [NumPartitions-1:0][QuotaWidth-1:0] reserve_q;
@@ -31,6 +34,7 @@ module pgh_llr_quota_props
   logic [SumWidth-1:0] reserve_sum;
   logic [SumWidth-1:0] shortfall_sum;
   logic [SumWidth-1:0] held_sum;
+  logic [SumWidth-1:0] released_sum;
   logic [BufferWidth:0] free_ones;
   logic reserve;
 
@@ -41,13 +45,15 @@ module pgh_llr_quota_props
     reserve_sum = '0;
     shortfall_sum = '0;
     held_sum = '0;
+    released_sum = '0;
     owned = '0;
     free_ones = '0;
     for (int p = 0; p < NumPartitions; p++) begin
-      shortfall[p] = (reserve_i[p] > held[p]) ? reserve_i[p] - held[p] : '0;
+      shortfall[p] = (reserve_active[p] > held[p]) ? reserve_active[p] - held[p] : '0;
       reserve_sum = reserve_sum + SumWidth'(reserve_i[p]);
       shortfall_sum = shortfall_sum + SumWidth'(shortfall[p]);
       held_sum = held_sum + SumWidth'(held[p]);
+      released_sum = released_sum + SumWidth'(released[p]);
     end
     for (int b = 0; b < NumBuffers; b++) begin
       free_ones = free_ones + (BufferWidth + 1)'(free[b]);
@@ -141,14 +147,19 @@ module pgh_llr_quota_props
     end
   end
 `else
-  // Take two consequences of the counts proven per partition as given. Every buffer that is not
-  // free has one owner, so the held counts add up to the buffers in use, and a partition never
-  // releases more buffers than it owns. Assuming these instead of the counts themselves keeps the
-  // solver away from sixteen-way population counts.
+  // Take the release counts, which are cut points here, as given by three facts. Every buffer
+  // has one owner, so the releases per partition add up to all releases. A partition never
+  // releases more buffers than it owns, and only buffers in use are released, so the free count
+  // and the releases add up to at most 16 (the free count is proven in the quota set). The free
+  // buffers cover what the reserves in force still lack, which carries the induction, and the
+  // unit's own total of it is checked against the sum here.
   always_comb begin
     if (rst_ni) begin
-      HeldSumProven : assume (SumWidth'(free_count) + held_sum == SumWidth'(NumBuffers));
-      ReservesCovered : assert (SumWidth'(free_count) >= shortfall_sum);
+      ReleasedSum : assume (SumWidth'(released_total) == released_sum);
+      ReleaseInUse : assume (SumWidth'(free_count) + SumWidth'(released_total) <=
+                             SumWidth'(NumBuffers));
+      ReservesCovered : assert (SumWidth'(free_count) >= owed);
+      OwedSum : assert (owed == shortfall_sum);
     end
   end
 
@@ -156,7 +167,8 @@ module pgh_llr_quota_props
     always_comb begin
       if (rst_ni) begin
         ReleaseOwnedProven : assume (released[p] <= held[p]);
-        if (enable_i && partition_enable_i[p] && held[p] < reserve_i[p]) begin
+        if (enable_i && partition_enable_i[p] && held[p] < reserve_i[p] &&
+            held[p] < reserve_active[p]) begin
           ReserveHonoured : assert (can_reserve_o[p]);
         end
       end
@@ -173,6 +185,7 @@ module pgh_llr_quota_props
       CoverQuotaRefused : cover (reserve_valid_i && !can_reserve_o[reserve_partition_i] &&
                                  held[reserve_partition_i] < quota_i[reserve_partition_i]);
       CoverReleaseAndReserve : cover (reserve && release_i != '0);
+      CoverRaiseWaits : cover (reserve_i[0] == reserve_q[0] && reserve_i[0] > reserve_active[0]);
     end
   end
 
@@ -194,6 +207,9 @@ bind pgh_llr_quota pgh_llr_quota_props u_props (
     .free               (state_q.free),
     .owner              (state_q.owner),
     .held               (state_q.held),
+    .reserve_active     (state_q.reserve),
     .free_count         (state_q.free_count),
-    .released           (released)
+    .released           (released),
+    .released_total     (released_total),
+    .owed               (total_shortfall)
 );

@@ -120,15 +120,17 @@ The reserve sets check that an enabled partition below its reserve can always re
 and that the free buffers cover every outstanding reserve. Both are stated for the reserve
 in force in the buffer pool, which follows the configured reserve as the interface
 specification describes (section Buffer quotas and reserves): a lowered reserve at once, a
-raised one only when the reserves and the buffers held above them fit in the 16 buffers.
-The sets assume two consequences of the counts proven in ``quota``: the held counts and
-the free count add up to 16, and a partition never releases more buffers than it owns. The
-release counts themselves are cut points (Yosys ``cutpoint``), so they are free values
-bounded only by those two facts. This adds behaviour and keeps the solver away from the
-population counts of the free list. The invariant that carries the induction is
-``DemandFits``: summed over the partitions, the larger of the held count and the reserve in
-force is at most 16. ``ReserveHonoured`` is checked for a partition below both its reserve
-in force and its configured reserve.
+raised one only when the free buffers cover what every partition lacks of its new reserve.
+The release counts are cut points (Yosys ``cutpoint``), so they are free values, and
+the sets assume three facts about them: the releases per partition add up to all
+releases, because every buffer has one owner; a partition never releases more buffers
+than it owns; and the free count and the releases add up to at most 16, because only
+buffers in use are released and the free count is proven in ``quota``. The cut adds
+behaviour and keeps the solver away from the population counts of the free list. The
+invariant that should carry the induction is ``ReservesCovered`` itself, checked against
+the unit's own total of what the reserves in force still lack (``OwedSum``).
+``ReserveHonoured`` is checked for a partition below both its reserve in force and its
+configured reserve.
 
 Without the rule, ``reserve-apply`` failed. The apply check limits the sum of the
 reserves, but a partition can hold more buffers than its own reserve when the others apply
@@ -169,5 +171,8 @@ Limits
   proofs show that a commanded buffer always has a loader that will release it when the
   engine takes the last column, and that a held buffer without a command waits for the
   ladder's verdict.
+* That a raised reserve waiting in the buffer pool is taken eventually is a liveness
+  property and is not proven. It is taken once enough buffers held at or above their
+  reserves are released, and no such partition gets a buffer meanwhile.
 * ``read_slang`` drops ``anyconst`` attributes and turns a sized cast inside an index
   (``vector[N'(expression)]``) into x, so the property modules avoid both.

@@ -609,12 +609,11 @@ checked against the reserves already active.
 
 A partition can hold more buffers than its reserve, up to its quota, so the buffer
 pool takes a new reserve in two ways. A lowered reserve takes effect at once. A raised
-reserve takes effect only when the new reserves plus the buffers that partitions hold
-above their reserves add up to 16 or less. Until then the partition keeps its previous
-reserve, and no partition that holds at least its reserve is given another buffer, so
-the buffers above the reserves drain as their loads end. A partition below its reserve
-is served as before. The apply itself completes at once and ``PART_STATUS`` does not
-show the wait.
+reserve takes effect only when the free buffers cover what every partition still lacks
+of its new reserve. Until then the partition keeps its previous reserve, and no
+partition that holds at least its reserve is given another buffer, so the buffers held
+above the reserves drain as their loads end. A partition below its reserve is served as
+before. The apply itself completes at once and ``PART_STATUS`` does not show the wait.
 
 .. list-table:: Quotas and reserves of the isolation runs
    :header-rows: 1

@@ -243,8 +243,8 @@ At most one buffer is reserved per cycle. A buffer is released exactly once, eit
 the end of its engine load (when the engine accepts the last column) or by a release
 verdict from the ladder. A release of a free buffer, a second release and a release by
 both paths are assertion failures. ``reserve`` is the reserve in force. A raised reserve
-comes into force only when the reserves and the buffers held above them fit in the 16
-buffers (interface specification, section Buffer quotas and reserves). The free buffers
+comes into force only when the free buffers cover what every partition lacks of its new
+reserve (interface specification, section Buffer quotas and reserves). The free buffers
 therefore always cover every outstanding reserve, so a partition below its reserve is
 refused only by its own quota.
 

@@ -19,6 +19,16 @@ sets=(
   "conserve|llr|conserve_prove conserve_cover"
 )
 
+# Keep only the sets named in FORMAL_SETS, when it is given
+if [ -n "${FORMAL_SETS:-}" ]; then
+  kept=()
+  for set in "${sets[@]}"; do
+    [[ " $FORMAL_SETS " == *" ${set%%|*} "* ]] && kept+=("$set")
+  done
+  [ ${#kept[@]} -gt 0 ] || { echo "formal: no set named in FORMAL_SETS=$FORMAL_SETS"; exit 1; }
+  sets=("${kept[@]}")
+fi
+
 # Run one task and report it as it ends
 run_task() {
   local file=$1 task=$2 build=$3 limit=$4

@@ -187,10 +187,11 @@ the fix or the reason for none, and the run that shows it.
        reserves that add up to 16. Fifteen buffers are free against 16 owed, so a
        partition below its reserve is refused until that buffer is released.
      - low
-     - None yet. The wait ends at the next release of the buffer, so nothing hangs,
-       but the reserve guarantee in the scheduling chapter holds only when reserves
-       change while no buffer is held above a reserve.
-     - ``make formal`` set ``reserve-apply`` (counterexample in 2 cycles).
+     - The buffer pool takes a raised reserve only when the free buffers cover every
+       new reserve, and until then gives no buffer to a partition at or above its
+       reserve (interface specification, section Buffer quotas and reserves).
+     - ``make formal`` set ``reserve-apply`` (counterexample in 2 cycles before the
+       rule, undecided after it).
    * - A sector write ends with a bus error, or a slot word has an uncorrectable
        error, and the record still carries the decode's iteration and corrected
        counts, where the record layout gives zero for every status other than OK.

@@ -22,8 +22,9 @@ Running the proofs
 then one line per property set. A task passes only when SymbiYosys reports ``PASS``. A
 failed, undecided (``UNKNOWN``), timed-out or broken task fails its set, and the target
 then fails. ``FORMAL_JOBS`` sets the number of tasks run at once and ``FORMAL_TIMEOUT``
-the limit per task (300 seconds). Logs and counterexample traces are written to
-``$(BUILD)/formal/<file>_<task>``.
+the limit per task (300 seconds). ``FORMAL_SETS`` names the sets to run, for example
+``FORMAL_SETS="quota reserve-apply"``, and all sets run when it is not given. Logs and
+counterexample traces are written to ``$(BUILD)/formal/<file>_<task>``.
 
 Sizes
 -----
@@ -64,12 +65,13 @@ Results
      - proven, covers reached
    * - ``reserve-apply``
      - ``pgh_llr_quota``
-     - 16 buffers, 8 partitions
-     - k-induction, depth 4
-     - fails, counterexample in 2 cycles
+     - 16 buffers, 8 partitions, release counts cut
+     - k-induction, depth 1
+     - undecided, the base case passes and the induction times out at 300 seconds
+       (counted as a failure)
    * - ``reserve-quiescent``
      - ``pgh_llr_quota``
-     - 16 buffers, 8 partitions
+     - 16 buffers, 8 partitions, release counts cut
      - k-induction, depth 1
      - undecided, the induction times out at 300 seconds (counted as a failure)
    * - ``load``
@@ -131,6 +133,13 @@ invariant that should carry the induction is ``ReservesCovered`` itself, checked
 the unit's own total of what the reserves in force still lack (``OwedSum``).
 ``ReserveHonoured`` is checked for a partition below both its reserve in force and its
 configured reserve.
+
+Both reserve sets are undecided. The induction step compares sums over the eight
+partitions in two cycles, and the solvers do not finish it. Runs of about ten minutes
+with Yices and with ABC's PDR on this formulation did not decide ``reserve-apply``, nor did
+Bitwuzla on an earlier formulation that summed the larger of held count and reserve. The
+rule is therefore checked here only by the base case, and the cover task of ``quota``
+reaches a raised reserve that waits (``CoverRaiseWaits``).
 
 Without the rule, ``reserve-apply`` failed. The apply check limits the sum of the
 reserves, but a partition can hold more buffers than its own reserve when the others apply

@@ -132,7 +132,7 @@ and the design review.
 | Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 94.8%, 93.7%, 93.3%, 94.5% and 94.1% to partitions 2, 3, 4, 6 and 7, while the weight-1 partitions 1 and 5 take 114%. When an engine frees, a partition with credit often has no buffer ready, and the engine goes to a partition without credit. The system model gives 94.2% at best. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss. The scheduling rules have been redesigned three times, and the miss stays listed |
 | Other isolation scenarios | `make isolation-scenarios` was last run before the final matcher rule (half of each booking counted in the partition value): 95.2% with equal weights, 90.8% with partition 0 on two engines, 81.9% while partition 4 drains for an idle spell and 83.4% for it in the first window after its return, and 65.2% for partition 5 after a weight swap gives it weight 8. The top-level runs also judge windows in which another partition drains or applies a new weight, which the scheduling chapter does not judge |
 | Upset campaign | not part of `make test`. `make test-upset-registers` (two seeds, 64 descriptors, 100 flips each) counts every flip correctly, but only 9 and 8 of 100 flips meet a transition of their register, against 10% required, and seed 2 sees one cycle with a ready output while reset is asserted, which is not explained yet. On 240 descriptors (`make test-upset`) the register flips pass. Its RAM trials leave 33 of 103 arrays without a single-bit count within the 6,000-cycle window, because the traffic does not read them then (channel merge planes, codeword buffer planes, hard-decision halves of decodes that fail), and the double-bit trials on the sector buffer of BCH decoder 1 and the completion finish RAM fall late in the traffic, when neither is read |
-| Code table reload after a table fault | seed 1 of `make test-upset` stopped on assertion `TableWriteWhileIdle` in engine 1. `TABLE_DATA` is accepted once `table_loaded` clears after a fault and reaches engines that are still decoding. The interface specification does not yet say that you must wait for `STATUS.idle` first |
+| Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The upset campaign's own reload has not been run against it. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Double-bit errors in the descriptor prefetch RAM and the hard-decision buffers | not injected by the campaign. The testbench does not publish dropped descriptors again, and errors in the hard-decision buffers change the BCH corrected count in a way the model does not predict |
 | Uncorrectable error in an engine's hard-decision buffer | counted, but the codeword is not failed at once. The flipped bits reach the BCH decoder like channel errors, which corrects up to eight per codeword, and a raw codeword (step 9) writes them into its sector |
 | Completion slot RAMs in `pgh_cpl` | not scrubbed, because the unit has no scrub step input yet, so these two long-lived RAMs rely on the write-back of corrected functional reads |
@@ -144,8 +144,8 @@ and the design review.
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges only a few hundred slots, nearly all with one possible pair, because the engines are busy most of the time. The 98% figure over 100,000 matrices rests on `make test-match` |
-| `make formal`, set `reserve-apply` | fails with a counterexample: after one partition holds a buffer above its reserve, an apply can raise the other reserves to 16 in total, and a partition below its reserve is then refused until that buffer is released. `make formal` is not part of CI |
-| `make formal`, set `reserve-quiescent` | undecided, the induction times out at 300 seconds, which counts as a failure |
+| `make formal`, set `reserve-apply` | undecided. The buffer pool now takes a raised reserve only when the free buffers cover every new reserve, which removes the counterexample (an apply raising the other reserves to 16 while one partition holds a buffer above its reserve). The base case passes, but the induction times out at 300 seconds, which counts as a failure, also with the release counts cut and with the induction depth at 1. Runs of about ten minutes with Yices and ABC's PDR on this formulation, and with Bitwuzla on an earlier one, did not decide it either. The step needs sums over the eight partitions to be compared across two cycles, which the solvers handle poorly. `make formal` is not part of CI |
+| `make formal`, set `reserve-quiescent` | undecided for the same reason, the induction times out at 300 seconds |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
 | Coverage and layout | not run yet |

@@ -147,6 +147,16 @@ check that no partition has more reads open than its buffer quota.
        partition 6 climbs to the soft step. Partition 6 must sense and decode during
        the stall, no record may be written, and every completion must arrive in order
        afterwards.
+   * - ``tablereload``
+     - The 32 descriptors of ``random2`` with AXI writes stalled for 20,000 cycles, so
+       that the engines keep their codewords. ``TABLE_DATA`` and ``TABLE_CONTROL.commit``
+       must get ``PSLVERR`` with the table loaded, and again after double errors put
+       into every word of engine 0's code table raise the table fault through the SRAM
+       scrubber. No table word may reach an engine then. Once the writes resume and
+       ``STATUS.engines_idle`` is set, the table is reloaded without ``PSLVERR`` and
+       every descriptor completes. At most two records (the codewords engine 0 holds)
+       may carry status memory error, and every other record is checked against the
+       model.
    * - ``mix1`` to ``mix3``
      - 36 descriptors over six partitions with worn, damaged and dead dies on several
        channels, so that every step from 0 to 9 ends some read (the vector writer

@@ -439,11 +439,13 @@ registers are at 0x000 and partition ``p`` has its registers at
    * - 0x018
      - ``TABLE_DATA``
      - WO
-     - [30:0] table word, written to every engine, then ``TABLE_INDEX`` increments
+     - [30:0] table word, written to every engine, then ``TABLE_INDEX`` increments.
+       ``PSLVERR`` while ``engines_idle`` is clear
    * - 0x01C
      - ``TABLE_CONTROL``
      - WO
-     - [0] commit, sets ``table_loaded``; [1] unload, clears it
+     - [0] commit, sets ``table_loaded``; [1] unload, clears it. A write with
+       ``commit`` set gets ``PSLVERR`` while ``engines_idle`` is clear
    * - 0x040 + 4p
      - ``ENGINE_CYCLES[p]``
      - RO

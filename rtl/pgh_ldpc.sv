@@ -431,6 +431,9 @@ module pgh_ldpc
       .tmr_mismatch_o     (hard_mismatch)
   );
 
+  // Report an engine that holds no codeword, so that the code table can be written
+  assign idle_o = !busy_o && input_empty;
+
   assign tmr_mismatch_o = input_mismatch || issue_mismatch || app_mismatch || check_mismatch ||
       queue_mismatch || update_mismatch || hard_mismatch || control_mismatch;
 
@@ -442,9 +445,6 @@ module pgh_ldpc
 
   `PGH_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
   `PGH_ASSERT_KNOWN(UnloadValidKnown, unload_valid_o)
-  // Hold no codeword, so that the code table can be written
-  assign idle_o = !busy_o && input_empty;
-
   `PGH_ASSERT_KNOWN(BusyKnown, busy_o)
   `PGH_ASSERT_KNOWN(TableWriteKnown, table_write_i)
   `PGH_ASSERT(RawCopyAlone, raw_write |-> update_hard_write == '0)

@@ -22,8 +22,9 @@ Running the proofs
 then one line per property set. A task passes only when SymbiYosys reports ``PASS``. A
 failed, undecided (``UNKNOWN``), timed-out or broken task fails its set, and the target
 then fails. ``FORMAL_JOBS`` sets the number of tasks run at once and ``FORMAL_TIMEOUT``
-the limit per task (300 seconds). Logs and counterexample traces are written to
-``$(BUILD)/formal/<file>_<task>``.
+the limit per task (300 seconds). ``FORMAL_SETS`` names the sets to run, for example
+``FORMAL_SETS="quota reserve-apply"``, and all sets run when it is not given. Logs and
+counterexample traces are written to ``$(BUILD)/formal/<file>_<task>``.
 
 Sizes
 -----
@@ -64,12 +65,13 @@ Results
      - proven, covers reached
    * - ``reserve-apply``
      - ``pgh_llr_quota``
-     - 16 buffers, 8 partitions
-     - k-induction, depth 4
-     - fails, counterexample in 2 cycles
+     - 16 buffers, 8 partitions, release counts cut
+     - k-induction, depth 1
+     - undecided, the base case passes and the induction times out at 300 seconds
+       (counted as a failure)
    * - ``reserve-quiescent``
      - ``pgh_llr_quota``
-     - 16 buffers, 8 partitions
+     - 16 buffers, 8 partitions, release counts cut
      - k-induction, depth 1
      - undecided, the induction times out at 300 seconds (counted as a failure)
    * - ``load``
@@ -117,19 +119,34 @@ its quota. The task of partition 0 also checks the free count and that a reserve
 free and not released in the same cycle, and the other tasks take the free count as proven.
 
 The reserve sets check that an enabled partition below its reserve can always reserve,
-and that the free buffers cover every outstanding reserve. They assume two consequences
-of the counts proven in ``quota``: the held counts and the free count add up to 16, and a
-partition never releases more buffers than it owns.
+and that the free buffers cover every outstanding reserve. Both are stated for the reserve
+in force in the buffer pool, which follows the configured reserve as the interface
+specification describes (section Buffer quotas and reserves): a lowered reserve at once, a
+raised one only when the free buffers cover what every partition lacks of its new reserve.
+The release counts are cut points (Yosys ``cutpoint``), so they are free values, and
+the sets assume three facts about them: the releases per partition add up to all
+releases, because every buffer has one owner; a partition never releases more buffers
+than it owns; and the free count and the releases add up to at most 16, because only
+buffers in use are released and the free count is proven in ``quota``. The cut adds
+behaviour and keeps the solver away from the population counts of the free list. The
+invariant that should carry the induction is ``ReservesCovered`` itself, checked against
+the unit's own total of what the reserves in force still lack (``OwedSum``).
+``ReserveHonoured`` is checked for a partition below both its reserve in force and its
+configured reserve.
 
-``reserve-apply`` fails. The apply check limits the sum of the reserves, but a partition
-can hold more buffers than its own reserve when the others apply theirs. In the
-counterexample, partition 1 (reserve 0) reserves one buffer, then the other partitions,
-which hold none, apply reserves that add up to 16. Fifteen buffers are free against 16
-owed, so a partition with reserve 1 that holds nothing is refused. The rule in the
-chapter "Engine scheduling", section "Buffer quotas", that only a partition's own quota can
-refuse it while it is below its reserve, holds only until such an apply.
-``reserve-quiescent`` checks the same properties when settings change only while no
-partition holds a buffer.
+Both reserve sets are undecided. The induction step compares sums over the eight
+partitions in two cycles, and the solvers do not finish it. Runs of about ten minutes
+with Yices and with ABC's PDR on this formulation did not decide ``reserve-apply``, nor did
+Bitwuzla on an earlier formulation that summed the larger of held count and reserve. The
+rule is therefore checked here only by the base case, and the cover task of ``quota``
+reaches a raised reserve that waits (``CoverRaiseWaits``).
+
+Without the rule, ``reserve-apply`` failed. The apply check limits the sum of the
+reserves, but a partition can hold more buffers than its own reserve when the others apply
+theirs. In that counterexample partition 1 (reserve 0) reserved one buffer, then the other
+partitions, which held none, applied reserves that added up to 16, and a partition with
+reserve 1 that held nothing was refused with 15 buffers free. ``reserve-quiescent`` checks
+the same properties when settings change only while no partition holds a buffer.
 
 Codeword conservation
 ---------------------
@@ -163,5 +180,8 @@ Limits
   proofs show that a commanded buffer always has a loader that will release it when the
   engine takes the last column, and that a held buffer without a command waits for the
   ladder's verdict.
+* That a raised reserve waiting in the buffer pool is taken eventually is a liveness
+  property and is not proven. It is taken once enough buffers held at or above their
+  reserves are released, and no such partition gets a buffer meanwhile.
 * ``read_slang`` drops ``anyconst`` attributes and turns a sized cast inside an index
   (``vector[N'(expression)]``) into x, so the property modules avoid both.

@@ -162,6 +162,16 @@ check that no partition has more reads open than its buffer quota.
        partition 6 climbs to the soft step. Partition 6 must sense and decode during
        the stall, no record may be written, and every completion must arrive in order
        afterwards.
+   * - ``tablereload``
+     - The 32 descriptors of ``random2`` with AXI writes stalled for 20,000 cycles, so
+       that the engines keep their codewords. ``TABLE_DATA`` and ``TABLE_CONTROL.commit``
+       must get ``PSLVERR`` with the table loaded, and again after double errors put
+       into every word of engine 0's code table raise the table fault through the SRAM
+       scrubber. No table word may reach an engine then. Once the writes resume and
+       ``STATUS.engines_idle`` is set, the table is reloaded without ``PSLVERR`` and
+       every descriptor completes. At most two records (the codewords engine 0 holds)
+       may carry status memory error, and every other record is checked against the
+       model.
    * - ``mix1`` to ``mix3``
      - 36 descriptors over six partitions with worn, damaged and dead dies on several
        channels, so that every step from 0 to 9 ends some read (the vector writer
@@ -381,8 +391,12 @@ failure reported by the testbench's cycle watchdog. A mutant that does not build
 that runs into the wall-clock limit is not killed. Equivalent mutants are listed with
 their reasons in ``dv/mutants/waivers.tsv``. A row leaves the table only when its line
 is gone, and a row whose line moved or whose signal was renamed follows it. Rows that
-left: three matcher rows whose lines the deficit rules replaced, and a safety-unit row
-on the bound of the first-error loop, which became an argmax tree. The channel wrap in
+left: three matcher rows whose lines the deficit rules replaced, a safety-unit row
+on the bound of the first-error loop, which became an argmax tree, and three rows on the
+APB front ends of the safety and scrub units, which the shared APB target replaced. The
+target's own rows are drawn from its file with ``draw.py safe <count> --file
+rtl/pgh_apb_target.sv`` and run with ``test-safe``. Its lines hold no datapath operator, so
+all three are control rows. The channel wrap in
 the matcher core lost a second subtraction that no caller reaches. Its row, which had
 survived on that line because the full-size core wraps by truncation, now points at
 the remaining subtraction, and the three-channel core run kills it.

@@ -42,6 +42,7 @@ module pgh_ldpc
     output engine_usage_t                       usage_o,
     output logic                                busy_o,
     output partition_t                          busy_partition_o,
+    output logic                                idle_o,
     // safety events
     input  logic                                scrub_step_i,
     output ram_event_t     [   NumLdpcRams-1:0] ram_event_o,
@@ -60,6 +61,7 @@ module pgh_ldpc
 
   // Input buffer
   logic input_full;
+  logic input_empty;
   decode_job_t input_job;
   logic input_start;
   logic input_release;
@@ -174,6 +176,7 @@ module pgh_ldpc
       .load_llr_i,
       .load_error_i,
       .full_o             (input_full),
+      .empty_o            (input_empty),
       .job_o              (input_job),
       .start_i            (input_start),
       .release_i          (input_release),
@@ -432,6 +435,9 @@ module pgh_ldpc
       .ram_event_o        (ram_event_o[LdpcRamHard+:2*Slots]),
       .tmr_mismatch_o     (hard_mismatch)
   );
+
+  // Report an engine that holds no codeword, so that the code table can be written
+  assign idle_o = !busy_o && input_empty;
 
   assign tmr_mismatch_o = input_mismatch || issue_mismatch || app_mismatch || check_mismatch ||
       queue_mismatch || update_mismatch || hard_mismatch || control_mismatch;

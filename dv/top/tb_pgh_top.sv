@@ -792,6 +792,8 @@ module tb_pgh_top;
 
   `include "tb_top_upset.svh"
 
+  `include "tb_top_table.svh"
+
   `include "tb_top_scrub.svh"
 
   `include "tb_top_memerr.svh"
@@ -856,6 +858,11 @@ module tb_pgh_top;
       end
       if (kind == "upset") begin
         run_upset(upset_register, finished);
+        finish_checks(finished);
+        continue;
+      end
+      if (kind == "tablereload") begin
+        run_table_reload(finished);
         finish_checks(finished);
         continue;
       end
@@ -938,6 +945,8 @@ module tb_pgh_top;
         run_soft_resets({directory, "/softreset.txt"});
       end else if (names[t] == "memerr") begin
         run_memerr(directory);
+      end else if (names[t] == "tablereload") begin
+        run_test({directory, "/random2.txt"}, "tablereload", "");
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
       end else if (names[t].substr(0, 4) == "upset") begin

@@ -137,7 +137,7 @@ and the design review.
 | Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 94.8%, 93.7%, 93.3%, 94.5% and 94.1% to partitions 2, 3, 4, 6 and 7, while the weight-1 partitions 1 and 5 take 114%. When an engine frees, a partition with credit often has no buffer ready, and the engine goes to a partition without credit. The system model gives 94.2% at best. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss. The scheduling rules have been redesigned three times, and the miss stays listed |
 | Other isolation scenarios | missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. The top-level runs also judge windows in which another partition drains or applies a new weight, which the scheduling chapter does not judge |
 | Upset campaign | not part of `make test`. `make test-upset-registers` (two seeds, 64 descriptors, 100 flips each) counts every flip correctly, but only 9 and 8 of 100 flips meet a transition of their register, against 10% required. On 240 descriptors (`make test-upset`) the register flips pass. Its RAM trials leave 33 of 103 arrays without a single-bit count within the 6,000-cycle window, because the traffic does not read them then (channel merge planes, codeword buffer planes, hard-decision halves of decodes that fail), and the double-bit trials on the sector buffer of BCH decoder 1 and the completion finish RAM fall late in the traffic, when neither is read |
-| Code table reload after a table fault | seed 1 of `make test-upset` stopped on assertion `TableWriteWhileIdle` in engine 1. `TABLE_DATA` is accepted once `table_loaded` clears after a fault and reaches engines that are still decoding. The interface specification does not yet say that you must wait for `STATUS.idle` first |
+| Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The upset campaign's own reload has not been run against it. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Double-bit errors in the descriptor prefetch RAM and the hard-decision buffers | not injected by the campaign. The testbench does not publish dropped descriptors again, and errors in the hard-decision buffers change the BCH corrected count in a way the model does not predict |
 | Scrub playback throughput | missed in the first budget window. `make scrub-playback` gives 45.1 bits per cycle from the first completion (cycle 8,497) to the end of window 0 (cycle 65,545) and 63.4 in window 1, or 50.7 after start-up. At the ports, host reads leave at an even 27 to 33 per 8,192 cycles from the start, but only 8 records are written by cycle 22,000, so the decodes fall behind and window 1 drains the backlog. The same traffic gives 51.3 in window 0 with patrol off in every partition and 53.3 with patrol on in partition 7 alone. The patrol of partitions 0 to 6 takes 13,879 engine cycles in window 0 but costs 34 records (157 against 191 with patrol in partition 7 alone), whose decodes take about three times as many engine cycles. The run prints TARGET MISSED, and `make scrub-playback-target` fails on it |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
@@ -148,8 +148,8 @@ and the design review.
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
-| `make formal`, set `reserve-apply` | fails with a counterexample: after one partition holds a buffer above its reserve, an apply can raise the other reserves to 16 in total, and a partition below its reserve is then refused until that buffer is released. `make formal` is not part of CI |
-| `make formal`, set `reserve-quiescent` | undecided, the induction times out at 300 seconds, which counts as a failure |
+| `make formal`, set `reserve-apply` | undecided. The buffer pool now takes a raised reserve only when the free buffers cover every new reserve, which removes the counterexample (an apply raising the other reserves to 16 while one partition holds a buffer above its reserve). The base case passes, but the induction times out at 300 seconds, which counts as a failure, also with the release counts cut and with the induction depth at 1. Runs of about ten minutes with Yices and ABC's PDR on this formulation, and with Bitwuzla on an earlier one, did not decide it either. The step needs sums over the eight partitions to be compared across two cycles, which the solvers handle poorly. `make formal` is not part of CI |
+| `make formal`, set `reserve-quiescent` | undecided for the same reason, the induction times out at 300 seconds |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
 | Coverage | `make coverage` (not part of `make test` or CI) fails, because `mix3` fails in the coverage build (see the next row). Over the other 34 simulations the RTL reaches 95.9% of lines and 98.0% of branches, but `pgh_secded_enc`, `pgh_secded_dec`, `pgh_top`, both array modules and `pgh_bch_syndrome` (lines) and `pgh_ladder_pkg` (branches) stay below 90%. Their unreached lines are blocks that begin in the middle of a line, as function bodies do, and are neither explained nor excluded. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |

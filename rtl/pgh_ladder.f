@@ -1,6 +1,7 @@
 rtl/pgh_pkg.sv
 rtl/pgh_tmr_copy.sv
 rtl/pgh_tmr_reg.sv
+rtl/pgh_fifo.sv
 rtl/pgh_secded_enc.sv
 rtl/pgh_secded_dec.sv
 rtl/pgh_ram_encoder.sv

@@ -19,11 +19,11 @@ module pgh_ladder
     input  channel_t          [NumPartitions-1:0] patrol_channel_i,
     input  nand_address_t     [NumPartitions-1:0] patrol_address_i,
     // patrol budget
+    output logic              [NumPartitions-1:0] patrol_request_o,
     output cost_t             [NumPartitions-1:0] patrol_cost_o,
     input  logic              [NumPartitions-1:0] patrol_grant_i,
-    output logic                                  patrol_book_valid_o,
-    output partition_t                            patrol_book_partition_o,
-    output cost_t                                 patrol_book_cost_o,
+    output logic                                  patrol_take_valid_o,
+    output partition_t                            patrol_take_partition_o,
     output logic                                  patrol_refund_valid_o,
     output partition_t                            patrol_refund_partition_o,
     output cost_t                                 patrol_refund_cost_o,
@@ -71,7 +71,7 @@ module pgh_ladder
     output logic              [NumPartitions-1:0] in_flight_o,
     output logic                                  idle_o,
     output logic                                  active_o,
-    output ram_event_t [NumLadderRams-1:0] ram_event_o,
+    output ram_event_t        [NumLadderRams-1:0] ram_event_o,
     output logic                                  tmr_mismatch_o
 );
 
@@ -95,6 +95,10 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   logic booking_valid;
   partition_t booking_partition;
   logic booked;
+  localparam int unsigned TakeWidth = PartitionWidth + 1;
+  logic [TakeWidth-1:0] take_d;
+  logic [TakeWidth-1:0] take_q;
+  logic take_mismatch;
   logic refund_valid;
   partition_t refund_partition;
   step_t refund_step;
@@ -102,6 +106,35 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   logic admission_valid;
   logic admission_ready;
   admission_t admission;
+
+  logic done_valid;
+  logic done_ready;
+  read_done_t done;
+  logic done_mismatch;
+  logic [1:0] done_count;
+  logic [NumBch-1:0][1:0] bch_count;
+  logic unused_counts;
+  logic [NumBch-1:0] bch_valid;
+  logic [NumBch-1:0] bch_ready;
+  bch_result_t [NumBch-1:0] bch;
+  logic [NumBch-1:0] bch_mismatch;
+
+  typedef struct packed {
+    logic refund_valid;
+    partition_t refund_partition;
+    step_t refund_step;
+    logic result_valid;
+    patrol_result_t result;
+  } patrol_report_t;
+
+  logic events_refund_valid;
+  partition_t events_refund_partition;
+  step_t events_refund_step;
+  logic events_result_valid;
+  patrol_result_t events_result;
+  patrol_report_t report_d;
+  patrol_report_t report_q;
+  logic report_mismatch;
 
   logic error_valid;
   logic error_ready;
@@ -153,10 +186,11 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
     assign in_flight_o[p] = host_in_flight[p] || !patrol_free[p];
 
     // Price the parked step of each patrol context
-    assign patrol_waiting[p] = (entry_q[NumHostContexts+p].state == ContextParked) &&
-        patrol_grant_i[p];
-    assign patrol_cost_o[p] = max_cost(step_limit(
-        config_i[p].hard_limit, config_i[p].soft_limit, entry_q[NumHostContexts+p].step));
+    assign patrol_request_o[p] = (entry_q[NumHostContexts+p].state == ContextParked);
+    assign patrol_waiting[p] = patrol_request_o[p] && patrol_grant_i[p];
+    assign patrol_cost_o[p] = max_cost(
+        step_limit(config_i[p].hard_limit, config_i[p].soft_limit, entry_q[NumHostContexts+p].step)
+    );
   end
 
   // Offer one granted patrol step per cycle to the event stage
@@ -171,14 +205,69 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
     end
   end
 
-  assign patrol_book_valid_o = booked;
-  assign patrol_book_partition_o = booking_partition;
-  assign patrol_book_cost_o = patrol_cost_o[booking_partition];
+  // Register the taken booking
+  // The scrub unit books the cost before it grants, so its grant can be released one cycle
+  // late. The step has left the parked state by then.
+  assign take_d = {booked, booking_partition};
+
+  pgh_tmr_reg #(
+      .Width(TakeWidth)
+  ) u_take (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (take_d),
+      .q_o       (take_q),
+      .mismatch_o(take_mismatch)
+  );
+
+  assign {patrol_take_valid_o, patrol_take_partition_o} = take_q;
   assign patrol_refund_valid_o = refund_valid;
   assign patrol_refund_partition_o = refund_partition;
-  assign patrol_refund_cost_o = max_cost(step_limit(config_i[refund_partition].hard_limit,
-                                                    config_i[refund_partition].soft_limit,
-                                                    refund_step));
+  assign patrol_refund_cost_o = max_cost(
+      step_limit(
+          config_i[refund_partition].hard_limit, config_i[refund_partition].soft_limit, refund_step)
+  );
+
+  // Buffer read completions
+  // The channel unit sees a registered ready, so the event stage's accept decision does not
+  // reach the channel ports' control.
+  pgh_fifo #(
+      .Width($bits(read_done_t)),
+      .Depth(2)
+  ) u_done_fifo (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_valid_i  (read_done_valid_i),
+      .push_ready_o  (read_done_ready_o),
+      .push_data_i   (read_done_i),
+      .pop_valid_o   (done_valid),
+      .pop_ready_i   (done_ready),
+      .pop_data_o    (done),
+      .count_o       (done_count),
+      .tmr_mismatch_o(done_mismatch)
+  );
+
+  // Buffer BCH results the same way
+  for (genvar b = 0; b < NumBch; b++) begin : gen_bch_fifo
+    pgh_fifo #(
+        .Width($bits(bch_result_t)),
+        .Depth(2)
+    ) u_bch_fifo (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .push_valid_i  (bch_valid_i[b]),
+        .push_ready_o  (bch_ready_o[b]),
+        .push_data_i   (bch_i[b]),
+        .pop_valid_o   (bch_valid[b]),
+        .pop_ready_i   (bch_ready[b]),
+        .pop_data_o    (bch[b]),
+        .count_o       (bch_count[b]),
+        .tmr_mismatch_o(bch_mismatch[b])
+    );
+  end
+
+  // Occupancy is not needed, because a buffered result keeps its context active
+  assign unused_counts = ^{done_count, bch_count};
 
   pgh_ladder_admit u_admit (
       .clk_i             (clk_i),
@@ -254,15 +343,15 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .error_buffer_i            (error_buffer),
       .stranded_valid_i          (stranded_valid),
       .stranded_context_i        (stranded_context),
-      .read_done_valid_i         (read_done_valid_i),
-      .read_done_ready_o         (read_done_ready_o),
-      .read_done_i               (read_done_i),
+      .read_done_valid_i         (done_valid),
+      .read_done_ready_o         (done_ready),
+      .read_done_i               (done),
       .decode_valid_i            (decode_valid_i),
       .decode_ready_o            (decode_ready_o),
       .decode_i                  (decode_i),
-      .bch_valid_i               (bch_valid_i),
-      .bch_ready_o               (bch_ready_o),
-      .bch_i                     (bch_i),
+      .bch_valid_i               (bch_valid),
+      .bch_ready_o               (bch_ready),
+      .bch_i                     (bch),
       .admission_valid_i         (admission_valid),
       .admission_ready_o         (admission_ready),
       .admission_i               (admission),
@@ -298,35 +387,60 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .refresh_ready_i           (refresh_ready_i),
       .refresh_o                 (refresh_o),
       .booked_o                  (booked),
-      .refund_valid_o            (refund_valid),
-      .refund_partition_o        (refund_partition),
-      .refund_step_o             (refund_step),
-      .patrol_result_valid_o     (patrol_result_valid_o),
-      .patrol_result_o           (patrol_result_o),
+      .refund_valid_o            (events_refund_valid),
+      .refund_partition_o        (events_refund_partition),
+      .refund_step_o             (events_refund_step),
+      .patrol_result_valid_o     (events_result_valid),
+      .patrol_result_o           (events_result),
       .busy_o                    (events_busy),
       .tmr_mismatch_o            (events_mismatch)
   );
 
   // Descriptor words
+  // Register the patrol refunds and outcomes for the scrub unit
+  assign report_d = '{
+          refund_valid: events_refund_valid,
+          refund_partition: events_refund_partition,
+          refund_step: events_refund_step,
+          result_valid: events_result_valid,
+          result: events_result
+      };
+
+  pgh_tmr_reg #(
+      .Width($bits(patrol_report_t))
+  ) u_report (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (report_d),
+      .q_o       (report_q),
+      .mismatch_o(report_mismatch)
+  );
+
+  assign refund_valid = report_q.refund_valid;
+  assign refund_partition = report_q.refund_partition;
+  assign refund_step = report_q.refund_step;
+  assign patrol_result_valid_o = report_q.result_valid;
+  assign patrol_result_o = report_q.result;
+
   pgh_ram_1r1w #(
       .Width(NandAddressWidth),
       .Depth(NumContexts),
       .SegmentWidth(NandAddressWidth),
       .Scrub(1'b1)
   ) u_descriptor_ram (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .read_request_i     (queue_read || event_read),
-      .read_address_i     (queue_read ? queue_read_address : event_read_address),
-      .read_data_o        (descriptor_data),
-      .read_valid_o       (descriptor_valid),
-      .write_request_i    (descriptor_write),
-      .write_address_i    (descriptor_write_address),
-      .write_data_i       (descriptor_write_data),
-      .init_done_o        (descriptor_init_done),
-      .scrub_step_i  (scrub_step_i),
-      .event_o       (ram_event_o[0]),
-      .tmr_mismatch_o(descriptor_mismatch)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_request_i (queue_read || event_read),
+      .read_address_i (queue_read ? queue_read_address : event_read_address),
+      .read_data_o    (descriptor_data),
+      .read_valid_o   (descriptor_valid),
+      .write_request_i(descriptor_write),
+      .write_address_i(descriptor_write_address),
+      .write_data_i   (descriptor_write_data),
+      .init_done_o    (descriptor_init_done),
+      .scrub_step_i   (scrub_step_i),
+      .event_o        (ram_event_o[0]),
+      .tmr_mismatch_o (descriptor_mismatch)
   );
 
   // Scrub reads also pulse the error flag, so qualify it with a functional read
@@ -335,8 +449,8 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
 
   // Find a context left behind by a lost link
   always_comb begin
-    stranded_found   = 1'b0;
-    stranded_search  = '0;
+    stranded_found  = 1'b0;
+    stranded_search = '0;
     for (int unsigned i = 0; i < NumContexts; i++) begin
       if (!stranded_found && entry_q[i].state == ContextStranded) begin
         stranded_found  = 1'b1;
@@ -410,7 +524,8 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   assign idle_o = !(|in_flight_o) && !queues_busy && !events_busy;
   assign active_o = contexts_active || queues_busy || events_busy;
   assign tmr_mismatch_o = (|entry_mismatch) || admit_mismatch || queues_mismatch ||
-      events_mismatch || descriptor_mismatch || stranded_mismatch;
+      events_mismatch || descriptor_mismatch || stranded_mismatch || take_mismatch || done_mismatch ||
+      (|bch_mismatch) || report_mismatch;
 
   // Check context ownership
   `PGH_ASSERT(RetireFinishedContext,
@@ -424,7 +539,9 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   `PGH_ASSERT(StrandedChoiceCurrent,
               stranded_valid |-> (entry_q[stranded_context].state == ContextStranded))
   `PGH_ASSERT(OneRamReader, !(queue_read && event_read))
-  `PGH_ASSERT(BookOnlyGranted, patrol_book_valid_o |-> patrol_grant_i[patrol_book_partition_o])
+  `PGH_ASSERT(BookOnlyGranted, booked |-> patrol_grant_i[booking_partition])
+  `PGH_ASSERT(TakenStepLeftParking,
+              patrol_take_valid_o |-> !patrol_request_o[patrol_take_partition_o])
   `PGH_ASSERT_KNOWN(ReserveKnown, reserve_valid_o)
   `PGH_ASSERT_KNOWN(FinishKnown, finish_valid_o)
 

@@ -118,7 +118,23 @@ module pgh_ladder_events
   refresh_request_t refresh_d, refresh_q;
   refresh_pending_t pending_d, pending_q;
 
+  localparam int unsigned PickWidth = SourceWidth + ContextWidth + PartitionWidth + ChannelWidth +
+      1;
+
   logic [NumSources-1:0] request;
+  context_t [NumSources-1:0] source_context;
+  context_t picked_target;
+  partition_t pick_partition;
+  channel_t pick_channel;
+  partition_t picked_partition;
+  channel_t picked_channel;
+  logic [NumSources-1:0] candidates;
+  logic pick_valid;
+  logic [SourceWidth-1:0] pick_index;
+  logic [PickWidth-1:0] pick_d;
+  logic [PickWidth-1:0] pick_q;
+  logic pick_mismatch;
+  logic picked;
   logic source_valid;
   logic [SourceWidth-1:0] source;
   logic accept;
@@ -160,16 +176,71 @@ module pgh_ladder_events
     request[SourceBooking] = booking_valid_i;
   end
 
+  always_comb begin
+    source_context = '0;
+    source_context[SourceError] = error_context_i;
+    source_context[SourceStranded] = stranded_context_i;
+    source_context[SourceReadDone] = read_done_i.context_id;
+    for (int unsigned e = 0; e < NumEngines; e++) begin
+      source_context[SourceDecode+e] = decode_i[e].context_id;
+    end
+    for (int unsigned b = 0; b < NumBch; b++) begin
+      source_context[SourceBch+b] = bch_i[b].context_id;
+    end
+    source_context[SourceAdmission] = admission_i.context_id;
+    source_context[SourceBooking]   = booking_context_i;
+  end
+
+  // Pick the next event and its context one cycle ahead
+  // The choice is registered to keep the arbiter off the context update. The source taken in
+  // this cycle sits out the next choice. A source that has dropped its request or moved to
+  // another context by the time its turn comes is skipped, because the booking and the
+  // stranded sources can change their context while they wait.
+  always_comb begin
+    candidates = request;
+    if (picked) candidates[source] = 1'b0;
+  end
+
   pgh_ladder_arbiter #(
       .Width(NumSources)
   ) u_arbiter (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(request),
-      .advance_i(source_valid),
-      .valid_o  (source_valid),
-      .index_o  (source)
+      .request_i(candidates),
+      .advance_i(pick_valid),
+      .valid_o  (pick_valid),
+      .index_o  (pick_index)
   );
+
+  // Look up the queue of the picked context early
+  // A context keeps its partition and channel from its admission until it is freed, and no
+  // event is taken for a free context other than its admission, so the lookup stays current.
+  always_comb begin
+    if (pick_index == SourceWidth'(SourceAdmission)) begin
+      pick_partition = admission_i.partition;
+      pick_channel   = admission_i.channel;
+    end else begin
+      pick_partition = entry_i[source_context[pick_index]].partition;
+      pick_channel   = entry_i[source_context[pick_index]].channel;
+    end
+  end
+
+  assign pick_d = {
+    pick_valid, pick_index, source_context[pick_index], pick_partition, pick_channel
+  };
+
+  pgh_tmr_reg #(
+      .Width(PickWidth)
+  ) u_pick (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (pick_d),
+      .q_o       (pick_q),
+      .mismatch_o(pick_mismatch)
+  );
+
+  assign {picked, source, picked_target, picked_partition, picked_channel} = pick_q;
+  assign source_valid = picked && request[source] && source_context[source] == picked_target;
 
   // Decide the action for the selected event
   always_comb begin
@@ -186,20 +257,13 @@ module pgh_ladder_events
       if (source == SourceWidth'(SourceBch + b)) bch = bch_i[b];
     end
 
-    if (source == SourceWidth'(SourceError)) target = error_context_i;
-    else if (source == SourceWidth'(SourceStranded)) target = stranded_context_i;
-    else if (source == SourceWidth'(SourceReadDone)) target = read_done_i.context_id;
-    else if (source < SourceWidth'(SourceBch)) target = decode.context_id;
-    else if (source < SourceWidth'(SourceAdmission)) target = bch.context_id;
-    else if (source == SourceWidth'(SourceAdmission)) target = admission_i.context_id;
-    else target = booking_context_i;
-
+    target = picked_target;
     entry = entry_i[target];
-    erased_threshold = config_i[entry.partition].erased_threshold;
-    retry_count = config_i[entry.partition].retry_count;
-    soft_enable = config_i[entry.partition].soft_enable;
-    refresh_step = config_i[entry.partition].refresh_step;
-    refresh_corrected = config_i[entry.partition].refresh_corrected;
+    erased_threshold = config_i[picked_partition].erased_threshold;
+    retry_count = config_i[picked_partition].retry_count;
+    soft_enable = config_i[picked_partition].soft_enable;
+    refresh_step = config_i[picked_partition].refresh_step;
+    refresh_corrected = config_i[picked_partition].refresh_corrected;
     next_entry = entry;
     state_ok = 1'b0;
     need_ready = 1'b0;
@@ -253,7 +317,8 @@ module pgh_ladder_events
         next_entry.state = ContextDecoding;
       end
     end else if (source < SourceWidth'(SourceBch)) begin
-      state_ok = (entry.state == ContextDecoding) && (entry.step == decode.step) &&
+      state_ok = (entry.state == ContextDecoding) && (decode.context_id == target) &&
+          (entry.step == decode.step) &&
           (decode.status == DecodeMemoryError ||
            (decode.status == DecodeRaw) == (entry.step == StepRaw));
       case (decode.status)
@@ -272,7 +337,8 @@ module pgh_ladder_events
         end
       endcase
     end else if (source < SourceWidth'(SourceAdmission)) begin
-      state_ok = (entry.state == ContextChecking) && (entry.step == bch.step) &&
+      state_ok = (entry.state == ContextChecking) && (bch.context_id == target) &&
+          (entry.step == bch.step) &&
           (bch.status == BchMemoryError || (bch.status == BchRaw) == (entry.step == StepRaw));
       case (bch.status)
         BchCorrected: begin
@@ -361,13 +427,12 @@ module pgh_ladder_events
   assign write_context_o = target;
   assign write_entry_o = next_entry;
   assign append_valid_o = accept && need_append;
-  assign append_queue_o = queue_of(next_entry.channel, next_entry.partition);
+  assign append_queue_o = queue_of(picked_channel, picked_partition);
   assign append_context_o = target;
 
   // Report patrol bookings, steps that end without a decode, and patrol outcomes
   assign booked_o = accept && (source == SourceWidth'(SourceBooking));
-  assign refund_valid_o = accept && target_patrol && entry.state == ContextReading &&
-      need_finish;
+  assign refund_valid_o = accept && target_patrol && entry.state == ContextReading && need_finish;
   assign refund_partition_o = entry.partition;
   assign refund_step_o = entry.step;
   assign patrol_result_valid_o = accept && target_patrol && need_finish;
@@ -500,10 +565,13 @@ module pgh_ladder_events
   assign refresh_o = refresh_q;
   assign busy_o = flags_q.ready || flags_q.release_buffer || flags_q.open || flags_q.finish ||
       flags_q.refresh || (flags_q.refresh_state != RefreshIdle);
-  assign tmr_mismatch_o = flags_mismatch;
+  assign tmr_mismatch_o = flags_mismatch || pick_mismatch;
 
   // Check every event against its context
   `PGH_ASSERT(EventMatchesContext, accept |-> state_ok)
+  `PGH_ASSERT(
+      PickedQueueCurrent,
+      accept |-> (next_entry.partition == picked_partition && next_entry.channel == picked_channel))
   logic retry_taken;
   assign retry_taken = accept && (need_append || need_park) &&
       source != SourceWidth'(SourceStranded) && source != SourceWidth'(SourceAdmission) &&

@@ -25,11 +25,11 @@ module pgh_scrub
     output channel_t          [    NumPartitions-1:0] patrol_channel_o,
     output nand_address_t     [    NumPartitions-1:0] patrol_address_o,
     // patrol budget
+    input  logic              [    NumPartitions-1:0] patrol_request_i,
     input  cost_t             [    NumPartitions-1:0] patrol_cost_i,
     output logic              [    NumPartitions-1:0] patrol_grant_o,
-    input  logic                                      patrol_book_valid_i,
-    input  partition_t                                patrol_book_partition_i,
-    input  cost_t                                     patrol_book_cost_i,
+    input  logic                                      patrol_take_valid_i,
+    input  partition_t                                patrol_take_partition_i,
     input  logic                                      patrol_refund_valid_i,
     input  partition_t                                patrol_refund_partition_i,
     input  cost_t                                     patrol_refund_cost_i,
@@ -144,7 +144,7 @@ module pgh_scrub
   // Patrol
   logic [BudgetWindowWidth-1:0] window_q;
   logic rollover;
-  logic [NumPartitions-1:0] book;
+  logic [NumPartitions-1:0] take;
   logic [NumPartitions-1:0] refund_d, refund_q;
   logic [NumPartitions-1:0][BalanceWidth-1:0] refund_amount_d, refund_amount_q;
   logic [NumPartitions-1:0][BalanceWidth-1:0] balance;
@@ -331,7 +331,7 @@ module pgh_scrub
   // the cycles it ran, and a step that ended before its decode returns all of it.
   always_comb begin
     for (int p = 0; p < NumPartitions; p++) begin
-      book[p] = patrol_book_valid_i && patrol_book_partition_i == partition_t'(p);
+      take[p] = patrol_take_valid_i && patrol_take_partition_i == partition_t'(p);
       refund_d[p] = patrol_refund_valid_i && patrol_refund_partition_i == partition_t'(p);
       refund_amount_d[p] = refund_d[p] ? BalanceWidth'(patrol_refund_cost_i) : '0;
       for (int e = 0; e < NumEngines; e++) begin
@@ -364,10 +364,10 @@ module pgh_scrub
         .patrol_ready_i  (patrol_ready_i[p]),
         .patrol_channel_o(patrol_channel_o[p]),
         .patrol_address_o(patrol_address_o[p]),
+        .request_i       (patrol_request_i[p]),
         .cost_i          (patrol_cost_i[p]),
         .grant_o         (patrol_grant_o[p]),
-        .book_i          (book[p]),
-        .book_cost_i     (patrol_book_cost_i),
+        .take_i          (take[p]),
         .refund_i        (refund_q[p]),
         .refund_amount_i (refund_amount_q[p]),
         .balance_o       (balance[p]),
@@ -466,6 +466,6 @@ module pgh_scrub
   logic unused_address;
   assign unused_address = ^apb_paddr_i[ApbAddrWidth-1:IndexWidth+2];
 
-  `PGH_ASSERT(OneBookingPerCycle, patrol_book_valid_i |-> $onehot(book))
+  `PGH_ASSERT(OneTakePerCycle, patrol_take_valid_i |-> $onehot(take))
 
 endmodule

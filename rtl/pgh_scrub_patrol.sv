@@ -3,31 +3,32 @@
 module pgh_scrub_patrol
   import pgh_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  patrol_config_t                 config_i,
-    input  logic                           rollover_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  patrol_config_t                    config_i,
+    input  logic                              rollover_i,
     // patrol reads
-    output logic                           patrol_valid_o,
-    input  logic                           patrol_ready_i,
-    output channel_t                       patrol_channel_o,
-    output nand_address_t                  patrol_address_o,
+    output logic                              patrol_valid_o,
+    input  logic                              patrol_ready_i,
+    output channel_t                          patrol_channel_o,
+    output nand_address_t                     patrol_address_o,
     // budget
-    input  cost_t                          cost_i,
-    output logic                           grant_o,
-    input  logic                           book_i,
-    input  cost_t                          book_cost_i,
-    input  logic                           refund_i,
-    input  logic          [BalanceWidth-1:0] refund_amount_i,
-    output logic          [BalanceWidth-1:0] balance_o,
-    output logic                           pass_o,
-    output logic                           tmr_mismatch_o
+    input  logic                              request_i,
+    input  cost_t                             cost_i,
+    output logic                              grant_o,
+    input  logic                              take_i,
+    input  logic                              refund_i,
+    input  logic           [BalanceWidth-1:0] refund_amount_i,
+    output logic           [BalanceWidth-1:0] balance_o,
+    output logic                              pass_o,
+    output logic                              tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
 
   typedef struct packed {
     logic armed;
+    logic booked;
     channel_t channel;
     nand_address_t address;
     logic [BalanceWidth-1:0] balance;
@@ -49,6 +50,7 @@ module pgh_scrub_patrol
   channel_t next_channel;
   nand_address_t following;
   logic wrap;
+  logic book;
   logic [BalanceWidth-1:0] settled;
   logic [BalanceWidth-1:0] budget;
 
@@ -152,8 +154,13 @@ module pgh_scrub_patrol
   assign patrol_address_o = offer;
   assign pass_o = patrol_valid_o && patrol_ready_i && wrap;
 
+  // Book the cost of a waiting step when the balance covers it
+  // The cost is taken here, in the cycle of the decision, and the grant is registered, so
+  // the ladder's event stage never lies between the balance and its own update.
+  assign book = request_i && !state_q.booked && state_q.balance >= BalanceWidth'(cost_i);
+
   // Book, refund, then carry at most one budget into the following window
-  assign settled = state_q.balance - (book_i ? BalanceWidth'(book_cost_i) : '0) +
+  assign settled = state_q.balance - (book ? BalanceWidth'(cost_i) : '0) +
       (refund_i ? refund_amount_i : '0);
 
   always_comb begin
@@ -162,6 +169,11 @@ module pgh_scrub_patrol
       state_d.channel = next_channel;
       state_d.address = following;
     end
+
+    // Hold the grant until the ladder queues the step
+    if (book) state_d.booked = 1'b1;
+    else if (take_i) state_d.booked = 1'b0;
+
     // Start every time patrol is turned on with one full budget
     state_d.armed = active;
     if (!active || !state_q.armed) begin
@@ -183,9 +195,10 @@ module pgh_scrub_patrol
       .mismatch_o(tmr_mismatch_o)
   );
 
-  assign grant_o = state_q.balance >= BalanceWidth'(cost_i);
+  assign grant_o   = state_q.booked;
   assign balance_o = state_q.balance;
 
-  `PGH_ASSERT(BookWithinBalance, book_i |-> state_q.balance >= BalanceWidth'(book_cost_i))
+  `PGH_ASSERT(TakeOnlyBooked, take_i |-> state_q.booked)
+  `PGH_ASSERT(NoTakeWhileBooking, !(take_i && book))
 
 endmodule

@@ -104,11 +104,11 @@ module pgh_top
   logic [NumPartitions-1:0] patrol_ready;
   channel_t [NumPartitions-1:0] patrol_channel;
   nand_address_t [NumPartitions-1:0] patrol_address;
+  logic [NumPartitions-1:0] patrol_request;
   cost_t [NumPartitions-1:0] patrol_cost;
   logic [NumPartitions-1:0] patrol_grant;
-  logic patrol_book_valid;
-  partition_t patrol_book_partition;
-  cost_t patrol_book_cost;
+  logic patrol_take_valid;
+  partition_t patrol_take_partition;
   logic patrol_refund_valid;
   partition_t patrol_refund_partition;
   cost_t patrol_refund_cost;
@@ -328,11 +328,11 @@ module pgh_top
     .patrol_ready_i           (patrol_ready),
     .patrol_channel_o         (patrol_channel),
     .patrol_address_o         (patrol_address),
+    .patrol_request_i         (patrol_request),
     .patrol_cost_i            (patrol_cost),
     .patrol_grant_o           (patrol_grant),
-    .patrol_book_valid_i      (patrol_book_valid),
-    .patrol_book_partition_i  (patrol_book_partition),
-    .patrol_book_cost_i       (patrol_book_cost),
+    .patrol_take_valid_i      (patrol_take_valid),
+    .patrol_take_partition_i  (patrol_take_partition),
     .patrol_refund_valid_i    (patrol_refund_valid),
     .patrol_refund_partition_i(patrol_refund_partition),
     .patrol_refund_cost_i     (patrol_refund_cost),
@@ -364,11 +364,11 @@ module pgh_top
     .patrol_ready_o     (patrol_ready),
     .patrol_channel_i   (patrol_channel),
     .patrol_address_i   (patrol_address),
+    .patrol_request_o   (patrol_request),
     .patrol_cost_o      (patrol_cost),
     .patrol_grant_i     (patrol_grant),
-    .patrol_book_valid_o(patrol_book_valid),
-    .patrol_book_partition_o(patrol_book_partition),
-    .patrol_book_cost_o (patrol_book_cost),
+    .patrol_take_valid_o(patrol_take_valid),
+    .patrol_take_partition_o(patrol_take_partition),
     .patrol_refund_valid_o(patrol_refund_valid),
     .patrol_refund_partition_o(patrol_refund_partition),
     .patrol_refund_cost_o(patrol_refund_cost),

@@ -133,9 +133,15 @@ def budget_section(out, rng, start):
             out.at(cycle, f"grant {p} {cost} {int(granted)}")
             out.checks += 1
             if granted:
-                out.at(cycle, f"book {p} {cost}")
                 budgets[p].book(cycle, cost)
                 outstanding[p] = cost
+                # Keep asking while the grant waits to be taken, which must not book again
+                hold = int(rng.integers(1, 4))
+                for k in range(1, hold + 1):
+                    out.at(cycle + k, f"request {p} {cost}")
+                out.at(cycle + hold, f"take {p}")
+                out.checks += 2
+                cycle += hold
         else:
             cost = outstanding[p]
             outstanding[p] = None

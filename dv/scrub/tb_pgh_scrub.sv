@@ -31,11 +31,11 @@ module tb_pgh_scrub;
   logic [NumPartitions-1:0] patrol_ready = '0;
   channel_t [NumPartitions-1:0] patrol_channel;
   nand_address_t [NumPartitions-1:0] patrol_address;
+  logic [NumPartitions-1:0] patrol_request = '0;
   cost_t [NumPartitions-1:0] patrol_cost = '0;
   logic [NumPartitions-1:0] patrol_grant;
-  logic book_valid = 1'b0;
-  partition_t book_partition = '0;
-  cost_t book_cost = '0;
+  logic take_valid = 1'b0;
+  partition_t take_partition = '0;
   logic refund_valid = 1'b0;
   partition_t refund_partition = '0;
   cost_t refund_cost = '0;
@@ -79,11 +79,11 @@ module tb_pgh_scrub;
       .patrol_ready_i           (patrol_ready),
       .patrol_channel_o         (patrol_channel),
       .patrol_address_o         (patrol_address),
+      .patrol_request_i         (patrol_request),
       .patrol_cost_i            (patrol_cost),
       .patrol_grant_o           (patrol_grant),
-      .patrol_book_valid_i      (book_valid),
-      .patrol_book_partition_i  (book_partition),
-      .patrol_book_cost_i       (book_cost),
+      .patrol_take_valid_i      (take_valid),
+      .patrol_take_partition_i  (take_partition),
       .patrol_refund_valid_i    (refund_valid),
       .patrol_refund_partition_i(refund_partition),
       .patrol_refund_cost_i     (refund_cost),
@@ -181,7 +181,8 @@ module tb_pgh_scrub;
   // Clear the pulses of the last cycle
   task automatic clear_pulses();
     patrol_ready = '0;
-    book_valid = 1'b0;
+    patrol_request = '0;
+    take_valid = 1'b0;
     refund_valid = 1'b0;
     usage_valid = '0;
     result_valid = 1'b0;
@@ -232,17 +233,40 @@ module tb_pgh_scrub;
       end
       "grant": begin
         void'($fscanf(fd, "%d %d %d", p, a, b));
+        patrol_request[p] = 1'b1;
         patrol_cost[p] = cost_t'(a);
-        #1;
-        check(patrol_grant[p] == 1'(b), $sformatf(
-              "partition %0d grant for cost %0d is %0d, model %0d (balance %0d)",
-              p, a, patrol_grant[p], b, dut.balance[p]));
+        fork
+          begin
+            int partition = p;
+            int cost = a;
+            int expected = b;
+            @(posedge clk);
+            #2;
+            check(patrol_grant[partition] == 1'(expected), $sformatf(
+                  "partition %0d grant for cost %0d is %0d, model %0d (balance %0d)",
+                  partition, cost, patrol_grant[partition], expected, dut.balance[partition]));
+          end
+        join_none
       end
-      "book": begin
+      "request": begin
         void'($fscanf(fd, "%d %d", p, a));
-        book_valid = 1'b1;
-        book_partition = partition_t'(p);
-        book_cost = cost_t'(a);
+        patrol_request[p] = 1'b1;
+        patrol_cost[p] = cost_t'(a);
+      end
+      "take": begin
+        void'($fscanf(fd, "%d", p));
+        check(patrol_grant[p], $sformatf("partition %0d step taken with its grant", p));
+        take_valid = 1'b1;
+        take_partition = partition_t'(p);
+        fork
+          begin
+            int partition = p;
+            @(posedge clk);
+            #2;
+            check(!patrol_grant[partition], $sformatf(
+                  "partition %0d grant released after the step was taken", partition));
+          end
+        join_none
       end
       "refund": begin
         void'($fscanf(fd, "%d %d", p, a));

@@ -166,9 +166,10 @@ always @(posedge clk) begin
         $display("[%0t] %s: partition %0d patrol read admitted, channel %0d %p", $time,
                  test_name, p, u_top.patrol_channel[p], u_top.patrol_address[p]);
     end
-    if (u_top.patrol_book_valid)
-      $display("[%0t] %s: partition %0d patrol step booked, %0d engine cycles", $time,
-               test_name, u_top.patrol_book_partition, u_top.patrol_book_cost);
+    if (u_top.patrol_take_valid)
+      $display("[%0t] %s: partition %0d patrol step queued on its booking of %0d engine cycles",
+               $time, test_name, u_top.patrol_take_partition,
+               u_top.patrol_cost[u_top.patrol_take_partition]);
     if (u_top.patrol_result_valid)
       $display("[%0t] %s: partition %0d patrol codeword finished, status %0d step %0d", $time,
                test_name, u_top.patrol_result.partition, u_top.patrol_result.status,

@@ -97,8 +97,9 @@ Unit tests
    * - ``test-scrub``
      - Patrol balances over three and a half budget windows against the model
        (bookings and refunds on the window edges, engine refunds, host usage that must
-       not count), grants, the walk order and its restart after a region change, pass
-       and result counters, the refresh queue (merging, a pop meeting a request for the
+       not count), grants held until the ladder takes them while the request stays up
+       without a second booking, the walk order and its restart after a region change,
+       pass and result counters, the refresh queue (merging, a pop meeting a request for the
        head's block, a full queue that drops), scrub step pacing, pass counts and the
        late check, access errors, interrupts, and the apply check on the budget.
    * - ``scrub-playback``

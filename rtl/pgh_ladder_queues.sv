@@ -79,10 +79,18 @@ module pgh_ladder_queues
 
   logic [NumChannels-1:0] channel_open;
   logic [NumChannels-1:0][NumPartitions-1:0] eligible;
+  logic [NumChannels-1:0][NumPartitions-1:0] partition_request;
+  logic [NumChannels-1:0] channel_candidates;
   logic [NumChannels-1:0] channel_request;
   logic [NumChannels-1:0][PartitionWidth-1:0] channel_choice;
   logic [NumChannels-1:0] channel_advance;
   logic issue_allowed;
+  logic choice_valid;
+  channel_t choice_channel;
+  localparam int unsigned PickWidth = ChannelWidth + PartitionWidth + 1;
+  logic [PickWidth-1:0] pick_d;
+  logic [PickWidth-1:0] pick_q;
+  logic pick_mismatch;
   logic pick_valid;
   channel_t pick_channel;
   partition_t pick_partition;
@@ -111,12 +119,23 @@ module pgh_ladder_queues
           !queue_q[c*NumPartitions+p].pending && can_reserve_i[p] && channel_open[c];
     end
 
+    // Show the arbiters only the issued read in the cycle of an issue, so that they move
+    // past it and not past a later choice
+    always_comb begin
+      partition_request[c] = eligible[c];
+      if (pop && pick_channel == channel_t'(c)) begin
+        partition_request[c] = NumPartitions'(1) << pick_partition;
+      end else if (pop) begin
+        partition_request[c] = '0;
+      end
+    end
+
     pgh_ladder_arbiter #(
         .Width(NumPartitions)
     ) u_partition_arbiter (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .request_i(eligible[c]),
+        .request_i(partition_request[c]),
         .advance_i(channel_advance[c]),
         .valid_o  (channel_request[c]),
         .index_o  (channel_choice[c])
@@ -128,19 +147,37 @@ module pgh_ladder_queues
   // Pick one channel per cycle
   assign issue_allowed = start_i && !hold_i && !flags_q.stage_valid && !flags_q.error_valid;
 
+  assign channel_candidates = pop ? (NumChannels'(1) << pick_channel) : channel_request;
+
   pgh_ladder_arbiter #(
       .Width(NumChannels)
   ) u_channel_arbiter (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(channel_request),
+      .request_i(channel_candidates),
       .advance_i(pop),
-      .valid_o  (pick_valid),
-      .index_o  (pick_channel)
+      .valid_o  (choice_valid),
+      .index_o  (choice_channel)
   );
 
-  assign pop = pick_valid && issue_allowed;
-  assign pick_partition = channel_choice[pick_channel];
+  // Register the choice and issue it in the following cycle
+  // The choice is registered to keep the buffer quota check of the loader off the issue. A
+  // choice whose queue, channel or quota no longer allows it by then is dropped, and the
+  // arbiters move on only when a read is issued.
+  assign pick_d = {choice_valid, choice_channel, channel_choice[choice_channel]};
+
+  pgh_tmr_reg #(
+      .Width(PickWidth)
+  ) u_pick (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (pick_d),
+      .q_o       (pick_q),
+      .mismatch_o(pick_mismatch)
+  );
+
+  assign {pick_valid, pick_channel, pick_partition} = pick_q;
+  assign pop = pick_valid && eligible[pick_channel][pick_partition] && issue_allowed;
   assign pick_queue = queue_of(pick_channel, pick_partition);
   assign pick_context = queue_q[pick_queue].head;
 
@@ -258,19 +295,19 @@ module pgh_ladder_queues
       .SegmentWidth($bits(context_t)),
       .Scrub(1'b1)
   ) u_link_ram (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .read_request_i     (link_read),
-      .read_address_i     (pick_context),
-      .read_data_o        (link_data),
-      .read_valid_o       (link_valid),
-      .write_request_i    (link_write),
-      .write_address_i    (link_write_address),
-      .write_data_i       (append_context_i),
-      .init_done_o        (link_init_done),
-      .scrub_step_i  (scrub_step_i),
-      .event_o       (link_event_o),
-      .tmr_mismatch_o(link_mismatch)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_request_i (link_read),
+      .read_address_i (pick_context),
+      .read_data_o    (link_data),
+      .read_valid_o   (link_valid),
+      .write_request_i(link_write),
+      .write_address_i(link_write_address),
+      .write_data_i   (append_context_i),
+      .init_done_o    (link_init_done),
+      .scrub_step_i   (scrub_step_i),
+      .event_o        (link_event_o),
+      .tmr_mismatch_o (link_mismatch)
   );
 
   assign init_done_o = link_init_done;
@@ -319,7 +356,7 @@ module pgh_ladder_queues
   assign error_buffer_o = error_buffer_q;
   assign busy_o = flags_q.stage_valid || flags_q.error_valid || (|flags_q.command_valid);
   assign link_uncorrectable = link_event_o.uncorrectable;
-  assign tmr_mismatch_o = (|queue_mismatch) || flags_mismatch || link_mismatch;
+  assign tmr_mismatch_o = (|queue_mismatch) || flags_mismatch || link_mismatch || pick_mismatch;
 
   // Check heads, reads and handshakes
   logic head_matches;

@@ -19,11 +19,16 @@ SYNTH_LIST_pgh_ldpc := rtl/pgh_ldpc.f
 SYNTH_LIST_pgh_top := rtl/pgh_top.f
 SYNTH_BLACKBOX_pgh_top := pgh_ldpc
 
-.PHONY: synth synth-pgh_ldpc synth-pgh_top sta-pgh_ldpc sta-pgh_top
+# The ladder alone, for a quick check of its paths with a third of the period at its ports
+SYNTH_UNITS_pgh_ladder :=
+SYNTH_LIST_pgh_ladder := rtl/pgh_ladder.f
+
+.PHONY: synth synth-pgh_ldpc synth-pgh_top synth-pgh_ladder
+.PHONY: sta-pgh_ldpc sta-pgh_top sta-pgh_ladder
 synth: synth-pgh_ldpc synth-pgh_top
 	@$(PYTHON) syn/synth_report.py $(SYNTH_BUILD)/pgh_ldpc $(SYNTH_BUILD)/pgh_top | tee $(SYNTH_BUILD)/report.txt
 
-synth-pgh_ldpc synth-pgh_top: synth-%:
+synth-pgh_ldpc synth-pgh_top synth-pgh_ladder: synth-%:
 	@command -v $(YOSYS) > /dev/null || { echo "synth: $(YOSYS) not found"; exit 1; }
 	@command -v $(OPENROAD) > /dev/null || { echo "synth: $(OPENROAD) not found"; exit 1; }
 	@test -f $(SYNTH_STDCELL_LIB) || { echo "synth: $(SYNTH_STDCELL_LIB) not found"; exit 1; }
@@ -39,7 +44,7 @@ synth-pgh_ldpc synth-pgh_top: synth-%:
 	@$(MAKE) --no-print-directory sta-$*
 
 # Time a netlist again without synthesizing it
-sta-pgh_ldpc sta-pgh_top: sta-%:
+sta-pgh_ldpc sta-pgh_top sta-pgh_ladder: sta-%:
 	@command -v $(OPENROAD) > /dev/null || { echo "synth: $(OPENROAD) not found"; exit 1; }
 	@test -f $(SYNTH_BUILD)/$*.v || { echo "synth: no netlist $(SYNTH_BUILD)/$*.v"; exit 1; }
 	@echo "== synth $*: buffering and timing at $(CLOCK_PERIOD_NS) ns, slow corner"

@@ -252,67 +252,97 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      - 12 1P 256x48, 36 1P 256x64, 3 1P 512x16, 82 2P 256x32, 9 2P 512x32, 151 2P 64x32
      - 0.301
    * - ``pgh_top`` without the engines
-     - 470,790
-     - 68,408
-     - 18.28
+     - 552,448
+     - 81,012
+     - 19.51
      - 120 1P 256x48, 6 2P 256x16, 2 2P 256x32, 10 2P 512x32
-     - -8.015
+     - -2.621
    * - ``u_ladder``
-     - 95,284
-     - 20,687
-     - 1.91
+     - 99,415
+     - 21,216
+     - 1.95
      - 3 2P 256x16
-     - -4.132
+     - -2.621
    * - ``u_regs``
-     - 66,995
-     - 16,510
-     - 1.34
+     - 73,347
+     - 17,695
+     - 1.44
      -
-     - -8.015
+     - 2.423
    * - ``u_chan``
-     - 32,575
-     - 6,062
-     - 2.30
+     - 34,924
+     - 6,534
+     - 2.34
      - 24 1P 256x48
-     - -3.416
+     - 5.613
    * - ``u_llr``
-     - 114,941
-     - 8,672
-     - 8.50
+     - 122,073
+     - 10,531
+     - 8.64
      - 96 1P 256x48
-     - -3.140
+     - 1.979
    * - ``g_bch[0].u_bch``
-     - 28,690
-     - 2,900
-     - 1.19
+     - 29,022
+     - 2,972
+     - 1.20
      - 5 2P 512x32
-     - -2.766
+     - 5.273
    * - ``u_match``
-     - 71,505
-     - 5,117
-     - 0.92
+     - 77,949
+     - 5,605
+     - 0.99
      -
-     - -1.432
+     - 0.055
    * - ``u_cpl``
-     - 31,132
-     - 5,534
-     - 0.92
+     - 31,771
+     - 5,707
+     - 0.93
      - 3 2P 256x16, 2 2P 256x32
-     - 5.474
+     - 5.792
 
-Cells and area are counted after Yosys, before the buffers of ``repair_design`` (1.6% of
-the area of ``pgh_ldpc``, 5.9% of the rest). Area includes the macros. The slack of a
-unit is the worst slack at its own endpoints. With four engines the design holds about
-126 mm2 of cells and macros.
+The ``pgh_ldpc`` row comes from an earlier run of ``make synth``, and the engine's RTL
+has not changed since. Cells and area are counted after Yosys, before the buffers of
+``repair_design`` (1.6% of the area of ``pgh_ldpc``, 5.9% of the rest). Area includes
+the macros. The slack of a unit is the worst slack at its own endpoints. With four
+engines the design holds about 127 mm2 of cells and macros. ``pgh_scrub`` and
+``pgh_safe`` are not kept as their own modules, so their endpoints count only in the
+``pgh_top`` row.
 
 The engine meets 64 MHz. Its worst path runs from a sign RAM macro (6.6 ns from clock to
 data at the slow corner) through the SECDED decoder to the ECC event output. The rest of
-the top does not. Its worst paths start at a context entry of ``pgh_ladder`` and pass
-through about 93 cell levels of the ladder before they reach ``pgh_regs`` (-8.0 ns),
-the ladder link RAM sweep (-4.1 ns), the channel port control (-3.4 ns) and the BCH
-output control (-2.8 ns). The other failing paths stay inside one unit: within
-``pgh_regs`` (-5.7 ns), from the load control to the quota state of ``pgh_llr``
-(-3.1 ns), and from the control to the booking state of ``pgh_match`` (-1.4 ns).
+the top misses by 2.621 ns with 2,965 failing endpoints (total negative slack
+-5,189 ns), down from -8.938 ns and 21,532 endpoints before the fixes below. Every
+failing path runs from the active settings of ``pgh_regs`` through the buffer quota check
+of ``pgh_llr`` (``can_reserve``, 6.6 ns) into the ladder's queue issue, where both
+arbiters, the queue head and the link read end in the link RAM, the queue states and the
+context entries.
+
+The following paths were cut, worst first:
+
+* The patrol booking loop. ``pgh_scrub`` now books a waiting step's cost in the cycle it
+  decides and holds a registered grant until the ladder has queued the step, so no path
+  runs from the balance through the ladder's event stage back into the balance.
+* The ladder's event stage picks its next source, the context and the queue of that
+  context one cycle ahead, and takes the event only when the source still offers the
+  same context. A source that has just been served sits out the next choice.
+* Read completions and BCH results wait in two-entry FIFOs at the ladder's inputs, so
+  the channel ports and the BCH output control see a registered ready.
+* The patrol refunds and outcomes pass through a register on their way to
+  ``pgh_scrub``.
+
+After that run the ladder's queue issue was changed in the same way: the channel and
+partition chosen in one cycle are issued in the next, after a check that the queue, the
+channel and the quota still allow them. In the cycle of an issue the arbiters see only
+the issued request, so that they move past it. ``make synth-pgh_ladder`` times the ladder
+on its own, with a third of the period at its ports. Every register of the ladder then
+meets timing with at least 2.699 ns of slack, and the link RAM sweep, which ended the
+worst path above, with 4.022 ns. The quota check reaches the ladder 1.4 ns later in the
+top than the port budget assumes, which this margin covers. The only failures are three
+paths of -0.448 ns and less from ``config_i`` straight to ``patrol_ready_o`` and
+``descriptor_ready_o``, which get one third of the period when the ladder is timed
+alone. In the top they start and end in registers and met timing in the run above.
+``make synth-pgh_top`` was not run again after this change, so the figure of the whole
+top is still the one in the table.
 
 The context state of the ladder (128 entries of 38 bits, three copies) takes 14,592
 flip-flops and 0.71 mm2 in its kept copies. The iteration count and the corrected count

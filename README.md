@@ -76,8 +76,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
 | Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.301 ns | `make synth` |
-| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | -9.127 ns, 21,757 failing endpoints (missed, see the known issues) | `make synth` |
-| Cell and macro area of four engines and the rest of the top, before placement | none given | 126 mm2, of which 96.7 mm2 are SRAM macros | `make synth` |
+| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | -2.621 ns, 2,965 failing endpoints, measured before the registered queue issue (missed, see the known issues) | `make synth` |
+| Cell and macro area of four engines and the rest of the top, before placement | none given | 127 mm2, of which 96.7 mm2 are SRAM macros | `make synth` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 20 minutes | 18 minutes 15 seconds on 6 of the 8 cores (`taskset -c 2-7`, while the 2-core run below used the other two), 91 passed, 0 failed | `bash .ci/run` |
 | `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 60 minutes | 41 minutes 23 seconds (lint, test and elab 30 minutes, 41 mutants 11 minutes), measured on the commit before the three-channel matcher run was added, where mutant M44 still survived | `bash .ci/run` |
@@ -137,7 +137,7 @@ and the design review.
 | Uncorrectable error in an engine's hard-decision buffer | counted, but the codeword is not failed at once. The flipped bits reach the BCH decoder like channel errors, which corrects up to eight per codeword, and a raw codeword (step 9) writes them into its sector |
 | Completion slot RAMs in `pgh_cpl` | not scrubbed, because the unit has no scrub step input yet, so these two long-lived RAMs rely on the write-back of corrected functional reads |
 | Scrub playback | the patrol of the damaged die in partition 7 finishes 6 of its 8 codewords in the run, so it checks one refresh request. The testbench counts patrol cycles from the engines' usage reports, whose patrol flag comes from the context number, so a wrong flag would also mislead that check |
-| Timing at 64 MHz outside the engines | missed after two rounds of fixes. `make synth` gives -9.127 ns and 21,757 failing endpoints with `pgh_scrub` and `pgh_safe` in the top (the first run, without them, gave -8.015 ns). `pgh_regs` (+2.1 ns) and `pgh_llr` (+1.9 ns) meet timing since the ladder's stranded-context search and each admission were registered, the apply check's reserve total was registered and the release and booking sums were built as trees. The worst path is the patrol booking loop from a patrol context through the `pgh_scrub` grant and the ladder's event stage back into the `pgh_scrub` patrol state. The ladder's event stage still reaches its context entries (-2.4 ns) and the channel port control (-1.0 ns), and `pgh_match` (-0.17 ns) and one BCH decoder (-0.02 ns) miss narrowly. The figure was taken before the balanced booking sum in `pgh_match` was in the build |
+| Timing at 64 MHz outside the engines | missed. `make synth` gives -2.621 ns, 2,965 failing endpoints and a total negative slack of -5,189 ns, down from -8.938 ns and 21,532 endpoints, since the patrol cost is booked at the grant, the ladder's event stage picks its source, context and queue one cycle ahead, read completions and BCH results wait in FIFOs and the patrol reports are registered. Every remaining failing path runs from the active settings of `pgh_regs` through the quota check of `pgh_llr` into the ladder's queue issue. The queue issue was registered after that run in the same way, and `make synth-pgh_ladder` then gives at least 2.699 ns of slack at every register of the ladder alone, but `make synth-pgh_top` was not run again to confirm it |
 | RAM shapes | the APP banks (74 x 1296), check summaries (18 x 2448) and message queues (32 x 2349) of the engines fill a small part of each two-port macro and take 63.4 of the 96.7 mm2 of macros. They are not reshaped |
 | Two-port macros | the macros have no collision handling, so each two-port array holds its writes for one cycle, which costs two words of flip-flops per array (about 15,000 flip-flops per engine) |
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes phases 1 and 2 (304.00 cycles per iteration, bit-exact) and fails 4 checks of phase 3, because the testbench flips stored bits through `u_array.words_q`, which the macro build does not use |

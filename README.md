@@ -62,9 +62,9 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 63.6 (58.5) | `make throughput` |
-| The same, one partition | at least 47 | 63.4 (58.4) | `make throughput` |
-| The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on | at least 47 | 49.0 (45.9) | `make scrub-playback` |
+| Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 62.7 (57.7) | `make throughput` |
+| The same, one partition | at least 47 | 63.7 (58.6) | `make throughput` |
+| The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on | at least 47 | 52.6 (49.3) | `make scrub-playback` |
 | Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192 | at most two budgets plus one step | 8,375 at most | `make scrub-playback` |
 | Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 93.3% (partition 4, window 8, missed) | `make isolation` |
 | The same in the system model of the scheduler, seeds 1 to 3 | at least 95% | 94.2% | `python3 model/simulate_isolation.py` |

@@ -63,8 +63,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 63.6 (58.5) | `make throughput` |
-| The same, one partition | at least 47 | 63.4 (58.4) | `make throughput` |
+| Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 62.7 (57.7) | `make throughput` |
+| The same, one partition | at least 47 | 63.7 (58.6) | `make throughput` |
 | The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in every budget window between the first and the last completion (lowest window; after start-up and overall in parentheses) | at least 47 in every window | 45.1 in window 0 and 63.4 in window 1 (50.7 and 47.3), missed | `make scrub-playback` |
 | Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 9,573 and 9,325 at most (partition 7) | `make scrub-playback` |
 | Refresh queue after partition 7's pass over its 24 codewords (damaged die, planted BCH errors, erased tails) | the model's queue | 3 of 3 entries in the model's order, with reasons 7, 2 and 3 merged from 2, 2 and 4 requests | `make scrub-playback` |
@@ -79,8 +79,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
 | Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 1.032 ns | `make synth-pgh_ldpc` |
-| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | -9.127 ns, 21,757 failing endpoints (missed, see the known issues) | `make synth` |
-| Cell and macro area of four engines and the rest of the top, before placement | none given | 105 mm2, of which 80.3 mm2 are SRAM macros (engine 21.75 mm2 from `make synth-pgh_ldpc`, the rest of the top from the last `make synth`) | `make synth` |
+| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | -2.621 ns, 2,965 failing endpoints, measured before the registered queue issue (missed, see the known issues) | `make synth` |
+| Cell and macro area of four engines and the rest of the top, before placement | none given | about 107 mm2, of which 80.3 mm2 are SRAM macros (engine 21.75 mm2 from `make synth-pgh_ldpc`, the rest of the top 19.5 mm2 from `make synth-pgh_top` before the queue issue was registered) | `make synth` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 20 minutes | 18 minutes 15 seconds on 6 of the 8 cores (`taskset -c 2-7`, while the 2-core run below used the other two), 91 passed, 0 failed | `bash .ci/run` |
 | `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 60 minutes | 41 minutes 23 seconds (lint, test and elab 30 minutes, 41 mutants 11 minutes), measured on the commit before the three-channel matcher run was added, where mutant M44 still survived | `bash .ci/run` |
@@ -141,7 +141,7 @@ and the design review.
 | Double-bit errors in the descriptor prefetch RAM and the hard-decision buffers | not injected by the campaign. The testbench does not publish dropped descriptors again, and errors in the hard-decision buffers change the BCH corrected count in a way the model does not predict |
 | Scrub playback throughput | missed in the first budget window. `make scrub-playback` gives 45.1 bits per cycle from the first completion (cycle 8,497) to the end of window 0 (cycle 65,545) and 63.4 in window 1, or 50.7 after start-up. At the ports, host reads leave at an even 27 to 33 per 8,192 cycles from the start, but only 8 records are written by cycle 22,000, so the decodes fall behind and window 1 drains the backlog. The same traffic gives 51.3 in window 0 with patrol off in every partition and 53.3 with patrol on in partition 7 alone. The patrol of partitions 0 to 6 takes 13,879 engine cycles in window 0 but costs 34 records (157 against 191 with patrol in partition 7 alone), whose decodes take about three times as many engine cycles. The run prints TARGET MISSED, and `make scrub-playback-target` fails on it |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
-| Timing at 64 MHz outside the engines | missed after two rounds of fixes. `make synth` gives -9.127 ns and 21,757 failing endpoints with `pgh_scrub` and `pgh_safe` in the top (the first run, without them, gave -8.015 ns). `pgh_regs` (+2.1 ns) and `pgh_llr` (+1.9 ns) meet timing since the ladder's stranded-context search and each admission were registered, the apply check's reserve total was registered and the release and booking sums were built as trees. The worst path is the patrol booking loop from a patrol context through the `pgh_scrub` grant and the ladder's event stage back into the `pgh_scrub` patrol state. The ladder's event stage still reaches its context entries (-2.4 ns) and the channel port control (-1.0 ns), and `pgh_match` (-0.17 ns) and one BCH decoder (-0.02 ns) miss narrowly. The figure was taken before the balanced booking sum in `pgh_match` was in the build |
+| Timing at 64 MHz outside the engines | missed. `make synth` gives -2.621 ns, 2,965 failing endpoints and a total negative slack of -5,189 ns, down from -8.938 ns and 21,532 endpoints, since the patrol cost is booked at the grant, the ladder's event stage picks its source, context and queue one cycle ahead, read completions and BCH results wait in FIFOs and the patrol reports are registered. Every remaining failing path runs from the active settings of `pgh_regs` through the quota check of `pgh_llr` into the ladder's queue issue. The queue issue was registered after that run in the same way, and `make synth-pgh_ladder` then gives at least 2.699 ns of slack at every register of the ladder alone, but `make synth-pgh_top` was not run again to confirm it |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes (56 checks, 304.00 cycles per iteration, bit-exact), and its memory error case flips bits in the macro models. The testbenches of `pgh_bch`, `pgh_chan` and `pgh_cpl` still flip stored bits through `u_array.words_q`, which the macro build does not use, and were not run on the macros |

@@ -135,8 +135,8 @@ the unit's own total of what the reserves in force still lack (``OwedSum``).
 configured reserve.
 
 Both reserve sets are undecided. The induction step compares sums over the eight
-partitions in two cycles, and the solvers do not finish it. Runs of about ten minutes
-with Yices and with ABC's PDR on this formulation did not decide ``reserve-apply``, nor did
+partitions in two cycles, and the solvers do not finish it. A 35-minute Yices run and a
+ten-minute run of ABC's PDR on this formulation did not decide ``reserve-apply``, nor did
 Bitwuzla on an earlier formulation that summed the larger of held count and reserve. The
 rule is therefore checked here only by the base case, and the cover task of ``quota``
 reaches a raised reserve that waits (``CoverRaiseWaits``).

@@ -144,7 +144,7 @@ and the design review.
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges only a few hundred slots, nearly all with one possible pair, because the engines are busy most of the time. The 98% figure over 100,000 matrices rests on `make test-match` |
-| `make formal`, set `reserve-apply` | undecided. The buffer pool now takes a raised reserve only when the free buffers cover every new reserve, which removes the counterexample (an apply raising the other reserves to 16 while one partition holds a buffer above its reserve). The base case passes, but the induction times out at 300 seconds, which counts as a failure, also with the release counts cut and with the induction depth at 1. Runs of about ten minutes with Yices and ABC's PDR on this formulation, and with Bitwuzla on an earlier one, did not decide it either. The step needs sums over the eight partitions to be compared across two cycles, which the solvers handle poorly. `make formal` is not part of CI |
+| `make formal`, set `reserve-apply` | undecided. The buffer pool now takes a raised reserve only when the free buffers cover every new reserve, which removes the counterexample (an apply raising the other reserves to 16 while one partition holds a buffer above its reserve). The base case passes, but the induction times out at 300 seconds, which counts as a failure, also with the release counts cut and with the induction depth at 1. A 35-minute Yices run and a ten-minute run of ABC's PDR on this formulation, and a Bitwuzla run on an earlier one, did not decide it either. The step needs sums over the eight partitions to be compared across two cycles, which the solvers handle poorly. `make formal` is not part of CI |
 | `make formal`, set `reserve-quiescent` | undecided for the same reason, the induction times out at 300 seconds |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |

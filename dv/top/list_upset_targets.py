@@ -9,6 +9,9 @@ import sys
 import tempfile
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from pgh_model.upset import ram_rule  # noqa: E402
+
 TMR_MODULE = "pgh_tmr_reg"
 COPY_MODULE = "pgh_tmr_copy"
 ARRAY_MODULES = ("pgh_ram_array_1p", "pgh_ram_array_1r1w")
@@ -132,7 +135,8 @@ def main():
     if not registers or not arrays:
         sys.exit("no TMR register or RAM array found")
 
-    # Write one line per target, RAMs with the kind they share with their siblings
+    # Write one line per target, RAMs with the kind they share with their siblings and the
+    # outcome of an uncorrectable error that the model gives for their source
     lines = []
     for path, owner in registers:
         source = source_of(TMR_SOURCES, path.split(".", 2)[2])
@@ -145,7 +149,8 @@ def main():
         if source < 0:
             sys.exit(f"{path} belongs to no RAM source")
         kind = re.sub(r"\[\d+\]", "", local)
-        lines.append(f"ram {path}.words_q {kind} {source}")
+        rule = ram_rule(source)
+        lines.append(f"ram {path}.words_q {kind} {source} {rule.outcome} {int(rule.scrubbed)}")
     Path(arguments.output).write_text("\n".join(lines) + "\n")
     print(f"{len(registers)} TMR registers and {len(arrays)} RAM arrays in {arguments.top}, "
           f"listed in {arguments.output}")

@@ -68,6 +68,8 @@ module tb_pgh_top;
   longint cycle = 0;
   int passed = 0;
   int failed = 0;
+  int known_failures = 0;
+  string known_issues = "";
   string test_name = "none";
 
   always #5 clk = ~clk;
@@ -256,6 +258,7 @@ module tb_pgh_top;
   int requests_seen[NumChannels];
   bit hold_consumer[NumPartitions];
   bit hold_ring[NumPartitions];
+  int ring_skip[NumPartitions];
   bit in_sweep = 1'b0;
   int sweep_transfers = 0;
   int reset_accepts = 0;
@@ -293,6 +296,27 @@ module tb_pgh_top;
     end
   endtask
 
+  // Whether +known_issues names the issue in its comma-separated list
+  function automatic bit is_known(input string issue);
+    string list = {",", known_issues, ","};
+    string key = {",", issue, ","};
+    if (issue.len() == 0) return 1'b0;
+    for (int i = 0; i + key.len() <= list.len(); i++)
+      if (list.substr(i, i + key.len() - 1) == key) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Count the failure of a listed known issue apart, so that the run reports it without
+  // failing. Unlisted, the check fails as usual.
+  task automatic check_known(input bit condition, input string issue, input string text);
+    if (condition || !is_known(issue)) begin
+      check(condition, text);
+    end else begin
+      known_failures++;
+      $display("[%0t] KNOWN ISSUE %s: %s: %s", $time, issue, test_name, text);
+    end
+  endtask
+
   // Watch the ports
   always @(posedge clk) begin
     if (rst_n && axi_awvalid && axi_awready) begin
@@ -315,8 +339,12 @@ module tb_pgh_top;
       end
     end
     if (!rst_n && ((|chan_data_ready) === 1'b1 || axi_bready === 1'b1 || axi_rready === 1'b1
-        || (apb_psel && apb_penable && apb_pready === 1'b1)))
+        || (apb_psel && apb_penable && apb_pready === 1'b1))) begin
       reset_accepts++;
+      $display("[%0t] ready in reset at cycle %0d: chan_data_ready %b bready %b rready %b pready %b (psel %b penable %b)",
+               $time, cycle, chan_data_ready, axi_bready, axi_rready, apb_pready, apb_psel,
+               apb_penable);
+    end
   end
 
   // Reset block and models
@@ -329,8 +357,11 @@ module tb_pgh_top;
     @(posedge clk);
   endtask
 
-  // Register access goes through one process, so that each call site stays small
+  // Register access goes through one process, so that each call site stays small. Callers
+  // take a ticket, because several processes read registers at once.
   bit apb_request = 1'b0;
+  int apb_ticket = 0;
+  int apb_serving = 0;
   bit request_write;
   logic [11:0] request_address;
   logic [31:0] request_data;
@@ -345,22 +376,28 @@ module tb_pgh_top;
     end
   end
 
-  task automatic access (input bit write, input logic [11:0] address, input logic [31:0] data);
-    wait (!apb_request);
+  task automatic access (input bit write, input logic [11:0] address, input logic [31:0] data,
+                         output logic [31:0] value);
+    int ticket;
+    ticket = apb_ticket;
+    apb_ticket++;
+    wait (apb_serving == ticket && !apb_request);
     request_write = write;
     request_address = address;
     request_data = data;
     apb_request = 1'b1;
     wait (!apb_request);
+    value = response_data;
+    apb_serving++;
   endtask
 
   task automatic write_reg(input logic [11:0] address, input logic [31:0] value);
-    access (1'b1, address, value);
+    logic [31:0] unused;
+    access (1'b1, address, value, unused);
   endtask
 
   task automatic read_reg(input logic [11:0] address, output logic [31:0] value);
-    access (1'b0, address, '0);
-    value = response_data;
+    access (1'b0, address, '0, value);
   endtask
 
   // Poll a register until the masked value matches
@@ -427,6 +464,7 @@ module tb_pgh_top;
       record_writes[p] = 0;
       hold_consumer[p] = 1'b0;
       hold_ring[p] = 1'b0;
+      ring_skip[p] = 0;
     end
     known_address.delete();
     foreach (descriptors[i]) begin
@@ -452,7 +490,8 @@ module tb_pgh_top;
 
   function automatic void write_entry(input int p, input int index);
     expected_t item = descriptors[order[p][index]];
-    address_t  entry = ring_base(p) + address_t'(DescriptorBytes * (index % ring_entries(p)));
+    address_t entry = ring_base(p) + address_t'(DescriptorBytes * ((index + ring_skip[p]) %
+                                                                    ring_entries(p)));
     u_memory.write_word(entry, item.destination);
     u_memory.write_word(entry + 4, item.dword1);
     u_memory.write_word(entry + 8, item.dword2);
@@ -468,7 +507,7 @@ module tb_pgh_top;
       write_entry(p, posted[p]);
       posted[p]++;
     end
-    write_reg(part_reg(p, RegRingProducer), 32'(posted[p] & 16'hFFFF));
+    write_reg(part_reg(p, RegRingProducer), 32'((posted[p] + ring_skip[p]) & 16'hFFFF));
     if (first_doorbell == 0) first_doorbell = cycle;
   endtask
 
@@ -621,7 +660,8 @@ module tb_pgh_top;
     check(u_memory.violations == 0, $sformatf("%0d AXI memory violations", u_memory.violations));
     check(u_apb.timeouts == 0, "no APB time-out");
     check(sweep_transfers == 0, "no AXI or channel transfer during the clearing sweep");
-    check(reset_accepts == 0, $sformatf("%0d cycles with a ready output in reset", reset_accepts));
+    check_known(reset_accepts == 0, "reset_ready", $sformatf(
+                "%0d cycles with a ready output in reset", reset_accepts));
     check(stray_requests == 0, $sformatf(
           "%0d channel requests for unknown addresses", stray_requests));
     check_ports(watch_reads);
@@ -782,9 +822,9 @@ module tb_pgh_top;
 
   `include "tb_top_isolation.svh"
 
-  `include "tb_top_upset.svh"
-
   `include "tb_top_scrub.svh"
+
+  `include "tb_top_upset.svh"
 
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
@@ -898,6 +938,7 @@ module tb_pgh_top;
     if (!$value$plusargs("dir=%s", directory)) directory = "build/top/vectors";
     if (!$value$plusargs("targets=%s", targets)) targets = "build/top/upset_targets.txt";
     if (!$value$plusargs("tests=%s", tests)) tests = "smoke";
+    if (!$value$plusargs("known_issues=%s", known_issues)) known_issues = "";
     set_default_dies();
 
     // Split the test list at commas
@@ -939,6 +980,7 @@ module tb_pgh_top;
       $display("[%0t] test %s: %s (%0d passed, %0d failed so far)", $time, names[t],
                failed == failures ? "pass" : "FAIL", passed, failed);
     end
+    if (known_failures > 0) $display("%0d failures of known issues (%s)", known_failures, known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "top-level test failed");
     $finish;

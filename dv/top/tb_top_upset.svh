@@ -3,9 +3,13 @@
   import "DPI-C" function int upset_width(input string path, input int word);
   import "DPI-C" function int upset_depth(input string path);
   import "DPI-C" function int upset_flip(input string path, input int word, input int bit_index);
-  import "DPI-C" function int upset_flip_pair(input string path, input int word, input int first,
-                                              input int second);
   import "DPI-C" function longint upset_signature(input string path, input int word);
+  import "DPI-C" function int upset_hold_start(input string path, input int word, input int paired,
+                                               input int seed);
+  import "DPI-C" function int upset_hold_step(input int id);
+  import "DPI-C" function int upset_hold_end(input int id);
+  import "DPI-C" function int upset_hold_intact(input int id, input int word);
+  import "DPI-C" function void upset_hold_clear();
 
   // Safety window
   localparam logic [11:0] RegSafeIrqStatus = 12'hC00;
@@ -21,41 +25,57 @@
   localparam logic [2:0] SafeCorrected = 3'b010;
   localparam logic [2:0] SafeUncorrectable = 3'b100;
 
-  // Global registers of the table fault
+  // Global and partition fields of the error rules
   localparam logic [11:0] RegIrqStatus = 12'h00C;
   localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam int IrqPartitionError = 8;
   localparam int IrqTableFault = 20;
   localparam int StatusTableFault = 2;
+  localparam int StatusEnginesIdle = 4;
+  localparam int PartInFlight = 4;
+  localparam logic [31:0] PartEnableAndClear = 32'h5;
   localparam logic [31:0] ControlScrub = 32'h2;
 
   // Trial timing
-  localparam int UpsetGapCycles = 150;
+  localparam int UpsetGapCycles = 100;
   localparam int UpsetSettleCycles = 16;
-  localparam int UpsetHuntCycles = 64;
-  localparam int UpsetHuntEvery = 3;
+  localparam int UpsetHuntCycles = 128;
+  localparam int UpsetHuntEvery = 2;
   localparam int UpsetTransitionPercent = 10;
-  localparam int DoubleSegmentBits = 2;
-  localparam int RamRounds = 8;
+  localparam int UpsetScrubPeriod = 15;
+  localparam int WriteBackCycles = 64;
+  localparam int WriteBackLimit = 20_000;
+  localparam int IdlePolls = 20_000;
+  localparam int RecordWaitCycles = 200_000;
 
-  // RAM kinds with their own rule for double errors
-  localparam string PrefetchKind = "u_regs.u_fetch.u_ram";
-  localparam string LinkKind = "u_ladder.u_queues.u_link_ram";
+  // Outcomes of an uncorrectable error, as the target list gives them
+  localparam string OutcomeFail = "fail";
+  localparam string OutcomeDrop = "drop";
+  localparam string OutcomeRelink = "relink";
+  localparam string OutcomeTable = "table";
   localparam string HardKind = "g_engine.u_ldpc.u_hard.gen_half.gen_bank.u_ram";
-  localparam string TableKind = "g_engine.u_ldpc.u_issue.u_table";
 
   string upset_registers[$];
   int upset_tmr_sources[$];
   string upset_arrays[$];
   string upset_kinds[$];
   int upset_ram_sources[$];
+  string upset_outcomes[$];
+  bit upset_scrubbed[$];
   string copy_names[3] = '{"u_copy_a", "u_copy_b", "u_copy_c"};
   bit accept_memory_errors = 1'b0;
   int memory_error_records = 0;
+  int memory_error_bound = 0;
   int upset_trials_done = 0;
   int transition_trials = 0;
   int copy_trials[3];
-  int ram_poll = 64;
-  int ram_window = 20_000;
+  int ram_poll = 8;
+  int ram_window = 100_000;
+  bit tmr_running = 1'b0;
+  int arrays_counted = 0;
+  int arrays_tried = 0;
+  int kinds_tried = 0;
+  int kinds_counted = 0;
 
   // Read the target list written at build time
   task automatic load_upset_targets(input string path, output bit ok);
@@ -64,27 +84,35 @@
     string kind;
     string name;
     string extra;
+    string outcome;
     int source;
+    int scrubbed;
     upset_registers.delete();
     upset_tmr_sources.delete();
     upset_arrays.delete();
     upset_kinds.delete();
     upset_ram_sources.delete();
+    upset_outcomes.delete();
+    upset_scrubbed.delete();
     file = $fopen(path, "r");
     ok = file != 0;
     check(ok, $sformatf("upset target list %s", path));
     if (!ok) return;
     while ($fgets(line, file) > 0) begin
-      int fields = $sscanf(line, "%s %s %s %d", kind, name, extra, source);
-      check(fields == 4 && source >= 0, $sformatf("target line with a source: %s", line));
-      if (fields < 4) continue;
-      if (kind == "tmr") begin
+      int fields = $sscanf(line, "%s", kind);
+      if (kind == "tmr") fields = $sscanf(line, "%s %s %s %d", kind, name, extra, source);
+      else fields = $sscanf(line, "%s %s %s %d %s %d", kind, name, extra, source, outcome, scrubbed);
+      if (kind == "tmr" && fields == 4 && source >= 0) begin
         upset_registers.push_back(name);
         upset_tmr_sources.push_back(source);
-      end else if (kind == "ram") begin
+      end else if (kind == "ram" && fields == 6 && source >= 0) begin
         upset_arrays.push_back(name);
         upset_kinds.push_back(extra);
         upset_ram_sources.push_back(source);
+        upset_outcomes.push_back(outcome);
+        upset_scrubbed.push_back(scrubbed != 0);
+      end else begin
+        check(1'b0, $sformatf("unparsed target line: %s", line));
       end
     end
     $fclose(file);
@@ -146,8 +174,8 @@
       check(counts[s] == (s == source ? 1 : 0), $sformatf(
             "%s: TMR_COUNT[%0d] is %0d after a flip of %s (source %0d)", label, s, counts[s],
             upset_registers[register], source));
-    check(status == SafeTmr, $sformatf("%s: SAFE_IRQ_STATUS %b after a flip of %s", label, status,
-                                       upset_registers[register]));
+    check(status[0], $sformatf("%s: SAFE_IRQ_STATUS %b after a flip of %s", label, status,
+                               upset_registers[register]));
     clear_tmr_counts();
   endtask
 
@@ -250,89 +278,171 @@
     end
   endtask
 
-  // Keep an error in every word of one array until its source counts one
-  task automatic ram_trial(input int array, input bit paired);
-    string path = upset_arrays[array];
-    int source = upset_ram_sources[array];
+  // Hold errors in a group of arrays, at most one of each RAM source, until every source
+  // counts. A scrubbed RAM gets a single error in one word, which the scrubber must find
+  // within a pass and write back. Every other array gets an error in every word, put in again
+  // after each write, so that the next read of any word counts. One process keeps the errors
+  // up at every falling edge while the other reads the counters.
+  task automatic hold_trial(input int members[$], input bit paired, output int counted);
     logic [11:0] base = paired ? RegUncorrectableBase : RegCorrectedBase;
-    int depth = upset_depth(path);
-    int width = upset_width(path, 0);
-    longint flipped[];
-    int flipped_bit[];
-    int count = 0;
-    int other_count;
+    logic [11:0] other_base = paired ? RegCorrectedBase : RegUncorrectableBase;
+    int ids[$];
+    int words[$];
+    bit single[$];
+    int state[$];
+    longint found[$];
+    int injected[$];
+    int restored[$];
     int counts[RamSources];
+    int other_counts[RamSources];
     int tmr_counts[TmrSources];
-    int injected = 0;
-    int restored = 0;
-    int moved = 0;
+    bit in_group[RamSources];
+    bit holding = 1'b1;
     logic [2:0] status;
     longint start;
-    check(depth > 0 && width > DoubleSegmentBits, $sformatf("%s is reachable", path));
-    if (depth <= 0 || width <= DoubleSegmentBits) return;
-    flipped = new[depth];
-    flipped_bit = new[depth];
-    foreach (flipped[word]) flipped[word] = -1;
-    check(!descriptors_done(), $sformatf("errors in %s are put in under traffic", path));
+    int moved = 0;
+    counted = 0;
+
+    // Start holding the errors
     read_safe_status(status);
-    check(status == '0, $sformatf("SAFE_IRQ_STATUS %b before errors in %s", status, path));
-
-    // Put an error again into every word that a write or a write-back has cleaned
+    check(status[2:1] == '0, $sformatf("SAFE_IRQ_STATUS %b before errors are held", status));
+    if (paired) check(irq == 1'b0, "irq_o low before double errors");
+    foreach (members[m]) begin
+      int array = members[m];
+      int depth = upset_depth(upset_arrays[array]);
+      bit one = upset_scrubbed[array] && !paired;
+      int word = one && depth > 0 ? $urandom_range(depth - 1, 0) : -1;
+      int id = upset_hold_start(upset_arrays[array], word, int'(paired), int'($urandom));
+      check(depth > 0 && id >= 0, $sformatf("errors held in %s", upset_arrays[array]));
+      check(!in_group[upset_ram_sources[array]], $sformatf("one array of source %0d in a group",
+                                                           upset_ram_sources[array]));
+      in_group[upset_ram_sources[array]] = 1'b1;
+      ids.push_back(id);
+      words.push_back(word);
+      single.push_back(one);
+      state.push_back(id >= 0 ? 0 : 2);
+      found.push_back(-1);
+      injected.push_back(0);
+      restored.push_back(0);
+    end
+    check(!descriptors_done(), $sformatf("%0d arrays get errors under traffic", members.size()));
     start = cycle;
-    while (count == 0 && cycle - start < longint'(ram_window)) begin
-      for (int round = 0; round < RamRounds; round++) begin
-        @(negedge clk);
-        for (int word = 0; word < depth; word++) begin
-          int result;
-          if (upset_signature(path, word) == flipped[word]) continue;
-          flipped_bit[word] = $urandom_range(width - 1, 0);
-          if (paired) result = upset_flip_pair(path, word, 0, 1);
-          else result = upset_flip(path, word, flipped_bit[word]);
-          check(result == 0, $sformatf("flip in %s word %0d", path, word));
-          flipped[word] = upset_signature(path, word);
-          injected++;
-        end
-        repeat (ram_poll / RamRounds) @(posedge clk);
-      end
-      read_ram_count(base, source, count);
-    end
 
-    // Remove the errors that no access has met, so that the next trial counts its own
-    @(negedge clk);
-    for (int word = 0; word < depth; word++) begin
-      if (upset_signature(path, word) != flipped[word]) continue;
-      if (paired) void'(upset_flip_pair(path, word, 0, 1));
-      else void'(upset_flip(path, word, flipped_bit[word]));
-      restored++;
-    end
+    // State 0 holds errors, 1 waits for the write-back of a scrubbed word, 2 is done
+    fork
+      while (holding) begin
+        @(negedge clk);
+        foreach (ids[m]) begin
+          if (state[m] == 0 && (!single[m] || injected[m] == 0))
+            injected[m] += upset_hold_step(ids[m]);
+          if (state[m] == 1 && upset_hold_intact(ids[m], words[m]) == 0) begin
+            int waited = int'(cycle - found[m]);
+            check_known(waited <= WriteBackCycles, writeback_issue(members[m]), $sformatf(
+                  "%s word %0d written back %0d cycles after its error was counted, at most %0d",
+                  upset_arrays[members[m]], words[m], waited, WriteBackCycles));
+            restored[m] = upset_hold_end(ids[m]);
+            state[m] = 2;
+          end
+          if (state[m] == 1 && cycle - found[m] > longint'(WriteBackLimit)) begin
+            check_known(1'b0, writeback_issue(members[m]), $sformatf(
+                        "%s word %0d not written back within %0d cycles of its count",
+                        upset_arrays[members[m]], words[m], WriteBackLimit));
+            restored[m] = upset_hold_end(ids[m]);
+            state[m] = 2;
+          end
+        end
+      end
+      begin
+        bit waiting = 1'b1;
+        while (waiting) begin
+          waiting = 1'b0;
+          repeat (ram_poll) @(posedge clk);
+          foreach (ids[m]) begin
+            int count;
+            int bound = single[m] ? ScrubPassBound : ram_window;
+            if (state[m] != 0) continue;
+            read_ram_count(base, upset_ram_sources[members[m]], count);
+            if (count > 0) begin
+              found[m] = cycle;
+              if (single[m]) begin
+                state[m] = 1;
+              end else begin
+                restored[m] = upset_hold_end(ids[m]);
+                state[m] = 2;
+              end
+            end else if (cycle - start > longint'(bound)) begin
+              restored[m] = upset_hold_end(ids[m]);
+              state[m] = 2;
+            end
+          end
+          foreach (state[m]) if (state[m] != 2) waiting = 1'b1;
+        end
+        holding = 1'b0;
+      end
+    join
+    upset_hold_clear();
     repeat (ram_poll) @(posedge clk);
 
-    // Only this source has counted, and only its own kind of error
+    // Only the sources of the group have counted, and only their own kind of error
     read_ram_counts(base, counts);
-    read_ram_count(paired ? RegCorrectedBase : RegUncorrectableBase, source, other_count);
-    read_tmr_counts(tmr_counts);
+    read_ram_counts(other_base, other_counts);
+    if (!tmr_running) begin
+      read_tmr_counts(tmr_counts);
+      foreach (tmr_counts[s]) moved += tmr_counts[s];
+    end
     read_safe_status(status);
-    foreach (counts[r]) if (r != source) moved += counts[r];
-    foreach (tmr_counts[s]) moved += tmr_counts[s];
-    check(counts[source] > 0 && moved == 0, $sformatf(
-          "%s: source %0d counted %0d %s errors, other sources %0d events", path, source,
-          counts[source], paired ? "uncorrectable" : "corrected", moved));
+    foreach (counts[r]) if (!in_group[r]) moved += counts[r];
+    foreach (other_counts[r]) moved += other_counts[r];
+    check(moved == 0, $sformatf("%0d events of sources outside the group or of the other kind",
+                                moved));
+    foreach (members[m]) begin
+      string path = upset_arrays[members[m]];
+      int source = upset_ram_sources[members[m]];
+      check(counts[source] > 0, $sformatf("%s: source %0d counted no %s error within %0d cycles",
+                                          path, source, paired ? "uncorrectable" : "corrected",
+                                          single[m] ? ScrubPassBound : ram_window));
+      if (counts[source] > 0) counted++;
+      $display("[%0t] %s: %s errors in %s (source %0d)%s, %0d put in, counted after %0d cycles (%0d), %0d left unread",
+               $time, test_name, paired ? "double" : "single", path, source,
+               single[m] ? $sformatf(" word %0d", words[m]) : "", injected[m],
+               found[m] < 0 ? -1 : found[m] - start, counts[source], restored[m]);
+      if (paired && records_allowed(upset_outcomes[members[m]]))
+        memory_error_bound += counts[source];
+    end
     if (paired) begin
       logic [31:0] first;
       read_reg(RegFirstError, first);
-      check(status == SafeUncorrectable && irq && first[31] && int'(first[7:0]) == source,
-            $sformatf("%s: SAFE_IRQ_STATUS %b, irq_o %0d, FIRST_ERROR %h, expected source %0d",
-                      path, status, irq, first, source));
+      check(status[2:1] == 2'b10 && irq && first[31] && int'(first[7:0]) ==
+            upset_ram_sources[members[0]], $sformatf(
+            "SAFE_IRQ_STATUS %b, irq_o %0d, FIRST_ERROR %h after double errors in %s", status,
+            irq, first, upset_arrays[members[0]]));
     end else begin
-      check(other_count == 0 && status == SafeCorrected, $sformatf(
-            "%s: %0d uncorrectable beside single errors, SAFE_IRQ_STATUS %b", path, other_count,
-            status));
+      check(status[2:1] == 2'b01, $sformatf("SAFE_IRQ_STATUS %b after single errors", status));
     end
-    $display("[%0t] %s: %s errors in %s (source %0d), %0d put in over %0d cycles, %0d counted, %0d left unread",
-             $time, test_name, paired ? "double" : "single", path, source, injected,
-             cycle - start, counts[source], restored);
-    clear_ram_counts(source);
+
+    // Clear the counts for the next group
+    foreach (members[m]) begin
+      write_reg(RegCorrectedBase + 12'(4 * upset_ram_sources[members[m]]), '0);
+      write_reg(RegUncorrectableBase + 12'(4 * upset_ram_sources[members[m]]), '0);
+    end
+    write_reg(RegFirstError, '0);
+    write_reg(RegSafeIrqStatus, 32'(SafeCorrected | SafeUncorrectable));
   endtask
+
+  // Known issues that the upset trials can meet
+  function automatic string writeback_issue(input int array);
+    return upset_outcomes[array] == OutcomeTable ? "table_writeback" : "";
+  endfunction
+
+  function automatic string double_issue(input string kind, input string outcome);
+    if (kind == HardKind) return "hard_rule";
+    if (outcome == OutcomeTable) return "table_reload";
+    return "";
+  endfunction
+
+  function automatic bit records_allowed(input string outcome);
+    return outcome == OutcomeFail || outcome == OutcomeTable;
+  endfunction
 
   // Accept a memory error record once double errors are in, with the fields the status allows
   task automatic memory_error_record(input int p, input int index, input address_t address,
@@ -344,6 +454,8 @@
     handled = accept_memory_errors && int'(dword[0][19:16]) == int'(StatusMemoryError);
     if (!handled) return;
     memory_error_records++;
+    $display("[%0t] %s: partition %0d record %0d (tag %h) has status memory error", $time,
+             test_name, p, index, item.dword1[15:0]);
     check(dword[0][15:0] == item.dword1[15:0] && dword[0][29:24] == '0 && dword[1] == '0
           && dword[2] == item.destination && dword[3] == '0, $sformatf(
           "partition %0d record %0d with memory error: %h %h %h %h", p, index, dword[0],
@@ -355,9 +467,22 @@
             "partition %0d record %0d wrote a sector with a memory error", p, index));
   endtask
 
-  // Load the table again after a table fault
+  // Wait for a memory error record of a failed read
+  task automatic wait_memory_error(input int records_before, input string path);
+    longint start = cycle;
+    while (memory_error_records == records_before && !descriptors_done()
+           && cycle - start < longint'(RecordWaitCycles))
+      repeat (PollCycles) @(posedge clk);
+    check(memory_error_records > records_before, $sformatf(
+          "a record with status memory error after double errors in %s (%0d cycles)", path,
+          cycle - start));
+  endtask
+
+  // Wait for the engines to stop, then load the table again after a table fault
   task automatic reload_table();
     logic [31:0] value;
+    int errors;
+    bit idle;
     bit ok;
     read_reg(RegStatus, value);
     check(value[StatusTableFault] && !value[StatusTableLoaded], $sformatf(
@@ -365,42 +490,149 @@
     read_reg(RegIrqStatus, value);
     check(value[IrqTableFault], "table fault interrupt");
     write_reg(RegIrqStatus, 32'(1 << IrqTableFault));
+    poll(RegStatus, 32'(1 << StatusEnginesIdle), 32'(1 << StatusEnginesIdle), IdlePolls, idle);
+    check(idle, "STATUS.engines_idle after a table fault");
+    errors = u_apb.errors;
     load_table(ok);
+    check(u_apb.errors == errors, $sformatf(
+          "%0d table writes answered with PSLVERR while the engines were idle", u_apb.errors - errors));
   endtask
 
-  // One double error trial per RAM kind, on a random instance of it. The link RAM goes
-  // first, because its rule allows no memory error record.
+  // Clear the error of every failed partition and publish its dropped descriptors again
+  task automatic republish_dropped(output int partitions);
+    partitions = 0;
+    for (int p = 0; p < NumPartitions; p++) begin
+      logic [31:0] value;
+      logic [31:0] produced;
+      int consumer;
+      int first;
+      int last;
+      int moved[$];
+      bit idle;
+      longint start;
+      if (!partition_used[p]) continue;
+      read_reg(part_reg(p, RegPartStatus), value);
+      if (!value[PartError]) continue;
+      partitions++;
+      hold_ring[p] = 1'b1;
+
+      // Wait for the contexts ahead of the failure to retire
+      poll(part_reg(p, RegPartStatus), 32'(1 << PartInFlight), 32'h0, IdlePolls, idle);
+      check(idle, $sformatf("partition %0d has no context in flight after its error", p));
+      read_reg(part_reg(p, RegCplProducer), produced);
+      start = cycle;
+      while (retired[p] < int'(produced[15:0]) && cycle - start < longint'(RecordWaitCycles))
+        repeat (PollCycles) @(posedge clk);
+      read_reg(part_reg(p, RegRingConsumer), value);
+      consumer = int'(value[15:0]) - ring_skip[p];
+      first = retired[p];
+      last = consumer;
+      check(first == int'(produced[15:0]) && last > first && last <= posted[p], $sformatf(
+            "partition %0d: records %0d, CPL_PRODUCER %0d, fetched %0d, published %0d", p,
+            retired[p], produced[15:0], consumer, posted[p]));
+      if (last <= first || last > posted[p]) last = first;
+
+      // Move the dropped descriptors behind the published ones, which keep their entries
+      for (int i = first; i < last; i++) moved.push_back(order[p][i]);
+      for (int i = first; i < last; i++) order[p].delete(first);
+      foreach (moved[i]) order[p].insert(posted[p] - moved.size() + i, moved[i]);
+      ring_skip[p] += moved.size();
+      posted[p] -= moved.size();
+      $display("[%0t] %s: partition %0d dropped %0d descriptors from %0d, published again", $time,
+               test_name, p, moved.size(), first);
+
+      write_reg(part_reg(p, RegPartControl), PartEnableAndClear);
+      write_reg(RegIrqStatus, 32'(1 << (IrqPartitionError + p)));
+      read_reg(part_reg(p, RegPartStatus), value);
+      check(!value[PartError] && value[PartEnabled], $sformatf(
+            "partition %0d status %h after its error was cleared", p, value));
+      hold_ring[p] = 1'b0;
+    end
+  endtask
+
+  // One double error trial per RAM kind, on a random instance of it. Kinds whose rule allows
+  // no memory error record go first. Scrubbing is off, so that only functional reads find
+  // the errors and each one must have the effect its rule gives.
   task automatic double_trials(input int shards, input int run_seed);
     string kinds[$];
-    kinds.push_back(LinkKind);
-    foreach (upset_kinds[a]) begin
-      bit seen = 1'b0;
-      foreach (kinds[k]) if (kinds[k] == upset_kinds[a]) seen = 1'b1;
-      if (!seen) kinds.push_back(upset_kinds[a]);
-    end
+    int firsts[$];
+    write_reg(RegControl, '0);
+    for (int pass = 0; pass < 2; pass++)
+      foreach (upset_kinds[a]) begin
+        bit seen = 1'b0;
+        if (records_allowed(upset_outcomes[a]) != (pass == 1)) continue;
+        foreach (kinds[k]) if (kinds[k] == upset_kinds[a]) seen = 1'b1;
+        if (seen) continue;
+        kinds.push_back(upset_kinds[a]);
+        firsts.push_back(a);
+      end
     foreach (kinds[k]) begin
       int members[$];
       int array;
+      int records_before = memory_error_records;
+      string outcome = upset_outcomes[firsts[k]];
+      int group[$];
+      int counted;
       if (k % shards != run_seed % shards) continue;
       foreach (upset_kinds[a]) if (upset_kinds[a] == kinds[k]) members.push_back(a);
       array = members[$urandom_range(members.size() - 1, 0)];
-      if (kinds[k] == PrefetchKind) begin
-        $display("[%0t] %s: SKIPPED double errors in %s, the testbench does not publish dropped descriptors again",
-                 $time, test_name, upset_arrays[array]);
+      if (is_known(double_issue(kinds[k], outcome))) begin
+        known_failures++;
+        $display("[%0t] KNOWN ISSUE %s: %s: no double errors in %s, because its rule does not hold yet",
+                 $time, double_issue(kinds[k], outcome), test_name, upset_arrays[array]);
         continue;
       end
-      if (kinds[k] == HardKind) begin
-        $display("[%0t] %s: SKIPPED double errors in %s, the testbench cannot predict the BCH counts they cause",
-                 $time, test_name, upset_arrays[array]);
-        continue;
+      accept_memory_errors |= records_allowed(outcome);
+      kinds_tried++;
+      group.delete();
+      group.push_back(array);
+      hold_trial(group, 1'b1, counted);
+      if (counted == 0) continue;
+      if (outcome == OutcomeDrop) begin
+        int partitions;
+        republish_dropped(partitions);
+        check(partitions > 0, $sformatf("a partition in its error state after double errors in %s",
+                                        upset_arrays[array]));
       end
-      accept_memory_errors = kinds[k] != LinkKind;
-      ram_trial(array, 1'b1);
-      if (kinds[k] == TableKind) reload_table();
+      if (outcome == OutcomeTable) reload_table();
+      if (records_allowed(outcome)) wait_memory_error(records_before, upset_arrays[array]);
+      if (outcome == OutcomeRelink || outcome == OutcomeDrop)
+        check(memory_error_records == records_before, $sformatf(
+              "%0d records with status memory error after double errors in %s",
+              memory_error_records - records_before, upset_arrays[array]));
+      kinds_counted++;
     end
+    write_reg(RegControl, ControlScrub);
   endtask
 
-  // Full traffic with every kind of trial beside it
+  // Single errors in every array, in groups of one array per source, then double errors in
+  // every kind
+  task automatic ram_trials(input int shards, input int run_seed);
+    int rank[$];
+    int groups = 0;
+    write_reg(RegScrubPeriod, 32'(UpsetScrubPeriod));
+    foreach (upset_arrays[a]) begin
+      int same = 0;
+      for (int b = 0; b < a; b++) if (upset_ram_sources[b] == upset_ram_sources[a]) same++;
+      rank.push_back(same);
+      if (same + 1 > groups) groups = same + 1;
+    end
+    for (int g = 0; g < groups; g++) begin
+      int members[$];
+      int counted;
+      foreach (upset_arrays[a])
+        if (rank[a] == g && a % shards == run_seed % shards) members.push_back(a);
+      if (members.size() == 0) continue;
+      arrays_tried += members.size();
+      hold_trial(members, 1'b0, counted);
+      arrays_counted += counted;
+    end
+    $display("[%0t] %s: single errors counted in %0d of %0d arrays", $time, test_name,
+             arrays_counted, arrays_tried);
+    double_trials(shards, run_seed);
+  endtask
+
+  // Full traffic with the register and RAM trials beside it
   task automatic run_upset(input int reset_register, output bit finished);
     int trials = 100;
     int shards = 1;
@@ -412,8 +644,8 @@
     if (!$value$plusargs("upset_trials=%d", trials)) trials = 100;
     if (!$value$plusargs("upset_kinds=%s", kinds)) kinds = "all";
     if (!$value$plusargs("upset_shards=%d", shards)) shards = 1;
-    if (!$value$plusargs("upset_poll=%d", ram_poll)) ram_poll = 64;
-    if (!$value$plusargs("upset_window=%d", ram_window)) ram_window = 20_000;
+    if (!$value$plusargs("upset_poll=%d", ram_poll)) ram_poll = 8;
+    if (!$value$plusargs("upset_window=%d", ram_window)) ram_window = 100_000;
     void'($sscanf(test_name, "upset%d", run_seed));
     registers = kinds == "all" || kinds == "registers";
     arrays = kinds == "all" || kinds == "arrays";
@@ -425,28 +657,34 @@
     check(value[7:0] == 8'(TmrSources) && value[15:8] == 8'(RamSources), $sformatf(
           "SOURCES %h, expected %0d TMR and %0d RAM sources", value, TmrSources, RamSources));
     check_tmr_counts(reset_register, "flip after reset");
-    write_reg(RegSafeIrqEnable, 32'(SafeTmr | SafeCorrected | SafeUncorrectable));
-    write_reg(RegIrqEnable, 32'(1 << IrqTableFault));
+    write_reg(RegSafeIrqEnable, 32'(SafeUncorrectable));
+    write_reg(RegIrqEnable, 32'(1 << IrqTableFault) | 32'(8'hFF << IrqPartitionError));
     write_reg(RegControl, ControlScrub);
 
     fork
       collect("upset", longint'(slack_cycles), descriptors.size(), finished);
-      begin
-        if (registers) begin
-          tmr_trials(trials);
-          $display("[%0t] %s: %0d TMR trials, copies %0d %0d %0d, %0d in a transition", $time,
-                   test_name, upset_trials_done, copy_trials[0], copy_trials[1], copy_trials[2],
-                   transition_trials);
-          check(transition_trials * 100 >= trials * UpsetTransitionPercent, $sformatf(
-                "%0d of %0d flips met a transition, at least %0d%% wanted", transition_trials,
-                trials, UpsetTransitionPercent));
-        end
-        if (arrays) begin
-          foreach (upset_arrays[a]) if (a % shards == run_seed % shards) ram_trial(a, 1'b0);
-          double_trials(shards, run_seed);
-        end
+      if (registers) begin
+        tmr_running = 1'b1;
+        tmr_trials(trials);
+        tmr_running = 1'b0;
+        $display("[%0t] %s: %0d TMR trials, copies a, b and c flipped %0d, %0d and %0d times, %0d in a transition (%0d%%)",
+                 $time, test_name, upset_trials_done, copy_trials[0], copy_trials[1],
+                 copy_trials[2], transition_trials, transition_trials * 100 / trials);
+        check(transition_trials * 100 >= trials * UpsetTransitionPercent, $sformatf(
+              "%0d of %0d flips met a transition, at least %0d%% wanted", transition_trials,
+              trials, UpsetTransitionPercent));
+        foreach (copy_trials[c])
+          check(copy_trials[c] > 0, $sformatf("%s flipped at least once", copy_names[c]));
       end
+      if (arrays) ram_trials(shards, run_seed);
     join
+    if (arrays) begin
+      $display("[%0t] %s: single errors counted in %0d of %0d arrays, double errors counted in %0d of %0d kinds",
+               $time, test_name, arrays_counted, arrays_tried, kinds_counted, kinds_tried);
+      check(memory_error_records <= memory_error_bound, $sformatf(
+            "%0d records with status memory error for %0d uncorrectable errors in kinds that allow them",
+            memory_error_records, memory_error_bound));
+    end
     $display("[%0t] %s: %0d records with a memory error", $time, test_name,
              memory_error_records);
   endtask

@@ -2,7 +2,9 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <random>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "svdpi.h"
@@ -10,11 +12,31 @@
 
 namespace {
 
+std::unordered_map<std::string, vpiHandle> handles;
+
 vpiHandle find(const std::string& path, int word) {
   const std::string name = word < 0 ? path : path + "[" + std::to_string(word) + "]";
+  auto known = handles.find(name);
+  if (known != handles.end()) return known->second;
   vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
   if (handle == nullptr) std::fprintf(stderr, "upset: no signal %s\n", name.c_str());
+  handles[name] = handle;
   return handle;
+}
+
+using Value = std::vector<uint32_t>;
+
+Value read(vpiHandle handle) {
+  const int width = vpi_get(vpiSize, handle);
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(handle, &value);
+  Value result;
+  for (int chunk = 0; chunk < (width + 31) / 32; chunk++) {
+    result.push_back(value.value.vector[chunk].aval);
+    result.push_back(value.value.vector[chunk].bval);
+  }
+  return result;
 }
 
 // Flip a list of bits in one value, rejecting any bit past its width
@@ -30,6 +52,24 @@ int flip(vpiHandle handle, const std::vector<int>& bits) {
   for (int bit : bits) value.value.vector[bit / 32].aval ^= 1u << (bit % 32);
   vpi_put_value(handle, &value, nullptr, vpiNoDelay);
   return 0;
+}
+
+// Errors held in one array: the value each word had after its error went in
+struct Held {
+  std::vector<vpiHandle> words;
+  std::vector<Value> injected;
+  std::vector<std::vector<int>> bits;
+  std::vector<bool> active;
+  int width = 0;
+  bool paired = false;
+  std::mt19937 random;
+};
+
+std::vector<Held> held;
+
+Held* held_at(int id) {
+  if (id < 0 || static_cast<size_t>(id) >= held.size()) return nullptr;
+  return &held[id];
 }
 
 }  // namespace
@@ -67,16 +107,83 @@ extern "C" int upset_flip_pair(const char* path, int word, int first, int second
 extern "C" int64_t upset_signature(const char* path, int word) {
   vpiHandle handle = find(path, word);
   if (handle == nullptr) return -1;
-  const int width = vpi_get(vpiSize, handle);
-  s_vpi_value value;
-  value.format = vpiVectorVal;
-  vpi_get_value(handle, &value);
   uint64_t hash = 1469598103934665603ull;
-  for (int chunk = 0; chunk < (width + 31) / 32; chunk++) {
-    hash ^= value.value.vector[chunk].aval;
-    hash *= 1099511628211ull;
-    hash ^= value.value.vector[chunk].bval;
+  for (uint32_t chunk : read(handle)) {
+    hash ^= chunk;
     hash *= 1099511628211ull;
   }
   return static_cast<int64_t>(hash & 0x7FFFFFFFFFFFFFFFull);
 }
+
+// Take the words of one array for held errors, all of them or only one (word at or above 0),
+// and return the number by which the other calls name them
+extern "C" int upset_hold_start(const char* path, int word, int paired, int seed) {
+  const int depth = upset_depth(path);
+  if (depth <= 0 || word >= depth) return -1;
+  Held array;
+  for (int index = 0; index < depth; index++) {
+    vpiHandle handle = find(path, index);
+    if (handle == nullptr) return -1;
+    array.words.push_back(handle);
+  }
+  array.width = vpi_get(vpiSize, array.words[0]);
+  if (array.width < 2) return -1;
+  array.injected.assign(depth, Value());
+  array.bits.assign(depth, {});
+  array.active.assign(depth, word < 0);
+  if (word >= 0) array.active[word] = true;
+  array.paired = paired != 0;
+  array.random.seed(static_cast<uint32_t>(seed));
+  held.push_back(std::move(array));
+  return static_cast<int>(held.size()) - 1;
+}
+
+// Put an error into every held word whose value is not the one its last error left, which
+// is every word at the first call and later each word that a write or write-back cleaned.
+// Double errors go into two adjacent bits of the first segment, so that SECDED sees two.
+extern "C" int upset_hold_step(int id) {
+  Held* array = held_at(id);
+  if (array == nullptr) return -1;
+  int count = 0;
+  for (size_t index = 0; index < array->words.size(); index++) {
+    if (!array->active[index]) continue;
+    Value now = read(array->words[index]);
+    if (!array->injected[index].empty() && now == array->injected[index]) continue;
+    if (array->paired) {
+      array->bits[index] = {0, 1};
+    } else {
+      std::uniform_int_distribution<int> draw(0, array->width - 1);
+      array->bits[index] = {draw(array->random)};
+    }
+    flip(array->words[index], array->bits[index]);
+    array->injected[index] = read(array->words[index]);
+    count++;
+  }
+  return count;
+}
+
+// Stop putting errors in, remove every error that no access has met and return their number
+extern "C" int upset_hold_end(int id) {
+  Held* array = held_at(id);
+  if (array == nullptr) return -1;
+  int count = 0;
+  for (size_t index = 0; index < array->words.size(); index++) {
+    if (!array->active[index] || array->injected[index].empty()) continue;
+    if (read(array->words[index]) != array->injected[index]) continue;
+    flip(array->words[index], array->bits[index]);
+    count++;
+  }
+  array->active.assign(array->words.size(), false);
+  return count;
+}
+
+// Whether one held word still holds the value its error left
+extern "C" int upset_hold_intact(int id, int word) {
+  Held* array = held_at(id);
+  if (array == nullptr || word < 0 || static_cast<size_t>(word) >= array->words.size()) return -1;
+  if (array->injected[word].empty()) return 0;
+  return read(array->words[word]) == array->injected[word] ? 1 : 0;
+}
+
+// Forget every held array once a trial has ended them all
+extern "C" void upset_hold_clear() { held.clear(); }

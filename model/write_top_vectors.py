@@ -585,7 +585,12 @@ def throughput(seed, partition_count, per_channel):
 
 
 def upset_traffic(seed, count):
-    """Eight partitions on every channel and engine, with soft reads on every channel."""
+    """Eight partitions on every channel and engine, with soft reads on every channel.
+
+    Two descriptors of every eight read a damaged die. They move to another two partitions
+    and the next two channels with each block of eight, so that every partition and every
+    channel soft-senses early and again every 32 descriptors.
+    """
     rng = np.random.default_rng(seed)
     kind, _ = operating_class()
     partitions = even_partitions(8)
@@ -602,14 +607,15 @@ def upset_traffic(seed, count):
     used = set()
     descriptors = []
     for number in range(count):
-        channel = (number // 8) % 8
-        if number % 16 == 3:
+        block, partition = divmod(number, 8)
+        channel = block % 8
+        if (partition + block) % 4 == 1:
+            address = random_address(rng, used, (2 * block + partition // 4) % 8, 1)
+        elif number % 16 == 3:
             address = random_address(rng, used, channel, 0)
-        elif number % 4 == 1:
-            address = random_address(rng, used, (channel + number // 4) % 8, 1)
         else:
             address = random_address(rng, used, channel, int(rng.integers(2, 8)))
-        descriptors.append(Descriptor(number % 8, *address))
+        descriptors.append(Descriptor(partition, *address))
     return Scenario(f"upset{seed}", seed, partitions, descriptors, die_map,
                     slack_cycles=2_000_000)
 

@@ -40,7 +40,7 @@
   localparam int UpsetGapCycles = 100;
   localparam int UpsetSettleCycles = 16;
   localparam int UpsetHuntCycles = 128;
-  localparam int UpsetHuntEvery = 2;
+  localparam int UpsetPlainEvery = 4;
   localparam int UpsetTransitionPercent = 10;
   localparam int UpsetScrubPeriod = 15;
   localparam int WriteBackCycles = 64;
@@ -254,7 +254,7 @@
     for (int trial = 0; trial < count; trial++) begin
       int register = $urandom_range(upset_registers.size() - 1, 0);
       int copy = trial % 3;
-      bit hunt = (trial % UpsetHuntEvery) == 0;
+      bit hunt = (trial % UpsetPlainEvery) != UpsetPlainEvery - 1;
       bit transition;
       int counts[TmrSources];
       int moved = 0;
@@ -280,9 +280,9 @@
 
   // Hold errors in a group of arrays, at most one of each RAM source, until every source
   // counts. A scrubbed RAM gets a single error in one word, which the scrubber must find
-  // within a pass and write back. Every other array gets an error in every word, put in again
-  // after each write, so that the next read of any word counts. One process keeps the errors
-  // up at every falling edge while the other reads the counters.
+  // within a pass and write back. Every other array gets an error in every word. A word that
+  // a write cleans gets a new error, so that the next read of any held word counts. One
+  // process keeps the errors up at every falling edge while the other reads the counters.
   task automatic hold_trial(input int members[$], input bit paired, output int counted);
     logic [11:0] base = paired ? RegUncorrectableBase : RegCorrectedBase;
     logic [11:0] other_base = paired ? RegCorrectedBase : RegUncorrectableBase;
@@ -333,8 +333,7 @@
       while (holding) begin
         @(negedge clk);
         foreach (ids[m]) begin
-          if (state[m] == 0 && (!single[m] || injected[m] == 0))
-            injected[m] += upset_hold_step(ids[m]);
+          if (state[m] == 0) injected[m] += upset_hold_step(ids[m]);
           if (state[m] == 1 && upset_hold_intact(ids[m], words[m]) == 0) begin
             int waited = int'(cycle - found[m]);
             check_known(waited <= WriteBackCycles, writeback_issue(members[m]), $sformatf(

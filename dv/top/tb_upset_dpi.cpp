@@ -139,7 +139,8 @@ extern "C" int upset_hold_start(const char* path, int word, int paired, int seed
 }
 
 // Put an error into every held word whose value is not the one its last error left, which
-// is every word at the first call and later each word that a write or write-back cleaned.
+// is every word at the first call and later each word that a write cleaned. A word that
+// holds its value from before the error was written back corrected, and keeps that value.
 // Double errors go into two adjacent bits of the first segment, so that SECDED sees two.
 extern "C" int upset_hold_step(int id) {
   Held* array = held_at(id);
@@ -148,7 +149,12 @@ extern "C" int upset_hold_step(int id) {
   for (size_t index = 0; index < array->words.size(); index++) {
     if (!array->active[index]) continue;
     Value now = read(array->words[index]);
-    if (!array->injected[index].empty() && now == array->injected[index]) continue;
+    if (!array->injected[index].empty()) {
+      if (now == array->injected[index]) continue;
+      Value original = array->injected[index];
+      for (int bit : array->bits[index]) original[2 * (bit / 32)] ^= 1u << (bit % 32);
+      if (now == original) continue;
+    }
     if (array->paired) {
       array->bits[index] = {0, 1};
     } else {

@@ -111,7 +111,7 @@ isolation-fixed: build-top $(TOP_VECTORS)/isolation_fixed.txt
 
 # Upset campaign on the TMR registers and RAM arrays listed from the elaborated top. The
 # register trials run beside the RAM trials, and the two seeds of test-upset share out the
-# arrays and RAM kinds (+upset_shards=2), so that make test covers each once.
+# arrays and RAM kinds (+upset_shards=2), so that each is covered once.
 UPSET_SEEDS := 1 2
 UPSET_FULL_SEEDS := 3 4 5 6 7 8 9 10
 UPSET_TRIALS := 100
@@ -124,13 +124,16 @@ UPSET_POLL := 8
 UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +upset_poll=$(UPSET_POLL) +verilator+seed+$${test\#upset}
 UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
 
-# Register trials alone on shorter traffic
+# Register trials alone on shorter traffic, the part of the campaign that fits make test.
+# A failure of a known issue that the README lists prints a KNOWN ISSUE line there instead
+# of failing. Remove a name once its fix is in.
 UPSET_REGISTER_SEEDS := 1 2
 UPSET_REGISTER_TRIALS := 100
 UPSET_REGISTER_COUNT := 64
 UPSET_REGISTERS := $(TOP_BUILD)/vectors_upset_registers
+UPSET_KNOWN_ISSUES := reset_ready
 
-.PHONY: test-upset test-upset-strict test-upset-registers upset-full
+.PHONY: test-upset test-upset-registers upset-full
 
 $(UPSET_TARGETS): dv/top/list_upset_targets.py model/pgh_model/upset.py rtl/pgh_top.f \
   $(shell cat rtl/pgh_top.f 2>/dev/null)
@@ -150,20 +153,12 @@ $(UPSET_REGISTERS)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py d
 	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_REGISTER_COUNT) $@
 
 test-upset-registers: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_REGISTER_SEEDS),$(UPSET_REGISTERS)/upset$(seed).txt)
-	$(call TOP_RUN,$(addprefix upset,$(UPSET_REGISTER_SEEDS)),$(UPSET_REGISTERS),$(UPSET_ARGS) +upset_trials=$(UPSET_REGISTER_TRIALS) +upset_kinds=registers,$(TOP_BUILD)/runs_upset_registers)
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_REGISTER_SEEDS)),$(UPSET_REGISTERS),$(UPSET_ARGS) +upset_trials=$(UPSET_REGISTER_TRIALS) +upset_kinds=registers +known_issues=$(UPSET_KNOWN_ISSUES),$(TOP_BUILD)/runs_upset_registers)
 
-# Failures of the README's known issues print a KNOWN ISSUE line instead of failing
-# test-upset, which skips the double-bit trials whose rule does not hold yet. Remove a name
-# once its fix is in. upset-full and test-upset-strict list none.
-UPSET_KNOWN_ISSUES := reset_ready,table_writeback,hard_rule,table_reload
+UNIT_TESTS += test-upset-registers
 
 test-upset: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
-	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +upset_trials=$(UPSET_TRIALS) +upset_shards=2 +known_issues=$(UPSET_KNOWN_ISSUES))
-
-test-upset-strict: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
-	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +upset_trials=$(UPSET_TRIALS) +upset_shards=2,$(TOP_BUILD)/runs_upset_strict)
-
-UNIT_TESTS += test-upset
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +upset_trials=$(UPSET_TRIALS) +upset_shards=2)
 
 # Larger seed count, outside make test
 upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)

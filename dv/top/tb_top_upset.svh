@@ -3,6 +3,8 @@
   import "DPI-C" function int upset_width(input string path, input int word);
   import "DPI-C" function int upset_depth(input string path);
   import "DPI-C" function int upset_flip(input string path, input int word, input int bit_index);
+  import "DPI-C" function int upset_flip_pair(input string path, input int word, input int first,
+                                              input int second);
   import "DPI-C" function longint upset_signature(input string path, input int word);
   import "DPI-C" function int upset_hold_start(input string path, input int word, input int paired,
                                                input int seed);
@@ -31,7 +33,7 @@
   localparam int IrqPartitionError = 8;
   localparam int IrqTableFault = 20;
   localparam int StatusTableFault = 2;
-  localparam int StatusEnginesIdle = 4;
+  localparam int StatusEnginesIdleBit = 4;
   localparam int PartInFlight = 4;
   localparam logic [31:0] PartEnableAndClear = 32'h5;
   localparam logic [31:0] ControlScrub = 32'h2;
@@ -489,7 +491,7 @@
     read_reg(RegIrqStatus, value);
     check(value[IrqTableFault], "table fault interrupt");
     write_reg(RegIrqStatus, 32'(1 << IrqTableFault));
-    poll(RegStatus, 32'(1 << StatusEnginesIdle), 32'(1 << StatusEnginesIdle), IdlePolls, idle);
+    poll(RegStatus, 32'(1 << StatusEnginesIdleBit), 32'(1 << StatusEnginesIdleBit), IdlePolls, idle);
     check(idle, "STATUS.engines_idle after a table fault");
     errors = u_apb.errors;
     load_table(ok);
@@ -606,7 +608,7 @@
 
   // Single errors in every array, in groups of one array per source, then double errors in
   // every kind
-  task automatic ram_trials(input int shards, input int run_seed);
+  task automatic ram_trials(input int shards, input int run_seed, input bit singles);
     int rank[$];
     int groups = 0;
     write_reg(RegScrubPeriod, 32'(UpsetScrubPeriod));
@@ -616,7 +618,7 @@
       rank.push_back(same);
       if (same + 1 > groups) groups = same + 1;
     end
-    for (int g = 0; g < groups; g++) begin
+    for (int g = 0; g < groups && singles; g++) begin
       int members[$];
       int counted;
       foreach (upset_arrays[a])
@@ -639,6 +641,7 @@
     string kinds = "all";
     bit registers;
     bit arrays;
+    bit singles;
     logic [31:0] value;
     if (!$value$plusargs("upset_trials=%d", trials)) trials = 100;
     if (!$value$plusargs("upset_kinds=%s", kinds)) kinds = "all";
@@ -647,8 +650,10 @@
     if (!$value$plusargs("upset_window=%d", ram_window)) ram_window = 100_000;
     void'($sscanf(test_name, "upset%d", run_seed));
     registers = kinds == "all" || kinds == "registers";
-    arrays = kinds == "all" || kinds == "arrays";
-    check(registers || arrays, $sformatf("upset_kinds=%s names registers, arrays or all", kinds));
+    arrays = kinds == "all" || kinds == "arrays" || kinds == "doubles";
+    singles = kinds != "doubles";
+    check(registers || arrays, $sformatf(
+          "upset_kinds=%s names registers, arrays, doubles or all", kinds));
     $display("[%0t] %s: %s trials", $time, test_name, kinds);
 
     // Check the source count and the flip made right after reset
@@ -675,7 +680,7 @@
         foreach (copy_trials[c])
           check(copy_trials[c] > 0, $sformatf("%s flipped at least once", copy_names[c]));
       end
-      if (arrays) ram_trials(shards, run_seed);
+      if (arrays) ram_trials(shards, run_seed, singles);
     join
     if (arrays) begin
       $display("[%0t] %s: single errors counted in %0d of %0d arrays, double errors counted in %0d of %0d kinds",

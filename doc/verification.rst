@@ -258,7 +258,8 @@ that no flip caused also fails. Each trial must start before the last descriptor
 completes. The seed of a run chooses its vectors and, through ``+verilator+seed``,
 the registers, copies, bits, words and arrays that the testbench draws. The plusarg
 ``+upset_kinds`` selects the register trials (``registers``), the RAM trials
-(``arrays``) or both (``all``, the default). The flip after reset is made and checked
+(``arrays``), the double-bit trials alone (``doubles``) or all of them (``all``, the
+default). The flip after reset is made and checked
 in every run.
 
 .. list-table::
@@ -282,7 +283,45 @@ in every run.
      - Seeds 3 to 10, 960 descriptors and 250 register flips each, every array and
        kind in every seed. Not part of ``make test``.
 
-RESULTS
+The last ``make test-upset-registers`` passed in 3.0 CPU-minutes for both seeds (3.7
+with the vectors and the target list). Every flip, and the flip after reset, counted
+once in its own source and nowhere else, 12 and 17 of 100 flips met a transition, and
+each copy was flipped 33 or 34 times. Seed 2 saw ready outputs in the first reset cycle,
+listed as a known issue.
+
+The last whole campaign, ``make test-upset`` with this traffic, was stopped after 7.5
+CPU-minutes per seed, once the traffic had finished before the double-bit trials. It
+gave the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Check
+     - Result
+   * - Register flips (200, and 2 after reset)
+     - every one passed, 14 and 14 met a transition
+   * - Single-bit errors counted with data unchanged
+     - 41 of 52 arrays in seed 2, 30 of 43 in seed 1 before the stop. Most arrays
+       counted within 3,000 to 5,000 cycles, held back by the counter polls
+   * - Arrays that did not count within 100,000 cycles
+     - the merge planes of channels 0 to 4 and 6, plane 1 of nine codeword buffers,
+       and the hard-decision banks of the second to fourth groups. The merge planes of
+       channels 5 and 7 counted only after 70,000 and 77,000 cycles, although the
+       vectors give every channel an early soft read
+   * - Scrubbed words written back
+     - the prefetch, descriptor and link RAM words and the code table words of engines
+       0 and 3 within 64 cycles, those of engines 1 and 2 only 679 and 717 cycles after
+       the count (2,102 and 2,231 in an earlier run), see the known issues
+   * - Double-bit errors
+     - not judged, because the traffic ended first. The link RAM trial of seed 2 then
+       saw no read in 100,000 cycles
+
+The arrays that depend on soft reads (merge planes and plane 1 of the codeword buffers)
+and on converged decodes (hard-decision banks) need more traffic than one window of a
+single group, and the group that holds them runs until its last array counts. The
+whole campaign therefore needs far more than the CI budget of 6 CPU-minutes and stays
+outside ``make test``.
 
 Mutants
 -------

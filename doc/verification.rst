@@ -259,8 +259,7 @@ completes. The seed of a run chooses its vectors and, through ``+verilator+seed`
 the registers, copies, bits, words and arrays that the testbench draws. The plusarg
 ``+upset_kinds`` selects the register trials (``registers``), the RAM trials
 (``arrays``), the double-bit trials alone (``doubles``) or all of them (``all``, the
-default). The flip after reset is made and checked
-in every run.
+default). The flip after reset is made and checked in every run.
 
 .. list-table::
    :header-rows: 1
@@ -305,10 +304,11 @@ gave the results below.
      - 41 of 52 arrays in seed 2, 30 of 43 in seed 1 before the stop. Most arrays
        counted within 3,000 to 5,000 cycles, held back by the counter polls
    * - Arrays that did not count within 100,000 cycles
-     - the merge planes of channels 0 to 4 and 6, plane 1 of nine codeword buffers,
-       and the hard-decision banks of the second to fourth groups. The merge planes of
-       channels 5 and 7 counted only after 70,000 and 77,000 cycles, although the
-       vectors give every channel an early soft read
+     - the merge planes of channels 0, 1, 3, 4 and 6, plane 1 of nine codeword
+       buffers, and the hard-decision banks of the second to fourth groups. The merge
+       planes of channels 2, 5 and 7 counted only after 57,000 to 77,000 cycles, once
+       one soft read had rewritten them, although the vectors give every channel an
+       early soft read
    * - Scrubbed words written back
      - the prefetch, descriptor and link RAM words and the code table words of engines
        0 and 3 within 64 cycles, those of engines 1 and 2 only 679 and 717 cycles after
@@ -316,6 +316,30 @@ gave the results below.
    * - Double-bit errors
      - not judged, because the traffic ended first. The link RAM trial of seed 2 then
        saw no read in 100,000 cycles
+
+A run of the double-bit trials alone (``+upset_kinds=doubles``, 160 descriptors, seed
+1 without known issues and seed 2 with ``hard_rule`` and ``table_reload`` skipped) gave
+the results below, in 3.7 CPU-minutes for seed 2. Seed 1 was stopped after its traffic
+stalled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Kind
+     - Result
+   * - Ladder queue links, BCH sector buffer, APP memory, check summaries, edge signs,
+       input buffer, edge queue, merge plane
+     - counted within 31,000 cycles, first error and interrupt correct, a record with
+       status memory error followed where the rule asks for one, none after the links
+   * - Descriptor prefetch
+     - partitions 0 and 1 failed and dropped one descriptor each, but the error did not
+       clear and both stalled, see the known issues
+   * - Completion slots written at admission
+     - the failed record carries a destination with bits 0 and 1 flipped, and its sector
+       was written, see the known issues
+   * - Completion finish RAM, ladder descriptor words, codeword buffer plane
+     - not counted within 100,000 cycles. The first two came after the stall of seed 1
 
 The arrays that depend on soft reads (merge planes and plane 1 of the codeword buffers)
 and on converged decodes (hard-decision banks) need more traffic than one window of a

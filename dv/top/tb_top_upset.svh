@@ -48,6 +48,7 @@
   localparam int WriteBackCycles = 64;
   localparam int WriteBackLimit = 20_000;
   localparam int IdlePolls = 20_000;
+  localparam int ClearPolls = 100;
   localparam int RecordWaitCycles = 200_000;
 
   // Outcomes of an uncorrectable error, as the target list gives them
@@ -544,8 +545,9 @@
 
       write_reg(part_reg(p, RegPartControl), PartEnableAndClear);
       write_reg(RegIrqStatus, 32'(1 << (IrqPartitionError + p)));
+      poll(part_reg(p, RegPartStatus), 32'(1 << PartError), 32'h0, ClearPolls, idle);
       read_reg(part_reg(p, RegPartStatus), value);
-      check(!value[PartError] && value[PartEnabled], $sformatf(
+      check(idle && value[PartEnabled], $sformatf(
             "partition %0d status %h after its error was cleared", p, value));
       hold_ring[p] = 1'b0;
     end

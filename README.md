@@ -133,11 +133,13 @@ and the design review.
 |---|---|
 | Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 94.8%, 93.7%, 93.3%, 94.5% and 94.1% to partitions 2, 3, 4, 6 and 7, while the weight-1 partitions 1 and 5 take 114%. When an engine frees, a partition with credit often has no buffer ready, and the engine goes to a partition without credit. The system model gives 94.2% at best. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss. The scheduling rules have been redesigned three times, and the miss stays listed |
 | Other isolation scenarios | `make isolation-scenarios` was last run before the final matcher rule (half of each booking counted in the partition value): 95.2% with equal weights, 90.8% with partition 0 on two engines, 81.9% while partition 4 drains for an idle spell and 83.4% for it in the first window after its return, and 65.2% for partition 5 after a weight swap gives it weight 8. The top-level runs also judge windows in which another partition drains or applies a new weight, which the scheduling chapter does not judge |
-| Upset campaign | only the register trials are part of `make test` (`make test-upset-registers`, 3.7 CPU-minutes). The whole campaign (`make test-upset`) needs far more than the CI budget, and its last run failed. The merge planes of channels 0 to 4 and 6, plane 1 of nine codeword buffers and the hard-decision banks held after the first group did not count a single-bit error within 100,000 cycles, although the vectors soft-sense early on every channel, and the traffic of 160 descriptors ended before the double-bit trials. Whether the merge planes miss their reads or their events is not known yet |
+| Upset campaign | only the register trials are part of `make test` (`make test-upset-registers`, 3.7 CPU-minutes). The whole campaign (`make test-upset`) needs far more than the CI budget, and its last run failed. The merge planes of channels 0, 1, 3, 4 and 6, plane 1 of nine codeword buffers and the hard-decision banks held after the first group did not count a single-bit error within 100,000 cycles, although the vectors soft-sense early on every channel, and the traffic of 160 descriptors ended before the double-bit trials. The merge planes that did count were rewritten by one soft read in that time, so the traffic soft-senses each channel less often than the vectors suggest |
 | Ready outputs in the first reset cycle | seed 2 of `make test-upset-registers` (`+verilator+seed+2`, so its own random initial state) has `chan_data_ready_o[1]`, `axi_bready_o` and `axi_rready_o` high at the first rising edge after `rst_ni` falls (cycle 0), against the proposed port rule for reset. The run lists it as known issue `reset_ready`, so it does not fail `make test` |
 | Code table write-back | a single-bit error in a code table word is counted when a decode reads it, but `make test-upset` (seed 2) saw the corrected word written back 679 to 2,231 cycles later, not in the next cycle of the write port as "SRAM scrub schedule" says. The table is a single-port array, so the write-back seems to wait for a cycle without a decode read |
-| Code table reload after a table fault | the campaign waits for `STATUS.engines_idle`, reloads the table and checks that no table write is answered with `PSLVERR`, the rule that a change in the register file brings. It has not been run against a design with that rule |
-| Double-bit errors in the descriptor prefetch RAM and the hard-decision buffers | injected by `make test-upset`, which clears the partition error and publishes the dropped descriptors again, and expects status memory error from a hard-decision buffer. Neither trial has been judged yet, because the traffic ended before the double-bit trials |
+| Code table reload after a table fault | the campaign waits for `STATUS.engines_idle`, reloads the table and checks that no table write is answered with `PSLVERR`, the rule that a change in the register file brings. It has not been run against a design with that rule, and the last run skipped it as known issue `table_reload` |
+| Double-bit errors in the hard-decision buffers | the campaign expects status memory error, the rule that a change in the engines brings. It has not been run against a design with that rule, and the last run skipped it as known issue `hard_rule` |
+| Double-bit errors in the descriptor prefetch RAM | seed 1 of `make test-upset` with `+upset_kinds=doubles`: partitions 0 and 1 entered their error state and each dropped one descriptor, but `PART_STATUS` read 0x9 (enabled, error) right after `PART_CONTROL` was written with 0x5 (enable, clear error), and neither partition completed another descriptor (125 of 160 in all). The check now allows 100 polls for the error to clear, which has not been run |
+| Double-bit errors in the completion slot RAM written at admission | seed 2 of `make test-upset` with `+upset_kinds=doubles`: after errors in bits 0 and 1 of every word of `u_cpl.u_open_ram`, record 17 of partition 7 (tag 0x7011) has status memory error but destination 0x0108F003 instead of 0x0108F000, and its sector was written. The specification drops the sector |
 | Uncorrectable error in an engine's hard-decision buffer | counted, but the codeword is not failed at once. The flipped bits reach the BCH decoder like channel errors, which corrects up to eight per codeword, and a raw codeword (step 9) writes them into its sector |
 | Completion slot RAMs in `pgh_cpl` | not scrubbed, because the unit has no scrub step input yet, so these two long-lived RAMs rely on the write-back of corrected functional reads |
 | Scrub playback | the patrol of the damaged die in partition 7 finishes 6 of its 8 codewords in the run, so it checks one refresh request. The testbench counts patrol cycles from the engines' usage reports, whose patrol flag comes from the context number, so a wrong flag would also mislead that check |

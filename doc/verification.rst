@@ -334,12 +334,18 @@ stalled.
        status memory error followed where the rule asks for one, none after the links
    * - Descriptor prefetch
      - partitions 0 and 1 failed and dropped one descriptor each, but the error did not
-       clear and both stalled, see the known issues
+       clear within 100 polls and both stalled, see the known issues
+   * - Edge queue of engine 3 (second run of seed 1)
+     - the record with status memory error that followed had its sector written, see
+       the known issues
    * - Completion slots written at admission
      - the failed record carries a destination with bits 0 and 1 flipped, and its sector
        was written, see the known issues
-   * - Completion finish RAM, ladder descriptor words, codeword buffer plane
-     - not counted within 100,000 cycles. The first two came after the stall of seed 1
+   * - Completion finish RAM, ladder descriptor words
+     - counted within 612 cycles in a second run of seed 1, with memory error records
+       after the descriptor words. The first run reached them only after its stall
+   * - Codeword buffer plane
+     - not counted within 100,000 cycles in seed 2
 
 The arrays that depend on soft reads (merge planes and plane 1 of the codeword buffers)
 and on converged decodes (hard-decision banks) need more traffic than one window of a

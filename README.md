@@ -138,7 +138,8 @@ and the design review.
 | Code table write-back | a single-bit error in a code table word is counted when a decode reads it, but `make test-upset` (seed 2) saw the corrected word written back 679 to 2,231 cycles later, not in the next cycle of the write port as "SRAM scrub schedule" says. The table is a single-port array, so the write-back seems to wait for a cycle without a decode read |
 | Code table reload after a table fault | the campaign waits for `STATUS.engines_idle`, reloads the table and checks that no table write is answered with `PSLVERR`, the rule that a change in the register file brings. It has not been run against a design with that rule, and the last run skipped it as known issue `table_reload` |
 | Double-bit errors in the hard-decision buffers | the campaign expects status memory error, the rule that a change in the engines brings. It has not been run against a design with that rule, and the last run skipped it as known issue `hard_rule` |
-| Double-bit errors in the descriptor prefetch RAM | seed 1 of `make test-upset` with `+upset_kinds=doubles`: partitions 0 and 1 entered their error state and each dropped one descriptor, but `PART_STATUS` read 0x9 (enabled, error) right after `PART_CONTROL` was written with 0x5 (enable, clear error), and neither partition completed another descriptor (125 of 160 in all). The check now allows 100 polls for the error to clear, which has not been run |
+| Double-bit errors in the descriptor prefetch RAM | seed 1 of `make test-upset` with `+upset_kinds=doubles`: partitions 0 and 1 entered their error state and each dropped one descriptor, but `PART_STATUS` read 0x9 (enabled, error) right after `PART_CONTROL` was written with 0x5 (enable, clear error), and neither partition completed another descriptor (125 of 160 in all). A second run that polls 100 times for the error to clear saw the same |
+| Sector written beside a memory error record | seed 1 of `make test-upset` with `+upset_kinds=doubles`: after double-bit errors in the edge queue of engine 3 (counted at about cycle 77,800), record 7 of partition 6 (tag 0x6007) has status memory error, but the first line of its sector had been written. The specification writes no sector for a memory error |
 | Double-bit errors in the completion slot RAM written at admission | seed 2 of `make test-upset` with `+upset_kinds=doubles`: after errors in bits 0 and 1 of every word of `u_cpl.u_open_ram`, record 17 of partition 7 (tag 0x7011) has status memory error but destination 0x0108F003 instead of 0x0108F000, and its sector was written. The specification drops the sector |
 | Uncorrectable error in an engine's hard-decision buffer | counted, but the codeword is not failed at once. The flipped bits reach the BCH decoder like channel errors, which corrects up to eight per codeword, and a raw codeword (step 9) writes them into its sector |
 | Completion slot RAMs in `pgh_cpl` | not scrubbed, because the unit has no scrub step input yet, so these two long-lived RAMs rely on the write-back of corrected functional reads |

@@ -818,8 +818,9 @@ flops, so an upset in a counter changes a count but no data.
    * - 33 + 7e
      - Engine e hard decisions (bank = 2 * half + bank)
      - ``g_engine[e].u_ldpc.u_hard.gen_half[h].gen_bank[k].u_ram``
-     - The flipped bits go on to the BCH decoder like channel errors. It corrects
-       them, or the codeword completes as uncorrectable.
+     - The codeword completes with status memory error and no sector is written,
+       whatever the decode and the BCH decoder found, and for a raw codeword
+       (ladder step 9) too. The codeword is not read again.
    * - 55 + d
      - BCH decoder d sector buffer
      - ``g_bch[d].u_bch.u_buffer``
@@ -844,11 +845,7 @@ context in flight, every descriptor below ``RING_CONSUMER`` that has no completi
 record was dropped. Publish these descriptors again after you clear the error. Other
 partitions go on.
 
-A mismatch of a TMR source changes no output, because the vote hides it. Note that
-the hard-decision buffer is the one memory whose uncorrectable error does not fail its
-codeword at once. It relies on the BCH code, which corrects up to eight flipped bits
-per codeword, and a raw codeword (ladder step 9) carries the flipped bits into its
-sector as it carries channel errors.
+A mismatch of a TMR source changes no output, because the vote hides it.
 
 Patrol reads and refresh requests
 ---------------------------------
@@ -1110,7 +1107,10 @@ Reset and quiesce
 Reset clears all control state, every ring index, the active and shadow settings
 and ``table_loaded``. No port accepts a transfer while the logic behind it is in
 reset, and during the RAM clearing sweep after reset the block issues no channel
-request and no AXI transfer.
+request and no AXI transfer. The ready outputs ``apb_pready_o``, ``axi_bready_o``,
+``axi_rready_o`` and ``chan_data_ready_o`` are low while ``rst_ni`` is low and until
+the second rising clock edge after ``rst_ni`` rises, when the synchronized reset is
+released.
 
 An asynchronous reset cannot finish an AXI burst or a channel transfer. You must
 therefore reset the AXI interconnect and the channel sequencers together with the

@@ -10,7 +10,7 @@ TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
 
 # Ladder, reset and mixed-traffic corner cases
-TOP_CORNER_TESTS := nine erasedretry resetsoft stallsoft mix1 mix2 mix3
+TOP_CORNER_TESTS := nine erasedretry resetsoft stallsoft mix1 mix2 mix3 memerr
 TOP_TESTS += $(TOP_CORNER_TESTS)
 TOP_SCENARIOS += nine erasedretry softreset mix1 mix2 mix3
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
@@ -131,7 +131,7 @@ UPSET_REGISTER_SEEDS := 1 2
 UPSET_REGISTER_TRIALS := 100
 UPSET_REGISTER_COUNT := 64
 UPSET_REGISTERS := $(TOP_BUILD)/vectors_upset_registers
-UPSET_KNOWN_ISSUES := reset_ready
+UPSET_KNOWN_ISSUES :=
 
 .PHONY: test-upset test-upset-registers upset-full
 

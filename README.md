@@ -53,7 +53,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Safety unit (`pgh_safe`): a saturating counter per TMR source and per RAM, first uncorrectable error, safety interrupts | built, checked against a counter model in its testbench |
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
-| Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, outside `make test`, see the known issues |
+| Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register trials in `make test`, the RAM trials outside it, see the known issues |
 | Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, timing missed outside the engines |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | five of seven property sets proven, see the known issues |
 | Line and branch coverage of the RTL from the unit and top-level testbenches (`make coverage`) | built, outside CI |
@@ -74,7 +74,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,272 of 1,272, of which 27 have two possible pairs and the rest one) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Line and branch coverage of the RTL, every unit testbench and 16 top-level tests (`mix3` failed, so its share is missing) | at least 90% each | 95.9% and 98.0% | `make coverage` |
-| Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset (the run fails its transition share, see the known issues) | `make test-upset-registers` |
+| Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset-registers` |
+| Register flips that meet a transition of their register | at least 10% per run | 12% and 17% (seeds 1 and 2), copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset-registers` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
@@ -107,7 +108,8 @@ initial state drawn from it, so each figure repeats exactly.
 | `make isolation-target` | the same run, failing while any partition misses 95% (not part of `make test`) |
 | `make isolation-scenarios` | equal weights, engine mask, idle partition and weight change (not part of `make test`) |
 | `make isolation-fixed` | the isolation run with every quota 4 and reserve 2, printed as a figure (not part of `make test`) |
-| `make test-upset`, `make test-upset-registers`, `make upset-full` | the upset campaign (not part of `make test`) |
+| `make test-upset-registers` | the register trials of the upset campaign (part of `make test`) |
+| `make test-upset`, `make upset-full` | the whole upset campaign, on two and on eight seeds (not part of `make test`) |
 | `make test-tmr-netlist` | triplicated registers synthesized to gates, with every flop flipped (part of `make test`) |
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
 | `make formal` | SymbiYosys proofs (not part of `make test`) |
@@ -136,15 +138,19 @@ and the design review.
 |---|---|
 | Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 94.8%, 93.7%, 93.3%, 94.5% and 94.1% to partitions 2, 3, 4, 6 and 7, while the weight-1 partitions 1 and 5 take 114%. When an engine frees, a partition with credit often has no buffer ready, and the engine goes to a partition without credit. The system model gives 94.2% at best. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss. The scheduling rules have been redesigned three times, and the miss stays listed |
 | Other isolation scenarios | missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. The top-level runs also judge windows in which another partition drains or applies a new weight, which the scheduling chapter does not judge |
-| Upset campaign | not part of `make test`. `make test-upset-registers` (two seeds, 64 descriptors, 100 flips each) counts every flip correctly, but only 9 and 8 of 100 flips meet a transition of their register, against 10% required. On 240 descriptors (`make test-upset`) the register flips pass. Its RAM trials leave 33 of 103 arrays without a single-bit count within the 6,000-cycle window, because the traffic does not read them then (channel merge planes, codeword buffer planes, hard-decision halves of decodes that fail), and the double-bit trials on the sector buffer of BCH decoder 1 and the completion finish RAM fall late in the traffic, when neither is read |
+| Upset campaign | only the register trials are part of `make test` (`make test-upset-registers`, 3.7 CPU-minutes). The whole campaign (`make test-upset`) needs far more than the CI budget, and its last run failed. The merge planes of channels 0, 1, 3, 4 and 6, plane 1 of nine codeword buffers and the hard-decision banks held after the first group did not count a single-bit error within 100,000 cycles, although the vectors soft-sense early on every channel, and the traffic of 160 descriptors ended before the double-bit trials. The merge planes that did count were rewritten by one soft read in that time, so the traffic soft-senses each channel less often than the vectors suggest |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The upset campaign's own reload has not been run against it. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
-| Double-bit errors in the descriptor prefetch RAM and the hard-decision buffers | not injected by the campaign. The testbench does not publish dropped descriptors again, and errors in the hard-decision buffers change the BCH corrected count in a way the model does not predict |
 | Scrub playback throughput | missed in the first budget window. `make scrub-playback` gives 45.1 bits per cycle from the first completion (cycle 8,497) to the end of window 0 (cycle 65,545) and 63.4 in window 1, or 50.7 after start-up. At the ports, host reads leave at an even 27 to 33 per 8,192 cycles from the start, but only 8 records are written by cycle 22,000, so the decodes fall behind and window 1 drains the backlog. The same traffic gives 51.3 in window 0 with patrol off in every partition and 53.3 with patrol on in partition 7 alone. The patrol of partitions 0 to 6 takes 13,879 engine cycles in window 0 but costs 34 records (157 against 191 with patrol in partition 7 alone), whose decodes take about three times as many engine cycles. The run prints TARGET MISSED, and `make scrub-playback-target` fails on it |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | Timing at 64 MHz outside the engines | missed. `make synth` gives -2.621 ns, 2,965 failing endpoints and a total negative slack of -5,189 ns, down from -8.938 ns and 21,532 endpoints, since the patrol cost is booked at the grant, the ladder's event stage picks its source, context and queue one cycle ahead, read completions and BCH results wait in FIFOs and the patrol reports are registered. Every remaining failing path runs from the active settings of `pgh_regs` through the quota check of `pgh_llr` into the ladder's queue issue. The queue issue was registered after that run in the same way, and `make synth-pgh_ladder` then gives at least 2.699 ns of slack at every register of the ladder alone, but `make synth-pgh_top` was not run again to confirm it |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes (56 checks, 304.00 cycles per iteration, bit-exact), and its memory error case flips bits in the macro models. The testbenches of `pgh_bch`, `pgh_chan` and `pgh_cpl` still flip stored bits through `u_array.words_q`, which the macro build does not use, and were not run on the macros |
+| Code table write-back | a single-bit error in a code table word is counted when a decode reads it, but `make test-upset` (seed 2) saw the corrected word written back 679 to 2,231 cycles later, not in the next cycle of the write port as "SRAM scrub schedule" says. The table is a single-port array, so the write-back seems to wait for a cycle without a decode read |
+| Double-bit errors in the hard-decision buffers | the campaign expects status memory error, the rule of the engines now. The one run with that rule (seed 2 with `+upset_kinds=doubles`) drew engine 0, half 1, bank 0, which no decode wrote or read within 100,000 cycles, so the rule is not judged yet |
+| Double-bit errors in the descriptor prefetch RAM | seed 1 of `make test-upset` with `+upset_kinds=doubles`: partitions 0 and 1 entered their error state and each dropped one descriptor, but `PART_STATUS` read 0x9 (enabled, error) right after `PART_CONTROL` was written with 0x5 (enable, clear error), and neither partition completed another descriptor (125 of 160 in all). A second run that polls 100 times for the error to clear saw the same |
+| Sector written beside a memory error record | seed 1 of `make test-upset` with `+upset_kinds=doubles`: after double-bit errors in the edge queue of engine 3 (counted at about cycle 77,800), record 7 of partition 6 (tag 0x6007) has status memory error, but the first line of its sector had been written. The specification writes no sector for a memory error |
+| Double-bit errors in the completion slot RAM written at admission | seed 2 of `make test-upset` with `+upset_kinds=doubles`: after errors in bits 0 and 1 of every word of `u_cpl.u_open_ram`, record 17 of partition 7 (tag 0x7011) has status memory error but destination 0x0108F003 instead of 0x0108F000, and its sector was written. The specification drops the sector |
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |

@@ -279,3 +279,25 @@ the fix or the reason for none, and the run that shows it.
        synchronizer's delay.
      - Every ``test-top`` run counts ready outputs in reset and in the two edges after
        it, ``make test-upset-registers``.
+   * - After a table fault clears ``table_loaded``, ``TABLE_DATA`` reaches engines that
+       are still decoding with the old table (assertion ``TableWriteWhileIdle`` in the
+       upset campaign).
+     - high
+     - ``STATUS.engines_idle`` is added. ``TABLE_DATA`` and the commit are answered
+       with ``PSLVERR`` and ignored until every engine is idle, and an engine's table
+       fault clears at the first word of the reload.
+     - ``test-regs`` table cases, ``test-top`` test ``tablereload``.
+   * - The scrubber reads stale and never-written completion slot words, so a double
+       error there could fail the record of the slot's next use.
+     - medium
+     - A lookup error counts only with the wrapper's read valid, and the finish word is
+       read only by the record lookup, after its finish has rewritten it.
+     - ``test-cpl`` cases for scrub steps under traffic, a live slot scrubbed before its
+       record and stale and unused slot words.
+   * - A finished record that waits for space in a full completion ring left the
+       completion unit idle, so ``STATUS.idle`` was set during a quiesce and the record
+       was written afterwards, or lost by a reset of the block alone (``test-top`` test
+       ``mix3`` at ``SIM_SEED=3``).
+     - high
+     - The retire stage of a partition counts as busy while its head record is ready.
+     - ``test-top`` test ``mix3`` (quiesce under traffic).

@@ -300,4 +300,5 @@ the fix or the reason for none, and the run that shows it.
        ``mix3`` at ``SIM_SEED=3``).
      - high
      - The retire stage of a partition counts as busy while its head record is ready.
-     - ``test-top`` test ``mix3`` (quiesce under traffic).
+     - ``test-top`` test ``mix3`` (quiesce under traffic) with ``SIM_SEED=3``, run by
+       hand. ``make test`` runs seed 1, where the record never waited at the quiesce.

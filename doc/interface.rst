@@ -994,9 +994,9 @@ scrub step and an idle cycle of the RAM's read port. With ``SCRUB_PERIOD`` at 15
 less, every scrubbed RAM must finish a pass within 131,072 cycles (2.05 ms) under
 full playback, and ``SCRUB_LIMIT`` should be set to that bound. This is also the
 longest time from an upset to its correction. A code table word that a decode reads
-is corrected sooner, because every iteration reads every word of the table (304
-cycles) and the write-back takes the next cycle of the write port, which decodes do
-not use.
+is found sooner, because every iteration reads every word of the table (304 cycles).
+The table has a single port, so its corrected word is written back in the next cycle
+in which the engine reads no table word, and every read corrects it until then.
 
 The channel merge planes, the codeword buffers, the engines' input, message and
 hard-decision memories and the BCH buffers are exempt, because every codeword

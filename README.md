@@ -65,17 +65,17 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 |---|---|---|---|
 | Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 62.7 (57.7) | `make throughput` |
 | The same, one partition | at least 47 | 63.7 (58.6) | `make throughput` |
-| The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in every budget window between the first and the last completion (lowest window; after start-up and overall in parentheses) | at least 47 in every window | 45.1 in window 0 and 63.4 in window 1 (50.7 and 47.3), missed | `make scrub-playback` |
-| Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 9,573 and 9,325 at most (partition 7) | `make scrub-playback` |
+| The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in every budget window between the first and the last completion (lowest window; after start-up and overall in parentheses) | at least 47 in every window | 48.8 in window 0 and 61.5 in window 1 (52.4 and 48.8) | `make scrub-playback` |
+| Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 8,375 (partition 4) and 9,325 (partition 7) at most | `make scrub-playback` |
 | Refresh queue after partition 7's pass over its 24 codewords (damaged die, planted BCH errors, erased tails) | the model's queue | 3 of 3 entries in the model's order, with reasons 7, 2 and 3 merged from 2, 2 and 4 requests | `make scrub-playback` |
-| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 93.3% (partition 4, window 8, missed) | `make isolation` |
+| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 93.8% (partition 2, window 9, missed) | `make isolation` |
 | The same in the system model of the scheduler, seeds 1 to 3 | at least 95% | 94.2% | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,272 of 1,272, of which 27 have two possible pairs and the rest one) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Line and branch coverage of the RTL, every unit testbench and 16 top-level tests (`mix3` failed, so its share is missing) | at least 90% each | 95.9% and 98.0% | `make coverage` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset-registers` |
-| Register flips that meet a transition of their register | at least 10% per run | 12% and 17% (seeds 1 and 2), copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset-registers` |
+| Register flips that meet a transition of their register | at least 10% per run | 17% and 11% (seeds 1 and 2), copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset-registers` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
@@ -136,17 +136,15 @@ and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 94.8%, 93.7%, 93.3%, 94.5% and 94.1% to partitions 2, 3, 4, 6 and 7, while the weight-1 partitions 1 and 5 take 114%. When an engine frees, a partition with credit often has no buffer ready, and the engine goes to a partition without credit. The system model gives 94.2% at best. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss. The scheduling rules have been redesigned three times, and the miss stays listed |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 93.8%, 94.1%, 93.9% and 93.9% to partitions 2, 3, 4 and 6, while partition 7 reaches 95.3% and the weight-1 partitions 1 and 5 take 114.0% and 102.9%. When an engine frees, a partition with credit often has no buffer ready, and the engine goes to a partition without credit. The system model gives 94.2% at best. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss. The scheduling rules have been redesigned three times, and the miss stays listed |
 | Other isolation scenarios | missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. The top-level runs also judge windows in which another partition drains or applies a new weight, which the scheduling chapter does not judge |
 | Upset campaign | only the register trials are part of `make test` (`make test-upset-registers`, 3.7 CPU-minutes). The whole campaign (`make test-upset`) needs far more than the CI budget, and its last run failed. The merge planes of channels 0, 1, 3, 4 and 6, plane 1 of nine codeword buffers and the hard-decision banks held after the first group did not count a single-bit error within 100,000 cycles, although the vectors soft-sense early on every channel, and the traffic of 160 descriptors ended before the double-bit trials. The merge planes that did count were rewritten by one soft read in that time, so the traffic soft-senses each channel less often than the vectors suggest |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The upset campaign's own reload has not been run against it. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
-| Scrub playback throughput | missed in the first budget window. `make scrub-playback` gives 45.1 bits per cycle from the first completion (cycle 8,497) to the end of window 0 (cycle 65,545) and 63.4 in window 1, or 50.7 after start-up. At the ports, host reads leave at an even 27 to 33 per 8,192 cycles from the start, but only 8 records are written by cycle 22,000, so the decodes fall behind and window 1 drains the backlog. The same traffic gives 51.3 in window 0 with patrol off in every partition and 53.3 with patrol on in partition 7 alone. The patrol of partitions 0 to 6 takes 13,879 engine cycles in window 0 but costs 34 records (157 against 191 with patrol in partition 7 alone), whose decodes take about three times as many engine cycles. The run prints TARGET MISSED, and `make scrub-playback-target` fails on it |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | Timing at 64 MHz outside the engines | missed. `make synth` gives -2.621 ns, 2,965 failing endpoints and a total negative slack of -5,189 ns, down from -8.938 ns and 21,532 endpoints, since the patrol cost is booked at the grant, the ladder's event stage picks its source, context and queue one cycle ahead, read completions and BCH results wait in FIFOs and the patrol reports are registered. Every remaining failing path runs from the active settings of `pgh_regs` through the quota check of `pgh_llr` into the ladder's queue issue. The queue issue was registered after that run in the same way, and `make synth-pgh_ladder` then gives at least 2.699 ns of slack at every register of the ladder alone, but `make synth-pgh_top` was not run again to confirm it |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes (56 checks, 304.00 cycles per iteration, bit-exact), and its memory error case flips bits in the macro models. The testbenches of `pgh_bch`, `pgh_chan` and `pgh_cpl` still flip stored bits through `u_array.words_q`, which the macro build does not use, and were not run on the macros |
-| Code table write-back | a single-bit error in a code table word is counted when a decode reads it, but `make test-upset` (seed 2) saw the corrected word written back 679 to 2,231 cycles later, not in the next cycle of the write port as "SRAM scrub schedule" says. The table is a single-port array, so the write-back seems to wait for a cycle without a decode read |
 | Double-bit errors in the hard-decision buffers | the campaign expects status memory error, the rule of the engines now. The one run with that rule (seed 2 with `+upset_kinds=doubles`) drew engine 0, half 1, bank 0, which no decode wrote or read within 100,000 cycles, so the rule is not judged yet |
 | Double-bit errors in the descriptor prefetch RAM | seed 1 of `make test-upset` with `+upset_kinds=doubles`: partitions 0 and 1 entered their error state and each dropped one descriptor, but `PART_STATUS` read 0x9 (enabled, error) right after `PART_CONTROL` was written with 0x5 (enable, clear error), and neither partition completed another descriptor (125 of 160 in all). A second run that polls 100 times for the error to clear saw the same |
 | Sector written beside a memory error record | seed 1 of `make test-upset` with `+upset_kinds=doubles`: after double-bit errors in the edge queue of engine 3 (counted at about cycle 77,800), record 7 of partition 6 (tag 0x6007) has status memory error, but the first line of its sector had been written. The specification writes no sector for a memory error |
@@ -158,7 +156,6 @@ and the design review.
 | `make formal`, set `reserve-quiescent` | undecided for the same reason, the induction times out at 300 seconds |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
-| Coverage | `make coverage` (not part of `make test` or CI) fails, because `mix3` fails in the coverage build (see the next row). Over the other 34 simulations the RTL reaches 95.9% of lines and 98.0% of branches, but `pgh_secded_enc`, `pgh_secded_dec`, `pgh_top`, both array modules and `pgh_bch_syndrome` (lines) and `pgh_ladder_pkg` (branches) stay below 90%. Their unreached lines are blocks that begin in the middle of a line, as function bodies do, and are neither explained nor excluded. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
-| `mix3` on other initial states | `make test` runs seed 1, where `mix3` passes. With `SIM_SEED=3` it fails the quiesce check: a completion record is written at cycle 630,605, after `STATUS.idle` was read with no AXI transaction open. With `SIM_SEED=2` it sees one cycle with a ready output while reset is asserted (cycle 975,005), like seed 2 of `make test-upset-registers`. The coverage build on seed 1 writes two records while quiesced (cycle 653,245). The cause is not known |
+| Coverage | `make coverage` (not part of `make test` or CI) failed in its only run, because `mix3` failed in the coverage build. That failure was a record written during a quiesce, which the retire stage now prevents, but `make coverage` has not been run again. Over the other 34 simulations the RTL reaches 95.9% of lines and 98.0% of branches, but `pgh_secded_enc`, `pgh_secded_dec`, `pgh_top`, both array modules and `pgh_bch_syndrome` (lines) and `pgh_ladder_pkg` (branches) stay below 90%. Their unreached lines are blocks that begin in the middle of a line, as function bodies do, and are neither explained nor excluded. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
 | Layout | not run yet |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -392,7 +392,7 @@ had credit, floor at one quantum) the same model gives 45.2% in the weighted run
 
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
-1, 2) and gives a lowest share of 93.3% (partition 4, window 8), while the weight-1
+1, 2) and gives a lowest share of 93.8% (partition 2, window 9), while the weight-1
 partitions take about 114% of theirs. ``make throughput`` gives 57.7 bits per cycle
 overall for eight partitions and 58.6 for one.
 

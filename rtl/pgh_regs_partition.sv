@@ -128,9 +128,11 @@ module pgh_regs_partition
   assign store_o = first_beat;
   assign store_slot_o = prefetch_q.tail;
 
-  // Clear error only on a quiet partition
+  // Clear the error whether or not the partition is enabled or has contexts in flight, because
+  // the context of a failed record write stays in flight until the clear resends its record.
+  // A fetch still outstanding must have drained first, so that its data is never stored.
   assign clear_error = register_write_i && register_index_i == RegPartControl && data[2] &&
-      control_q.error && !control_q.enabled && !in_flight_i && prefetch_q.outstanding == '0;
+      control_q.error && prefetch_q.outstanding == '0;
 
   always_comb begin
     control_d = control_q;

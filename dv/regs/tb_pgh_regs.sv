@@ -1046,24 +1046,17 @@ module tb_pgh_regs;
     check(data[11] && data[13], $sformatf("error interrupts of partitions 3 and 5 (0x%06h)", data));
     check(!admit_enable[3] && !admit_enable[5], "no admission in the error state");
 
-    // Clear the errors and resume
-    apb_write(part(3, 'h20), 32'h5);
-    expect_read(part(3, 'h24), 32'h9, "clear error refused while enabled");
-    check(resume_count[3] == 0, "no resume pulse for a refused clear");
-    in_flight[3] = 1'b1;
-    apb_write(part(3, 'h20), 32'h0);
-    apb_write(part(3, 'h20), 32'h4);
-    expect_read(part(3, 'h24), 32'h18, "clear error refused while in flight");
-    in_flight[3] = 1'b0;
-    apb_write(part(3, 'h20), 32'h4);
-    expect_read(part(3, 'h24), 32'h0, "clear error accepted");
-    check(resume_count[3] == 1, "completion_resume pulsed once");
-    apb_write(part(5, 'h20), 32'h0);
-    apb_write(part(5, 'h20), 32'h4);
-    expect_read(part(5, 'h24), 32'h0, "clear error accepted");
+    // Clear one error while enabled with contexts in flight and one while disabled
     expected_fetch[3] = 5;
     expected_fetch[5] = 3;
-    apb_write(part(3, 'h20), 32'h1);
+    in_flight[3] = 1'b1;
+    apb_write(part(3, 'h20), 32'h5);
+    expect_read(part(3, 'h24), 32'h11, "clear error accepted while enabled and in flight");
+    check(resume_count[3] == 1, "completion_resume pulsed once");
+    in_flight[3] = 1'b0;
+    apb_write(part(5, 'h20), 32'h0);
+    apb_write(part(5, 'h20), 32'h4);
+    expect_read(part(5, 'h24), 32'h0, "clear error accepted while disabled");
     apb_write(part(5, 'h20), 32'h1);
     target[3] = DescriptorsPerPartition;
     target[5] = DescriptorsPerPartition;
@@ -1085,9 +1078,13 @@ module tb_pgh_regs;
     expect_read(part(2, 'h24), 32'h9, "completion error enters the error state");
     apb_read(12'h00C, data);
     check(data[10], "completion error interrupt");
-    apb_write(part(2, 'h20), 32'h0);
-    apb_write(part(2, 'h20), 32'h4);
+
+    // Keep the context of the failed record in flight while its error is cleared
+    in_flight[2] = 1'b1;
+    apb_write(part(2, 'h20), 32'h5);
+    expect_read(part(2, 'h24), 32'h11, "completion error cleared with its context in flight");
     check(resume_count[2] == 1, "resume after a completion error");
+    in_flight[2] = 1'b0;
     apb_write(12'h00C, 32'h3F_FFFF);
     for (int p = 0; p < NumPartitions; p++) apb_write(part(p, 'h20), 32'h0);
   endtask

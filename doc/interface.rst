@@ -392,6 +392,11 @@ A failed completion record write does not advance ``CPL_PRODUCER``. When you cle
 the error (``PART_CONTROL`` bit 2), the block writes the same record again at the
 same index and then goes on retiring in ring order.
 
+The clear also takes effect while the partition is enabled or has contexts in flight,
+so writing 0x5 to an enabled partition clears the error and keeps it enabled. The clear is ignored while a descriptor fetch of the partition is
+still outstanding. No fetch is issued in the error state, so the outstanding ones end
+within the bus latency. Read ``PART_STATUS.error`` to check that the clear took effect.
+
 Registers
 ---------
 
@@ -858,6 +863,9 @@ flops, so an upset in a counter changes a count but no data.
      - Completion slot words written at admission
      - ``u_cpl.u_open_ram``
      - The sector is dropped and the codeword completes with status memory error.
+       The record carries zero in its tag and destination fields, because the error
+       can lie in either. An error that reaches the word after the sector lookup is
+       found by the record lookup only, and the sector is then already written.
    * - 58
      - Completion slot words written at finish
      - ``u_cpl.u_finish_ram``

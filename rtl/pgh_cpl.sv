@@ -79,6 +79,7 @@ module pgh_cpl
   slot_finish_entry_t finish_entry;
   slot_open_entry_t lookup_open;
   slot_finish_entry_t lookup_finish;
+  slot_open_entry_t record_open;
   logic open_read_valid;
   logic finish_read_valid;
   logic [1:0] ram_uncorrectable;
@@ -220,6 +221,10 @@ module pgh_cpl
   assign ram_uncorrectable[0] = ram_event_o[0].uncorrectable && open_read_valid;
   assign ram_uncorrectable[1] = ram_event_o[1].uncorrectable && finish_read_valid;
   assign lookup_error = |ram_uncorrectable;
+
+  // Zero the tag and destination of a record whose admission word is unreadable, because the
+  // double error can sit in either field and the status alone marks the record
+  assign record_open = ram_uncorrectable[0] ? '0 : lookup_open;
 
   // Record sources take no stream handshake
   logic unused_outputs;
@@ -398,7 +403,7 @@ module pgh_cpl
         .lookup_valid_o  (lookup_request[NumBurstSources+p]),
         .lookup_grant_i  (lookup_grant[NumBurstSources+p]),
         .lookup_reply_i  (lookup_reply[NumBurstSources+p]),
-        .lookup_open_i   (lookup_open),
+        .lookup_open_i   (record_open),
         .lookup_finish_i (lookup_finish),
         .lookup_error_i  (lookup_error),
         .burst_valid_o   (burst_valid[RecordSource+p]),

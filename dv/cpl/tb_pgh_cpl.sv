@@ -198,6 +198,7 @@ module tb_pgh_cpl;
   bit d_streamed[int];
   bit d_memory_error[int];
   bit d_sector_dropped[int];
+  bit d_open_lost[int];
 
   int open_queue[$];
   int finish_queue[$];
@@ -405,6 +406,7 @@ module tb_pgh_cpl;
     d_streamed[uid] = 1'b0;
     d_memory_error[uid] = 1'b0;
     d_sector_dropped[uid] = 1'b0;
+    d_open_lost[uid] = 1'b0;
     ring_tail[p] = (ring_tail[p] == RegionSize - 1) ? 0 : ring_tail[p] + 1;
     ring_count[p]++;
     order_queue[p].push_back(uid);
@@ -599,6 +601,12 @@ module tb_pgh_cpl;
       expected[51:48] = 4'(d_bch[uid]);
     end
     expected[95:64] = d_dest[uid];
+
+    // Expect no tag or destination from an unreadable admission word
+    if (d_open_lost[uid]) begin
+      expected[15:0]  = '0;
+      expected[95:64] = '0;
+    end
     if (record !== expected) begin
       fail($sformatf("partition %0d record %0d: got %h expected %h", p, records_written[p], record,
                      expected));
@@ -1285,6 +1293,51 @@ module tb_pgh_cpl;
     finish_test("open slot memory error", errors_before);
   endtask
 
+  // Double error in the destination bits of a waiting slot's open word, left in place for
+  // both the sector and the record lookup
+  task automatic test_open_word_lost();
+    int errors_before;
+    int uid;
+    int others;
+    int waited;
+    localparam int P = 4;
+    errors_before = errors;
+    $display("memory error in the open slot word of a waiting slot, partition %0d", P);
+    start_safety_case(P);
+    others = other_records(P);
+    create_directed(P, KindOk, uid);
+    d_time[uid] = cycle + 300;
+    d_memory_error[uid] = 1'b1;
+    d_sector_dropped[uid] = 1'b1;
+    d_open_lost[uid] = 1'b1;
+    wait_stage(uid, StageWork, "open word lost");
+    flip_open_bit(d_context[uid], 0);
+    flip_open_bit(d_context[uid], 1);
+
+    // Keep other traffic going until the sector is taken
+    waited = 0;
+    while (!d_streamed[uid] && waited < 5000) begin
+      run_cycle();
+      waited++;
+    end
+    if (!d_streamed[uid]) fail("sector of the upset slot never taken");
+    partition_active = '0;
+    drain(40000, "open word lost");
+    $display("  %0d uncorrectable cycles, %0d sector bytes written, %0d records on other partitions",
+             uncorrectable_cycles, d_bytes.exists(uid) ? d_bytes[uid] : 0,
+             other_records(P) - others);
+    if (uncorrectable_cycles == 0) fail("uncorrectable error not reported");
+    if (corrected_cycles != 0) fail("double error reported as corrected");
+    if (d_stage.exists(uid)) fail("record of the upset slot never written");
+    if (other_records(P) == others) fail("other partitions stopped");
+
+    // Restore the stale word so no later lookup counts it
+    flip_open_bit(d_context[uid], 0);
+    flip_open_bit(d_context[uid], 1);
+    upset_expected = 1'b0;
+    finish_test("open slot word lost", errors_before);
+  endtask
+
   // Double error in the finish word seen by the record lookup
   task automatic test_finish_memory_error();
     int errors_before;
@@ -1858,6 +1911,7 @@ module tb_pgh_cpl;
     test_reset(1, "reset in mid-W");
     test_reset(2, "reset while waiting for B");
     test_open_memory_error();
+    test_open_word_lost();
     test_finish_memory_error();
     test_corrected_error();
     test_scrub_traffic();

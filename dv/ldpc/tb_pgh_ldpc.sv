@@ -127,6 +127,7 @@ module tb_pgh_ldpc
   bit memory_error_case[MaxCases];
   bit hard_error_case[MaxCases];
   bit expect_ecc;
+  int late_number;
   int case_cycles[MaxCases];
 
   // Run control
@@ -736,6 +737,78 @@ module tb_pgh_ldpc
     run_cases(number + 1, number + 2);
   endtask
 
+  // Queue words of the behavioural array
+`define QUEUE_WORDS dut.u_queue.u_ram.u_array.words_q
+
+  // Count the uncorrectable events while the watched case decodes
+  bit late_watch;
+  int late_events;
+
+  always @(posedge clk) begin
+    if (rst_n && late_watch && busy && ecc_uncorrectable &&
+        dut.u_control.state_q.job.context_id == context_t'(late_number)) begin
+      late_events <= late_events + 1;
+    end
+  end
+
+  // Flip two bits of every queue word when the last layer of case number+1 begins, with the
+  // converged case number held on its unload until that decode has reported
+  task automatic queue_error_in_last_layer(input int number);
+    int late;
+    late = number + 1;
+    late_number = late;
+    memory_error_case[late] = 1'b1;
+    result_seen[number] = 1'b0;
+    unload_seen[number] = 1'b0;
+    result_seen[late] = 1'b0;
+    unload_seen[late] = 1'b0;
+    expect_ecc = 1'b1;
+    late_events = 0;
+    late_watch = 1'b1;
+    hold_unload = 1'b1;
+    $display("late memory error test: case %0d held on its unload, case %0d with queue errors",
+             case_index[number], case_index[late]);
+    $display("  from the start of layer %0d of %0d", case_layers[late], case_layers[late]);
+    fork
+      run_cases(number, late + 1);
+      begin
+        while (!(busy && dut.u_control.state_q.job.context_id == context_t'(late) &&
+                 int'(dut.u_control.state_q.layers) == case_layers[late] - 1)) begin
+          @(posedge clk);
+        end
+        for (int address = 0; address < pgh_ldpc_pkg::QueueDepth; address++) begin
+          `QUEUE_WORDS[address][1:0] ^= 2'b11;
+        end
+        while (!result_seen[late]) begin
+          @(posedge clk);
+        end
+        repeat (20) @(posedge clk);
+        hold_unload = 1'b0;
+      end
+    join
+    late_watch = 1'b0;
+    expect_true(late_events > 0, "queue error read in the last layer");
+    expect_true(result_good[late], "error in the last layer fails the decode without an unload");
+    expect_true(result_good[number] && unload_good[number],
+                "held unload of the previous codeword unchanged");
+    memory_error_case[late] = 1'b0;
+    expect_ecc = 1'b0;
+    result_seen[late+1] = 1'b0;
+    unload_seen[late+1] = 1'b0;
+    run_cases(late + 1, late + 2);
+  endtask
+
+  // First pair of hard-decision cases that converge after more than one layer
+  function automatic int find_converged_pair();
+    for (int number = 0; number + 2 < case_count; number++) begin
+      if (case_status[number] == 0 && !case_raw[number] && case_status[number+1] == 0 &&
+          !case_raw[number+1] && case_layers[number+1] > 1) begin
+        return number;
+      end
+    end
+    return -1;
+  endfunction
+
   // First case with the given status and raw flag
   function automatic int find_case(input int status, input bit raw);
     for (int number = 0; number + 1 < case_count; number++) begin
@@ -797,6 +870,7 @@ module tb_pgh_ldpc
     string table_path;
     string case_path;
     int hard_cases[2];
+    int pair_case;
 
     void'($urandom(32'h1d9c));
     if (!$value$plusargs("table=%s", table_path)) begin
@@ -815,6 +889,7 @@ module tb_pgh_ldpc
     watchdog_limit = 0;
     traffic_enable = 1'b0;
     hold_unload = 1'b0;
+    late_watch = 1'b0;
     load_valid = 1'b0;
     table_write = 1'b0;
     table_loaded = 1'b0;
@@ -842,7 +917,15 @@ module tb_pgh_ldpc
     $display("phase 3: memory error");
     memory_error_in_decode(0);
     load_error_in_decode(2);
-    $display("phase 4: hard-decision buffer error");
+    $display("phase 4: engine memory error in the last layer");
+    pair_case = find_converged_pair();
+    if (pair_case < 0) begin
+      $display("FAIL no pair of converged cases for the last-layer error test");
+      failed++;
+    end else begin
+      queue_error_in_last_layer(pair_case);
+    end
+    $display("phase 5: hard-decision buffer error");
     foreach (hard_cases[kind]) begin
       hard_cases[kind] = find_case(kind == 0 ? 0 : 2, kind == 1);
       if (hard_cases[kind] < 0) begin

@@ -278,29 +278,29 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      - Macros
      - Worst slack (ns)
    * - ``pgh_ldpc`` (one engine)
-     - 237,110
-     - 36,778
+     - 237,225
+     - 36,780
      - 21.75
      - 12 1P 256x48, 36 1P 256x64, 3 1P 512x16, 82 2P 256x32, 9 2P 512x32, 73 2P 64x32
      - 1.032
    * - ``pgh_top`` without the engines
-     - 552,448
-     - 81,012
-     - 19.51
+     - 554,975
+     - 81,290
+     - 19.56
      - 120 1P 256x48, 6 2P 256x16, 2 2P 256x32, 10 2P 512x32
-     - -2.621
+     - 0.157
    * - ``u_ladder``
-     - 99,415
-     - 21,216
-     - 1.95
+     - 100,838
+     - 21,255
+     - 1.96
      - 3 2P 256x16
-     - -2.621
+     - 1.738
    * - ``u_regs``
-     - 73,347
+     - 72,255
      - 17,695
-     - 1.44
+     - 1.43
      -
-     - 2.423
+     - 2.154
    * - ``u_chan``
      - 34,924
      - 6,534
@@ -308,47 +308,44 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      - 24 1P 256x48
      - 5.613
    * - ``u_llr``
-     - 122,073
-     - 10,531
-     - 8.64
+     - 123,101
+     - 10,651
+     - 8.66
      - 96 1P 256x48
-     - 1.979
+     - 5.507
    * - ``g_bch[0].u_bch``
-     - 29,022
-     - 2,972
+     - 29,112
+     - 2,981
      - 1.20
      - 5 2P 512x32
-     - 5.273
+     - 5.132
    * - ``u_match``
-     - 77,949
+     - 78,268
      - 5,605
      - 0.99
      -
-     - 0.055
+     - 0.157
    * - ``u_cpl``
-     - 31,771
-     - 5,707
-     - 0.93
+     - 32,272
+     - 5,806
+     - 0.94
      - 3 2P 256x16, 2 2P 256x32
-     - 5.792
+     - 5.627
 
-The ``pgh_ldpc`` row was measured with ``make synth-pgh_ldpc`` after the engine RAMs
-were reshaped, and the other rows with ``make synth-pgh_top`` before the ladder's queue
-issue was registered. Cells and area are counted after Yosys, before the buffers of
-``repair_design`` (1.9% of the area of ``pgh_ldpc``, 5.9% of the rest). Area includes
-the macros. The slack of a unit is the worst slack at its own endpoints. With four
-engines the design holds about 107 mm2 of cells and macros. ``pgh_scrub`` and
-``pgh_safe`` are not kept as their own modules, so their endpoints count only in the
-``pgh_top`` row.
+Both rows were measured by one run of ``make synth``. Cells and area are counted after
+Yosys, before the buffers of ``repair_design`` (1.9% of the area of ``pgh_ldpc``, 5.9%
+of the rest). Area includes the macros. The slack of a unit is the worst slack at its
+own endpoints. With four engines the design holds about 107 mm2 of cells and macros.
+``pgh_scrub`` and ``pgh_safe`` are not kept as their own modules, so their endpoints
+count only in the ``pgh_top`` row.
 
-The engine meets 64 MHz. Its worst path runs from a sign RAM macro (6.6 ns from clock to
-data at the slow corner) through the SECDED decoder to the ECC event output. The rest of
-the top misses by 2.621 ns with 2,965 failing endpoints (total negative slack
--5,189 ns), down from -8.938 ns and 21,532 endpoints before the fixes below. Every
-failing path runs from the active settings of ``pgh_regs`` through the buffer quota check
-of ``pgh_llr`` (``can_reserve``, 6.6 ns) into the ladder's queue issue, where both
-arbiters, the queue head and the link read end in the link RAM, the queue states and the
-context entries.
+Both netlists meet 64 MHz at the slow corner before placement. The worst path of the
+engine runs from a sign RAM macro (6.6 ns from clock to data at the slow corner)
+through the SECDED decoder to the ECC event output. The worst path of the rest of the
+top (0.157 ns) stays inside ``pgh_match``. Before the fixes below the rest of the top
+missed by 8.938 ns with 21,532 failing endpoints, and after the first four of them by
+2.621 ns with 2,965 endpoints, all on the path from the active settings of ``pgh_regs``
+through the buffer quota check of ``pgh_llr`` into the ladder's queue issue.
 
 The following paths were cut, worst first:
 
@@ -363,19 +360,12 @@ The following paths were cut, worst first:
 * The patrol refunds and outcomes pass through a register on their way to
   ``pgh_scrub``.
 
-After that run the ladder's queue issue was changed in the same way: the channel and
-partition chosen in one cycle are issued in the next, after a check that the queue, the
-channel and the quota still allow them. In the cycle of an issue the arbiters see only
-the issued request, so that they move past it. ``make synth-pgh_ladder`` times the ladder
-on its own, with a third of the period at its ports. Every register of the ladder then
-meets timing with at least 2.699 ns of slack, and the link RAM sweep, which ended the
-worst path above, with 4.022 ns. The quota check reaches the ladder 1.4 ns later in the
-top than the port budget assumes, which this margin covers. The only failures are three
-paths of -0.448 ns and less from ``config_i`` straight to ``patrol_ready_o`` and
-``descriptor_ready_o``, which get one third of the period when the ladder is timed
-alone. In the top they start and end in registers and met timing in the run above.
-``make synth-pgh_top`` was not run again after this change, so the figure of the whole
-top is still the one in the table.
+* The ladder's queue issue. The channel and partition chosen in one cycle are issued in
+  the next, after a check that the queue, the channel and the quota still allow them. In
+  the cycle of an issue the arbiters see only the issued request, so that they move past
+  it. ``make synth-pgh_ladder`` times the ladder on its own, with a third of the period
+  at its ports, where three port-to-port paths from ``config_i`` to the ready outputs
+  miss by up to 0.448 ns. In the top they start and end in registers and meet timing.
 
 The context state of the ladder (128 entries of 38 bits, three copies) takes 14,592
 flip-flops and 0.71 mm2 in its kept copies. The iteration count and the corrected count

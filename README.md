@@ -54,7 +54,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register trials in `make test`, the RAM trials outside it, see the known issues |
-| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, timing missed outside the engines |
+| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, 64 MHz met before placement |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | five of seven property sets proven, see the known issues |
 | Line and branch coverage of the RTL from the unit and top-level testbenches (`make coverage`) | built, outside CI |
 | Layout | not built yet |
@@ -79,9 +79,9 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
-| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 1.032 ns | `make synth-pgh_ldpc` |
-| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | -2.621 ns, 2,965 failing endpoints, measured before the registered queue issue (missed, see the known issues) | `make synth` |
-| Cell and macro area of four engines and the rest of the top, before placement | none given | about 107 mm2, of which 80.3 mm2 are SRAM macros (engine 21.75 mm2 from `make synth-pgh_ldpc`, the rest of the top 19.5 mm2 from `make synth-pgh_top` before the queue issue was registered) | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 1.032 ns | `make synth` |
+| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 0.157 ns (in `pgh_match`), no failing endpoint | `make synth` |
+| Cell and macro area of four engines and the rest of the top, before placement | none given | about 107 mm2 (engine 21.75 mm2, rest of the top 19.56 mm2), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 20 minutes | 18 minutes 15 seconds on 6 of the 8 cores (`taskset -c 2-7`, while the 2-core run below used the other two), 91 passed, 0 failed | `bash .ci/run` |
 | `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 60 minutes | 41 minutes 23 seconds (lint, test and elab 30 minutes, 41 mutants 11 minutes), measured on the commit before the three-channel matcher run was added, where mutant M44 still survived | `bash .ci/run` |
@@ -141,14 +141,15 @@ and the design review.
 | Upset campaign | only the register trials are part of `make test` (`make test-upset-registers`, 3.7 CPU-minutes). The whole campaign (`make test-upset`) needs far more than the CI budget, and its last run failed. The merge planes of channels 0, 1, 3, 4 and 6, plane 1 of nine codeword buffers and the hard-decision banks held after the first group did not count a single-bit error within 100,000 cycles, although the vectors soft-sense early on every channel, and the traffic of 160 descriptors ended before the double-bit trials. The merge planes that did count were rewritten by one soft read in that time, so the traffic soft-senses each channel less often than the vectors suggest |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The upset campaign's own reload has not been run against it. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
-| Timing at 64 MHz outside the engines | missed. `make synth` gives -2.621 ns, 2,965 failing endpoints and a total negative slack of -5,189 ns, down from -8.938 ns and 21,532 endpoints, since the patrol cost is booked at the grant, the ladder's event stage picks its source, context and queue one cycle ahead, read completions and BCH results wait in FIFOs and the patrol reports are registered. Every remaining failing path runs from the active settings of `pgh_regs` through the quota check of `pgh_llr` into the ladder's queue issue. The queue issue was registered after that run in the same way, and `make synth-pgh_ladder` then gives at least 2.699 ns of slack at every register of the ladder alone, but `make synth-pgh_top` was not run again to confirm it |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes (56 checks, 304.00 cycles per iteration, bit-exact), and its memory error case flips bits in the macro models. The testbenches of `pgh_bch`, `pgh_chan` and `pgh_cpl` still flip stored bits through `u_array.words_q`, which the macro build does not use, and were not run on the macros |
 | Double-bit errors in the hard-decision buffers | the campaign expects status memory error, the rule of the engines now. The one run with that rule (seed 2 with `+upset_kinds=doubles`) drew engine 0, half 1, bank 0, which no decode wrote or read within 100,000 cycles, so the rule is not judged yet |
 | Double-bit errors in the descriptor prefetch RAM | seed 1 of `make test-upset` with `+upset_kinds=doubles`: partitions 0 and 1 entered their error state and each dropped one descriptor, but `PART_STATUS` read 0x9 (enabled, error) after `PART_CONTROL` was written with 0x5 (enable, clear error), and neither partition completed another descriptor. The clear was refused because the partition was enabled, a condition that the specification never stated. `PART_CONTROL` bit 2 now clears the error while the partition is enabled or has contexts in flight, and is ignored only while a descriptor fetch is outstanding (`make test-regs`). The campaign has not been run again |
-| Sector written beside a memory error record | seed 1 of `make test-upset` with `+upset_kinds=doubles`: after double-bit errors in the edge queue of engine 3 (counted at about cycle 77,800), record 7 of partition 6 (tag 0x6007) has status memory error, but the first line of its sector had been written. The specification writes no sector for a memory error |
+| Sector written beside a memory error record | seed 1 of `make test-upset` with `+upset_kinds=doubles` wrote the first line of a sector whose record has status memory error, after double-bit errors in the edge queue of engine 3. The engine was not found at fault: `test-ldpc` times such an error in the last layer of a decode beside a held unload and the engine reports it without an unload. One window was found in the BCH decoder instead. A double-bit error that reaches a sector buffer word after the whole-sector check read and before the output reads it again lets the sector's beats reach AXI, and the result then says memory error. Phase 10 of `test-bch` shows it (all 129 beats, then status memory error) and prints it as `KNOWN ISSUE bch_stream_upset`, which does not fail the run. Closing it needs the completion unit to hold or discard a sector until its result |
 | Double-bit errors in the completion slot RAM written at admission | seed 2 of `make test-upset` with `+upset_kinds=doubles`: after errors in bits 0 and 1 of every word of `u_cpl.u_open_ram`, record 17 of partition 7 (tag 0x7011) has status memory error but destination 0x0108F003 instead of 0x0108F000, and its sector was written. The errors were put in less than a sector length before the record, so the sector lookup had read the word clean and only the record lookup found the error. Such a record now carries zero tag and destination (interface specification, RAM sources table), and `make test-cpl` checks an error held from before the sector lookup. The campaign still expects the descriptor's tag and destination and no sector, and has not been run again |
+| Upset campaign checks after the fixes | the prefetch clear and the zero tag and destination of a record whose admission word is unreadable were fixed after the last `make test-upset` run, and the campaign's record check still expects the descriptor's tag and destination for RAM source 57, so it will fail there until it is changed. A probe run of seed 1 with `+upset_kinds=doubles` on the design before those fixes also saw partition 0's records carry the previous descriptor's tag from cycle 111,606, after the ladder link RAM and descriptor prefetch trials. It has not been run again |
+| Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |

@@ -353,9 +353,8 @@ default). The flip after reset is made and checked in every run.
 
 The last ``make test-upset-registers`` passed in 3.0 CPU-minutes for both seeds (3.7
 with the vectors and the target list). Every flip, and the flip after reset, counted
-once in its own source and nowhere else, 12 and 17 of 100 flips met a transition, and
-each copy was flipped 33 or 34 times. Seed 2 then saw ready outputs in the first reset
-cycle. With the reset fix of the ready outputs merged, seed 2 passes without it.
+once in its own source and nowhere else, 17 and 11 of 100 flips met a transition in
+seeds 1 and 2, and each copy was flipped 33 or 34 times.
 
 The last whole campaign, ``make test-upset`` with this traffic, was stopped after 7.5
 CPU-minutes per seed, once the traffic had finished before the double-bit trials. It

@@ -83,8 +83,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 0.157 ns (in `pgh_match`), no failing endpoint | `make synth` |
 | Cell and macro area of four engines and the rest of the top, before placement | none given | about 107 mm2 (engine 21.75 mm2, rest of the top 19.56 mm2), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
-| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 20 minutes | 18 minutes 15 seconds on 6 of the 8 cores (`taskset -c 2-7`, while the 2-core run below used the other two), 91 passed, 0 failed | `bash .ci/run` |
-| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 60 minutes | 41 minutes 23 seconds (lint, test and elab 30 minutes, 41 mutants 11 minutes), measured on the commit before the three-channel matcher run was added, where mutant M44 still survived | `bash .ci/run` |
+| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 20 minutes | 18 minutes 11 seconds on 6 of the 8 cores (`taskset -c 2-7`, while the 2-core run below used the other two), lint, test and elab 874 s, 39 mutants 211 s, 92 passed, 0 failed | `bash .ci/run` |
+| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 60 minutes | 44 minutes 43 seconds (lint, test and elab 2,020 s, 39 mutants 656 s), 92 passed, 0 failed, measured on the commit before the last two memory-error fixes and their unit test cases were merged | `bash .ci/run` |
 
 The throughput runs use pages at the operating point's bit error rate, where the
 model's mean iteration count is 3.78. They count 16,384 data bits per sector completed

@@ -1218,6 +1218,16 @@ module tb_pgh_cpl;
   endtask
 
   // Run until a descriptor reaches a stage, then let the write of that clock edge land
+  // Run until the sector of a descriptor has been taken
+  task automatic wait_streamed(int uid, output int waited);
+    waited = 0;
+    while (!d_streamed[uid] && waited < 5000) begin
+      run_cycle();
+      waited++;
+    end
+    if (!d_streamed[uid]) fail("sector of the upset slot never taken");
+  endtask
+
   task automatic wait_stage(int uid, int stage, string name);
     int waited;
     waited = 0;
@@ -1272,12 +1282,7 @@ module tb_pgh_cpl;
     flip_open_bit(d_context[uid], 5);
 
     // Repair the word once the sector has passed, so only the sector lookup saw it
-    waited = 0;
-    while (!d_streamed[uid] && waited < 5000) begin
-      run_cycle();
-      waited++;
-    end
-    if (!d_streamed[uid]) fail("sector of the upset slot never taken");
+    wait_streamed(uid, waited);
     flip_open_bit(d_context[uid], 4);
     flip_open_bit(d_context[uid], 5);
     $display("  sector taken after %0d cycles, word repaired before its finish", waited);
@@ -1315,12 +1320,7 @@ module tb_pgh_cpl;
     flip_open_bit(d_context[uid], 1);
 
     // Keep other traffic going until the sector is taken
-    waited = 0;
-    while (!d_streamed[uid] && waited < 5000) begin
-      run_cycle();
-      waited++;
-    end
-    if (!d_streamed[uid]) fail("sector of the upset slot never taken");
+    wait_streamed(uid, waited);
     partition_active = '0;
     drain(40000, "open word lost");
     $display("  %0d uncorrectable cycles, %0d sector bytes written, %0d records on other partitions",

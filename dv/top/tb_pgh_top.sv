@@ -830,6 +830,8 @@ module tb_pgh_top;
 
   `include "tb_top_upset.svh"
 
+  `include "tb_top_upset_doubles.svh"
+
   `include "tb_top_table.svh"
 
   `include "tb_top_memerr.svh"

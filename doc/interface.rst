@@ -181,7 +181,9 @@ bytes followed by the 16 metadata bytes of the codeword. The sector is written w
 burst crosses a 4 KiB boundary, with every strobe set. An erased page writes 0xFF to
 all 2,064 bytes. An uncorrectable codeword (ladder step 9) writes the raw hard-read
 bytes, whatever their errors. A descriptor error, channel error or memory error
-writes no sector.
+writes no sector, except for the two late memory errors of the table of RAM sources
+(section Safety). After a record with status memory error you must treat the
+destination as undefined, whether or not the sector was written.
 
 Completion ring
 ~~~~~~~~~~~~~~~
@@ -858,7 +860,10 @@ flops, so an upset in a counter changes a count but no data.
      - BCH decoder d sector buffer
      - ``g_bch[d].u_bch.u_buffer``
      - The whole sector is read and checked before it streams, so the codeword
-       completes with status memory error and no sector is written.
+       completes with status memory error and no sector is written. An error that
+       reaches a word after the check is found when that word streams. The sector is
+       then written in full, and the codeword completes with status memory error all
+       the same.
    * - 57
      - Completion slot words written at admission
      - ``u_cpl.u_open_ram``

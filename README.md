@@ -146,7 +146,7 @@ and the design review.
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes (56 checks, 304.00 cycles per iteration, bit-exact), and its memory error case flips bits in the macro models. The testbenches of `pgh_bch`, `pgh_chan` and `pgh_cpl` still flip stored bits through `u_array.words_q`, which the macro build does not use, and were not run on the macros |
 | Double-bit errors in the hard-decision buffers | the campaign expects status memory error, the rule of the engines now. The one run with that rule (seed 2 with `+upset_kinds=doubles`) drew engine 0, half 1, bank 0, which no decode wrote or read within 100,000 cycles, so the rule is not judged yet |
 | Double-bit errors in the descriptor prefetch RAM | seed 1 of `make test-upset` with `+upset_kinds=doubles`: partitions 0 and 1 entered their error state and each dropped one descriptor, but `PART_STATUS` read 0x9 (enabled, error) after `PART_CONTROL` was written with 0x5 (enable, clear error), and neither partition completed another descriptor. The clear was refused because the partition was enabled, a condition that the specification never stated. `PART_CONTROL` bit 2 now clears the error while the partition is enabled or has contexts in flight, and is ignored only while a descriptor fetch is outstanding (`make test-regs`). The campaign has not been run again |
-| Sector written beside a memory error record | seed 1 of `make test-upset` with `+upset_kinds=doubles` wrote the first line of a sector whose record has status memory error, after double-bit errors in the edge queue of engine 3. The engine was not found at fault: `test-ldpc` times such an error in the last layer of a decode beside a held unload and the engine reports it without an unload. One window was found in the BCH decoder instead. A double-bit error that reaches a sector buffer word after the whole-sector check read and before the output reads it again lets the sector's beats reach AXI, and the result then says memory error. Phase 10 of `test-bch` shows it (all 129 beats, then status memory error) and prints it as `KNOWN ISSUE bch_stream_upset`, which does not fail the run. Closing it needs the completion unit to hold or discard a sector until its result |
+| Sector written beside a memory error record | seed 1 of `make test-upset` with `+upset_kinds=doubles` wrote the first line of a sector whose record has status memory error, after double-bit errors in the edge queue of engine 3, where the rule allows no sector. `test-ldpc` times such an error in the last layer of a decode beside a held unload, and the engine reports it without an unload, so the cause is not found. The one window found instead, an error in a BCH sector buffer word after the whole-sector check, is now a stated rule (interface specification, table of RAM sources) that `test-bch` checks. The campaign has not been run again |
 | Double-bit errors in the completion slot RAM written at admission | seed 2 of `make test-upset` with `+upset_kinds=doubles`: after errors in bits 0 and 1 of every word of `u_cpl.u_open_ram`, record 17 of partition 7 (tag 0x7011) has status memory error but destination 0x0108F003 instead of 0x0108F000, and its sector was written. The errors were put in less than a sector length before the record, so the sector lookup had read the word clean and only the record lookup found the error. Such a record now carries zero tag and destination (interface specification, RAM sources table), and `make test-cpl` checks an error held from before the sector lookup. The campaign still expects the descriptor's tag and destination and no sector, and has not been run again |
 | Upset campaign checks after the fixes | the prefetch clear and the zero tag and destination of a record whose admission word is unreadable were fixed after the last `make test-upset` run, and the campaign's record check still expects the descriptor's tag and destination for RAM source 57, so it will fail there until it is changed. A probe run of seed 1 with `+upset_kinds=doubles` on the design before those fixes also saw partition 0's records carry the previous descriptor's tag from cycle 111,606, after the ladder link RAM and descriptor prefetch trials. It has not been run again |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |

@@ -181,8 +181,8 @@ bytes followed by the 16 metadata bytes of the codeword. The sector is written w
 burst crosses a 4 KiB boundary, with every strobe set. An erased page writes 0xFF to
 all 2,064 bytes. An uncorrectable codeword (ladder step 9) writes the raw hard-read
 bytes, whatever their errors. A descriptor error, channel error or memory error
-writes no sector, except for the two late memory errors of the table of RAM sources
-(section Safety). After a record with status memory error you must treat the
+writes no sector, except for the late memory errors that the table of RAM sources
+lists (section Safety). After a record with status memory error you must treat the
 destination as undefined, whether or not the sector was written.
 
 Completion ring
@@ -876,8 +876,8 @@ flops, so an upset in a counter changes a count but no data.
      - ``u_cpl.u_finish_ram``
      - The record is written with status memory error. Of the lookups, only the
        record lookup reads the word, so the stale word of a reused slot never reaches
-       a record. Scrub reads count its errors all the same (see "SRAM scrub
-       schedule").
+       a record, and the sector has already been written. Scrub reads count its
+       errors all the same (see "SRAM scrub schedule").
 
 Fetched descriptors wait in the descriptor prefetch RAM. An uncorrectable error in a
 descriptor read from it puts the partition into its error state in the same way as a

@@ -807,7 +807,10 @@ flops, so an upset in a counter changes a count but no data.
    * - 1
      - Ladder descriptor words
      - ``u_ladder.u_descriptor_ram``
-     - The context that reads the word completes with status memory error.
+     - The context that reads the word completes with status memory error. A
+       corrected codeword that asks for a refresh reads its word once more for the
+       refresh address, after its sector has streamed. An error found by that read
+       drops the refresh request, and the sector is written all the same.
    * - 2
      - Ladder queue links
      - ``u_ladder.u_queues.u_link_ram``

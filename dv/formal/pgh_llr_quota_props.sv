@@ -24,7 +24,12 @@ module pgh_llr_quota_props
     input logic [BufferWidth:0] free_count,
     input logic [NumPartitions-1:0][QuotaWidth-1:0] released,
     input logic [BufferWidth:0] released_total,
-    input logic [SumWidth-1:0] owed
+    input logic [SumWidth-1:0] owed,
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] shortfall_active,
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] shortfall_raised,
+    input logic adopt,
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] next_held,
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] next_reserve
 );
 
   logic [NumPartitions-1:0][QuotaWidth-1:0] quota_q;
@@ -95,11 +100,14 @@ module pgh_llr_quota_props
   end
 
   // Apply settings only to a partition without buffers, or, where QUIESCENT_APPLY is defined, only
-  // while no partition holds one
+  // while no partition holds one. Keep every reserve within its quota, which is part of either
+  // apply rule. The state lemmas of the reserve sets take neither rule, so that they hold under
+  // both.
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_settings
     always_comb begin
       if (rst_ni) begin
         ReserveWithinQuota : assume (reserve_i[p] <= quota_i[p]);
+`ifndef STATE_LEMMA
 `ifdef QUIESCENT_APPLY
         if (free_count != (BufferWidth + 1)'(NumBuffers)) begin
 `else
@@ -107,6 +115,7 @@ module pgh_llr_quota_props
 `endif
           SettingsHeld : assume (quota_i[p] == quota_q[p] && reserve_i[p] == reserve_q[p]);
         end
+`endif
       end
     end
   end
@@ -147,12 +156,140 @@ module pgh_llr_quota_props
     end
   end
 `else
-  // Take the release counts, which are cut points here, as given by three facts. Every buffer
-  // has one owner, so the releases per partition add up to all releases. A partition never
-  // releases more buffers than it owns, and only buffers in use are released, so the free count
-  // and the releases add up to at most 16 (the free count is proven in the quota set). The free
-  // buffers cover what the reserves in force still lack, which carries the induction, and the
-  // unit's own total of it is checked against the sum here.
+  // Sum the shortfalls of this cycle and of the next one, partition by partition. The sums share
+  // the width and order of the unit's own total, so that Yosys merges the two once flattened. The
+  // step lemmas carry the sums forward one partition at a time, because Yices, Bitwuzla and ABC's
+  // PDR did not finish an induction step that compares the whole sums of two cycles.
+  localparam int unsigned CompareWidth = SumWidth + 2;
+  localparam int unsigned TermMax = (1 << QuotaWidth) - 1;
+
+  logic [NumPartitions-1:0] grant;
+  logic [NumPartitions-1:0] spare;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] next_shortfall;
+  logic [NumPartitions:0][SumWidth-1:0] owed_part;
+  logic [NumPartitions:0][SumWidth-1:0] raised_part;
+  logic [NumPartitions:0][SumWidth-1:0] next_owed_part;
+  logic [NumPartitions:0][SumWidth-1:0] grant_part;
+  logic [NumPartitions:0][SumWidth-1:0] spare_part;
+  logic [NumPartitions:0][SumWidth-1:0] release_part;
+  logic [NumPartitions:0] part_bounded;
+  logic [NumPartitions:0] part_within;
+  logic [NumPartitions:0] part_covered;
+  logic spare_grant;
+  logic [SumWidth-1:0] limit;
+  logic [SumWidth-1:0] granted_before;
+  logic [SumWidth-1:0] spared_before;
+  logic [CompareWidth-1:0] spent;
+  logic [CompareWidth-1:0] covered;
+
+  // Mark the buffer taken by a partition that owes nothing
+  assign spare_grant = reserve && !adopt && shortfall_active[reserve_partition_i] == '0;
+
+  always_comb begin
+    owed_part[0] = '0;
+    raised_part[0] = '0;
+    next_owed_part[0] = '0;
+    grant_part[0] = '0;
+    spare_part[0] = '0;
+    release_part[0] = '0;
+    for (int p = 0; p < NumPartitions; p++) begin
+      grant[p] = reserve && reserve_partition_i == partition_t'(p);
+      spare[p] = grant[p] && !adopt && shortfall_active[p] == '0;
+      next_shortfall[p] = (next_reserve[p] > next_held[p]) ? next_reserve[p] - next_held[p] : '0;
+      owed_part[p+1] = owed_part[p] + SumWidth'(shortfall_active[p]);
+      raised_part[p+1] = raised_part[p] + SumWidth'(shortfall_raised[p]);
+      next_owed_part[p+1] = next_owed_part[p] + SumWidth'(next_shortfall[p]);
+      grant_part[p+1] = grant_part[p] + SumWidth'(grant[p]);
+      spare_part[p+1] = spare_part[p] + SumWidth'(spare[p]);
+      release_part[p+1] = release_part[p] + SumWidth'(released[p]);
+    end
+  end
+
+  // State what the first k partitions contribute
+  always_comb begin
+    for (int k = 0; k <= NumPartitions; k++) begin
+      limit = SumWidth'(k * TermMax);
+      granted_before = SumWidth'(reserve && SumWidth'(reserve_partition_i) < SumWidth'(k));
+      spared_before = SumWidth'(spare_grant && SumWidth'(reserve_partition_i) < SumWidth'(k));
+      part_bounded[k] = owed_part[k] <= limit && raised_part[k] <= limit &&
+          next_owed_part[k] <= limit && release_part[k] <= limit &&
+          grant_part[k] == granted_before && spare_part[k] == spared_before;
+      part_within[k] = 1'b1;
+      for (int p = 0; p < k; p++) begin
+        part_within[k] = part_within[k] && shortfall_active[p] <= owed_part[k];
+      end
+      spent = CompareWidth'(next_owed_part[k]) + CompareWidth'(grant_part[k]);
+      covered = CompareWidth'(adopt ? raised_part[k] : owed_part[k]) +
+          CompareWidth'(release_part[k]) + CompareWidth'(spare_part[k]);
+      part_covered[k] = spent <= covered;
+    end
+  end
+
+  // Take the release counts within what each partition holds. The counts are cut points here.
+  // Only buffers in use are released and the held count of a partition equals the buffers it
+  // owns (proven in the quota set), so no partition releases more than it holds.
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_release
+    always_comb begin
+      if (rst_ni) begin
+        ReleaseOwnedProven : assume (released[p] <= held[p]);
+      end
+    end
+  end
+
+`ifdef RESERVE_STEP
+  // Prove the sums over the first Step partitions from those over one partition fewer, which the
+  // task of the step before proves. These facts hold in every state, reachable or not, so the
+  // tasks take no apply rule.
+  localparam int unsigned Step = `RESERVE_STEP;
+
+  if (Step > 1) begin : gen_given
+    always_comb begin
+      if (rst_ni) begin
+        PartGiven : assume (part_bounded[Step-1] && part_within[Step-1] && part_covered[Step-1]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      PartBounded : assert (part_bounded[Step]);
+      PartWithin : assert (part_within[Step]);
+      PartCovered : assert (part_covered[Step]);
+    end
+  end
+`else
+  // Take the sums over all partitions as proven by the last step task
+  always_comb begin
+    if (rst_ni) begin
+      PartsProven : assume (part_bounded[NumPartitions] && part_within[NumPartitions] &&
+                            part_covered[NumPartitions]);
+    end
+  end
+
+`ifdef RESERVE_HONOURED
+  // Take the cover of the reserves as proven in both reserve sets, and check that it lets a
+  // partition below its reserve take a buffer. This holds in every state.
+  always_comb begin
+    if (rst_ni) begin
+      ReservesCoveredProven : assume (SumWidth'(free_count) >= owed);
+    end
+  end
+
+  for (genvar p = 0; p < NumPartitions; p++) begin : gen_reserve
+    always_comb begin
+      if (rst_ni) begin
+        if (enable_i && partition_enable_i[p] && held[p] < reserve_i[p] &&
+            held[p] < reserve_active[p]) begin
+          ReserveHonoured : assert (can_reserve_o[p]);
+        end
+      end
+    end
+  end
+`else
+  // Every buffer has one owner, so the releases per partition add up to all releases. Only
+  // buffers in use are released, so the free count and the releases add up to at most 16. The
+  // free buffers cover what the reserves in force still lack, which carries the induction, and
+  // the unit's own total of it is checked against the sum here.
   always_comb begin
     if (rst_ni) begin
       ReleasedSum : assume (SumWidth'(released_total) == released_sum);
@@ -162,18 +299,8 @@ module pgh_llr_quota_props
       OwedSum : assert (owed == shortfall_sum);
     end
   end
-
-  for (genvar p = 0; p < NumPartitions; p++) begin : gen_reserve
-    always_comb begin
-      if (rst_ni) begin
-        ReleaseOwnedProven : assume (released[p] <= held[p]);
-        if (enable_i && partition_enable_i[p] && held[p] < reserve_i[p] &&
-            held[p] < reserve_active[p]) begin
-          ReserveHonoured : assert (can_reserve_o[p]);
-        end
-      end
-    end
-  end
+`endif
+`endif
 `endif
 
   // Reach a partition at its quota
@@ -211,5 +338,10 @@ bind pgh_llr_quota pgh_llr_quota_props u_props (
     .free_count         (state_q.free_count),
     .released           (released),
     .released_total     (released_total),
-    .owed               (total_shortfall)
+    .owed               (total_shortfall),
+    .shortfall_active   (shortfall),
+    .shortfall_raised   (new_shortfall),
+    .adopt              (adopt),
+    .next_held          (state_d.held),
+    .next_reserve       (state_d.reserve)
 );

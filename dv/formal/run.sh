@@ -9,12 +9,13 @@ cd "$(dirname "$0")"
 mkdir -p "$build"
 
 # Name each set, its SymbiYosys file and its tasks
+lemmas="$(echo reserve_step_{1..8}) reserve_honoured"
 sets=(
   "match-small|match_core|prove_small cover_small"
   "match-full|match_core|prove_full cover_full"
   "quota|llr_quota|quota_p0 quota_p1 quota_p2 quota_p3 quota_p4 quota_p5 quota_p6 quota_p7 quota_cover"
-  "reserve-apply|llr_quota|reserve_prove"
-  "reserve-quiescent|llr_quota|reserve_quiescent_prove"
+  "reserve-apply|llr_quota|$lemmas reserve_prove"
+  "reserve-quiescent|llr_quota|$lemmas reserve_quiescent_prove"
   "load|llr_load|load_prove load_cover"
   "conserve|llr|conserve_prove conserve_cover"
 )
@@ -44,7 +45,7 @@ run_task() {
 }
 export -f run_task
 
-# Start every task, a few at a time
+# Start every task once, a few at a time. The reserve sets share their lemma tasks.
 command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
 for set in "${sets[@]}"; do
   IFS='|' read -r name file tasks <<< "$set"
@@ -52,7 +53,7 @@ for set in "${sets[@]}"; do
     rm -f "$build/${file}_$task.result"
     echo "$file $task"
   done
-done | xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "$1" "'"$build"'" "'"$limit"'"'
+done | awk '!seen[$0]++' | xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "$1" "'"$build"'" "'"$limit"'"'
 
 # Report one line per set
 failed=0

@@ -191,7 +191,7 @@ the fix or the reason for none, and the run that shows it.
        new reserve, and until then gives no buffer to a partition at or above its
        reserve (interface specification, section Buffer quotas and reserves).
      - ``make formal`` set ``reserve-apply`` (counterexample in 2 cycles before the
-       rule, undecided after it).
+       rule, proven after it).
    * - A sector write ends with a bus error, or a slot word has an uncorrectable
        error, and the record still carries the decode's iteration and corrected
        counts, where the record layout gives zero for every status other than OK.

@@ -23,8 +23,9 @@ then one line per property set. A task passes only when SymbiYosys reports ``PAS
 failed, undecided (``UNKNOWN``), timed-out or broken task fails its set, and the target
 then fails. ``FORMAL_JOBS`` sets the number of tasks run at once and ``FORMAL_TIMEOUT``
 the limit per task (300 seconds). ``FORMAL_SETS`` names the sets to run, for example
-``FORMAL_SETS="quota reserve-apply"``, and all sets run when it is not given. Logs and
-counterexample traces are written to ``$(BUILD)/formal/<file>_<task>``.
+``FORMAL_SETS="quota reserve-apply"``, and all sets run when it is not given. A task
+that two sets share runs once. Logs and counterexample traces are written to
+``$(BUILD)/formal/<file>_<task>``.
 
 Sizes
 -----
@@ -66,14 +67,13 @@ Results
    * - ``reserve-apply``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
-     - k-induction, depth 1
-     - undecided, the base case passes and the induction times out at 300 seconds
-       (counted as a failure)
+     - nine lemma tasks, then k-induction, depth 1. Cover, depth 12
+     - proven, covers reached
    * - ``reserve-quiescent``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
-     - k-induction, depth 1
-     - undecided, the induction times out at 300 seconds (counted as a failure)
+     - the same lemma tasks, then k-induction, depth 1
+     - proven
    * - ``load``
      - ``pgh_llr_load``
      - 4 lanes, 148 columns
@@ -128,18 +128,40 @@ the sets assume three facts about them: the releases per partition add up to all
 releases, because every buffer has one owner; a partition never releases more buffers
 than it owns; and the free count and the releases add up to at most 16, because only
 buffers in use are released and the free count is proven in ``quota``. The cut adds
-behaviour and keeps the solver away from the population counts of the free list. The
-invariant that should carry the induction is ``ReservesCovered`` itself, checked against
-the unit's own total of what the reserves in force still lack (``OwedSum``).
-``ReserveHonoured`` is checked for a partition below both its reserve in force and its
-configured reserve.
+behaviour and keeps the solver away from the population counts of the free list.
+``ReservesCovered`` carries the induction, and it is checked against the unit's own total
+of what the reserves in force still lack (``OwedSum``). ``ReserveHonoured`` is checked for
+a partition below both its reserve in force and its configured reserve.
 
-Both reserve sets are undecided. The induction step compares sums over the eight
-partitions in two cycles, and the solvers do not finish it. A 35-minute Yices run and a
-ten-minute run of ABC's PDR on this formulation did not decide ``reserve-apply``, nor did
-Bitwuzla on an earlier formulation that summed the larger of held count and reserve. The
-rule is therefore checked here only by the base case, and the cover task of ``quota``
-reaches a raised reserve that waits (``CoverRaiseWaits``).
+An induction step that compares the whole sums over eight partitions in two cycles was
+never decided: a 35-minute Yices run, a ten-minute run of ABC's PDR and a ten-minute
+Bitwuzla run all stopped without a result. The sums are therefore carried one partition at
+a time by eight lemma tasks (``reserve_step_1`` to ``reserve_step_8``). The task for
+``k`` assumes the facts below for the first ``k - 1`` partitions, which the task before
+proves, and proves them for the first ``k``:
+
+* every partial sum is at most 31 times ``k``, so that none of them wraps,
+* the shortfall of each of these partitions is at most their summed shortfall,
+* the shortfalls of the next cycle plus the buffers granted are at most the shortfalls
+  under the reserves taken into force (the new reserves when a raise is taken, and the
+  reserves in force otherwise), plus the releases, plus a grant to a partition that owes
+  nothing.
+
+These facts hold in every state, reachable or not, so the lemma tasks take neither apply
+rule and serve both sets. ``reserve_prove`` and ``reserve_quiescent_prove`` assume the
+facts for all eight partitions and prove ``ReservesCovered`` and ``OwedSum`` by induction
+at depth 1. ``reserve_honoured`` assumes ``ReservesCovered``, which both sets prove, and
+checks ``ReserveHonoured`` in every state. The reserve tasks are flattened after
+elaboration, so that the sums of the property module merge with the unit's own totals.
+The cover task ``reserve_cover`` reaches, under the same assumptions, a buffer taken by a
+partition below its reserve while the free buffers equal what is owed
+(``CoverOwedTaken``), and the covers of ``quota``.
+
+Each of three faults, planted in a copy of ``pgh_llr_quota``, failed the reserve tasks.
+Without the hold-back of partitions at or above their reserve during a raise,
+``PartCovered`` failed in every step task. With a raise taken when the free buffers fall
+one short, or with a grant allowed when the free buffers only equal the other partitions'
+shortfall, the induction of ``ReservesCovered`` failed.
 
 Without the rule, ``reserve-apply`` failed. The apply check limits the sum of the
 reserves, but a partition can hold more buffers than its own reserve when the others apply

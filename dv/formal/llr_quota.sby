@@ -28,7 +28,9 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+~reserve: smtbmc yices
+# Bitwuzla takes each reserve task in seconds, where Yices needs minutes on some steps
+reserve: smtbmc bitwuzla
 
 [script]
 quota_p0: read_slang -Irtl -D WATCHED=0 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota

@@ -299,6 +299,14 @@ module pgh_llr_quota_props
       OwedSum : assert (owed == shortfall_sum);
     end
   end
+
+  // Reach a reserve taken with no buffer to spare
+  always_comb begin
+    if (rst_ni) begin
+      CoverOwedTaken : cover (reserve && shortfall_active[reserve_partition_i] != '0 &&
+                              owed >= SumWidth'(2) && SumWidth'(free_count) == owed);
+    end
+  end
 `endif
 `endif
 `endif

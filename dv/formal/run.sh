@@ -14,7 +14,7 @@ sets=(
   "match-small|match_core|prove_small cover_small"
   "match-full|match_core|prove_full cover_full"
   "quota|llr_quota|quota_p0 quota_p1 quota_p2 quota_p3 quota_p4 quota_p5 quota_p6 quota_p7 quota_cover"
-  "reserve-apply|llr_quota|$lemmas reserve_prove"
+  "reserve-apply|llr_quota|$lemmas reserve_prove reserve_cover"
   "reserve-quiescent|llr_quota|$lemmas reserve_quiescent_prove"
   "load|llr_load|load_prove load_cover"
   "conserve|llr|conserve_prove conserve_cover"

@@ -55,7 +55,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register trials in `make test`, the RAM trials outside it, see the known issues |
 | Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, 64 MHz met before placement |
-| Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | five of seven property sets proven, see the known issues |
+| Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven |
 | Line and branch coverage of the RTL from the unit and top-level testbenches (`make coverage`) | built, outside CI |
 | Layout | not built yet |
 
@@ -153,8 +153,6 @@ and the design review.
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
-| `make formal`, set `reserve-apply` | undecided. The buffer pool now takes a raised reserve only when the free buffers cover every new reserve, which removes the counterexample (an apply raising the other reserves to 16 while one partition holds a buffer above its reserve). The base case passes, but the induction times out at 300 seconds, which counts as a failure, also with the release counts cut and with the induction depth at 1. A 35-minute Yices run and a ten-minute run of ABC's PDR on this formulation, and a Bitwuzla run on an earlier one, did not decide it either. The step needs sums over the eight partitions to be compared across two cycles, which the solvers handle poorly. `make formal` is not part of CI |
-| `make formal`, set `reserve-quiescent` | undecided for the same reason, the induction times out at 300 seconds |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
 | Coverage | `make coverage` (not part of `make test` or CI) failed in its only run, because `mix3` failed in the coverage build. That failure was a record written during a quiesce, which the retire stage now prevents, but `make coverage` has not been run again. Over the other 34 simulations the RTL reaches 95.9% of lines and 98.0% of branches, but `pgh_secded_enc`, `pgh_secded_dec`, `pgh_top`, both array modules and `pgh_bch_syndrome` (lines) and `pgh_ladder_pkg` (branches) stay below 90%. Their unreached lines are blocks that begin in the middle of a line, as function bodies do, and are neither explained nor excluded. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |

@@ -4,8 +4,8 @@ Formal verification
 The formal proofs check, at small sizes, the rules that random simulation reaches least
 often: every grant of the matcher is a requested pair, a decision ends in a fixed number of
 cycles, a partition never holds more buffers than its quota, and every codeword buffer is
-released exactly once. They run in SymbiYosys with the Yosys ``read_slang`` front end and
-the Yices solver.
+released exactly once. They run in SymbiYosys with the Yosys ``read_slang`` front end, and
+with the Yices solver except for the reserve sets, which use Bitwuzla.
 
 Each property set is a property module in ``dv/formal`` that is bound into the unit under
 proof, so that it can read the unit's state without changing the RTL, and a ``.sby`` file
@@ -42,48 +42,61 @@ Results
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 15 24 21 24
+   :widths: 15 14 22 20 21 8
 
    * - Property set
      - Unit
      - Size
      - Mode and depth
      - Result (``make formal``)
+     - Time (s)
    * - ``match-small``
      - ``pgh_match_core``
      - 3 channels, 2 engines, 4-bit values
      - k-induction, depth 12. Cover, depth 24
      - proven, covers reached
+     - 7
    * - ``match-full``
      - ``pgh_match_core``
      - 8 channels, 4 engines, 4-bit values
      - k-induction, depth 12. Cover, depth 24
      - proven, covers reached
+     - 50
    * - ``quota``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions
      - k-induction, depth 1, one task per partition. Cover, depth 12
      - proven, covers reached
+     - 692
    * - ``reserve-apply``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
      - nine lemma tasks, then k-induction, depth 1. Cover, depth 12
      - proven, covers reached
+     - 138
    * - ``reserve-quiescent``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
      - the same lemma tasks, then k-induction, depth 1
      - proven
+     - 133
    * - ``load``
      - ``pgh_llr_load``
      - 4 lanes, 148 columns
      - k-induction, depth 2. Cover, depth 12
      - proven, cover reached
+     - 4
    * - ``conserve``
      - ``pgh_llr``
      - 4 lanes, 16 buffers, 4 engines, 8 channels
      - k-induction, depth 2. Cover, depth 12
      - proven, covers reached
+     - 59
+
+The times are the sums of the task times printed by ``make formal FORMAL_JOBS=2``, on a
+machine shared with other jobs. The two reserve sets share nine lemma tasks (117 seconds),
+which ran once. The whole run took 8 minutes 10 seconds of wall time, and its slowest task
+was ``quota_p5`` at 170 seconds, within the limit of 300 seconds per task.
 
 Matcher core
 ------------
@@ -133,9 +146,16 @@ behaviour and keeps the solver away from the population counts of the free list.
 of what the reserves in force still lack (``OwedSum``). ``ReserveHonoured`` is checked for
 a partition below both its reserve in force and its configured reserve.
 
-An induction step that compares the whole sums over eight partitions in two cycles was
-never decided: a 35-minute Yices run, a ten-minute run of ABC's PDR and a ten-minute
-Bitwuzla run all stopped without a result. The sums are therefore carried one partition at
+Without the rule for a raised reserve, ``reserve-apply`` failed. The apply check limits the sum of the
+reserves, but a partition can hold more buffers than its own reserve when the others apply
+theirs. In that counterexample partition 1 (reserve 0) reserved one buffer, then the other
+partitions, which held none, applied reserves that added up to 16, and a partition with
+reserve 1 that held nothing was refused with 15 buffers free. ``reserve-quiescent`` checks
+the same properties when settings change only while no partition holds a buffer.
+
+No solver decided an induction step that compares the whole sums over eight partitions in
+two cycles. A 35-minute Yices run, a ten-minute run of ABC's PDR and a ten-minute Bitwuzla
+run all stopped without a result. The sums are therefore carried one partition at
 a time by eight lemma tasks (``reserve_step_1`` to ``reserve_step_8``). The task for
 ``k`` assumes the facts below for the first ``k - 1`` partitions, which the task before
 proves, and proves them for the first ``k``:
@@ -155,20 +175,13 @@ checks ``ReserveHonoured`` in every state. The reserve tasks are flattened after
 elaboration, so that the sums of the property module merge with the unit's own totals.
 The cover task ``reserve_cover`` reaches, under the same assumptions, a buffer taken by a
 partition below its reserve while the free buffers equal what is owed
-(``CoverOwedTaken``), and the covers of ``quota``.
+(``CoverOwedTaken``), as well as the five covers of ``quota_cover``.
 
 Each of three faults, planted in a copy of ``pgh_llr_quota``, failed the reserve tasks.
 Without the hold-back of partitions at or above their reserve during a raise,
 ``PartCovered`` failed in every step task. With a raise taken when the free buffers fall
 one short, or with a grant allowed when the free buffers only equal the other partitions'
 shortfall, the induction of ``ReservesCovered`` failed.
-
-Without the rule, ``reserve-apply`` failed. The apply check limits the sum of the
-reserves, but a partition can hold more buffers than its own reserve when the others apply
-theirs. In that counterexample partition 1 (reserve 0) reserved one buffer, then the other
-partitions, which held none, applied reserves that added up to 16, and a partition with
-reserve 1 that held nothing was refused with 15 buffers free. ``reserve-quiescent`` checks
-the same properties when settings change only while no partition holds a buffer.
 
 Codeword conservation
 ---------------------
@@ -202,6 +215,9 @@ Limits
   proofs show that a commanded buffer always has a loader that will release it when the
   engine takes the last column, and that a held buffer without a command waits for the
   ladder's verdict.
+* The reserve sets take facts proven by other tasks as assumptions. Their lemma tasks
+  belong to each set, but the facts about the release counts rest on the free count and
+  held counts proven in ``quota``, so a reserve set holds only together with ``quota``.
 * That a raised reserve waiting in the buffer pool is taken eventually is a liveness
   property and is not proven. It is taken once enough buffers held at or above their
   reserves are released, and no such partition gets a buffer meanwhile.

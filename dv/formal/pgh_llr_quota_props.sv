@@ -182,7 +182,7 @@ module pgh_llr_quota_props
   logic [CompareWidth-1:0] spent;
   logic [CompareWidth-1:0] covered;
 
-  // Mark the buffer taken by a partition that owes nothing
+  // Mark a grant to a partition that owes nothing, which the unit makes only from a spare buffer
   assign spare_grant = reserve && !adopt && shortfall_active[reserve_partition_i] == '0;
 
   always_comb begin

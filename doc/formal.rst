@@ -5,7 +5,7 @@ The formal proofs check, at small sizes, the rules that random simulation reache
 often: every grant of the matcher is a requested pair, a decision ends in a fixed number of
 cycles, a partition never holds more buffers than its quota, and every codeword buffer is
 released exactly once. They run in SymbiYosys with the Yosys ``read_slang`` front end, and
-with the Yices solver except for the reserve sets, which use Bitwuzla.
+with the Yices solver except for the quota and reserve sets, which use Bitwuzla.
 
 Each property set is a property module in ``dv/formal`` that is bound into the unit under
 proof, so that it can read the unit's state without changing the RTL, and a ``.sby`` file
@@ -55,7 +55,7 @@ Results
      - 3 channels, 2 engines, 4-bit values
      - k-induction, depth 12. Cover, depth 24
      - proven, covers reached
-     - 7
+     - 8
    * - ``match-full``
      - ``pgh_match_core``
      - 8 channels, 4 engines, 4-bit values
@@ -67,36 +67,37 @@ Results
      - 16 buffers, 8 partitions
      - k-induction, depth 1, one task per partition. Cover, depth 12
      - proven, covers reached
-     - 692
+     - 286
    * - ``reserve-apply``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
      - nine lemma tasks, then k-induction, depth 1. Cover, depth 12
      - proven, covers reached
-     - 138
+     - 124
    * - ``reserve-quiescent``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
      - the same lemma tasks, then k-induction, depth 1
      - proven
-     - 133
+     - 118
    * - ``load``
      - ``pgh_llr_load``
      - 4 lanes, 148 columns
      - k-induction, depth 2. Cover, depth 12
      - proven, cover reached
-     - 4
+     - 5
    * - ``conserve``
      - ``pgh_llr``
      - 4 lanes, 16 buffers, 4 engines, 8 channels
      - k-induction, depth 2. Cover, depth 12
      - proven, covers reached
-     - 59
+     - 56
 
 The times are the sums of the task times printed by ``make formal FORMAL_JOBS=2``, on a
-machine shared with other jobs. The two reserve sets share nine lemma tasks (117 seconds),
-which ran once. The whole run took 8 minutes 10 seconds of wall time, and its slowest task
-was ``quota_p5`` at 170 seconds, within the limit of 300 seconds per task.
+machine shared with other jobs. The two reserve sets share nine lemma tasks (108 seconds),
+which ran once. The whole run took 4 minutes 39 seconds of wall time, and its slowest task
+was ``quota_p0`` at 92 seconds, within the limit of 300 seconds per task. The quota tasks
+took up to 170 seconds each with Yices.
 
 Matcher core
 ------------

@@ -28,9 +28,8 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-~reserve: smtbmc yices
-# Bitwuzla takes each reserve task in seconds, where Yices needs minutes on some steps
-reserve: smtbmc bitwuzla
+# Bitwuzla proves these tasks several times faster than Yices
+smtbmc bitwuzla
 
 [script]
 quota_p0: read_slang -Irtl -D WATCHED=0 -f rtl/pgh_llr.f pgh_llr_quota_props.sv --top pgh_llr_quota

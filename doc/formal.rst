@@ -172,8 +172,9 @@ These facts hold in every state, reachable or not, so the lemma tasks take neith
 rule and serve both sets. ``reserve_prove`` and ``reserve_quiescent_prove`` assume the
 facts for all eight partitions and prove ``ReservesCovered`` and ``OwedSum`` by induction
 at depth 1. ``reserve_honoured`` assumes ``ReservesCovered``, which both sets prove, and
-checks ``ReserveHonoured`` in every state. The reserve tasks are flattened after
-elaboration, so that the sums of the property module merge with the unit's own totals.
+checks ``ReserveHonoured`` in every state. The sums of the property module take the width
+and order of the unit's own totals, so Yosys merges the sums over all eight partitions with
+those totals.
 The cover task ``reserve_cover`` reaches, under the same assumptions, a buffer taken by a
 partition below its reserve while the free buffers equal what is owed
 (``CoverOwedTaken``), as well as the five covers of ``quota_cover``.

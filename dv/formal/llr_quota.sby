@@ -59,10 +59,6 @@ setattr -unset keep
 setattr -unset keep w:*
 opt_merge -share_all
 opt_clean
-# Flatten the reserve tasks, so that the sums of the properties merge with those of the unit
-reserve: flatten
-reserve: opt_merge -share_all
-reserve: opt_clean
 # Take the release counts as free values in the reserve sets, bounded by the facts proven in quota
 reserve: cutpoint pgh_llr_quota/w:released pgh_llr_quota/w:released_total
 reserve: opt_clean

@@ -156,10 +156,10 @@ module pgh_llr_quota_props
     end
   end
 `else
-  // Sum the shortfalls of this cycle and of the next one, partition by partition. The sums share
-  // the width and order of the unit's own total, so that Yosys merges the two once flattened. The
-  // step lemmas carry the sums forward one partition at a time, because Yices, Bitwuzla and ABC's
-  // PDR did not finish an induction step that compares the whole sums of two cycles.
+  // Sum the shortfalls of this cycle and of the next one, partition by partition. The sums take
+  // the width and order of the unit's own totals, so that Yosys merges the full sums with them.
+  // The step lemmas carry the sums one partition at a time, because Yices, Bitwuzla and ABC's PDR
+  // did not finish an induction step that compares the whole sums of two cycles.
   localparam int unsigned CompareWidth = SumWidth + 2;
   localparam int unsigned TermMax = (1 << QuotaWidth) - 1;
 

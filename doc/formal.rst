@@ -55,48 +55,48 @@ Results
      - 3 channels, 2 engines, 4-bit values
      - k-induction, depth 12. Cover, depth 24
      - proven, covers reached
-     - 8
+     - 10
    * - ``match-full``
      - ``pgh_match_core``
      - 8 channels, 4 engines, 4-bit values
      - k-induction, depth 12. Cover, depth 24
      - proven, covers reached
-     - 50
+     - 47
    * - ``quota``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions
      - k-induction, depth 1, one task per partition. Cover, depth 12
      - proven, covers reached
-     - 286
+     - 229
    * - ``reserve-apply``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
      - nine lemma tasks, then k-induction, depth 1. Cover, depth 12
      - proven, covers reached
-     - 124
+     - 93
    * - ``reserve-quiescent``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
      - the same lemma tasks, then k-induction, depth 1
      - proven
-     - 118
+     - 88
    * - ``load``
      - ``pgh_llr_load``
      - 4 lanes, 148 columns
      - k-induction, depth 2. Cover, depth 12
      - proven, cover reached
-     - 5
+     - 4
    * - ``conserve``
      - ``pgh_llr``
      - 4 lanes, 16 buffers, 4 engines, 8 channels
      - k-induction, depth 2. Cover, depth 12
      - proven, covers reached
-     - 56
+     - 45
 
 The times are the sums of the task times printed by ``make formal FORMAL_JOBS=2``, on a
-machine shared with other jobs. The two reserve sets share nine lemma tasks (108 seconds),
-which ran once. The whole run took 4 minutes 39 seconds of wall time, and its slowest task
-was ``quota_p0`` at 92 seconds, within the limit of 300 seconds per task. The quota tasks
+machine shared with other jobs. The two reserve sets share nine lemma tasks (82 seconds),
+which ran once. The whole run took 3 minutes 44 seconds of wall time, and its slowest task
+was ``quota_p0`` at 72 seconds, within the limit of 300 seconds per task. The quota tasks
 took up to 170 seconds each with Yices.
 
 Matcher core
@@ -147,19 +147,20 @@ behaviour and keeps the solver away from the population counts of the free list.
 of what the reserves in force still lack (``OwedSum``). ``ReserveHonoured`` is checked for
 a partition below both its reserve in force and its configured reserve.
 
-Without the rule for a raised reserve, ``reserve-apply`` failed. The apply check limits the sum of the
-reserves, but a partition can hold more buffers than its own reserve when the others apply
-theirs. In that counterexample partition 1 (reserve 0) reserved one buffer, then the other
-partitions, which held none, applied reserves that added up to 16, and a partition with
-reserve 1 that held nothing was refused with 15 buffers free. ``reserve-quiescent`` checks
-the same properties when settings change only while no partition holds a buffer.
+Without the rule for a raised reserve, ``reserve-apply`` failed. The apply check limits the
+sum of the reserves, but a partition can hold more buffers than its own reserve when the
+others apply theirs. In that counterexample partition 1 (reserve 0) reserved one buffer,
+then the other partitions, which held none, applied reserves that added up to 16, and a
+partition with reserve 1 that held nothing was refused with 15 buffers free.
+``reserve-quiescent`` checks the same properties when settings change only while no
+partition holds a buffer.
 
 No solver decided an induction step that compares the whole sums over eight partitions in
 two cycles. A 35-minute Yices run, a ten-minute run of ABC's PDR and a ten-minute Bitwuzla
-run all stopped without a result. The sums are therefore carried one partition at
-a time by eight lemma tasks (``reserve_step_1`` to ``reserve_step_8``). The task for
-``k`` assumes the facts below for the first ``k - 1`` partitions, which the task before
-proves, and proves them for the first ``k``:
+run all stopped without a result. The sums are therefore carried one partition at a time by
+eight lemma tasks (``reserve_step_1`` to ``reserve_step_8``). The task for ``k`` assumes
+the facts below for the first ``k - 1`` partitions, which the task before proves, and
+proves them for the first ``k``:
 
 * every partial sum is at most 31 times ``k``, so that none of them wraps,
 * the shortfall of each of these partitions is at most their summed shortfall,
@@ -174,9 +175,8 @@ facts for all eight partitions and prove ``ReservesCovered`` and ``OwedSum`` by 
 at depth 1. ``reserve_honoured`` assumes ``ReservesCovered``, which both sets prove, and
 checks ``ReserveHonoured`` in every state. The sums of the property module take the width
 and order of the unit's own totals, so Yosys merges the sums over all eight partitions with
-those totals.
-The cover task ``reserve_cover`` reaches, under the same assumptions, a buffer taken by a
-partition below its reserve while the free buffers equal what is owed
+those totals. The cover task ``reserve_cover`` reaches, under the same assumptions, a
+buffer taken by a partition below its reserve while the free buffers equal what is owed
 (``CoverOwedTaken``), as well as the five covers of ``quota_cover``.
 
 Each of three faults, planted in a copy of ``pgh_llr_quota``, failed the reserve tasks.

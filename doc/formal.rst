@@ -4,8 +4,8 @@ Formal verification
 The formal proofs check, at small sizes, the rules that random simulation reaches least
 often: every grant of the matcher is a requested pair, a decision ends in a fixed number of
 cycles, a partition never holds more buffers than its quota, and every codeword buffer is
-released exactly once. They run in SymbiYosys with the Yosys ``read_slang`` front end and
-the Yices solver.
+released exactly once. They run in SymbiYosys with the Yosys ``read_slang`` front end, and
+with the Yices solver except for the quota and reserve sets, which use Bitwuzla.
 
 Each property set is a property module in ``dv/formal`` that is bound into the unit under
 proof, so that it can read the unit's state without changing the RTL, and a ``.sby`` file
@@ -23,8 +23,9 @@ then one line per property set. A task passes only when SymbiYosys reports ``PAS
 failed, undecided (``UNKNOWN``), timed-out or broken task fails its set, and the target
 then fails. ``FORMAL_JOBS`` sets the number of tasks run at once and ``FORMAL_TIMEOUT``
 the limit per task (300 seconds). ``FORMAL_SETS`` names the sets to run, for example
-``FORMAL_SETS="quota reserve-apply"``, and all sets run when it is not given. Logs and
-counterexample traces are written to ``$(BUILD)/formal/<file>_<task>``.
+``FORMAL_SETS="quota reserve-apply"``, and all sets run when it is not given. A task
+that two sets share runs once. Logs and counterexample traces are written to
+``$(BUILD)/formal/<file>_<task>``.
 
 Sizes
 -----
@@ -41,49 +42,62 @@ Results
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 15 24 21 24
+   :widths: 15 14 22 20 21 8
 
    * - Property set
      - Unit
      - Size
      - Mode and depth
      - Result (``make formal``)
+     - Time (s)
    * - ``match-small``
      - ``pgh_match_core``
      - 3 channels, 2 engines, 4-bit values
      - k-induction, depth 12. Cover, depth 24
      - proven, covers reached
+     - 10
    * - ``match-full``
      - ``pgh_match_core``
      - 8 channels, 4 engines, 4-bit values
      - k-induction, depth 12. Cover, depth 24
      - proven, covers reached
+     - 47
    * - ``quota``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions
      - k-induction, depth 1, one task per partition. Cover, depth 12
      - proven, covers reached
+     - 229
    * - ``reserve-apply``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
-     - k-induction, depth 1
-     - undecided, the base case passes and the induction times out at 300 seconds
-       (counted as a failure)
+     - nine lemma tasks, then k-induction, depth 1. Cover, depth 12
+     - proven, covers reached
+     - 93
    * - ``reserve-quiescent``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
-     - k-induction, depth 1
-     - undecided, the induction times out at 300 seconds (counted as a failure)
+     - the same lemma tasks, then k-induction, depth 1
+     - proven
+     - 88
    * - ``load``
      - ``pgh_llr_load``
      - 4 lanes, 148 columns
      - k-induction, depth 2. Cover, depth 12
      - proven, cover reached
+     - 4
    * - ``conserve``
      - ``pgh_llr``
      - 4 lanes, 16 buffers, 4 engines, 8 channels
      - k-induction, depth 2. Cover, depth 12
      - proven, covers reached
+     - 45
+
+The times are the sums of the task times printed by ``make formal FORMAL_JOBS=2``, on a
+machine shared with other jobs. The two reserve sets share nine lemma tasks (82 seconds),
+which ran once. The whole run took 3 minutes 44 seconds of wall time, and its slowest task
+was ``quota_p0`` at 72 seconds, within the limit of 300 seconds per task. The quota tasks
+took up to 170 seconds each with Yices.
 
 Matcher core
 ------------
@@ -128,25 +142,48 @@ the sets assume three facts about them: the releases per partition add up to all
 releases, because every buffer has one owner; a partition never releases more buffers
 than it owns; and the free count and the releases add up to at most 16, because only
 buffers in use are released and the free count is proven in ``quota``. The cut adds
-behaviour and keeps the solver away from the population counts of the free list. The
-invariant that should carry the induction is ``ReservesCovered`` itself, checked against
-the unit's own total of what the reserves in force still lack (``OwedSum``).
-``ReserveHonoured`` is checked for a partition below both its reserve in force and its
-configured reserve.
+behaviour and keeps the solver away from the population counts of the free list.
+``ReservesCovered`` carries the induction, and it is checked against the unit's own total
+of what the reserves in force still lack (``OwedSum``). ``ReserveHonoured`` is checked for
+a partition below both its reserve in force and its configured reserve.
 
-Both reserve sets are undecided. The induction step compares sums over the eight
-partitions in two cycles, and the solvers do not finish it. A 35-minute Yices run and a
-ten-minute run of ABC's PDR on this formulation did not decide ``reserve-apply``, nor did
-Bitwuzla on an earlier formulation that summed the larger of held count and reserve. The
-rule is therefore checked here only by the base case, and the cover task of ``quota``
-reaches a raised reserve that waits (``CoverRaiseWaits``).
+Without the rule for a raised reserve, ``reserve-apply`` failed. The apply check limits the
+sum of the reserves, but a partition can hold more buffers than its own reserve when the
+others apply theirs. In that counterexample partition 1 (reserve 0) reserved one buffer,
+then the other partitions, which held none, applied reserves that added up to 16, and a
+partition with reserve 1 that held nothing was refused with 15 buffers free.
+``reserve-quiescent`` checks the same properties when settings change only while no
+partition holds a buffer.
 
-Without the rule, ``reserve-apply`` failed. The apply check limits the sum of the
-reserves, but a partition can hold more buffers than its own reserve when the others apply
-theirs. In that counterexample partition 1 (reserve 0) reserved one buffer, then the other
-partitions, which held none, applied reserves that added up to 16, and a partition with
-reserve 1 that held nothing was refused with 15 buffers free. ``reserve-quiescent`` checks
-the same properties when settings change only while no partition holds a buffer.
+No solver decided an induction step that compares the whole sums over eight partitions in
+two cycles. A 35-minute Yices run, a ten-minute run of ABC's PDR and a ten-minute Bitwuzla
+run all stopped without a result. The sums are therefore carried one partition at a time by
+eight lemma tasks (``reserve_step_1`` to ``reserve_step_8``). The task for ``k`` assumes
+the facts below for the first ``k - 1`` partitions, which the task before proves, and
+proves them for the first ``k``:
+
+* every partial sum is at most 31 times ``k``, so that none of them wraps,
+* the shortfall of each of these partitions is at most their summed shortfall,
+* the shortfalls of the next cycle plus the buffers granted are at most the shortfalls
+  under the reserves taken into force (the new reserves when a raise is taken, and the
+  reserves in force otherwise), plus the releases, plus a grant to a partition that owes
+  nothing.
+
+These facts hold in every state, reachable or not, so the lemma tasks take neither apply
+rule and serve both sets. ``reserve_prove`` and ``reserve_quiescent_prove`` assume the
+facts for all eight partitions and prove ``ReservesCovered`` and ``OwedSum`` by induction
+at depth 1. ``reserve_honoured`` assumes ``ReservesCovered``, which both sets prove, and
+checks ``ReserveHonoured`` in every state. The sums of the property module take the width
+and order of the unit's own totals, so Yosys merges the sums over all eight partitions with
+those totals. The cover task ``reserve_cover`` reaches, under the same assumptions, a
+buffer taken by a partition below its reserve while the free buffers equal what is owed
+(``CoverOwedTaken``), as well as the five covers of ``quota_cover``.
+
+Each of three faults, planted in a copy of ``pgh_llr_quota``, failed the reserve tasks.
+Without the hold-back of partitions at or above their reserve during a raise,
+``PartCovered`` failed in every step task. With a raise taken when the free buffers fall
+one short, or with a grant allowed when the free buffers only equal the other partitions'
+shortfall, the induction of ``ReservesCovered`` failed.
 
 Codeword conservation
 ---------------------
@@ -180,6 +217,9 @@ Limits
   proofs show that a commanded buffer always has a loader that will release it when the
   engine takes the last column, and that a held buffer without a command waits for the
   ladder's verdict.
+* The reserve sets take facts proven by other tasks as assumptions. Their lemma tasks
+  belong to each set, but the facts about the release counts rest on the free count and
+  held counts proven in ``quota``, so a reserve set holds only together with ``quota``.
 * That a raised reserve waiting in the buffer pool is taken eventually is a liveness
   property and is not proven. It is taken once enough buffers held at or above their
   reserves are released, and no such partition gets a buffer meanwhile.

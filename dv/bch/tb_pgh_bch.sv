@@ -273,6 +273,34 @@ module tb_pgh_bch;
     wait fork;
   endtask
 
+  // Name one macro column of the sector buffer. One row of macros holds every word.
+`ifdef PGH_SRAM_MACROS
+`define BUFFER_COLUMN(column) \
+  dut.u_buffer.u_array.gen_macros.gen_row_tiles[0].gen_column_tiles[column].gen_512x32.u_macro \
+      .u_core.words_q
+`define BUFFER_HOLD dut.u_buffer.u_array.gen_macros.gen_hold
+`endif
+
+  // Flip one stored bit of a sector buffer word
+  task automatic flip_buffer_bit(input int word, input int bit_index);
+`ifdef PGH_SRAM_MACROS
+    // Flip a held write of the word too, because it reaches the macros one cycle later
+    if (`BUFFER_HOLD.pending_write_q && int'(`BUFFER_HOLD.pending_address_q) == word) begin
+      `BUFFER_HOLD.pending_data_q[bit_index] ^= 1'b1;
+    end
+    case (bit_index / 32)
+      0: `BUFFER_COLUMN(0)[word][bit_index%32] ^= 1'b1;
+      1: `BUFFER_COLUMN(1)[word][bit_index%32] ^= 1'b1;
+      2: `BUFFER_COLUMN(2)[word][bit_index%32] ^= 1'b1;
+      3: `BUFFER_COLUMN(3)[word][bit_index%32] ^= 1'b1;
+      4: `BUFFER_COLUMN(4)[word][bit_index%32] ^= 1'b1;
+      default: $fatal(1, "sector buffer has no stored bit %0d", bit_index);
+    endcase
+`else
+    dut.u_buffer.u_array.words_q[word][bit_index] ^= 1'b1;
+`endif
+  endtask
+
   // Find a case by outcome
   function automatic int find_case(input int status, input int min_count, input int max_count);
     foreach (cases[c]) begin
@@ -411,8 +439,8 @@ module tb_pgh_bch;
       begin
         while (!(in_valid && in_ready && in_last)) @(posedge clk);
         @(negedge clk);
-        dut.u_buffer.u_array.words_q[5][0] = !dut.u_buffer.u_array.words_q[5][0];
-        dut.u_buffer.u_array.words_q[5][9] = !dut.u_buffer.u_array.words_q[5][9];
+        flip_buffer_bit(5, 0);
+        flip_buffer_bit(5, 9);
       end
     join
     wait_idle(5000);
@@ -426,7 +454,7 @@ module tb_pgh_bch;
       begin
         while (!(in_valid && in_ready && in_last)) @(posedge clk);
         @(negedge clk);
-        dut.u_buffer.u_array.words_q[7][3] = !dut.u_buffer.u_array.words_q[7][3];
+        flip_buffer_bit(7, 3);
       end
     join
     wait_idle(5000);
@@ -489,8 +517,8 @@ module tb_pgh_bch;
         while (!(sector_valid && sector_ready)) @(posedge clk);
         @(negedge clk);
         last_word = SectorBeats - 1 + (dut.u_output.control_q.slot ? SectorBeats : 0);
-        dut.u_buffer.u_array.words_q[last_word][1:0] =
-            ~dut.u_buffer.u_array.words_q[last_word][1:0];
+        flip_buffer_bit(last_word, 0);
+        flip_buffer_bit(last_word, 1);
       end
     join
     wait_idle(5000);

@@ -198,10 +198,31 @@ module tb_pgh_chan
     return word;
   endfunction
 
+  // Name the stored merge plane words of the memory error channel
+`ifdef PGH_SRAM_MACROS
+`define MERGE_ARRAY dut.g_port[MemoryErrorChannel].u_port.u_merge.u_array.gen_macros
+`define MERGE_COLUMN(column) \
+  `MERGE_ARRAY.gen_row_tiles[0].gen_column_tiles[column].gen_256x48.u_macro.u_core.words_q
+`endif
+
+  // Flip one stored bit of a merge plane word
+  task automatic flip_merge_bit(input int word, input int bit_index);
+`ifdef PGH_SRAM_MACROS
+    case (bit_index / 48)
+      0: `MERGE_COLUMN(0)[word][bit_index%48] ^= 1'b1;
+      1: `MERGE_COLUMN(1)[word][bit_index%48] ^= 1'b1;
+      2: `MERGE_COLUMN(2)[word][bit_index%48] ^= 1'b1;
+      default: $fatal(1, "merge plane has no stored bit %0d", bit_index);
+    endcase
+`else
+    dut.g_port[MemoryErrorChannel].u_port.u_merge.u_array.words_q[word][bit_index] ^= 1'b1;
+`endif
+  endtask
+
   // Corrupt one merge plane word beyond correction
   task automatic corrupt_merge_word();
-    dut.g_port[MemoryErrorChannel].u_port.u_merge.u_array.words_q[MemoryErrorColumn][0] ^= 1'b1;
-    dut.g_port[MemoryErrorChannel].u_port.u_merge.u_array.words_q[MemoryErrorColumn][1] ^= 1'b1;
+    flip_merge_bit(MemoryErrorColumn, 0);
+    flip_merge_bit(MemoryErrorColumn, 1);
   endtask
 
   // Issue reads to one channel

@@ -1206,15 +1206,52 @@ module tb_pgh_cpl;
     d_early[uid] = 1'b0;
   endtask
 
+  // Name the macro columns and write holds of the slot RAMs. One row of macros holds every
+  // slot, and a held write reaches the macros one cycle after its clock edge.
+`ifdef PGH_SRAM_MACROS
+`define OPEN_COLUMN(column) \
+  dut.u_open_ram.u_array.gen_macros.gen_row_tiles[0].gen_column_tiles[column].gen_256x32.u_macro \
+      .u_core.words_q
+`define FINISH_COLUMN(column) \
+  dut.u_finish_ram.u_array.gen_macros.gen_row_tiles[0].gen_column_tiles[column].gen_256x16 \
+      .u_macro.u_core.words_q
+`define OPEN_HOLD dut.u_open_ram.u_array.gen_macros.gen_hold
+`define FINISH_HOLD dut.u_finish_ram.u_array.gen_macros.gen_hold
+`endif
+
   // Flip one stored bit of a slot RAM word
   task automatic flip_open_bit(int context_index, int bit_index);
+`ifdef PGH_SRAM_MACROS
+    if (`OPEN_HOLD.pending_write_q && int'(`OPEN_HOLD.pending_address_q) == context_index) begin
+      `OPEN_HOLD.pending_data_q[bit_index] ^= 1'b1;
+    end
+    case (bit_index / 32)
+      0: `OPEN_COLUMN(0)[context_index][bit_index%32] ^= 1'b1;
+      1: `OPEN_COLUMN(1)[context_index][bit_index%32] ^= 1'b1;
+      default: fail($sformatf("open slot word has no stored bit %0d", bit_index));
+    endcase
+`else
     dut.u_open_ram.u_array.words_q[context_index][bit_index] =
         ~dut.u_open_ram.u_array.words_q[context_index][bit_index];
+`endif
   endtask
 
   task automatic flip_finish_bit(int context_index, int bit_index);
+`ifdef PGH_SRAM_MACROS
+    if (`FINISH_HOLD.pending_write_q && int'(`FINISH_HOLD.pending_address_q) == context_index)
+    begin
+      `FINISH_HOLD.pending_data_q[bit_index] ^= 1'b1;
+    end
+    case (bit_index / 16)
+      0: `FINISH_COLUMN(0)[context_index][bit_index%16] ^= 1'b1;
+      1: `FINISH_COLUMN(1)[context_index][bit_index%16] ^= 1'b1;
+      2: `FINISH_COLUMN(2)[context_index][bit_index%16] ^= 1'b1;
+      default: fail($sformatf("finish slot word has no stored bit %0d", bit_index));
+    endcase
+`else
     dut.u_finish_ram.u_array.words_q[context_index][bit_index] =
         ~dut.u_finish_ram.u_array.words_q[context_index][bit_index];
+`endif
   endtask
 
   // Run until a descriptor reaches a stage, then let the write of that clock edge land
@@ -1541,9 +1578,25 @@ module tb_pgh_cpl;
     end
   endtask
 
+  // Read a stored slot word, taking a held write of the slot first
   function automatic logic [127:0] stored_word(int ram, int slot);
+`ifdef PGH_SRAM_MACROS
+    if (ram == OpenRam) begin
+      if (`OPEN_HOLD.pending_write_q && int'(`OPEN_HOLD.pending_address_q) == slot) begin
+        return 128'(`OPEN_HOLD.pending_data_q);
+      end
+      return 128'($bits(dut.u_open_ram.u_array.words_q[0])'(
+          {`OPEN_COLUMN(1)[slot], `OPEN_COLUMN(0)[slot]}));
+    end
+    if (`FINISH_HOLD.pending_write_q && int'(`FINISH_HOLD.pending_address_q) == slot) begin
+      return 128'(`FINISH_HOLD.pending_data_q);
+    end
+    return 128'($bits(dut.u_finish_ram.u_array.words_q[0])'(
+        {`FINISH_COLUMN(2)[slot], `FINISH_COLUMN(1)[slot], `FINISH_COLUMN(0)[slot]}));
+`else
     return (ram == OpenRam) ? 128'(dut.u_open_ram.u_array.words_q[slot]) :
         128'(dut.u_finish_ram.u_array.words_q[slot]);
+`endif
   endfunction
 
   // Single errors in a live slot are repaired before the record reads them

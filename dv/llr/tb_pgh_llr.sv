@@ -229,9 +229,19 @@ module tb_pgh_llr
     corrupt_pending = 0;
   endtask
 
+  // Name the stored words that hold bits 47:0 of a plane word. On the macros these sit in
+  // the first macro, which covers all 148 words of a plane.
+`ifdef PGH_SRAM_MACROS
+`define CORRUPT_WORDS \
+  dut.g_buffer[CorruptBuffer].g_plane[0].u_ram.u_array.gen_macros.gen_row_tiles[0] \
+      .gen_column_tiles[0].gen_256x48.u_macro.u_core.words_q
+`else
+`define CORRUPT_WORDS dut.g_buffer[CorruptBuffer].g_plane[0].u_ram.u_array.words_q
+`endif
+
   task automatic corrupt_word();
-    dut.g_buffer[CorruptBuffer].g_plane[0].u_ram.u_array.words_q[CorruptColumn][5] ^= 1'b1;
-    dut.g_buffer[CorruptBuffer].g_plane[0].u_ram.u_array.words_q[CorruptColumn][9] ^= 1'b1;
+    `CORRUPT_WORDS[CorruptColumn][5] ^= 1'b1;
+    `CORRUPT_WORDS[CorruptColumn][9] ^= 1'b1;
   endtask
 
   // Drive every port for the next clock edge

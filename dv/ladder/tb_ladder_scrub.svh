@@ -95,6 +95,14 @@ task automatic run_scrub_race(input int unsigned variant);
   else failed++;
 endtask
 
+// Name the first descriptor macro and the write hold of the descriptor RAM
+`ifdef PGH_SRAM_MACROS
+`define DESCRIPTOR_WORDS \
+  dut.u_descriptor_ram.u_array.gen_macros.gen_row_tiles[0].gen_column_tiles[0].gen_256x16 \
+      .u_macro.u_core.words_q
+`define DESCRIPTOR_HOLD dut.u_descriptor_ram.u_array.gen_macros.gen_hold
+`endif
+
 // Break a descriptor word and a link word of a waiting queue
 task automatic run_ram_errors();
   int unsigned t;
@@ -140,8 +148,18 @@ task automatic run_ram_errors();
   broken_descriptor = context_t'(ring_list[case_header[first].partition][1]);
   broken_link = context_t'(ring_list[case_header[first].partition][2]);
   $display("  breaking descriptor word %0d and link word %0d", broken_descriptor, broken_link);
+`ifdef PGH_SRAM_MACROS
+  // Flip bits 1:0 in the first descriptor macro, and in a held write of the word, which
+  // reaches the macros one cycle later
+  if (`DESCRIPTOR_HOLD.pending_write_q && `DESCRIPTOR_HOLD.pending_address_q == broken_descriptor)
+  begin
+    `DESCRIPTOR_HOLD.pending_data_q[1:0] ^= 2'b11;
+  end
+  `DESCRIPTOR_WORDS[broken_descriptor][1:0] ^= 2'b11;
+`else
   dut.u_descriptor_ram.u_array.words_q[broken_descriptor][1:0] =
         ~dut.u_descriptor_ram.u_array.words_q[broken_descriptor][1:0];
+`endif
   dut.u_queues.u_link_ram.u_array.words_q[broken_link][1:0] =
         ~dut.u_queues.u_link_ram.u_array.words_q[broken_link][1:0];
   reserve_block = '0;

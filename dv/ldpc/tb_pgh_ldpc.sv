@@ -700,6 +700,16 @@ module tb_pgh_ldpc
     run_cases(number + 1, number + 2);
   endtask
 
+  // Name the words that hold bits 1:0 of a hard-decision word, in the first macro on the
+  // macros, which covers all 65 words of a bank
+`ifdef PGH_SRAM_MACROS
+`define HARD_WORDS(half, bank) \
+  dut.u_hard.gen_half[half].gen_bank[bank].u_ram.u_array.gen_macros.gen_row_tiles[0] \
+      .gen_column_tiles[0].gen_256x48.u_macro.u_core.words_q
+`else
+`define HARD_WORDS(half, bank) dut.u_hard.gen_half[half].gen_bank[bank].u_ram.u_array.words_q
+`endif
+
   // Flip two bits of one hard-decision word while the unload is held, then decode a clean case
   task automatic hard_error_in_unload(input int number);
     int half;
@@ -719,11 +729,9 @@ module tb_pgh_ldpc
         end
         half = int'(dut.u_hard.state_q.unload_half);
         if (half == 0) begin
-          dut.u_hard.gen_half[0].gen_bank[HardErrorColumn%2].u_ram.u_array.words_q[
-              HardErrorColumn/2][1:0] ^= 2'b11;
+          `HARD_WORDS(0, HardErrorColumn%2)[HardErrorColumn/2][1:0] ^= 2'b11;
         end else begin
-          dut.u_hard.gen_half[1].gen_bank[HardErrorColumn%2].u_ram.u_array.words_q[
-              HardErrorColumn/2][1:0] ^= 2'b11;
+          `HARD_WORDS(1, HardErrorColumn%2)[HardErrorColumn/2][1:0] ^= 2'b11;
         end
         hold_unload = 1'b0;
       end
@@ -737,8 +745,15 @@ module tb_pgh_ldpc
     run_cases(number + 1, number + 2);
   endtask
 
-  // Queue words of the behavioural array
+  // Name the queue words that hold bits 1:0. The queue writes its macros directly, so no
+  // held write can overwrite a flip.
+`ifdef PGH_SRAM_MACROS
+`define QUEUE_WORDS \
+  dut.u_queue.u_ram.u_array.gen_macros.gen_row_tiles[0].gen_column_tiles[0].gen_64x32.u_macro \
+      .u_core.words_q
+`else
 `define QUEUE_WORDS dut.u_queue.u_ram.u_array.words_q
+`endif
 
   // Count the uncorrectable events while the watched case decodes
   bit late_watch;

@@ -103,6 +103,14 @@ endtask
 `define DESCRIPTOR_HOLD dut.u_descriptor_ram.u_array.gen_macros.gen_hold
 `endif
 
+// Count uncorrectable reads of the descriptor RAM
+localparam int unsigned DescriptorRam = 0;
+int unsigned descriptor_errors = 0;
+
+always @(posedge clk) begin
+  if (ram_event[DescriptorRam].uncorrectable) descriptor_errors <= descriptor_errors + 1;
+end
+
 // Break a descriptor word and a link word of a waiting queue
 task automatic run_ram_errors();
   int unsigned t;
@@ -111,6 +119,7 @@ task automatic run_ram_errors();
   context_t broken_link;
   bit timed_out;
   int unsigned errors_before;
+  int unsigned descriptor_errors_before;
   errors_before = errors;
   t = num_tests;
   for (int unsigned k = 0; k < num_tests; k++) begin
@@ -162,10 +171,13 @@ task automatic run_ram_errors();
 `endif
   dut.u_queues.u_link_ram.u_array.words_q[broken_link][1:0] =
         ~dut.u_queues.u_link_ram.u_array.words_q[broken_link][1:0];
+  descriptor_errors_before = descriptor_errors;
   reserve_block = '0;
 
   wait_done(t, first, timed_out);
   if (timed_out) fail("watchdog expired after the RAM errors");
+  $display("  %0d uncorrectable descriptor reads", descriptor_errors - descriptor_errors_before);
+  if (descriptor_errors == descriptor_errors_before) fail("descriptor word error not reported");
   check_end(t);
   $display("  %0d finishes, %0d errors", finished_count, errors - errors_before);
   if (errors == errors_before) passed++;

@@ -59,16 +59,76 @@ input is not tied high or whose BIST is enabled. ``tb_pgh_ram_macros`` (part of
 arrays, against a reference copy for four shapes that cover several columns, several
 rows and padded columns.
 
-You can run any unit test on the macros by adding the define and the models to the
-Verilator flags, for example::
+``make test-macros`` runs the unit tests of every unit with macro-sized RAMs
+(``pgh_ldpc``, ``pgh_bch``, ``pgh_chan``, ``pgh_cpl``, ``pgh_llr`` and ``pgh_ladder``) on
+the models, with ``PGH_SRAM_MACROS`` defined and the builds kept in ``build/macros``. You
+can run one of them with ``make test-macros-<unit>`` (``make test-macros-cpl``, for
+example). The target is not part of ``make test``. Its object rules do not depend on the
+models, so you must remove ``build/macros`` after you change them.
 
-    make test-ldpc BUILD=build/macro_ldpc VERILATOR_FLAGS="--binary --timing --assert \
-      -Wall -Wno-fatal -O2 -j 2 -Irtl +define+PGH_SRAM_MACROS dv/sram/pgh_sram_models.sv"
+The memory error cases of these testbenches flip stored bits in the macro model that holds
+them when ``PGH_SRAM_MACROS`` is defined, and in ``u_array.words_q`` otherwise. Stored word
+``a``, bit ``b`` of an array lies in macro row ``a / D`` at word ``a % D``, in macro column
+``b / W`` at bit ``b % W``, where ``D`` and ``W`` are the depth and width of the macro type.
+The models hold logical words, so the column multiplexer inside a macro does not change
+this mapping, and the padding bits of the last column are never flipped. A two-port array
+with a write hold keeps its last write in ``gen_hold.pending_data_q`` for one cycle. The
+testbenches flip a held write of the word as well, because it would otherwise land on the
+macro after the flip and undo it.
 
-Note that testbenches that flip stored bits through ``u_array.words_q`` reach nothing in
-this build, so their memory error cases fail there. ``tb_pgh_ldpc`` flips the bits in the
-macro models instead when ``PGH_SRAM_MACROS`` is defined, and it passes on the macros.
-The testbenches of ``pgh_bch``, ``pgh_chan`` and ``pgh_cpl`` still use ``words_q``.
+Another unit test runs on the macros in the same way, with ``+define+PGH_SRAM_MACROS
+dv/sram/pgh_sram_models.sv`` added to ``VERILATOR_FLAGS`` and ``BUILD`` set to a folder of
+its own.
+
+.. list-table:: Unit tests plain and on the macro models (``SIM_SEED=1``)
+   :header-rows: 1
+
+   * - Target
+     - Stored bits flipped on the macros
+     - Plain
+     - Macros
+   * - ``test-ldpc``
+     - input buffers, hard-decision buffer, edge queue
+     - 68 passed
+     - 68 passed
+   * - ``test-bch``
+     - sector buffer
+     - 150 passed (``tb_pgh_bch``), 76 (``tb_pgh_bch_arb``)
+     - 150 passed, 76
+   * - ``test-chan``
+     - merge plane of channel 5
+     - 1,492 passed
+     - 1,492 passed
+   * - ``test-cpl``
+     - open and finish slot RAMs
+     - 16 passed
+     - 16 passed
+   * - ``test-llr``
+     - plane 0 of codeword buffer 3
+     - 1,265,784 passed
+     - 1,265,784 passed
+   * - ``test-ladder``
+     - descriptor RAM
+     - 10 passed
+     - 10 passed
+
+``make test-macros`` took 13.9 CPU-minutes from an empty build folder with the compiler
+cache disabled, of which the simulations took 1.9. With the flips left in ``u_array.words_q``, the macro runs of ``test-ldpc``
+(8 checks), ``test-bch`` (4), ``test-chan`` (2), ``test-cpl`` (6 cases), ``test-llr``
+(128) and ``test-ladder`` (1) fail, and 5 of the 16 cases of ``test-cpl`` fail when a held write is not flipped.
+
+The ``ram_errors`` case of ``test-ladder`` scripts the memory error status of the broken
+context through the channel model, so its records are the same whether the descriptor
+word was flipped or not. The case therefore also counts the uncorrectable reads of the
+descriptor RAM and fails without one.
+
+The register file (``pgh_regs``) and the ladder link RAM hold 4,096 bits or fewer and stay
+as flip-flops, so ``make test-regs`` is the same design on the macros and is not part of
+``make test-macros``. ``tb_pgh_ram`` (in ``make test-common``) still flips stored bits
+through ``u_array.words_q``, and two of its four wrapper shapes (74 x 1024 and 148 x 256)
+map onto macros. On the macros it fails the clearing sweep and error checks of those two
+shapes and then stops on its watchdog, so it runs only on the plain arrays.
+``tb_pgh_ram_macros`` covers the macro tiling on the models instead.
 
 RAM table
 ---------

@@ -114,6 +114,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
 | `make formal` | SymbiYosys proofs (not part of `make test`) |
 | `make coverage` | line and branch coverage of the RTL over the unit testbenches and 16 top-level tests, failing below 90% (not part of `make test`) |
+| `make test-macros` | the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models (not part of `make test`) |
 | `make synth` | Yosys synthesis to SG13G2 cells and SRAM macros, and slow-corner timing at 64 MHz with OpenROAD (not part of `make test`) |
 | `bash .ci/run` | lint, test, elab and the mutants of every unit whose tests passed, as CI runs them |
 
@@ -143,7 +144,7 @@ and the design review.
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
-| Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes (56 checks, 304.00 cycles per iteration, bit-exact), and its memory error case flips bits in the macro models. The testbenches of `pgh_bch`, `pgh_chan` and `pgh_cpl` still flip stored bits through `u_array.words_q`, which the macro build does not use, and were not run on the macros |
+| Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
 | Double-bit errors in the hard-decision buffers | the campaign expects status memory error, the rule of the engines now. The one run with that rule (seed 2 with `+upset_kinds=doubles`) drew engine 0, half 1, bank 0, which no decode wrote or read within 100,000 cycles, so the rule is not judged yet |
 | Double-bit errors in the descriptor prefetch RAM | seed 1 of `make test-upset` with `+upset_kinds=doubles`: partitions 0 and 1 entered their error state and each dropped one descriptor, but `PART_STATUS` read 0x9 (enabled, error) after `PART_CONTROL` was written with 0x5 (enable, clear error), and neither partition completed another descriptor. The clear was refused because the partition was enabled, a condition that the specification never stated. `PART_CONTROL` bit 2 now clears the error while the partition is enabled or has contexts in flight, and is ignored only while a descriptor fetch is outstanding (`make test-regs`). The campaign has not been run again |
 | Sector written beside a memory error record | seed 1 of `make test-upset` with `+upset_kinds=doubles` wrote the first line of a sector whose record has status memory error, after double-bit errors in the edge queue of engine 3, where the rule allows no sector. `test-ldpc` times such an error in the last layer of a decode beside a held unload, and the engine reports it without an unload, so the cause is not found. The one window found instead, an error in a BCH sector buffer word after the whole-sector check, is now a stated rule (interface specification, table of RAM sources) that `test-bch` checks. The campaign has not been run again |

@@ -131,7 +131,9 @@ The product has no error injection switch. A testbench flips stored bits through
 hierarchical reference into the array, for example
 ``u_ram.u_array.words_q[5][3] = !u_ram.u_array.words_q[5][3]``, using a blocking
 assignment between clock edges. Flip two bits of one segment to get an uncorrectable
-error.
+error. When ``PGH_SRAM_MACROS`` is defined, an array of more than 4,096 bits leaves
+``words_q`` unused, and its stored bits are in the macro models instead (see Memories and
+synthesis, section Simulation models).
 
 TMR register
 ------------

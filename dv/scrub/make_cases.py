@@ -319,6 +319,50 @@ def sram_section(out, start):
     return cycle + 10
 
 
+def clear_section(out, start):
+    """Clearing writes that land in the cycle of a drop or of a late check."""
+    queue = RefreshQueue()
+
+    # Fill the queue, then clear the drop count in the cycle of the next drop. A write
+    # takes effect two cycles after its event and a request one cycle after its own.
+    cycle = start
+    for n in range(REFRESH_DEPTH):
+        out.at(cycle, f"refresh 3 2 1 {3000 + n} 0 0 1")
+        queue.push((3, 2, 1, 3000 + n), 1)
+        cycle += 1
+    cycle += 3
+    out.write(cycle, REFRESH_DROPPED, 0)
+    queue.dropped = 0
+    out.at(cycle + 1, "refresh 3 2 1 3999 0 0 1")
+    assert queue.push((3, 2, 1, 3999), 1) == "dropped"
+    cycle = out.read(cycle + APB_GAP, REFRESH_DROPPED, queue.dropped)
+    while queue.entries:
+        cycle = out.write(cycle, REFRESH_POP, 0)
+        queue.pop()
+    cycle = out.write(cycle, REFRESH_DROPPED, 0)
+
+    # Let RAM 3 miss the first interval and pass in the second, then clear its late bit
+    # in the cycle the second interval ends
+    limit = 200
+    cycle = out.write(cycle, SCRUB_LIMIT, limit)
+    cycle = out.write(cycle, RAM_LATE0, 0xF)
+    cycle += 2
+    enable = cycle
+    events = [(enable, "enable 1"), (enable + limit + 30, "pass 3")]
+    for t in range(enable + 20, enable + 2 * limit, 40):
+        events += [(t + ram, f"pass {ram}") for ram in range(3)]
+    for t, text in sorted(events):
+        out.at(t, text)
+    late = 0b1000
+    out.read(out.cycle + 1, RAM_LATE0, late)
+    second_end = enable + 2 * limit - 1
+    out.write(second_end - 2, RAM_LATE0, 0b1000)
+    late &= ~0b1000
+    cycle = out.read(second_end + 6, RAM_LATE0, late)
+    out.at(cycle, "enable 0")
+    return out.write(cycle + 1, SCRUB_IRQ_STATUS, 0x7)
+
+
 def apply_section(out, rng, start):
     """Budget check of the apply against the model."""
     cycle = start
@@ -356,6 +400,7 @@ def main():
     cycle = results_section(out, rng, cycle + 10)
     cycle = refresh_section(out, rng, cycle + 10)
     cycle = sram_section(out, cycle + 10)
+    cycle = clear_section(out, cycle + 10)
     out.at(cycle + 20, "valid 5 0")
     out.at(cycle + 30, "end")
     arguments.out.parent.mkdir(parents=True, exist_ok=True)

@@ -130,7 +130,7 @@ module pgh_scrub
   logic schedule_mismatch;
   logic check_end;
   logic [MaxRams-1:0] passed_d, passed_q;
-  logic [MaxRams-1:0] late_q;
+  logic [MaxRams-1:0] late_d, late_q;
   logic [MaxRams-1:0] pass_event;
   logic [MaxRams-1:0] covered;
   logic [MaxRams-1:0] missed;
@@ -288,6 +288,16 @@ module pgh_scrub
   assign passed_d = (check_end || !scrub_enable_i || schedule_q.limit == '0) ? '0 :
       passed_q | pass_event;
 
+  // Clear the written late bits, keeping the misses of an interval that ends in the same cycle
+  always_comb begin
+    late_d = late_q;
+    if (write && late_hit) begin
+      late_d[late_select*ApbDataWidth+:ApbDataWidth] =
+          late_q[late_select*ApbDataWidth+:ApbDataWidth] & ~wdata;
+    end
+    if (check_end) late_d = late_d | missed;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       passed_q <= '0;
@@ -295,11 +305,7 @@ module pgh_scrub
       ram_passes_q <= '0;
     end else begin
       passed_q <= passed_d;
-      if (write && late_hit) begin
-        late_q[late_select*ApbDataWidth+:ApbDataWidth] <=
-            late_q[late_select*ApbDataWidth+:ApbDataWidth] & ~wdata;
-      end
-      if (check_end) late_q <= late_q | missed;
+      late_q   <= late_d;
       for (int r = 0; r < NumRams; r++) begin
         if (pass_event[r]) ram_passes_q[r] <= ram_passes_q[r] + 1'b1;
       end
@@ -417,11 +423,12 @@ module pgh_scrub
       .tmr_mismatch_o (refresh_mismatch)
   );
 
+  // Count drops, keeping a drop in the cycle of a clearing write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dropped_q <= '0;
     end else if (write && index == RegRefreshDropped) begin
-      dropped_q <= '0;
+      dropped_q <= 16'(refresh_dropped);
     end else if (refresh_dropped && dropped_q != '1) begin
       dropped_q <= dropped_q + 1'b1;
     end

@@ -14,10 +14,17 @@ $(LADDER_BUILD)/obj/tb_ladder: $(LADDER_SOURCES) dv/ladder/tb_ladder_scrub.svh r
 	$(call VERILATE,$(LADDER_BUILD)/obj,tb_ladder,-Idv/ladder --timescale 1ns/1ps \
 	  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET $(LADDER_SOURCES))
 
-test-ladder: $(LADDER_BUILD)/obj/tb_ladder $(LADDER_CASES)
+# The arbiter testbench writes the pointer register as an upset would
+$(LADDER_BUILD)/arbiter/tb_ladder_arbiter: rtl/pgh_pkg.sv rtl/pgh_ladder_arbiter.sv \
+  dv/ladder/tb_ladder_arbiter.sv
+	$(call VERILATE,$(LADDER_BUILD)/arbiter,tb_ladder_arbiter,--timescale 1ns/1ps \
+	  -Wno-UNUSEDPARAM -Wno-MULTIDRIVEN $^)
+
+test-ladder: $(LADDER_BUILD)/obj/tb_ladder $(LADDER_BUILD)/arbiter/tb_ladder_arbiter $(LADDER_CASES)
+	$(LADDER_BUILD)/arbiter/tb_ladder_arbiter $(SIM_ARGS)
 	$(LADDER_BUILD)/obj/tb_ladder $(SIM_ARGS) +cases=$(LADDER_CASES)
 
 UNIT_TESTS += test-ladder
 
 .PHONY: build-ladder
-build-ladder: $(LADDER_BUILD)/obj/tb_ladder
+build-ladder: $(LADDER_BUILD)/obj/tb_ladder $(LADDER_BUILD)/arbiter/tb_ladder_arbiter

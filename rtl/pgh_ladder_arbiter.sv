@@ -15,6 +15,16 @@ module pgh_ladder_arbiter #(
   `include "pgh_assert.svh"
 
   logic [IndexWidth-1:0] pointer_q;
+  logic [IndexWidth-1:0] start;
+
+  // Search from zero when an upset has left the pointer past the last request. The pointer
+  // is a plain flop, and from there the search would skip the lowest requests.
+  if (Width < 2 ** IndexWidth) begin : gen_fold
+    assign start = (pointer_q >= IndexWidth'(Width)) ? '0 : pointer_q;
+    `PGH_ASSERT(IndexInRange, valid_o |-> index_o < IndexWidth'(Width))
+  end else begin : gen_full
+    assign start = pointer_q;
+  end
 
   // Find the first request at or after the pointer
   always_comb begin
@@ -22,7 +32,7 @@ module pgh_ladder_arbiter #(
     index_o = '0;
     for (int unsigned offset = 0; offset < Width; offset++) begin
       logic [IndexWidth:0] candidate;
-      candidate = {1'b0, pointer_q} + (IndexWidth + 1)'(offset);
+      candidate = {1'b0, start} + (IndexWidth + 1)'(offset);
       if (candidate >= (IndexWidth + 1)'(Width)) candidate = candidate - (IndexWidth + 1)'(Width);
       if (!valid_o && request_i[candidate[IndexWidth-1:0]]) begin
         valid_o = 1'b1;

@@ -20,11 +20,21 @@ $(LADDER_BUILD)/arbiter/tb_ladder_arbiter: rtl/pgh_pkg.sv rtl/pgh_ladder_arbiter
 	$(call VERILATE,$(LADDER_BUILD)/arbiter,tb_ladder_arbiter,--timescale 1ns/1ps \
 	  -Wno-UNUSEDPARAM -Wno-MULTIDRIVEN $^)
 
-test-ladder: $(LADDER_BUILD)/obj/tb_ladder $(LADDER_BUILD)/arbiter/tb_ladder_arbiter $(LADDER_CASES)
+# The event stage testbench leaves the outputs it does not check open
+$(LADDER_BUILD)/events/tb_ladder_events: $(shell cat rtl/pgh_ladder.f) rtl/pgh_ladder.f \
+  dv/ladder/tb_ladder_events.sv
+	$(call VERILATE,$(LADDER_BUILD)/events,tb_ladder_events,--timescale 1ns/1ps \
+	  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Wno-PINCONNECTEMPTY $(shell cat rtl/pgh_ladder.f) \
+	  dv/ladder/tb_ladder_events.sv)
+
+LADDER_DIRECTED := $(LADDER_BUILD)/arbiter/tb_ladder_arbiter $(LADDER_BUILD)/events/tb_ladder_events
+
+test-ladder: $(LADDER_BUILD)/obj/tb_ladder $(LADDER_DIRECTED) $(LADDER_CASES)
 	$(LADDER_BUILD)/arbiter/tb_ladder_arbiter $(SIM_ARGS)
+	$(LADDER_BUILD)/events/tb_ladder_events $(SIM_ARGS)
 	$(LADDER_BUILD)/obj/tb_ladder $(SIM_ARGS) +cases=$(LADDER_CASES)
 
 UNIT_TESTS += test-ladder
 
 .PHONY: build-ladder
-build-ladder: $(LADDER_BUILD)/obj/tb_ladder $(LADDER_BUILD)/arbiter/tb_ladder_arbiter
+build-ladder: $(LADDER_BUILD)/obj/tb_ladder $(LADDER_DIRECTED)

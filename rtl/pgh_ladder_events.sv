@@ -163,6 +163,8 @@ module pgh_ladder_events
   logic reason_uncorrectable;
   logic target_patrol;
   logic need_park;
+  logic held_patrol;
+  logic held_leaves;
 
   // Arbitrate between event sources
   always_comb begin
@@ -435,13 +437,30 @@ module pgh_ladder_events
   assign refund_valid_o = accept && target_patrol && entry.state == ContextReading && need_finish;
   assign refund_partition_o = entry.partition;
   assign refund_step_o = entry.step;
-  assign patrol_result_valid_o = accept && target_patrol && need_finish;
-  assign patrol_result_o = '{
-          partition: entry.partition,
-          status: action_finish.status,
-          step: action_finish.step,
-          corrected: action_finish.ldpc_corrected
+
+  // Report a finish that waits for its refresh address when it leaves, because a lost
+  // descriptor word turns it into a memory error
+  assign held_patrol = pending_q.context_id >= context_t'(NumHostContexts);
+  assign held_leaves = flags_q.refresh_state == RefreshReading;
+
+  always_comb begin
+    patrol_result_valid_o = accept && target_patrol && need_finish && !need_refresh;
+    patrol_result_o = '{
+        partition: entry.partition,
+        status: action_finish.status,
+        step: action_finish.step,
+        corrected: action_finish.ldpc_corrected
+    };
+    if (held_leaves) begin
+      patrol_result_valid_o = held_patrol;
+      patrol_result_o = '{
+          partition: pending_q.partition,
+          status: descriptor_error_i ? StatusMemoryError : held_finish_q.status,
+          step: held_finish_q.step,
+          corrected: held_finish_q.ldpc_corrected
       };
+    end
+  end
 
   assign descriptor_write_o = accept && (source == SourceWidth'(SourceAdmission));
   assign descriptor_write_address_o = target;
@@ -578,6 +597,7 @@ module pgh_ladder_events
       source != SourceWidth'(SourceBooking);
   `PGH_ASSERT(RawOnlyAtLastStep, retry_taken |-> (entry.step != StepRaw))
   `PGH_ASSERT(OneOutcome, accept |-> !(need_finish && (need_append || need_ready)))
+  `PGH_ASSERT(OnePatrolResult, !(held_leaves && accept && need_finish))
   `PGH_ASSERT_STABLE(ReadyStable, ready_valid_o, ready_ready_i, ready_o)
   `PGH_ASSERT_STABLE(OpenStable, open_valid_o, open_ready_i, open_o)
   `PGH_ASSERT_STABLE(FinishStable, finish_valid_o, finish_ready_i, finish_o)

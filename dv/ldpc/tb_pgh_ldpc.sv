@@ -798,6 +798,24 @@ module tb_pgh_ldpc
     run_cases(late + 1, late + 2);
   endtask
 
+  // Flip two bits of every check summary and edge sign word between two decodes, then decode a
+  // clean case, which must rewrite every such word before it reads it
+  task automatic stale_check_words(input int number);
+    result_seen[number] = 1'b0;
+    unload_seen[number] = 1'b0;
+    $display("stale word test: case %0d after errors in every summary and sign word",
+             case_index[number]);
+    for (int address = 0; address < NumLayers * pgh_ldpc_pkg::SummaryParts; address++) begin
+      dut.u_check.u_summary.u_array.words_q[address][1:0] ^= 2'b11;
+    end
+    for (int address = 0; address < TableWords; address++) begin
+      dut.u_check.u_sign.u_array.words_q[address][1:0] ^= 2'b11;
+    end
+    run_cases(number, number + 1);
+    expect_true(result_good[number] && unload_good[number],
+                "stale summary and sign errors leave the next decode unchanged");
+  endtask
+
   // First pair of hard-decision cases that converge after more than one layer
   function automatic int find_converged_pair();
     for (int number = 0; number + 2 < case_count; number++) begin
@@ -871,6 +889,7 @@ module tb_pgh_ldpc
     string case_path;
     int hard_cases[2];
     int pair_case;
+    int stale_case;
 
     void'($urandom(32'h1d9c));
     if (!$value$plusargs("table=%s", table_path)) begin
@@ -935,6 +954,20 @@ module tb_pgh_ldpc
       end else begin
         hard_error_in_unload(hard_cases[kind]);
       end
+    end
+
+    $display("phase 6: errors in stale check words");
+    stale_case = -1;
+    for (int number = case_count - 2; number >= 0; number--) begin
+      if (case_status[number] == 0 && !case_raw[number] && case_layers[number] > 2 * NumLayers) begin
+        stale_case = number;
+      end
+    end
+    if (stale_case < 0) begin
+      $display("FAIL no case converging after two iterations for the stale word test");
+      failed++;
+    end else begin
+      stale_check_words(stale_case);
     end
 
     expect_true(!table_fault && mismatch_cycles == 0,

@@ -218,7 +218,10 @@ layer times eight plus the part. The first eight words of a layer each read one 
 the next layer's summary into a register, and that register becomes the summary of the
 layer when its first word is looked up. A finished layer is written back one part per
 cycle from its final set. This is why every layer of the code table must have at least
-nine words. ``pgh_ldpc_issue`` asserts it, and the shipped table has 16 or 17 words in
+nine words. In the first iteration of a codeword the engine reads no edge sign and no
+summary except that of layer 0 during the last layer, because the other words still
+hold the previous codeword and an error in them must not stop a decode that never uses
+them. ``pgh_ldpc_issue`` asserts it, and the shipped table has 16 or 17 words in
 every layer. The reshape leaves the cycles per iteration at 304.00 and the results bit
 for bit unchanged (``make test-ldpc``). It adds two summary registers of 2,176 flip-flops
 each and removes the write hold of the old array (4,896 flip-flops), so the summaries

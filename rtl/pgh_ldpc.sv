@@ -90,6 +90,7 @@ module pgh_ldpc
   logic [LayerWidth-1:0] lookup_layer;
   logic [WordIndexWidth-1:0] lookup_word_index;
   logic [TableAddrWidth-1:0] lookup_address;
+  logic lookup_first_pass;
   logic aligned_valid;
   logic aligned_first_pass;
   logic [WordIndexWidth-1:0] aligned_word_index;
@@ -236,6 +237,7 @@ module pgh_ldpc
       .lookup_layer_o      (lookup_layer),
       .lookup_word_index_o (lookup_word_index),
       .lookup_address_o    (lookup_address),
+      .lookup_first_pass_o (lookup_first_pass),
       .aligned_valid_o     (aligned_valid),
       .aligned_first_pass_o(aligned_first_pass),
       .aligned_word_index_o(aligned_word_index),
@@ -262,6 +264,7 @@ module pgh_ldpc
       .lookup_layer_i         (lookup_layer),
       .lookup_word_index_i    (lookup_word_index),
       .lookup_address_i       (lookup_address),
+      .lookup_first_pass_i    (lookup_first_pass),
       .aligned_valid_i        (aligned_valid),
       .aligned_first_pass_i   (aligned_first_pass),
       .aligned_word_index_i   (aligned_word_index),

@@ -24,6 +24,7 @@ module pgh_ldpc_app
     output logic [LayerWidth-1:0] lookup_layer_o,
     output logic [WordIndexWidth-1:0] lookup_word_index_o,
     output logic [TableAddrWidth-1:0] lookup_address_o,
+    output logic lookup_first_pass_o,
     // values in check-row order
     output logic aligned_valid_o,
     output logic aligned_first_pass_o,
@@ -152,6 +153,7 @@ module pgh_ldpc_app
   assign lookup_layer_o = stage_q[2].control.layer;
   assign lookup_word_index_o = stage_q[2].control.word_index;
   assign lookup_address_o = stage_q[2].control.address;
+  assign lookup_first_pass_o = stage_q[2].control.first_pass;
   assign aligned_valid_o = stage_q[3].valid;
   assign aligned_first_pass_o = stage_q[3].control.first_pass;
   assign aligned_word_index_o = stage_q[3].control.word_index;

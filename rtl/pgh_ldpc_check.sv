@@ -14,6 +14,7 @@ module pgh_ldpc_check
     input  logic       [    LayerWidth-1:0]            lookup_layer_i,
     input  logic       [WordIndexWidth-1:0]            lookup_word_index_i,
     input  logic       [TableAddrWidth-1:0]            lookup_address_i,
+    input  logic                                       lookup_first_pass_i,
     // old message removal
     input  logic                                       aligned_valid_i,
     input  logic                                       aligned_first_pass_i,
@@ -71,6 +72,7 @@ module pgh_ldpc_check
   check_state_t state_d;
   check_state_t state_q;
   logic ahead_read;
+  logic sign_read;
   logic [LayerWidth-1:0] ahead_layer;
   summary_part_t ahead_part;
   summary_part_t [SummaryParts-1:0] next_q;
@@ -91,8 +93,12 @@ module pgh_ldpc_check
   logic [1:0] unused_read_valid;
 
   // Read the next layer's summary one part per word during the first words of a layer
+  // The first pass reads no summary or sign that the codeword has not written yet, because
+  // those words are stale and an error in them would stop a decode that never uses them.
   assign ahead_layer = (lookup_layer_i == LastLayer) ? '0 : lookup_layer_i + 1'b1;
-  assign ahead_read  = lookup_valid_i && lookup_word_index_i < WordIndexWidth'(SummaryParts);
+  assign ahead_read = lookup_valid_i && lookup_word_index_i < WordIndexWidth'(SummaryParts) &&
+      (!lookup_first_pass_i || lookup_layer_i == LastLayer);
+  assign sign_read = lookup_valid_i && !lookup_first_pass_i;
   assign write_parts = final_q[state_q.set];
 
   // Summaries of the previous iteration, one word per part of a layer
@@ -124,7 +130,7 @@ module pgh_ldpc_check
   ) u_sign (
       .clk_i,
       .rst_ni,
-      .read_request_i (lookup_valid_i),
+      .read_request_i (sign_read),
       .read_address_i (lookup_address_i),
       .read_data_o    (old_sign),
       .read_valid_o   (unused_read_valid[1]),

@@ -53,7 +53,7 @@ module tb_ladder_arbiter;
 
   initial begin
     int pointer;
-    int waiting[Width];
+    int waiting [Width];
     int longest;
 
     repeat (3) @(posedge clk);
@@ -70,9 +70,15 @@ module tb_ladder_arbiter;
       request = Width'($urandom) & Width'($urandom);
       #1;
       expected = first_from(pointer, request);
-      check(valid == (expected >= 0) && (expected < 0 || int'(index) == expected),
-            $sformatf("cycle %0d requests %b pointer %0d: valid %0d index %0d, expected %0d",
-                      cycle, request, pointer, valid, index, expected));
+      check(valid == (expected >= 0) && (expected < 0 || int'(index) == expected), $sformatf(
+            "cycle %0d requests %b pointer %0d: valid %0d index %0d, expected %0d",
+            cycle,
+            request,
+            pointer,
+            valid,
+            index,
+            expected
+            ));
       for (int r = 0; r < Width; r++) begin
         if (request[r] && !(valid && int'(index) == r)) waiting[r]++;
         else waiting[r] = 0;
@@ -94,9 +100,8 @@ module tb_ladder_arbiter;
         dut.pointer_q = IndexWidth'(upset);
         request = Width'(1) << lone;
         #1;
-        check(valid && int'(index) == lone,
-              $sformatf("pointer %0d, lone request %0d: valid %0d index %0d", upset, lone,
-                        valid, index));
+        check(valid && int'(index) == lone, $sformatf(
+              "pointer %0d, lone request %0d: valid %0d index %0d", upset, lone, valid, index));
       end
       $display("pointer %0d checked with every lone request", upset);
     end

@@ -6,7 +6,12 @@ module tb_ladder_events;
   import pgh_ladder_pkg::*;
 
   localparam int WatchdogCycles = 2_000;
-  localparam nand_address_t PatrolAddress = '{die: 3'd5, block: 12'd1234, page: 10'd77, codeword: 3'd6};
+  localparam nand_address_t PatrolAddress = '{
+      die: 3'd5,
+      block: 12'd1234,
+      page: 10'd77,
+      codeword: 3'd6
+  };
   localparam partition_t RefreshPartition = partition_t'(2);
   localparam context_t RefreshContext = context_t'(NumHostContexts) + context_t'(RefreshPartition);
   localparam context_t HighPatrol = context_t'(NumHostContexts) + context_t'(5);
@@ -14,9 +19,9 @@ module tb_ladder_events;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
-  int cycle = 0;
-  int passed = 0;
-  int failed = 0;
+  int   cycle = 0;
+  int   passed = 0;
+  int   failed = 0;
 
   // Assert reset one time step in, so that flops from any initial state see an edge
   initial #1 rst_n = 1'b0;
@@ -182,7 +187,12 @@ module tb_ladder_events;
         iterations: iteration_t'(4),
         corrected: CorrectedWidth'(17)
     };
-    bch[0] = '{context_id: RefreshContext, step: step_t'(1), status: BchCorrected, corrected: '0};
+    bch[0] = '{
+        context_id: RefreshContext,
+        step: step_t'(1),
+        status: BchCorrected,
+        corrected: '0
+    };
     bch_valid[0] = 1'b1;
     while (!bch_ready[0]) begin
       @(posedge clk);
@@ -193,24 +203,35 @@ module tb_ladder_events;
     bch_valid[0] = 1'b0;
     settle();
 
-    // A finish after a lost descriptor word is a memory error, so the patrol counts it so
+    // Expect a memory error in the finish and the patrol result after a lost descriptor word
     expected = broken ? StatusMemoryError : StatusOk;
-    check(finishes.size() == 1 && finishes[0].status == expected,
-          $sformatf("%0d finishes, status %s, expected one with %s", finishes.size(),
-                    finishes.size() > 0 ? finishes[0].status.name() : "none", expected.name()));
+    check(finishes.size() == 1 && finishes[0].status == expected, $sformatf(
+          "%0d finishes, status %s, expected one with %s",
+          finishes.size(),
+          finishes.size() > 0 ? finishes[0].status.name() : "none",
+          expected.name()
+          ));
     check(results.size() == 1, $sformatf("%0d patrol results, expected 1", results.size()));
     if (results.size() == 1) begin
-      check(results[0].status == expected && results[0].partition == RefreshPartition &&
+      check(
+          results[0].status == expected && results[0].partition == RefreshPartition &&
             results[0].step == step_t'(1) && results[0].corrected == CorrectedWidth'(17),
-            $sformatf("patrol result status %s partition %0d step %0d corrected %0d, expected %s 2 1 17",
-                      results[0].status.name(), results[0].partition, results[0].step,
-                      results[0].corrected, expected.name()));
+          $sformatf(
+          "patrol result status %s partition %0d step %0d corrected %0d, expected %s 2 1 17",
+          results[0].status.name(),
+          results[0].partition,
+          results[0].step,
+          results[0].corrected,
+          expected.name()
+          ));
     end
-    check(refreshes.size() == (broken ? 0 : 1),
-          $sformatf("%0d refresh requests, expected %0d", refreshes.size(), broken ? 0 : 1));
+    check(refreshes.size() == (broken ? 0 : 1), $sformatf(
+          "%0d refresh requests, expected %0d", refreshes.size(), broken ? 0 : 1));
     if (!broken && refreshes.size() == 1) begin
-      check(refreshes[0].address == PatrolAddress && refreshes[0].reason_step &&
-            refreshes[0].partition == RefreshPartition, "refresh request names the patrol block");
+      check(
+          refreshes[0].address == PatrolAddress && refreshes[0].reason_step &&
+            refreshes[0].partition == RefreshPartition,
+          "refresh request names the patrol block");
     end
     entry[RefreshContext].state = ContextFree;
     config_settings[RefreshPartition].refresh_step = '0;
@@ -234,7 +255,7 @@ module tb_ladder_events;
     end
 
     // Offer the high partition for one cycle, then the low one, as a grant arriving late does
-    booking_valid = 1'b1;
+    booking_valid   = 1'b1;
     booking_context = HighPatrol;
     @(posedge clk);
     #1;
@@ -242,20 +263,24 @@ module tb_ladder_events;
     for (int k = 0; k < 20; k++) begin
       if (booking_valid && entry[booking_context].state != ContextParked) begin
         booking_context = (entry[LowPatrol].state == ContextParked) ? LowPatrol : HighPatrol;
-        booking_valid = entry[booking_context].state == ContextParked;
+        booking_valid   = entry[booking_context].state == ContextParked;
       end
       @(posedge clk);
       #1;
     end
     booking_valid = 1'b0;
     settle();
-    check(bookings.size() == 2 && bookings[0] == LowPatrol && bookings[1] == HighPatrol,
-          $sformatf("bookings taken for %p, expected %0d then %0d", bookings, LowPatrol,
-                    HighPatrol));
-    check(appends.size() == 2 && entry[LowPatrol].state == ContextQueued &&
+    check(bookings.size() == 2 && bookings[0] == LowPatrol && bookings[1] == HighPatrol, $sformatf(
+          "bookings taken for %p, expected %0d then %0d", bookings, LowPatrol, HighPatrol));
+    check(
+        appends.size() == 2 && entry[LowPatrol].state == ContextQueued &&
               entry[HighPatrol].state == ContextQueued,
-          $sformatf("%0d appends, states %s and %s, expected both queued once", appends.size(),
-                    entry[LowPatrol].state.name(), entry[HighPatrol].state.name()));
+        $sformatf(
+        "%0d appends, states %s and %s, expected both queued once",
+        appends.size(),
+        entry[LowPatrol].state.name(),
+        entry[HighPatrol].state.name()
+        ));
     entry[LowPatrol].state  = ContextFree;
     entry[HighPatrol].state = ContextFree;
   endtask

@@ -62,7 +62,9 @@ Unit tests
        load overlapping a decode, unload backpressure, reset in mid-decode, memory
        errors in the input RAM and on the load stream, and an uncorrectable word in the
        hard-decision buffer of a converged and a raw case, which must mark exactly its
-       column on the unload. ``test-ldpc-full`` runs 233 cases.
+       column on the unload. A case decoded after double errors in every stale check
+       summary and edge sign word must decode unchanged. ``test-ldpc-full`` runs 233
+       cases.
    * - ``test-bch``
      - Model cases with 0 to 8 errors anywhere (parity included), exactly nine errors
        (a reported failure, never a miscorrection), raw sectors, backpressure,
@@ -90,7 +92,11 @@ Unit tests
      - Every ladder path against the model's step rule, erased pages, channel,
        descriptor and memory errors, two partitions sharing a channel at quota,
        round-robin issue on a shared channel, patrol contexts, the scrubber racing a
-       queue append, reset in mid-traffic.
+       queue append, reset in mid-traffic. Two small testbenches check the arbiter
+       against a round-robin reference, also with its pointer placed past the last
+       request as an upset would, and the event stage on a patrol refresh whose
+       descriptor word is unreadable and on a booking offer that moves between the
+       pick and its use.
    * - ``test-safe``
      - The safety unit against a counter model in its testbench that numbers the
        sources from the unit list on its own: the register map and access errors, one
@@ -105,7 +111,8 @@ Unit tests
        without a second booking, the walk order and its restart after a region change,
        pass and result counters, the refresh queue (merging, a pop meeting a request for the
        head's block, a full queue that drops), scrub step pacing, pass counts and the
-       late check, access errors, interrupts, and the apply check on the budget.
+       late check, clearing writes in the cycle of a drop and of the end of a late
+       interval, access errors, interrupts, and the apply check on the budget.
    * - ``scrub-playback``
      - The top-level proof that the patrol budget holds under full playback: 256 host
        descriptors of partitions 0 to 6 on every channel at the operating point,

@@ -221,7 +221,17 @@ def results_section(out, rng, start):
         for field, value in enumerate(tally):
             cycle = out.read(cycle, patrol_reg(p, field), value)
     cycle = out.write(cycle, patrol_reg(6, CORRECTED), 0)
-    return out.read(cycle, patrol_reg(6, CORRECTED), 0)
+    cycle = out.read(cycle, patrol_reg(6, CORRECTED), 0)
+    tallies[6][CORRECTED] = 0
+
+    # Clear the other counters of partition 1 with a nonzero write, leaving partition 6 alone
+    for field in (READS, RETRIED, UNCORRECTABLE, ERRORS):
+        cycle = out.write(cycle, patrol_reg(1, field), 0xFFFF_FFFF)
+        tallies[1][field] = 0
+    for p, tally in tallies.items():
+        for field, value in enumerate(tally):
+            cycle = out.read(cycle, patrol_reg(p, field), value)
+    return cycle
 
 
 def refresh_section(out, rng, start):

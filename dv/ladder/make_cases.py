@@ -155,7 +155,7 @@ class CaseWriter:
         self.lines.append(settings_line(partition, enable, base, size, quota, reserve, settings))
 
     def desc(self, partition, outcomes, channel=None, patrol=False, malformed=None,
-             after_reset=False):
+             after_reset=False, late_memory_error=False):
         rng = self.rng
         channel = rng.randrange(NUM_CHANNELS) if channel is None else channel
         codeword = rng.randrange(8)
@@ -168,6 +168,11 @@ class CaseWriter:
             destination += rng.randrange(1, 16)
         finish, path = run_ladder(self.settings[partition], outcomes, channel, codeword,
                                   destination)
+        if late_memory_error:
+            # The descriptor word breaks after the last read was issued, so only the address
+            # lookup of the refresh request finds it. The sector has already streamed.
+            finish.status = Status.MEMORY_ERROR
+            finish.refresh = finish.reason_step = finish.reason_corrected = False
         fields = [int(patrol), partition, channel, codeword, rng.randrange(8),
                   rng.randrange(4096), rng.randrange(1024), self.tag, destination,
                   int(after_reset)]
@@ -350,6 +355,14 @@ def write_channel_share(writer, rng):
             writer.desc(p, script(rng, rng.choice([0, 0, 0, 1])), channel=6)
 
 
+def write_refresh_error(writer, rng):
+    writer.test("refresh_error", 100000)
+    for p in range(NUM_PARTITIONS):
+        writer.config(p, make_settings(rng, 0, False), base=16 * p, size=16, enable=p == 0)
+    for k in range(2):
+        writer.desc(0, script(rng, None), channel=2, late_memory_error=k == 0)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/ladder/ladder_cases.txt")
@@ -359,7 +372,7 @@ def main():
     writer = CaseWriter(rng)
     for step in (write_ladder_steps, write_errors, write_quota_share, write_erased_burst,
                  write_patrol, write_reset, write_scrub_race, write_ram_errors,
-                 write_channel_share):
+                 write_channel_share, write_refresh_error):
         step(writer, rng)
         name = writer.name
         count = sum(writer.summary[name].values())

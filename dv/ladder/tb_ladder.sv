@@ -1079,7 +1079,7 @@ module tb_ladder;
     if (!$value$plusargs("test=%s", only)) only = "";
     for (int unsigned t = 0; t < num_tests; t++) begin
       if (test_name[t] != "scrub_race" && test_name[t] != "ram_errors" &&
-          (only == "" || only == test_name[t])) begin
+          test_name[t] != "refresh_error" && (only == "" || only == test_name[t])) begin
         run_traffic_test(t);
       end
     end
@@ -1088,6 +1088,7 @@ module tb_ladder;
       run_scrub_race(1);
     end
     if (only == "" || only == "ram_errors") run_ram_errors();
+    if (only == "" || only == "refresh_error") run_refresh_error();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1);
     $finish;

@@ -153,3 +153,69 @@ task automatic run_ram_errors();
   if (errors == errors_before) passed++;
   else failed++;
 endtask
+
+// Break a descriptor word between the last read of its context and the refresh lookup
+task automatic run_refresh_error();
+  int unsigned t;
+  int unsigned first;
+  context_t broken_descriptor;
+  bit found;
+  bit timed_out;
+  int unsigned errors_before;
+  errors_before = errors;
+  t = num_tests;
+  for (int unsigned k = 0; k < num_tests; k++) begin
+    if (test_name[k] == "refresh_error") t = k;
+  end
+  if (t == num_tests || test_count[t] != 2) begin
+    $display("test refresh_error: ERROR no refresh_error test of two descriptors");
+    failed++;
+    return;
+  end
+  $display("test refresh_error: double-bit error in a descriptor word before its refresh lookup");
+  first = test_first[t];
+  active_first = first;
+  active_last = first + 2;
+  for (int unsigned k = first; k < first + 2; k++) begin
+    case_progress[k] = 0;
+    case_finished[k] = 1'b0;
+    case_refresh_seen[k] = 1'b0;
+    case_lost[k] = 1'b0;
+  end
+  finished_count = 0;
+  refresh_count = 0;
+  hold_active = 1'b0;
+  pace_retire = 1'b0;
+  apply_reset(t);
+  load_test(t, 1'b0);
+  drive_sources();
+  models_enabled = 1'b1;
+
+  // Wait for the raw read of the first descriptor to issue
+  found = 1'b0;
+  for (int unsigned wait_cycles = 0; wait_cycles < 20000 && !found; wait_cycles++) begin
+    @(posedge clk);
+    #2;
+    found = case_progress[first] + 1 == case_path_length[first] && !case_waiting[first] &&
+        !case_finished[first];
+  end
+  broken_descriptor = '0;
+  for (int unsigned c = 0; c < NumHostContexts; c++) begin
+    if (context_case[c] == first) broken_descriptor = context_t'(c);
+  end
+  if (!found) begin
+    fail("the raw read of the first descriptor never issued");
+  end else begin
+    $display("  breaking descriptor word %0d after its last read issued", broken_descriptor);
+    dut.u_descriptor_ram.u_array.words_q[broken_descriptor][1:0] =
+        ~dut.u_descriptor_ram.u_array.words_q[broken_descriptor][1:0];
+  end
+
+  wait_done(t, first, timed_out);
+  if (timed_out) fail("watchdog expired after the descriptor error");
+  check_end(t);
+  $display("  %0d finishes, %0d refresh requests, %0d errors", finished_count, refresh_count,
+           errors - errors_before);
+  if (errors == errors_before) passed++;
+  else failed++;
+endtask

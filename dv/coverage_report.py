@@ -32,7 +32,7 @@ def read_points(path, problems):
 
 
 def read_exclusions(path, problems):
-    """Rows of file pattern, line, kind and reason; a row without a reason is a problem."""
+    """Rows of file pattern, line span, kind and reason; a row without a reason is a problem."""
     rows = []
     with open(path) as lines:
         for number, line in enumerate(lines, 1):
@@ -42,8 +42,13 @@ def read_exclusions(path, problems):
             if len(fields) != 4 or not fields[3].strip():
                 problems.append(f"{path}:{number}: needs file, line, kind and reason")
                 continue
-            rows.append({"file": fields[0], "line": fields[1], "kind": fields[2],
-                         "reason": fields[3], "used": 0})
+            try:
+                lines = set() if fields[1] == "*" else set(span_lines(fields[1]))
+            except ValueError:
+                problems.append(f"{path}:{number}: cannot read line span {fields[1]}")
+                continue
+            rows.append({"file": fields[0], "line": fields[1], "lines": lines,
+                         "kind": fields[2], "reason": fields[3], "used": 0})
     return rows
 
 
@@ -60,7 +65,7 @@ def excluded(rows, source, line, kind):
     for row in rows:
         if not fnmatch.fnmatch(source, row["file"]):
             continue
-        if row["line"] != "*" and int(row["line"]) != line:
+        if row["line"] != "*" and line not in row["lines"]:
             continue
         if row["kind"] not in ("*", kind):
             continue

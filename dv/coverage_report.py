@@ -61,13 +61,13 @@ def span_lines(span):
     return lines
 
 
-def excluded(rows, source, line, kind):
+def excluded(rows, source, line, kind, label):
     for row in rows:
         if not fnmatch.fnmatch(source, row["file"]):
             continue
         if row["line"] != "*" and line not in row["lines"]:
             continue
-        if row["kind"] not in ("*", kind):
+        if row["kind"] not in ("*", kind, f"{kind} {label}"):
             continue
         row["used"] += 1
         return True
@@ -112,9 +112,12 @@ def main():
     # Count each file's points, leaving out the listed exclusions
     totals = {source: {"line": [0, 0], "branch": [0, 0], "excluded": 0} for source in sources}
     uncovered = []
+    reached = []
     for (source, line, column, kind, label), count in sorted(hits.items()):
-        if excluded(rows, source, line, kind):
+        if excluded(rows, source, line, kind, label):
             totals[source]["excluded"] += 1
+            if count:
+                reached.append(f"{source}:{line} {kind} {label}".rstrip() + f" {count} times")
             continue
         totals[source][kind][1] += 1
         if count:
@@ -152,6 +155,10 @@ def main():
               f"{row['reason']}")
         if not row["used"]:
             problems.append(f"exclusion {row['file']} line {row['line']} matches no point")
+
+    # An excluded point that was reached is shown, because its reason may no longer hold
+    for point in reached:
+        print(f"excluded point reached: {point}")
 
     # Print the cover points of the RTL and the testbenches
     for (source, line, label), count in sorted(user.items()):

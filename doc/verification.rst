@@ -462,12 +462,53 @@ A source line is covered when a block that contains it ran, and a branch when it
 was taken, in any instance of any testbench. Packages of types and constants have no
 points.
 
-The run fails when a test fails, when a simulation leaves an empty coverage file, or
-when the total line or branch figure is below 90%. A file below 90% is marked in the
-report but does not fail the run. Exclusions are listed in
-``dv/coverage_exclusions.tsv``, one a line with its reason, and the report prints each
-with the number of points it removed. There are no exclusions. Every uncovered point
-is written to ``build/coverage/uncovered.txt``.
+The run fails when a test fails, when a simulation leaves an empty coverage file, when
+an exclusion matches no point, or when the total line or branch figure is below 90%.
+A file below 90% is marked in the report but does not fail the run. Every uncovered
+point is written to ``build/coverage/uncovered.txt``.
+
+Exclusions
+~~~~~~~~~~
+
+Points that no simulation can reach are listed in ``dv/coverage_exclusions.tsv``, one
+row per file and line span with its reason. A row can name the lines, the branches or a
+single arm (``branch if`` or ``branch else``). The report prints each row with the
+number of points it removed, and it prints every excluded point that a simulation
+reached anyway, because the reason of that row may no longer hold.
+
+.. list-table:: Excluded points
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - Reason
+     - Files
+     - Points
+   * - Functions called only for a localparam or parameter, so they run during
+       elaboration
+     - ``pgh_secded_enc``, ``pgh_secded_dec``, ``pgh_bch_syndrome``, ``pgh_top``,
+       ``pgh_ram_array_1p``, ``pgh_ram_array_1r1w``
+     - 67
+   * - An ``if`` arm that holds only a ``return``, which Verilator 5.052 never counts.
+       The block count less the ``else`` count shows that every such arm was taken
+     - ``pgh_ladder_pkg``, ``pgh_match``
+     - 6
+   * - Lookup replies that always come in the cycle after the grant, and the WLAST
+       checker arm that follows a failed ``DataAfterAddress``
+     - ``pgh_cpl_retire``, ``pgh_cpl_source``, ``pgh_cpl_writer``
+     - 3
+   * - Default arms of TMR state registers, which no state written after reset
+       selects, and the second subtraction of the engine wrap in the matcher core
+     - ``pgh_bch``, ``pgh_bch_output``, ``pgh_ldpc_control``, ``pgh_match_core``
+     - 5
+
+Note that the default arms of ``pgh_bch_output`` and ``pgh_ldpc_control`` and the
+reply arm of ``pgh_cpl_retire`` are counted in every top-level test, the same number of
+times in each (3, 3 and 12). The top-level testbench evaluates the random initial state
+before its first reset, so these counts say nothing about the design after reset. The
+report lists them as reached excluded points.
+
+Simulations and results
+~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table:: Simulations of ``make coverage``
    :header-rows: 1
@@ -487,93 +528,129 @@ is written to ``build/coverage/uncovered.txt``.
      - ``random2`` and ``random3`` (the traffic of ``random1`` on other seeds),
        ``throughput``, ``isolation``, ``scrub-playback``, the upset campaign,
        ``test-tmr-netlist`` (a gate netlist in Icarus) and the model tests. The long
-       top-level runs were left out to keep the run short
+       top-level runs are left out to keep the run short
 
-The last ``make coverage`` took 25.7 CPU-minutes with the unit builds already in place
-and the top-level build partly in the compiler cache. The simulations took 2.0
-CPU-minutes in the unit testbenches and 13.9 in the 15 top-level tests that passed.
-The run failed, because ``mix3`` fails in the coverage build (see below), so its
-coverage file is empty and the figures below merge the other 34 simulations.
+The last ``make coverage`` passed with all 35 simulations. It took 27.8 CPU-minutes
+(18 minutes on two jobs) with the builds in place except those of ``test-ladder`` and
+``test-scrub``. The simulations took 2.4 CPU-minutes in the unit testbenches and 24.4
+in the 16 top-level tests. A run from an empty build directory took 64.1 CPU-minutes.
+Without the exclusions the same run reaches 95.8% of lines (1,467 of 1,531) and 98.6%
+of branches (1,021 of 1,036).
 
-.. list-table:: Last ``make coverage``, total and every file below 100%
+.. list-table:: Last ``make coverage``, after the exclusions
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 22 22 16
 
-   * - File
+   * - Unit (files)
      - Lines
      - Branches
-   * - Total
-     - 1,457 of 1,519 (95.9%)
-     - 992 of 1,012 (98.0%)
-   * - ``pgh_bch.sv``
-     - 15 of 16
-     - 30 of 30
-   * - ``pgh_bch_output.sv``
-     - 21 of 21
-     - 23 of 24
-   * - ``pgh_bch_syndrome.sv``
-     - 18 of 29 (62.1%)
+     - Excluded
+   * - Common (``pgh_fifo``, TMR, reset, SECDED and RAM wrappers)
      - 26 of 26
-   * - ``pgh_cpl_source.sv``
-     - 19 of 19
-     - 19 of 20
-   * - ``pgh_cpl_writer.sv``
-     - 16 of 16
-     - 29 of 30
-   * - ``pgh_ladder_events.sv``
-     - 140 of 140
-     - 39 of 40
-   * - ``pgh_ladder_pkg.sv``
-     - 10 of 10
-     - 4 of 8 (50.0%)
-   * - ``pgh_match.sv``
+     - 72 of 72
+     - 46
+   * - Recovery ladder (``pgh_ladder*``)
+     - 227 of 227
+     - 120 of 120
+     - 4
+   * - Channel ports (``pgh_chan*``)
+     - 58 of 58
+     - 44 of 44
+     - 0
+   * - Codeword buffers (``pgh_llr*``)
+     - 90 of 90
+     - 44 of 44
+     - 0
+   * - Matcher (``pgh_match*``)
+     - 264 of 264
+     - 116 of 117 (99.1%)
+     - 3
+   * - LDPC engines (``pgh_ldpc*``)
+     - 209 of 209
      - 154 of 154
-     - 87 of 90
-   * - ``pgh_match_core.sv``
-     - 99 of 99
-     - 27 of 28
-   * - ``pgh_ram_array_1p.sv``
-     - 2 of 10 (20.0%)
-     - 6 of 8 (75.0%)
-   * - ``pgh_ram_array_1r1w.sv``
-     - 4 of 12 (33.3%)
-     - 12 of 14 (85.7%)
-   * - ``pgh_scrub.sv``
-     - 79 of 79
-     - 64 of 68
-   * - ``pgh_secded_dec.sv``
-     - 0 of 13
-     - 2 of 2
-   * - ``pgh_secded_enc.sv``
-     - 0 of 13
+     - 2
+   * - BCH decoders (``pgh_bch*``, ``pgh_gf*``)
+     - 118 of 118
+     - 143 of 144 (99.3%)
+     - 13
+   * - Completion unit (``pgh_cpl*``)
+     - 102 of 102
+     - 105 of 105
+     - 3
+   * - Registers (``pgh_regs*``)
+     - 188 of 188
+     - 94 of 94
+     - 0
+   * - Scrub unit (``pgh_scrub*``)
+     - 119 of 119
+     - 96 of 96
+     - 0
+   * - Safety unit and APB (``pgh_safe``, ``pgh_apb*``)
+     - 63 of 63
+     - 32 of 32
+     - 0
+   * - ``pgh_top``
      - none
-   * - ``pgh_top.sv``
-     - 0 of 8
      - none
+     - 10
+   * - Total
+     - 1,464 of 1,464 (100.0%)
+     - 1,020 of 1,022 (99.8%)
+     - 81
 
-The other 41 files with points reach 100% in both. The unit testbenches alone give
-96.2% of lines and 97.9% of branches. The lines never reached in ``pgh_secded_enc``,
-``pgh_secded_dec``, ``pgh_top``, both array modules and ``pgh_bch_syndrome`` form
-blocks that begin in the middle of a line (column 35 to 47), as the body of a function
-does, and none of those blocks counted once in any run. Functions that are evaluated
-only while the design is elaborated would give exactly this, but the RTL was not read
-to confirm it, so these lines are neither explained nor excluded.
+``mix3`` passed in the coverage build on seed 1, where it had failed before the retire
+stage counted a waiting record as busy. Earlier runs of the normal build also failed
+``mix3`` with ``SIM_SEED=2``, where the port rule for reset failed in one cycle (cycle
+975,005). That seed now passes ``mix3`` in the coverage build (272 checks, none
+failed, 2.2 CPU-minutes). The normal build was not run on it.
 
-In the coverage build ``mix3`` fails its check that the block stays quiet while
-quiesced (two completion records were written, at cycle 653,245), while the normal
-build passes it on the same seed and vectors. The two runs already differ in timing
-before that point (the normal build quiesces at cycle 683,605, the coverage build at
-653,285). The normal build fails ``mix3`` as well on other initial states. With
-``SIM_SEED=3`` one record is written while quiesced (cycle 630,605), after
-``STATUS.idle`` was read with no AXI transaction open, and with ``SIM_SEED=2`` the
-port rule for reset fails in one cycle (975,005). The cause has not been found.
+Unreached points
+~~~~~~~~~~~~~~~~
+
+Two branches stay unreached. Both are design behaviour that no test reaches yet, so
+they are not excluded.
+
+.. list-table:: Unreached branches of the last ``make coverage``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Behaviour
+   * - ``pgh_bch.sv`` line 218, ``else``
+     - The solver ends with an error locator of degree above eight, so the sector fails
+       without a Chien search. In every run the degree was eight or less, so each
+       failed sector failed on the root count of the search
+   * - ``pgh_match.sv`` line 493, ``if``
+     - The booking of a partition saturates at ``BookingMax``
+
+The run was read for untested behaviour in the safety, scrub, register, completion and
+ladder units and in the SECDED and RAM wrapper code, and two cases were added to the
+unit testbenches.
+
+.. list-table:: Cases added for unreached points
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Case
+   * - ``test-scrub``
+     - ``PATROL_READS``, ``PATROL_RETRIED``, ``PATROL_UNCORRECTABLE`` and
+       ``PATROL_ERRORS`` of partition 1 are cleared with writes of 0xFFFFFFFF, and every
+       counter of partitions 1 and 6 is read back against the model. Before, only
+       ``PATROL_CORRECTED`` and ``PATROL_PASSES`` were cleared
+   * - ``test-ladder``, ``refresh_error``
+     - Two bits of a context's descriptor word are flipped after its last read (step
+       9) has issued, so only the address lookup of its refresh request finds the
+       error. The read must complete with status memory error and no refresh request,
+       with its raw sector already streamed, while a second read of the partition posts
+       its own request
 
 Cover points
 ~~~~~~~~~~~~
 
 The test plan in this chapter names no cover points. The RTL holds one cover property,
 ``WritePhaseWaits`` in ``pgh_ldpc_queue``, which ``make coverage`` counts through
-``--coverage-user`` and which was reached 6,877 times. The corner cases of the
+``--coverage-user`` and which was reached 8,267 times. The corner cases of the
 requirements are checked by named tests instead of cover points.
 
 .. list-table:: Corner cases and the tests that reach them

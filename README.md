@@ -73,7 +73,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,272 of 1,272, of which 27 have two possible pairs and the rest one) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
-| Line and branch coverage of the RTL, every unit testbench and 16 top-level tests (`mix3` failed, so its share is missing) | at least 90% each | 95.9% and 98.0% | `make coverage` |
+| Line and branch coverage of the RTL, every unit testbench and 16 top-level tests, after the listed exclusions | at least 90% each | 100.0% and 99.8% (95.8% and 98.6% before the exclusions) | `make coverage` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset-registers` |
 | Register flips that meet a transition of their register | at least 10% per run | 17% and 11% (seeds 1 and 2), copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset-registers` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
@@ -157,6 +157,6 @@ and the design review.
 | `make formal`, set `reserve-quiescent` | undecided for the same reason, the induction times out at 300 seconds |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
-| Coverage | `make coverage` (not part of `make test` or CI) failed in its only run, because `mix3` failed in the coverage build. That failure was a record written during a quiesce, which the retire stage now prevents, but `make coverage` has not been run again. Over the other 34 simulations the RTL reaches 95.9% of lines and 98.0% of branches, but `pgh_secded_enc`, `pgh_secded_dec`, `pgh_top`, both array modules and `pgh_bch_syndrome` (lines) and `pgh_ladder_pkg` (branches) stay below 90%. Their unreached lines are blocks that begin in the middle of a line, as function bodies do, and are neither explained nor excluded. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
+| Coverage | `make coverage` (not part of `make test` or CI) passes with all 35 simulations. Two branches are unreached and have no test: a BCH solver result of degree above eight, which fails the sector without a Chien search (`pgh_bch.sv` line 218), and the saturation of a partition's booking at `BookingMax` in the matcher (`pgh_match.sv` line 493). The 81 excluded points rest on reading the RTL, and each has its reason in `dv/coverage_exclusions.tsv`. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
 | Layout | not run yet |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

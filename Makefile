@@ -26,6 +26,9 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 endif
 
+# Jobs of one testbench compile when make runs without -j
+COMPILE_JOBS ?= $(shell nproc)
+
 # Verilate a testbench and compile it within make's own job slots
 #   $(call VERILATE,<object folder>,<top module>,<sources and options>)
 # leaves the executable <object folder>/<top module> and the logs verilate.log and compile.log
@@ -39,7 +42,8 @@ define VERILATE
 	  --top-module $(2) --Mdir $(1) -o $(2) $(3) > $(1)/verilate.log 2>&1 \
 	  || { cat $(1)/verilate.log; echo "$(2): verilation FAILED"; exit 1; }
 	@echo "== $(2): compiling at $(call sim_opt,$(2))"
-	+@mkdir -p $(1) && $(MAKE) --no-print-directory -C $(1) -f V$(2).mk \
+	+@mkdir -p $(1) && $(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(COMPILE_JOBS)) \
+	  -C $(1) -f V$(2).mk \
 	  $(if $(SIM_OPT_INITIAL_$(2)),-f $(CURDIR)/dv/initial_opt.mk TOP_CLASS=V$(2) \
 	  INITIAL_OPT=$(SIM_OPT_INITIAL_$(2))) OPT_FAST=$(call sim_opt,$(2)) \
 	  > $(1)/compile.log 2>&1 \
@@ -66,8 +70,10 @@ model-test:
 test: model-test $(UNIT_TESTS)
 
 # Name every check that CI runs, one a line
-# The longest chains come first, because make -j starts jobs in the order of its goals.
-CHECKS_FIRST := test-top throughput test-cpl lint-pgh_top
+# The longest chains come first, because make -j starts jobs in the order of its goals. The
+# top-level runs wait for one build, so every one of them is listed here, and each starts
+# its simulations as soon as that build is done.
+CHECKS_FIRST := test-top throughput isolation scrub-playback test-upset-registers test-cpl lint-pgh_top
 ALL_CHECKS = $(LINT_CHECKS) model-test $(UNIT_TESTS) $(ELAB_CHECKS)
 .PHONY: checks
 checks:
@@ -80,3 +86,20 @@ clean:
 .PHONY: mutants
 mutants:
 	bash dv/mutants/run.sh
+
+# One goal per mutant, which waits for its unit's test, so that CI starts the mutants of a
+# unit as soon as that test passes and runs them beside the other checks. The slow units
+# come first, and a goal fails only when the mutant could not be run at all.
+MUTANT_ORDER := cpl match ldpc ladder
+MUTANT_ROWS := $(shell awk -F'\t' -v order=" $(MUTANT_ORDER) " \
+  '/^M/ { key = index(order, " " $$3 " "); print (key ? key : 999), $$1 "@" $$8 }' \
+  dv/mutants/mutants.tsv | sort -n -s -k1,1 | cut -d' ' -f2)
+MUTANT_CHECKS := $(foreach row,$(MUTANT_ROWS),mutant-$(firstword $(subst @, ,$(row))))
+$(foreach row,$(MUTANT_ROWS),$(eval mutant-$(firstword $(subst @, ,$(row))): $(lastword $(subst @, ,$(row)))))
+
+.PHONY: mutant-checks $(MUTANT_CHECKS)
+mutant-checks:
+	@printf '%s\n' $(MUTANT_CHECKS)
+
+$(MUTANT_CHECKS): mutant-%:
+	@bash dv/mutants/run.sh one $*

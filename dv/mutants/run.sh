@@ -4,6 +4,9 @@
 # Each mutant is applied to a copy of the repository under build/mutants/<id>/. It is killed
 # when its test fails, including by the testbench's cycle watchdog. A mutant that does not
 # build, whose line is gone, or whose run hits the wall-clock limit is not a kill.
+#
+# "run.sh one <id>" runs a single mutant, as the mutant-<id> goals of the Makefile do, and
+# MUTANT_KEEP=1 keeps the outcomes already in build/mutants and runs only the others.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -24,7 +27,7 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 
 run_one() {
   local id=$1 class=$2 unit=$3 file=$4 line=$5 old=$6 new=$7 test=$8
-  local dir=$root/$id start=$SECONDS
+  local dir=$root/$id start=$SECONDS outcome
   rm -rf "$dir"
   mkdir -p "$dir/build"
   cp -a rtl dv model syn Makefile "$dir"/
@@ -36,7 +39,7 @@ run_one() {
   fi
 
   if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
-    echo "$id gone"
+    echo "$id gone" | tee "$dir/outcome"
     return
   fi
   OLD="$old" NEW="$new" python3 - "$dir/$file" "$line" <<'PYTHON'
@@ -46,19 +49,20 @@ lines = open(path).read().split("\n")
 lines[line - 1] = os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PYTHON
-  if ! timeout "$limit" make -C "$dir" BUILD=build "build-$unit" > "$dir/build.log" 2>&1; then
-    echo "$id nobuild"
+  if ! timeout "$limit" make -C "$dir" BUILD=build COMPILE_JOBS=1 "build-$unit" > "$dir/build.log" 2>&1; then
+    echo "$id nobuild" | tee "$dir/outcome"
     return
   fi
-  timeout "$limit" make -C "$dir" BUILD=build "$test" > "$dir/test.log" 2>&1
+  timeout "$limit" make -C "$dir" BUILD=build COMPILE_JOBS=1 "$test" > "$dir/test.log" 2>&1
   local status=$?
   if [ $status -eq 124 ]; then
-    echo "$id timeout"
+    outcome=timeout
   elif [ $status -ne 0 ]; then
-    echo "$id killed"
+    outcome=killed
   else
-    echo "$id survived"
+    outcome=survived
   fi
+  echo "$id $outcome" | tee "$dir/outcome"
   echo "$id $((SECONDS - start))" >> "$root/seconds.txt"
 }
 export -f run_one
@@ -67,6 +71,18 @@ export root limit
 if [ ! -s "$table" ]; then
   echo "mutant table $table is missing or empty" >&2
   exit 1
+fi
+
+# Run one mutant alone
+if [ "${1:-}" = one ]; then
+  row=$(awk -F'\t' -v id="${2:-}" '/^M/ && $1 == id' "$table")
+  if [ -z "$row" ]; then
+    echo "mutant ${2:-} is not in $table" >&2
+    exit 1
+  fi
+  IFS=$'\t' read -r id class unit file line old new test <<< "$row"
+  run_one "$id" "$class" "$unit" "$file" "$line" "$old" "$new" "$test"
+  exit 0
 fi
 
 # Optionally keep the rows of some units only (MUTANT_UNITS="ldpc chan")
@@ -85,13 +101,24 @@ order=${MUTANT_ORDER:-cpl match ldpc ladder}
 rows=$(awk -F'\t' -v order=" $order " '{ key = index(order, " " $3 " "); print (key ? key : 999) "\t" $0 }' \
   <<<"$rows" | sort -t$'\t' -k1,1n -s | cut -f2-)
 
-rm -f "$root/seconds.txt"
-echo "running $(grep -c '^M' <<<"$rows") mutants, $jobs at a time"
-grep '^M' <<<"$rows" | while IFS=$'\t' read -r id class unit file line old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$class" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 8 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$root/results.$$"
+# Drop the outcomes of an earlier run, unless they are to be kept
+if [ "${MUTANT_KEEP:-0}" != 1 ]; then
+  rm -f "$root/seconds.txt" "$root"/M*/outcome
+fi
+pending=$(while IFS=$'\t' read -r id rest; do
+  [ -s "$root/$id/outcome" ] || printf '%s\t%s\n' "$id" "$rest"
+done <<<"$rows")
 
-mv "$root/results.$$" "$root/results.txt"
+# Run the mutants without an outcome
+echo "running $(grep -c '^M' <<<"$pending") of $(grep -c '^M' <<<"$rows") mutants, $jobs at a time"
+grep '^M' <<<"$pending" | while IFS=$'\t' read -r id class unit file line old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$class" "$unit" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -r -n 8 -P "$jobs" bash -c 'run_one "$@"' _
+
+# Gather the outcomes of every selected row
+cut -f1 <<<"$rows" | while read -r id; do
+  [ -s "$root/$id/outcome" ] && cat "$root/$id/outcome"
+done > "$root/results.txt"
 killed=$(grep -c ' killed$' "$root/results.txt")
 bad=0
 while read -r id outcome; do

@@ -51,18 +51,19 @@ $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/c
 
 # Run tests side by side, one process each, then add up their result lines; the vector
 # folder defaults to $(TOP_VECTORS), further plusargs may name $$test, and the log folder
-# defaults to $(TOP_BUILD)/runs
+# defaults to $(TOP_BUILD)/runs. Each test's CPU time is printed beside its result.
 define TOP_RUN
 	@mkdir -p $(or $(4),$(TOP_BUILD)/runs)
 	@for test in $(1); do \
-	  { $(TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(or $(2),$(TOP_VECTORS)) +tests=$$test $(3) 2>&1 \
-	    | tee $(or $(4),$(TOP_BUILD)/runs)/$$test.log | sed "s/^/[$$test] /"; } & \
+	  ( TIMEFORMAT=%0U; { time { $(TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(or $(2),$(TOP_VECTORS)) \
+	    +tests=$$test $(3) 2>&1 | tee $(or $(4),$(TOP_BUILD)/runs)/$$test.log | sed "s/^/[$$test] /"; }; } \
+	    2> $(or $(4),$(TOP_BUILD)/runs)/$$test.cpu ) & \
 	done; wait
 	@passed=0; failed=0; \
 	for test in $(1); do \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(or $(4),$(TOP_BUILD)/runs)/$$test.log | tail -n 1); \
 	  if [ -z "$$line" ]; then echo "$$test: no result line"; failed=$$((failed + 1)); continue; fi; \
-	  printf '%-12s %s\n' "$$test" "$$line"; \
+	  printf '%-12s %s (%s CPU-s)\n' "$$test" "$$line" "$$(tail -n 1 $(or $(4),$(TOP_BUILD)/runs)/$$test.cpu)"; \
 	  passed=$$((passed + $${line%% passed*})); \
 	  count=$${line##*, }; failed=$$((failed + $${count%% failed})); \
 	done; \

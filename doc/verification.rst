@@ -34,6 +34,26 @@ Running the checks
    * - ``make mutants``
      - every row of ``dv/mutants/mutants.tsv`` against its test
 
+CI schedule
+~~~~~~~~~~~
+
+``.ci/run`` installs the packages it needs and then runs lint, test, elab and the
+mutants in one ``make -k -j`` over every core. Each mutant is a goal of its own
+(``mutant-<id>``) that waits for its unit's test, so the mutants of a unit start as soon
+as that test has passed and run beside the longer checks. A mutant whose test failed is
+not run and counts as failed. After the make, ``dv/mutants/run.sh`` runs any selected
+mutant that still has no outcome and counts them all.
+
+The top-level testbench is the longest chain. Its Verilator run is one process, and its
+C++ compile and every top-level simulation wait for it. The checks that use this build
+are listed first in ``CHECKS_FIRST`` in the Makefile, because make starts jobs in the
+order of its goals. A new top-level run in ``make test`` must be added to that list.
+Every top-level run prints the CPU time of each test beside its result line, and those
+times are what you need to size the run against the CI limits.
+
+Without ``-j``, one testbench compiles on ``COMPILE_JOBS`` jobs (every core by default).
+With ``-j``, its compile shares make's job slots with the rest of the run.
+
 Unit tests
 ----------
 

@@ -70,15 +70,19 @@ model-test:
 test: model-test $(UNIT_TESTS)
 
 # Name every check that CI runs, one a line
-# The longest chains come first, because make -j starts jobs in the order of its goals. The
-# top-level runs wait for one build, so every one of them is listed here, and each starts
-# its simulations as soon as that build is done.
-CHECKS_FIRST := test-top throughput isolation scrub-playback test-upset-registers test-cpl lint-pgh_top
+# The longest chains come first, because make -j starts jobs in the order of its goals.
+# TOP_CHECKS are the runs of the top-level build, which CI gives a make of its own, so
+# that they start as soon as that build is done. Add every new top-level run there.
+TOP_CHECKS := test-top throughput isolation scrub-playback test-upset-registers
+CHECKS_FIRST := $(TOP_CHECKS) test-cpl lint-pgh_top
 ALL_CHECKS = $(LINT_CHECKS) model-test $(UNIT_TESTS) $(ELAB_CHECKS)
-.PHONY: checks
+.PHONY: checks top-checks
 checks:
 	@printf '%s\n' $(foreach check,$(CHECKS_FIRST),$(filter $(check),$(ALL_CHECKS))) \
 	  $(filter-out $(CHECKS_FIRST),$(ALL_CHECKS))
+
+top-checks:
+	@printf '%s\n' $(filter $(TOP_CHECKS),$(ALL_CHECKS))
 
 clean:
 	rm -rf $(BUILD)

@@ -93,7 +93,8 @@ mutants:
 
 # One goal per mutant, which waits for its unit's test, so that CI starts the mutants of a
 # unit as soon as that test passes and runs them beside the other checks. The slow units
-# come first, and a goal fails only when the mutant could not be run at all.
+# come first. A goal passes whatever the outcome, because dv/mutants/run.sh counts the
+# outcomes after the make.
 MUTANT_ORDER := cpl match ldpc ladder
 MUTANT_ROWS := $(shell awk -F'\t' -v order=" $(MUTANT_ORDER) " \
   '/^M/ { key = index(order, " " $$3 " "); print (key ? key : 999), $$1 "@" $$8 }' \

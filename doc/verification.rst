@@ -46,10 +46,46 @@ mutant that still has no outcome and counts them all.
 
 The top-level testbench is the longest chain. Its Verilator run is one process, and its
 C++ compile and every top-level simulation wait for it. The checks that use this build
-are listed first in ``CHECKS_FIRST`` in the Makefile, because make starts jobs in the
-order of its goals. A new top-level run in ``make test`` must be added to that list.
-Every top-level run prints the CPU time of each test beside its result line, and those
-times are what you need to size the run against the CI limits.
+are listed in ``TOP_CHECKS`` in the Makefile, and ``.ci/run`` gives them a second make of
+their own beside the first. In one make they waited for job slots held by unit builds
+and mutants, up to 12 minutes after the build was done. A new top-level run in ``make
+test`` must be added to ``TOP_CHECKS``. Every top-level run prints the CPU time of each
+test beside its result line, and those times are what you need to size the run against
+the CI limits.
+
+The CPU time of one ``.ci/run`` is split as follows. It was taken from every recipe of a
+run of ``.ci/run`` on 6 cores, on the commit that made the mutants make goals, before
+the top-level checks had a make of their own. Other jobs loaded the machine, so the
+figures run about 10% above those of an idle one (the top-level compile took 12.8
+CPU-minutes here and 11.5 in a cold build on an idle machine).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Work
+     - CPU-minutes
+   * - Top-level simulations (``test-top`` 22.4, ``isolation`` 6.1, ``scrub-playback``
+       2.8, ``test-upset-registers`` 2.7, ``throughput`` 2.1)
+     - 36.2
+   * - Mutants, 41 builds and runs
+     - 24.7
+   * - Unit and BFM testbench builds (``tb_pgh_cpl`` 5.8 of them)
+     - 18.3
+   * - Top-level C++ compile
+     - 12.8
+   * - Model vectors in Python (``isolation`` 2.0 of them)
+     - 5.0
+   * - Lint and elaboration
+     - 4.7
+   * - Top-level Verilator run
+     - 3.3
+   * - Unit simulations
+     - 2.5
+   * - Model tests (``make model-test``)
+     - 0.7
+   * - Total
+     - 108.3
 
 Without ``-j``, one testbench compiles on ``COMPILE_JOBS`` jobs (every core by default).
 With ``-j``, its compile shares make's job slots with the rest of the run.

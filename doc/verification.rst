@@ -55,9 +55,9 @@ the CI limits.
 
 The CPU time of one ``.ci/run`` is split as follows. It was taken from every recipe of a
 run of ``.ci/run`` on 6 cores, on the commit that made the mutants make goals, before
-the top-level checks had a make of their own. Other jobs loaded the machine, so the
-figures run about 10% above those of an idle one (the top-level compile took 12.8
-CPU-minutes here and 11.5 in a cold build on an idle machine).
+the top-level checks had a make of their own. Other jobs loaded the machine, which can
+raise CPU times. The top-level compile took 12.8 CPU-minutes (user and system) here,
+against 11.5 user CPU-minutes in an earlier cold ``make build-top``.
 
 .. list-table::
    :header-rows: 1

@@ -84,7 +84,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Cell and macro area of four engines and the rest of the top, before placement | none given | about 107 mm2 (engine 21.75 mm2, rest of the top 19.56 mm2), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 20 minutes | 18 minutes 11 seconds on 6 of the 8 cores (`taskset -c 2-7`, while the 2-core run below used the other two), lint, test and elab 874 s, 39 mutants 211 s, 92 passed, 0 failed, measured before the mutants became make goals. A run of commit 74c9931 (mutants as make goals) on `taskset -c 2-7` took 74 minutes 33 seconds (92 passed, 0 failed, 108 CPU-minutes) while other jobs held the load of the machine at 17 to 32, so it is no figure for CI. Its top-level runs waited up to 12 minutes for a job slot, which the next commit removes, and that commit has not been measured | `bash .ci/run` |
-| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 60 minutes | 44 minutes 43 seconds (lint, test and elab 2,020 s, 39 mutants 656 s), 92 passed, 0 failed, measured on the commit before the last two memory-error fixes and their unit test cases were merged. A run of commit 74c9931 was stopped after 23 minutes, because it could not finish in the time left on the loaded machine. The 6-core run of that commit used 108 CPU-minutes (verification chapter, section CI schedule), so two cores need about 50 minutes | `bash .ci/run` |
+| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 60 minutes | 44 minutes 43 seconds (lint, test and elab 2,020 s, 39 mutants 656 s), 92 passed, 0 failed, measured on the commit before the last two memory-error fixes and their unit test cases were merged. A run of commit 74c9931 was stopped after 23 minutes, because it could not finish in the time left on the loaded machine. The 6-core run of that commit used 108 CPU-minutes (verification chapter, section CI schedule), so two cores need at least 54 minutes on a machine as loaded | `bash .ci/run` |
 
 The throughput runs use pages at the operating point's bit error rate, where the
 model's mean iteration count is 3.78. They count 16,384 data bits per sector completed
@@ -157,7 +157,7 @@ and the design review.
 | `make formal`, set `reserve-quiescent` | undecided for the same reason, the induction times out at 300 seconds |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
-| CI time on two cores | one `.ci/run` took 108 CPU-minutes on a loaded machine, which is about 98 on an idle one. Of those, 36 are top-level simulations, 25 mutants and 16 the top-level build (verification chapter, section CI schedule). Two cores therefore need about 50 minutes, and the 14 CPU-minutes that the upset campaign will add bring that to about 56 minutes, close to the 60-minute limit |
+| CI time on two cores | one `.ci/run` took 108 CPU-minutes on a loaded machine, of which 36 are top-level simulations, 25 mutants and 16 the top-level build (verification chapter, section CI schedule). Two cores need at least 54 minutes for that, and the 14 CPU-minutes that the upset campaign will add bring it to 61 minutes, over the 60-minute limit. The last complete 2-core run took 44 minutes 43 seconds, so the figures of an idle machine are likely lower, but that has not been measured on this commit |
 | Coverage | `make coverage` (not part of `make test` or CI) failed in its only run, because `mix3` failed in the coverage build. That failure was a record written during a quiesce, which the retire stage now prevents, but `make coverage` has not been run again. Over the other 34 simulations the RTL reaches 95.9% of lines and 98.0% of branches, but `pgh_secded_enc`, `pgh_secded_dec`, `pgh_top`, both array modules and `pgh_bch_syndrome` (lines) and `pgh_ladder_pkg` (branches) stay below 90%. Their unreached lines are blocks that begin in the middle of a line, as function bodies do, and are neither explained nor excluded. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
 | Layout | not run yet |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -38,7 +38,7 @@ CI schedule
 ~~~~~~~~~~~
 
 ``.ci/run`` installs the packages it needs and then runs lint, test, elab and the
-mutants in one ``make -k -j`` over every core. Each mutant is a goal of its own
+mutants as goals of ``make -k -j`` over every core. Each mutant is a goal of its own
 (``mutant-<id>``) that waits for its unit's test, so the mutants of a unit start as soon
 as that test has passed and run beside the longer checks. A mutant whose test failed is
 not run and counts as failed. After the make, ``dv/mutants/run.sh`` runs any selected

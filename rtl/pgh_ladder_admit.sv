@@ -51,6 +51,7 @@ module pgh_ladder_admit
   logic held_valid_d;
   logic held_valid_q;
   logic held_mismatch;
+  logic arbiter_mismatch;
 
   // Collect admission requests
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_request
@@ -63,12 +64,13 @@ module pgh_ladder_admit
   pgh_ladder_arbiter #(
       .Width(NumRequests)
   ) u_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(request),
-      .advance_i(accept),
-      .valid_o  (winner_valid),
-      .index_o  (winner)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .request_i     (request),
+      .advance_i     (accept),
+      .valid_o       (winner_valid),
+      .index_o       (winner),
+      .tmr_mismatch_o(arbiter_mismatch)
   );
 
   assign winner_partition = partition_t'(winner[PartitionWidth-1:0]);
@@ -170,7 +172,7 @@ module pgh_ladder_admit
         (held_valid_q && held_admission_q.partition == partition_t'(p));
   end
 
-  assign tmr_mismatch_o = (|ring_mismatch) || held_mismatch;
+  assign tmr_mismatch_o = (|ring_mismatch) || held_mismatch || arbiter_mismatch;
 
   // Check retirement order and ring bounds
   context_t retire_expected;

@@ -9,16 +9,18 @@ module pgh_ladder_arbiter #(
     input  logic [     Width-1:0] request_i,
     input  logic                  advance_i,
     output logic                  valid_o,
-    output logic [IndexWidth-1:0] index_o
+    output logic [IndexWidth-1:0] index_o,
+    output logic                  tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
 
+  logic [IndexWidth-1:0] pointer_d;
   logic [IndexWidth-1:0] pointer_q;
   logic [IndexWidth-1:0] start;
 
-  // Search from zero when an upset has left the pointer past the last request. The pointer
-  // is a plain flop, and from there the search would skip the lowest requests.
+  // Search from zero when the pointer is past the last request. Only upsets of two copies in
+  // one cycle can leave it there, and from there the search would skip the lowest requests.
   if (Width < 2 ** IndexWidth) begin : gen_fold
     assign start = (pointer_q >= IndexWidth'(Width)) ? '0 : pointer_q;
     `PGH_ASSERT(IndexInRange, valid_o |-> index_o < IndexWidth'(Width))
@@ -42,13 +44,22 @@ module pgh_ladder_arbiter #(
   end
 
   // Move priority past the winner
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pointer_q <= '0;
-    end else if (advance_i && valid_o) begin
-      pointer_q <= (index_o == IndexWidth'(Width - 1)) ? '0 : index_o + 1'b1;
+  always_comb begin
+    pointer_d = pointer_q;
+    if (advance_i && valid_o) begin
+      pointer_d = (index_o == IndexWidth'(Width - 1)) ? '0 : index_o + 1'b1;
     end
   end
+
+  pgh_tmr_reg #(
+      .Width(IndexWidth)
+  ) u_pointer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (pointer_d),
+      .q_o       (pointer_q),
+      .mismatch_o(tmr_mismatch_o)
+  );
 
   `PGH_ASSERT(AdvanceNeedsRequest, advance_i |-> valid_o)
 

@@ -117,6 +117,14 @@ module pgh_ladder_events
   slot_finish_t held_finish_d, held_finish_q;
   refresh_request_t refresh_d, refresh_q;
   refresh_pending_t pending_d, pending_q;
+  logic ready_mismatch;
+  logic release_mismatch;
+  logic open_mismatch;
+  logic finish_mismatch;
+  logic held_finish_mismatch;
+  logic refresh_mismatch;
+  logic pending_mismatch;
+  logic arbiter_mismatch;
 
   localparam int unsigned PickWidth = SourceWidth + ContextWidth + PartitionWidth + ChannelWidth +
       1;
@@ -206,12 +214,13 @@ module pgh_ladder_events
   pgh_ladder_arbiter #(
       .Width(NumSources)
   ) u_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(candidates),
-      .advance_i(pick_valid),
-      .valid_o  (pick_valid),
-      .index_o  (pick_index)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .request_i     (candidates),
+      .advance_i     (pick_valid),
+      .valid_o       (pick_valid),
+      .index_o       (pick_index),
+      .tmr_mismatch_o(arbiter_mismatch)
   );
 
   // Look up the queue of the picked context early
@@ -549,25 +558,78 @@ module pgh_ladder_events
       .mismatch_o(flags_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= '0;
-      release_q <= '0;
-      open_q <= '0;
-      finish_q <= '0;
-      held_finish_q <= '0;
-      refresh_q <= '0;
-      pending_q <= '0;
-    end else begin
-      ready_q <= ready_d;
-      release_q <= release_d;
-      open_q <= open_d;
-      finish_q <= finish_d;
-      held_finish_q <= held_finish_d;
-      refresh_q <= refresh_d;
-      pending_q <= pending_d;
-    end
-  end
+  // Vote every output register
+  // The NAND address of a refresh and the counts of a finish are voted with the context ids
+  // and slot numbers they travel with, because no later check covers them.
+  pgh_tmr_reg #(
+      .Width($bits(read_verdict_t))
+  ) u_ready (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (ready_d),
+      .q_o       (ready_q),
+      .mismatch_o(ready_mismatch)
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(buffer_t))
+  ) u_release (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (release_d),
+      .q_o       (release_q),
+      .mismatch_o(release_mismatch)
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(slot_open_t))
+  ) u_open (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (open_d),
+      .q_o       (open_q),
+      .mismatch_o(open_mismatch)
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(slot_finish_t))
+  ) u_finish (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (finish_d),
+      .q_o       (finish_q),
+      .mismatch_o(finish_mismatch)
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(slot_finish_t))
+  ) u_held_finish (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (held_finish_d),
+      .q_o       (held_finish_q),
+      .mismatch_o(held_finish_mismatch)
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(refresh_request_t))
+  ) u_refresh (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (refresh_d),
+      .q_o       (refresh_q),
+      .mismatch_o(refresh_mismatch)
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(refresh_pending_t))
+  ) u_pending (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (pending_d),
+      .q_o       (pending_q),
+      .mismatch_o(pending_mismatch)
+  );
 
   assign ready_valid_o = flags_q.ready;
   assign ready_o = ready_q;
@@ -584,7 +646,9 @@ module pgh_ladder_events
   assign refresh_o = refresh_q;
   assign busy_o = flags_q.ready || flags_q.release_buffer || flags_q.open || flags_q.finish ||
       flags_q.refresh || (flags_q.refresh_state != RefreshIdle);
-  assign tmr_mismatch_o = flags_mismatch || pick_mismatch;
+  assign tmr_mismatch_o = flags_mismatch || pick_mismatch || arbiter_mismatch || ready_mismatch ||
+      release_mismatch || open_mismatch || finish_mismatch || held_finish_mismatch ||
+      refresh_mismatch || pending_mismatch;
 
   // Check every event against its context
   `PGH_ASSERT(EventMatchesContext, accept |-> state_ok)

@@ -84,6 +84,8 @@ module pgh_ladder_queues
   logic [NumChannels-1:0] channel_request;
   logic [NumChannels-1:0][PartitionWidth-1:0] channel_choice;
   logic [NumChannels-1:0] channel_advance;
+  logic [NumChannels-1:0] partition_arbiter_mismatch;
+  logic channel_arbiter_mismatch;
   logic issue_allowed;
   logic choice_valid;
   channel_t choice_channel;
@@ -133,12 +135,13 @@ module pgh_ladder_queues
     pgh_ladder_arbiter #(
         .Width(NumPartitions)
     ) u_partition_arbiter (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .request_i(partition_request[c]),
-        .advance_i(channel_advance[c]),
-        .valid_o  (channel_request[c]),
-        .index_o  (channel_choice[c])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .request_i     (partition_request[c]),
+        .advance_i     (channel_advance[c]),
+        .valid_o       (channel_request[c]),
+        .index_o       (channel_choice[c]),
+        .tmr_mismatch_o(partition_arbiter_mismatch[c])
     );
 
     assign channel_advance[c] = pop && (pick_channel == channel_t'(c));
@@ -152,12 +155,13 @@ module pgh_ladder_queues
   pgh_ladder_arbiter #(
       .Width(NumChannels)
   ) u_channel_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(channel_candidates),
-      .advance_i(pop),
-      .valid_o  (choice_valid),
-      .index_o  (choice_channel)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .request_i     (channel_candidates),
+      .advance_i     (pop),
+      .valid_o       (choice_valid),
+      .index_o       (choice_channel),
+      .tmr_mismatch_o(channel_arbiter_mismatch)
   );
 
   // Register the choice and issue it in the following cycle
@@ -356,7 +360,8 @@ module pgh_ladder_queues
   assign error_buffer_o = error_buffer_q;
   assign busy_o = flags_q.stage_valid || flags_q.error_valid || (|flags_q.command_valid);
   assign link_uncorrectable = link_event_o.uncorrectable;
-  assign tmr_mismatch_o = (|queue_mismatch) || flags_mismatch || link_mismatch || pick_mismatch;
+  assign tmr_mismatch_o = (|queue_mismatch) || flags_mismatch || link_mismatch || pick_mismatch ||
+      (|partition_arbiter_mismatch) || channel_arbiter_mismatch;
 
   // Check heads, reads and handshakes
   logic head_matches;

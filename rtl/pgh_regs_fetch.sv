@@ -70,6 +70,8 @@ module pgh_regs_fetch
   logic ram_uncorrectable;
   logic ram_mismatch;
   logic state_mismatch;
+  logic fetch_arbiter_mismatch;
+  logic read_arbiter_mismatch;
   descriptor_t store_descriptor;
 
   // Load the address register once it is free
@@ -79,12 +81,13 @@ module pgh_regs_fetch
   pgh_ladder_arbiter #(
       .Width(NumPartitions)
   ) u_fetch_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(request_i),
-      .advance_i(load && pick_valid),
-      .valid_o  (pick_valid),
-      .index_o  (pick)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .request_i     (request_i),
+      .advance_i     (load && pick_valid),
+      .valid_o       (pick_valid),
+      .index_o       (pick),
+      .tmr_mismatch_o(fetch_arbiter_mismatch)
   );
 
   always_comb begin
@@ -147,12 +150,13 @@ module pgh_regs_fetch
   pgh_ladder_arbiter #(
       .Width(NumPartitions)
   ) u_read_arbiter (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(read_candidates),
-      .advance_i(read_pick_valid),
-      .valid_o  (read_pick_valid),
-      .index_o  (read_pick)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .request_i     (read_candidates),
+      .advance_i     (read_pick_valid),
+      .valid_o       (read_pick_valid),
+      .index_o       (read_pick),
+      .tmr_mismatch_o(read_arbiter_mismatch)
   );
 
   always_comb begin
@@ -186,7 +190,8 @@ module pgh_regs_fetch
   // Scrub reads also pulse the error flag, so qualify it with a functional read
   assign read_uncorrectable_o = read_valid_o && ram_uncorrectable;
   assign ram_uncorrectable = ram_event_o.uncorrectable;
-  assign tmr_mismatch_o = state_mismatch || ram_mismatch;
+  assign tmr_mismatch_o = state_mismatch || ram_mismatch || fetch_arbiter_mismatch ||
+      read_arbiter_mismatch;
 
   `PGH_ASSERT_STABLE(ArStable, axi_arvalid_o, axi_arready_i, {axi_arid_o, axi_araddr_o})
   `PGH_ASSERT(ReadIdKnown, axi_rvalid_i |-> axi_rid_i < AxiIdWidth'(NumPartitions))

@@ -5,7 +5,7 @@ module tb_ladder_events;
   import pgh_pkg::*;
   import pgh_ladder_pkg::*;
 
-  localparam int WatchdogCycles = 2_000;
+  localparam int WatchdogCycles = 20_000;
   localparam nand_address_t PatrolAddress = '{
       die: 3'd5,
       block: 12'd1234,
@@ -120,6 +120,150 @@ module tb_ladder_events;
       .busy_o                    (busy),
       .tmr_mismatch_o            (tmr_mismatch)
   );
+
+  // Run a second stage on the same inputs as the reference for upsets
+  pgh_ladder_events shadow (
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .config_i                  (config_settings),
+      .entry_i                   (entry),
+      .error_valid_i             (1'b0),
+      .error_ready_o             (),
+      .error_context_i           ('0),
+      .error_buffer_i            ('0),
+      .stranded_valid_i          (1'b0),
+      .stranded_context_i        ('0),
+      .read_done_valid_i         (1'b0),
+      .read_done_ready_o         (),
+      .read_done_i               ('0),
+      .decode_valid_i            ('0),
+      .decode_ready_o            (),
+      .decode_i                  ('0),
+      .bch_valid_i               (bch_valid),
+      .bch_ready_o               (),
+      .bch_i                     (bch),
+      .admission_valid_i         (1'b0),
+      .admission_ready_o         (),
+      .admission_i               ('0),
+      .booking_valid_i           (booking_valid),
+      .booking_context_i         (booking_context),
+      .append_block_i            (1'b0),
+      .write_valid_o             (),
+      .write_context_o           (),
+      .write_entry_o             (),
+      .append_valid_o            (),
+      .append_queue_o            (),
+      .append_context_o          (),
+      .descriptor_write_o        (),
+      .descriptor_write_address_o(),
+      .descriptor_write_data_o   (),
+      .descriptor_busy_i         (1'b0),
+      .descriptor_read_o         (),
+      .descriptor_read_address_o (),
+      .descriptor_error_i        (descriptor_error),
+      .descriptor_data_i         (PatrolAddress),
+      .ready_valid_o             (),
+      .ready_ready_i             (1'b1),
+      .ready_o                   (),
+      .release_valid_o           (),
+      .release_buffer_o          (),
+      .open_valid_o              (),
+      .open_ready_i              (1'b1),
+      .open_o                    (),
+      .finish_valid_o            (),
+      .finish_ready_i            (1'b1),
+      .finish_o                  (),
+      .refresh_valid_o           (),
+      .refresh_ready_i           (1'b1),
+      .refresh_o                 (),
+      .booked_o                  (),
+      .refund_valid_o            (),
+      .refund_partition_o        (),
+      .refund_step_o             (),
+      .patrol_result_valid_o     (),
+      .patrol_result_o           (),
+      .busy_o                    (),
+      .tmr_mismatch_o            ()
+  );
+
+  logic outputs_differ;
+  assign outputs_differ = {
+      dut.error_ready_o,
+      dut.read_done_ready_o,
+      dut.decode_ready_o,
+      dut.bch_ready_o,
+      dut.admission_ready_o,
+      dut.write_valid_o,
+      dut.write_context_o,
+      dut.write_entry_o,
+      dut.append_valid_o,
+      dut.append_queue_o,
+      dut.append_context_o,
+      dut.descriptor_write_o,
+      dut.descriptor_write_address_o,
+      dut.descriptor_write_data_o,
+      dut.descriptor_read_o,
+      dut.descriptor_read_address_o,
+      dut.ready_valid_o,
+      dut.ready_o,
+      dut.release_valid_o,
+      dut.release_buffer_o,
+      dut.open_valid_o,
+      dut.open_o,
+      dut.finish_valid_o,
+      dut.finish_o,
+      dut.refresh_valid_o,
+      dut.refresh_o,
+      dut.booked_o,
+      dut.refund_valid_o,
+      dut.refund_partition_o,
+      dut.refund_step_o,
+      dut.patrol_result_valid_o,
+      dut.patrol_result_o,
+      dut.busy_o
+  } != {
+      shadow.error_ready_o,
+      shadow.read_done_ready_o,
+      shadow.decode_ready_o,
+      shadow.bch_ready_o,
+      shadow.admission_ready_o,
+      shadow.write_valid_o,
+      shadow.write_context_o,
+      shadow.write_entry_o,
+      shadow.append_valid_o,
+      shadow.append_queue_o,
+      shadow.append_context_o,
+      shadow.descriptor_write_o,
+      shadow.descriptor_write_address_o,
+      shadow.descriptor_write_data_o,
+      shadow.descriptor_read_o,
+      shadow.descriptor_read_address_o,
+      shadow.ready_valid_o,
+      shadow.ready_o,
+      shadow.release_valid_o,
+      shadow.release_buffer_o,
+      shadow.open_valid_o,
+      shadow.open_o,
+      shadow.finish_valid_o,
+      shadow.finish_o,
+      shadow.refresh_valid_o,
+      shadow.refresh_o,
+      shadow.booked_o,
+      shadow.refund_valid_o,
+      shadow.refund_partition_o,
+      shadow.refund_step_o,
+      shadow.patrol_result_valid_o,
+      shadow.patrol_result_o,
+      shadow.busy_o
+  };
+
+  int mismatch_cycles;
+  int differ_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && tmr_mismatch) mismatch_cycles <= mismatch_cycles + 1;
+    if (rst_n && outputs_differ) differ_cycles <= differ_cycles + 1;
+  end
 
   // Keep the context table and the descriptor RAM timing of the ladder
   bit break_descriptor = 1'b0;
@@ -285,16 +429,132 @@ module tb_ladder_events;
     entry[HighPatrol].state = ContextFree;
   endtask
 
+  // Invert every bit of one copy of a voted register
+  localparam int NumVoted = 10;
+  localparam string VotedNames[NumVoted] = '{
+      "flags",
+      "pick",
+      "ready",
+      "release",
+      "open",
+      "finish",
+      "held finish",
+      "refresh",
+      "pending",
+      "arbiter pointer"
+  };
+
+  task automatic flip_copy(input int register_index, input int copy);
+    case (3 * register_index + copy)
+      0: dut.u_flags.u_copy_a.copy_q = ~dut.u_flags.u_copy_a.copy_q;
+      1: dut.u_flags.u_copy_b.copy_q = ~dut.u_flags.u_copy_b.copy_q;
+      2: dut.u_flags.u_copy_c.copy_q = ~dut.u_flags.u_copy_c.copy_q;
+      3: dut.u_pick.u_copy_a.copy_q = ~dut.u_pick.u_copy_a.copy_q;
+      4: dut.u_pick.u_copy_b.copy_q = ~dut.u_pick.u_copy_b.copy_q;
+      5: dut.u_pick.u_copy_c.copy_q = ~dut.u_pick.u_copy_c.copy_q;
+      6: dut.u_ready.u_copy_a.copy_q = ~dut.u_ready.u_copy_a.copy_q;
+      7: dut.u_ready.u_copy_b.copy_q = ~dut.u_ready.u_copy_b.copy_q;
+      8: dut.u_ready.u_copy_c.copy_q = ~dut.u_ready.u_copy_c.copy_q;
+      9: dut.u_release.u_copy_a.copy_q = ~dut.u_release.u_copy_a.copy_q;
+      10: dut.u_release.u_copy_b.copy_q = ~dut.u_release.u_copy_b.copy_q;
+      11: dut.u_release.u_copy_c.copy_q = ~dut.u_release.u_copy_c.copy_q;
+      12: dut.u_open.u_copy_a.copy_q = ~dut.u_open.u_copy_a.copy_q;
+      13: dut.u_open.u_copy_b.copy_q = ~dut.u_open.u_copy_b.copy_q;
+      14: dut.u_open.u_copy_c.copy_q = ~dut.u_open.u_copy_c.copy_q;
+      15: dut.u_finish.u_copy_a.copy_q = ~dut.u_finish.u_copy_a.copy_q;
+      16: dut.u_finish.u_copy_b.copy_q = ~dut.u_finish.u_copy_b.copy_q;
+      17: dut.u_finish.u_copy_c.copy_q = ~dut.u_finish.u_copy_c.copy_q;
+      18: dut.u_held_finish.u_copy_a.copy_q = ~dut.u_held_finish.u_copy_a.copy_q;
+      19: dut.u_held_finish.u_copy_b.copy_q = ~dut.u_held_finish.u_copy_b.copy_q;
+      20: dut.u_held_finish.u_copy_c.copy_q = ~dut.u_held_finish.u_copy_c.copy_q;
+      21: dut.u_refresh.u_copy_a.copy_q = ~dut.u_refresh.u_copy_a.copy_q;
+      22: dut.u_refresh.u_copy_b.copy_q = ~dut.u_refresh.u_copy_b.copy_q;
+      23: dut.u_refresh.u_copy_c.copy_q = ~dut.u_refresh.u_copy_c.copy_q;
+      24: dut.u_pending.u_copy_a.copy_q = ~dut.u_pending.u_copy_a.copy_q;
+      25: dut.u_pending.u_copy_b.copy_q = ~dut.u_pending.u_copy_b.copy_q;
+      26: dut.u_pending.u_copy_c.copy_q = ~dut.u_pending.u_copy_c.copy_q;
+      27: dut.u_arbiter.u_pointer.u_copy_a.copy_q = ~dut.u_arbiter.u_pointer.u_copy_a.copy_q;
+      28: dut.u_arbiter.u_pointer.u_copy_b.copy_q = ~dut.u_arbiter.u_pointer.u_copy_b.copy_q;
+      29: dut.u_arbiter.u_pointer.u_copy_c.copy_q = ~dut.u_arbiter.u_pointer.u_copy_c.copy_q;
+      default: $fatal(1, "no voted register %0d copy %0d", register_index, copy);
+    endcase
+  endtask
+
+  // Run the cases with one copy of a register inverted at every falling edge
+  task automatic run_upsets(input int register_index);
+    int flips;
+    int mismatch_before;
+    int differ_before;
+    bit running;
+
+    $display("case upsets of the %s register", VotedNames[register_index]);
+    flips = 0;
+    mismatch_before = mismatch_cycles;
+    differ_before = differ_cycles;
+    running = 1'b1;
+    fork
+      begin
+        run_patrol_refresh(1'b0);
+        run_patrol_refresh(1'b1);
+        run_booking_switch();
+        running = 1'b0;
+      end
+      begin
+        while (running) begin
+          @(negedge clk);
+          if (running) begin
+            flip_copy(register_index, flips % 3);
+            flips++;
+          end
+        end
+      end
+    join
+    check(mismatch_cycles - mismatch_before == flips && differ_cycles == differ_before, $sformatf(
+          "%s register: %0d flips, %0d mismatch cycles, %0d cycles with other outputs",
+          VotedNames[register_index],
+          flips,
+          mismatch_cycles - mismatch_before,
+          differ_cycles - differ_before
+          ));
+
+    // Expect exactly one mismatch cycle from a lone upset
+    mismatch_before = mismatch_cycles;
+    @(negedge clk);
+    flip_copy(register_index, 1);
+    #1;
+    check(tmr_mismatch && !outputs_differ, $sformatf(
+          "%s register: lone upset gave mismatch %0d, other outputs %0d",
+          VotedNames[register_index],
+          tmr_mismatch,
+          outputs_differ
+          ));
+    settle();
+    check(mismatch_cycles - mismatch_before == 1 && differ_cycles == differ_before, $sformatf(
+          "%s register: lone upset gave %0d mismatch cycles, expected 1",
+          VotedNames[register_index],
+          mismatch_cycles - mismatch_before
+          ));
+  endtask
+
   initial begin
+    int mismatch_start;
+    int differ_start;
+
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
     #1;
+    mismatch_start = mismatch_cycles;
+    differ_start   = differ_cycles;
 
     run_patrol_refresh(1'b0);
     run_patrol_refresh(1'b1);
     run_booking_switch();
+    check(mismatch_cycles == mismatch_start && differ_cycles == differ_start,
+          "no TMR mismatch and no difference from the reference without upsets");
+
+    for (int r = 0; r < NumVoted; r++) run_upsets(r);
 
     check(!tmr_mismatch && !busy, "stage idle without a TMR mismatch");
     $display("%0d passed, %0d failed", passed, failed);

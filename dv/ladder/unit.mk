@@ -14,17 +14,19 @@ $(LADDER_BUILD)/obj/tb_ladder: $(LADDER_SOURCES) dv/ladder/tb_ladder_scrub.svh r
 	$(call VERILATE,$(LADDER_BUILD)/obj,tb_ladder,-Idv/ladder --timescale 1ns/1ps \
 	  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET $(LADDER_SOURCES))
 
-# The arbiter testbench writes the pointer register as an upset would
-$(LADDER_BUILD)/arbiter/tb_ladder_arbiter: rtl/pgh_pkg.sv rtl/pgh_ladder_arbiter.sv \
-  dv/ladder/tb_ladder_arbiter.sv
+# The arbiter testbench writes the pointer copies as upsets would
+$(LADDER_BUILD)/arbiter/tb_ladder_arbiter: rtl/pgh_pkg.sv rtl/pgh_tmr_copy.sv rtl/pgh_tmr_reg.sv \
+  rtl/pgh_ladder_arbiter.sv dv/ladder/tb_ladder_arbiter.sv
 	$(call VERILATE,$(LADDER_BUILD)/arbiter,tb_ladder_arbiter,--timescale 1ns/1ps \
 	  -Wno-UNUSEDPARAM -Wno-MULTIDRIVEN $^)
 
-# The event stage testbench leaves the outputs it does not check open
+# The event stage testbench leaves the outputs it does not check open and writes register
+# copies as upsets would
 $(LADDER_BUILD)/events/tb_ladder_events: $(shell cat rtl/pgh_ladder.f) rtl/pgh_ladder.f \
   dv/ladder/tb_ladder_events.sv
 	$(call VERILATE,$(LADDER_BUILD)/events,tb_ladder_events,--timescale 1ns/1ps \
-	  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Wno-PINCONNECTEMPTY $(shell cat rtl/pgh_ladder.f) \
+	  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Wno-PINCONNECTEMPTY -Wno-MULTIDRIVEN \
+	  $(shell cat rtl/pgh_ladder.f) \
 	  dv/ladder/tb_ladder_events.sv)
 
 LADDER_DIRECTED := $(LADDER_BUILD)/arbiter/tb_ladder_arbiter $(LADDER_BUILD)/events/tb_ladder_events

@@ -93,10 +93,13 @@ Unit tests
        descriptor and memory errors, two partitions sharing a channel at quota,
        round-robin issue on a shared channel, patrol contexts, the scrubber racing a
        queue append, reset in mid-traffic. Two small testbenches check the arbiter
-       against a round-robin reference, also with its pointer placed past the last
-       request as an upset would, and the event stage on a patrol refresh whose
-       descriptor word is unreadable and on a booking offer that moves between the
-       pick and its use.
+       against a round-robin reference, with every bit of each pointer copy flipped
+       and with two copies placed past the last request, and the event stage on a
+       patrol refresh whose descriptor word is unreadable and on a booking offer that
+       moves between the pick and its use. The event stage cases are run again with
+       one copy of each voted register inverted in every cycle, against a second
+       stage on the same inputs, and each flip must give one mismatch cycle and no
+       change at the outputs.
    * - ``test-safe``
      - The safety unit against a counter model in its testbench that numbers the
        sources from the unit list on its own: the register map and access errors, one

@@ -155,7 +155,7 @@ class CaseWriter:
         self.lines.append(settings_line(partition, enable, base, size, quota, reserve, settings))
 
     def desc(self, partition, outcomes, channel=None, patrol=False, malformed=None,
-             after_reset=False):
+             after_reset=False, finish=None):
         rng = self.rng
         channel = rng.randrange(NUM_CHANNELS) if channel is None else channel
         codeword = rng.randrange(8)
@@ -166,8 +166,9 @@ class CaseWriter:
             codeword = rng.randrange(8, 16)
         elif malformed == "alignment":
             destination += rng.randrange(1, 16)
-        finish, path = run_ladder(self.settings[partition], outcomes, channel, codeword,
-                                  destination)
+        model_finish, path = run_ladder(self.settings[partition], outcomes, channel, codeword,
+                                        destination)
+        finish = model_finish if finish is None else finish
         fields = [int(patrol), partition, channel, codeword, rng.randrange(8),
                   rng.randrange(4096), rng.randrange(1024), self.tag, destination,
                   int(after_reset)]
@@ -339,6 +340,19 @@ def write_ram_errors(writer, rng):
         writer.desc(0, outcomes, channel=1)
 
 
+def write_refresh_error(writer, rng):
+    writer.test("refresh_error", 100000)
+    for p in range(NUM_PARTITIONS):
+        writer.config(p, make_settings(rng, 2, False, refresh_step=1), base=16 * p, size=16,
+                      enable=p == 0)
+
+    # The testbench breaks the descriptor word once the decode at step 1 has converged, so the
+    # refresh read finds the error after the sector has been corrected. By the rule for the
+    # ladder descriptor words the read completes with status memory error and no sector.
+    writer.desc(0, script(rng, 1), channel=3,
+                finish=Finish(Status.MEMORY_ERROR, ladder.STEP_HARD + 1))
+
+
 def write_channel_share(writer, rng):
     writer.test("channel_share", 200000)
     partitions = (1, 2, 5)
@@ -359,7 +373,7 @@ def main():
     writer = CaseWriter(rng)
     for step in (write_ladder_steps, write_errors, write_quota_share, write_erased_burst,
                  write_patrol, write_reset, write_scrub_race, write_ram_errors,
-                 write_channel_share):
+                 write_channel_share, write_refresh_error):
         step(writer, rng)
         name = writer.name
         count = sum(writer.summary[name].values())

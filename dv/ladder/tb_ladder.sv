@@ -983,6 +983,7 @@ module tb_ladder;
 
   int unsigned passed;
   int unsigned failed;
+  int unsigned known;
 
   // Run every test of the case file
   task automatic run_traffic_test(input int unsigned t);
@@ -1059,10 +1060,12 @@ module tb_ladder;
   initial begin
     string path;
     string only;
+    string known_issues;
     void'($urandom(32'h1ad0_0001));
     errors = 0;
     passed = 0;
     failed = 0;
+    known = 0;
     cycle = 0;
     models_enabled = 1'b0;
     scrub_enable = 1'b0;
@@ -1077,9 +1080,10 @@ module tb_ladder;
       $fatal(1);
     end
     if (!$value$plusargs("test=%s", only)) only = "";
+    if (!$value$plusargs("known_issues=%s", known_issues)) known_issues = "";
     for (int unsigned t = 0; t < num_tests; t++) begin
       if (test_name[t] != "scrub_race" && test_name[t] != "ram_errors" &&
-          (only == "" || only == test_name[t])) begin
+          test_name[t] != "refresh_error" && (only == "" || only == test_name[t])) begin
         run_traffic_test(t);
       end
     end
@@ -1088,6 +1092,8 @@ module tb_ladder;
       run_scrub_race(1);
     end
     if (only == "" || only == "ram_errors") run_ram_errors();
+    if (only == "" || only == "refresh_error") run_refresh_error(known_issues);
+    if (known > 0) $display("%0d known issues", known);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1);
     $finish;

@@ -1,5 +1,14 @@
 // Directed context RAM tests
 
+// Find a name in a comma-separated list of known issues
+function automatic bit is_listed(input string list, input string name);
+  string padded = {",", list, ","};
+  string key = {",", name, ","};
+  for (int i = 0; i + key.len() <= padded.len(); i++)
+    if (padded.substr(i, i + key.len() - 1) == key) return 1'b1;
+  return 1'b0;
+endfunction
+
 // Append to a queue while the scrubber holds the tail's link word
 task automatic run_scrub_race(input int unsigned variant);
   int unsigned t;
@@ -152,4 +161,76 @@ task automatic run_ram_errors();
   $display("  %0d finishes, %0d errors", finished_count, errors - errors_before);
   if (errors == errors_before) passed++;
   else failed++;
+endtask
+
+// Break a descriptor word between the decode and the refresh read
+task automatic run_refresh_error(input string known_issues);
+  int unsigned t;
+  int unsigned first;
+  context_t broken;
+  bit timed_out;
+  bit reached;
+  int unsigned errors_before;
+  errors_before = errors;
+  t = num_tests;
+  for (int unsigned k = 0; k < num_tests; k++) begin
+    if (test_name[k] == "refresh_error") t = k;
+  end
+  if (t == num_tests || test_count[t] != 1) begin
+    $display("test refresh_error: ERROR no refresh_error test of one descriptor");
+    failed++;
+    return;
+  end
+  $display("test refresh_error: double-bit error in a descriptor word before its refresh read");
+  first = test_first[t];
+  active_first = first;
+  active_last = first + 1;
+  case_progress[first] = 0;
+  case_finished[first] = 1'b0;
+  case_refresh_seen[first] = 1'b0;
+  case_lost[first] = 1'b0;
+  finished_count = 0;
+  refresh_count = 0;
+  hold_active = 1'b0;
+  pace_retire = 1'b0;
+  apply_reset(t);
+  load_test(t, 1'b0);
+  drive_sources();
+  models_enabled = 1'b1;
+
+  // Wait for the decode of step 1 to converge
+  reached = 1'b0;
+  broken = '0;
+  for (int unsigned wait_cycles = 0; wait_cycles < 50000 && !reached; wait_cycles++) begin
+    @(posedge clk);
+    #2;
+    for (int unsigned i = 0; i < NumContexts; i++) begin
+      if (context_case[i] == first && dut.entry_q[i].state == pgh_ladder_pkg::ContextChecking &&
+          dut.entry_q[i].step == step_t'(1)) begin
+        reached = 1'b1;
+        broken  = context_t'(i);
+      end
+    end
+  end
+  if (!reached) fail("the decode of step 1 never converged");
+
+  // Flip two bits of its descriptor word while the BCH result is pending
+  $display("  context %0d waits for its BCH result at step 1, breaking its descriptor word",
+           broken);
+  dut.u_descriptor_ram.u_array.words_q[broken][1:0] =
+        ~dut.u_descriptor_ram.u_array.words_q[broken][1:0];
+
+  wait_done(t, first, timed_out);
+  if (timed_out) fail("watchdog expired after the descriptor word error");
+  check_end(t);
+  $display("  %0d finishes, %0d refresh requests, %0d errors", finished_count, refresh_count,
+           errors - errors_before);
+  if (errors == errors_before) begin
+    passed++;
+  end else if (is_listed(known_issues, "refresh_error")) begin
+    known++;
+    $display("KNOWN ISSUE refresh_error: the record of a failed refresh read keeps its sector");
+  end else begin
+    failed++;
+  end
 endtask

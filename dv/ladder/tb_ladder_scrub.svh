@@ -212,7 +212,11 @@ task automatic run_refresh_error(input string known_issues);
       end
     end
   end
-  if (!reached) fail("the decode of step 1 never converged");
+  if (!reached) begin
+    fail("the decode of step 1 never converged");
+    failed++;
+    return;
+  end
 
   // Flip two bits of its descriptor word while the BCH result is pending
   $display("  context %0d waits for its BCH result at step 1, breaking its descriptor word",

@@ -150,6 +150,7 @@ and the design review.
 | Double-bit errors in the completion slot RAM written at admission | seed 2 of `make test-upset` with `+upset_kinds=doubles`: after errors in bits 0 and 1 of every word of `u_cpl.u_open_ram`, record 17 of partition 7 (tag 0x7011) has status memory error but destination 0x0108F003 instead of 0x0108F000, and its sector was written. The errors were put in less than a sector length before the record, so the sector lookup had read the word clean and only the record lookup found the error. Such a record now carries zero tag and destination (interface specification, RAM sources table), and `make test-cpl` checks an error held from before the sector lookup. The campaign still expects the descriptor's tag and destination and no sector, and has not been run again |
 | Upset campaign checks after the fixes | the prefetch clear and the zero tag and destination of a record whose admission word is unreadable were fixed after the last `make test-upset` run, and the campaign's record check still expects the descriptor's tag and destination for RAM source 57, so it will fail there until it is changed. A probe run of seed 1 with `+upset_kinds=doubles` on the design before those fixes also saw partition 0's records carry the previous descriptor's tag from cycle 111,606, after the ladder link RAM and descriptor prefetch trials. It has not been run again |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
+| Descriptor word lost before the refresh read | a corrected codeword whose step asks for a refresh reads its ladder descriptor word once more, after its sector has streamed, to get the refresh address. A double-bit error found by that read completes the codeword with status memory error, but the finish still announces its sector, which is then written beside the record. The rule for the ladder descriptor words allows no sector. `make test-ladder` case `refresh_error` shows it (finish with status memory error, counts and `sector_follows` set, where the model expects none) and reports it as a known issue (`LADDER_KNOWN_ISSUES` in `dv/ladder/unit.mk`). The event stage of the ladder is not changed yet |
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |

@@ -90,7 +90,8 @@ Unit tests
      - Every ladder path against the model's step rule, erased pages, channel,
        descriptor and memory errors, two partitions sharing a channel at quota,
        round-robin issue on a shared channel, patrol contexts, the scrubber racing a
-       queue append, reset in mid-traffic.
+       queue append, reset in mid-traffic, a descriptor word lost before the refresh
+       read (a known issue).
    * - ``test-safe``
      - The safety unit against a counter model in its testbench that numbers the
        sources from the unit list on its own: the register map and access errors, one

@@ -473,10 +473,18 @@ module pgh_cpl
     flags_d = flags_q;
     if (retire_d.valid) flags_d[retire_d.context_id] = '0;
     if (open_handshake) flags_d[open_i.context_id] = '0;
+
+    // Expect the sector of every stream that starts, because a BCH decoder that finds a late
+    // buffer error streams the whole sector and then finishes the slot without one
+    for (int unsigned s = 0; s < NumBch; s++) begin
+      if (start_valid[s] && start_ready[s] && !start_drop[s]) begin
+        flags_d[start_context[s]].expect_sector = 1'b1;
+      end
+    end
     if (finish_handshake) begin
       flags_d[finish_i.context_id].finished = 1'b1;
-      flags_d[finish_i.context_id].expect_sector = !finish_patrol &&
-          (finish_i.sector_follows || finish_i.erased_fill);
+      flags_d[finish_i.context_id].expect_sector = flags_d[finish_i.context_id].expect_sector ||
+          (!finish_patrol && (finish_i.sector_follows || finish_i.erased_fill));
     end
     if (response_valid && !response.record) begin
       if (response_error) flags_d[response.context_id].bus_error = 1'b1;

@@ -199,6 +199,7 @@ module tb_pgh_cpl;
   bit d_memory_error[int];
   bit d_sector_dropped[int];
   bit d_open_lost[int];
+  bit d_late_error[int];
 
   int open_queue[$];
   int finish_queue[$];
@@ -407,6 +408,7 @@ module tb_pgh_cpl;
     d_memory_error[uid] = 1'b0;
     d_sector_dropped[uid] = 1'b0;
     d_open_lost[uid] = 1'b0;
+    d_late_error[uid] = 1'b0;
     ring_tail[p] = (ring_tail[p] == RegionSize - 1) ? 0 : ring_tail[p] + 1;
     ring_count[p]++;
     order_queue[p].push_back(uid);
@@ -439,6 +441,7 @@ module tb_pgh_cpl;
     d_streamed[uid] = 1'b0;
     d_memory_error[uid] = 1'b0;
     d_sector_dropped[uid] = 1'b0;
+    d_late_error[uid] = 1'b0;
     patrol_uid[p] = uid;
   endtask
 
@@ -488,13 +491,13 @@ module tb_pgh_cpl;
       uid = finish_queue[0];
       finish_valid = 1'b1;
       finish_payload.context_id = context_t'(d_context[uid]);
-      finish_payload.status = cpl_status_e'(d_kind[uid]);
+      finish_payload.status = d_late_error[uid] ? StatusMemoryError : cpl_status_e'(d_kind[uid]);
       finish_payload.step = step_t'(d_step[uid]);
       finish_payload.iterations = iteration_t'(d_iterations[uid]);
       finish_payload.ldpc_corrected = CorrectedWidth'(d_ldpc[uid]);
       finish_payload.bch_corrected = BchCountWidth'(d_bch[uid]);
       finish_payload.refresh = d_refresh[uid];
-      finish_payload.sector_follows = streams(uid);
+      finish_payload.sector_follows = streams(uid) && !d_late_error[uid];
       finish_payload.erased_fill = (d_kind[uid] == KindErased);
     end else begin
       finish_valid = 1'b0;
@@ -1372,6 +1375,31 @@ module tb_pgh_cpl;
     finish_test("finish slot memory error", errors_before);
   endtask
 
+  // A BCH decoder that finds a sector buffer error only while the sector streams reports
+  // memory error after the last beat, and the ladder then finishes the slot without a sector.
+  // Slow write responses keep the sector's bursts open while the finish and the record lookup
+  // go ahead.
+  task automatic test_late_sector_error();
+    int errors_before;
+    int uid;
+    int next;
+    localparam int P = 5;
+    errors_before = errors;
+    $display("memory error reported after the sector streamed, partition %0d", P);
+    set_defaults();
+    b_delay_max = 200;
+    issue_per_mille = 5;
+    partition_active[P] = 1'b0;
+    create_directed(P, KindOk, uid);
+    create_directed(P, KindOk, next);
+    d_late_error[uid] = 1'b1;
+    d_memory_error[uid] = 1'b1;
+    partition_active = '0;
+    drain(40000, "late sector error");
+    $display("  sector of descriptor %0d written with %0d bytes acknowledged", uid, d_acked[uid]);
+    finish_test("memory error after the sector streamed", errors_before);
+  endtask
+
   // Lookups never read the stale finish words of unfinished slots, so without scrub steps
   // their errors are never reported
   task automatic test_stale_finish_word();
@@ -1919,6 +1947,7 @@ module tb_pgh_cpl;
     test_scrub_stale_word();
     test_stale_finish_word();
     test_tmr();
+    test_late_sector_error();
 
     $display("%0d records, %0d bursts, %0d cycles", retired_total, bursts_accepted, cycle);
     $display("%0d passed, %0d failed", passed, failed);

@@ -302,3 +302,12 @@ the fix or the reason for none, and the run that shows it.
      - The retire stage of a partition counts as busy while its head record is ready.
      - ``test-top`` test ``mix3`` (quiesce under traffic) with ``SIM_SEED=3``, run by
        hand. ``make test`` runs seed 1, where the record never waited at the quiesce.
+   * - A BCH decoder that finds a sector buffer error after its whole-sector check
+       streams the sector and then reports memory error. The ladder finishes the slot
+       without a sector, so its record could be written before the sector's write
+       responses had returned (``test-cpl`` case for a memory error after the sector
+       streamed, with write responses delayed up to 200 cycles).
+     - medium
+     - The completion unit expects a sector for every slot whose stream starts, and
+       the record waits for that sector's last response as for any other sector.
+     - ``test-cpl`` case "memory error after the sector streamed".

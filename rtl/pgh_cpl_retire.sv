@@ -83,12 +83,12 @@ module pgh_cpl_retire
     if (head_flags_i.memory_error || lookup_error_i) status = StatusMemoryError;
     phase = !retire_q.producer[ring_i.size_log2];
     record_next = '0;
-    record_next[15:0] = lookup_open_i.tag;
+    record_next[15:0] = head_flags_i.memory_error ? '0 : lookup_open_i.tag;
     record_next[19:16] = status;
     record_next[23:20] = lookup_finish_i.step;
     record_next[30] = lookup_finish_i.refresh;
     record_next[31] = phase;
-    record_next[95:64] = lookup_open_i.destination;
+    record_next[95:64] = head_flags_i.memory_error ? '0 : lookup_open_i.destination;
 
     // Report decode counts only for a sector that was delivered
     if (status == StatusOk) begin

@@ -1280,6 +1280,7 @@ module tb_pgh_cpl;
     d_time[uid] = cycle + 300;
     d_memory_error[uid] = 1'b1;
     d_sector_dropped[uid] = 1'b1;
+    d_open_lost[uid] = 1'b1;
     wait_stage(uid, StageWork, "open memory error");
     flip_open_bit(d_context[uid], 4);
     flip_open_bit(d_context[uid], 5);

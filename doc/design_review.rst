@@ -311,3 +311,10 @@ the fix or the reason for none, and the run that shows it.
      - The completion unit expects a sector for every slot whose stream starts, and
        the record waits for that sector's last response as for any other sector.
      - ``test-cpl`` case "memory error after the sector streamed".
+   * - A record whose sector lookup found its admission word unreadable took its tag
+       and destination from the record lookup, which can read the word clean, so the
+       record kept the descriptor's fields (upset campaign seed 2, RAM source 57).
+     - low
+     - The record carries zero tag and destination whenever the slot lost its sector
+       to an admission word error.
+     - ``test-cpl`` case "open slot memory error" (word repaired before the record).

@@ -29,12 +29,13 @@ module pgh_chan
   `include "pgh_assert.svh"
 
   typedef struct packed {
-    logic         valid;
-    channel_t     pointer;
-    context_t     context_id;
-    step_t        step;
-    buffer_t      buffer;
-    read_status_e status;
+    logic                      valid;
+    channel_t                  pointer;
+    context_t                  context_id;
+    step_t                     step;
+    buffer_t                   buffer;
+    read_status_e              status;
+    logic [ZeroCountWidth-1:0] zero_count;
   } done_control_t;
 
   logic [NumChannels-1:0] port_done_valid, port_done_pop, port_idle;
@@ -42,7 +43,6 @@ module pgh_chan
   read_done_t [NumChannels-1:0] port_done;
 
   done_control_t done_d, done_q;
-  logic [ZeroCountWidth-1:0] zero_count_d, zero_count_q;
   logic done_mismatch, load_done, found;
   channel_t pick;
 
@@ -89,7 +89,6 @@ module pgh_chan
 
   always_comb begin
     done_d = done_q;
-    zero_count_d = zero_count_q;
     port_done_pop = '0;
     if (load_done) begin
       done_d.valid = found;
@@ -100,7 +99,7 @@ module pgh_chan
         done_d.step = port_done[pick].step;
         done_d.buffer = port_done[pick].buffer;
         done_d.status = port_done[pick].status;
-        zero_count_d = port_done[pick].zero_count;
+        done_d.zero_count = port_done[pick].zero_count;
       end
     end
   end
@@ -115,20 +114,12 @@ module pgh_chan
       .mismatch_o(done_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      zero_count_q <= '0;
-    end else begin
-      zero_count_q <= zero_count_d;
-    end
-  end
-
   assign done_valid_o = done_q.valid;
   assign done_o.context_id = done_q.context_id;
   assign done_o.step = done_q.step;
   assign done_o.buffer = done_q.buffer;
   assign done_o.status = done_q.status;
-  assign done_o.zero_count = zero_count_q;
+  assign done_o.zero_count = done_q.zero_count;
 
   // Status and safety events
   assign idle_o = (&port_idle) && !done_q.valid;

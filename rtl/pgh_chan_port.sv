@@ -75,11 +75,15 @@ module pgh_chan_port
     slot_t [1:0]           slot;
   } control_t;
 
-  control_t control_d, control_q;
+  typedef struct packed {
+    nand_request_t                  request;
+    logic [1:0][ZeroCountWidth-1:0] slot_zeros;
+    logic [ZeroCountWidth-1:0]      zeros;
+  } held_t;
 
-  nand_request_t request_d, request_q;
-  logic [1:0][ZeroCountWidth-1:0] slot_zeros_d, slot_zeros_q;
-  logic [ZeroCountWidth-1:0] zeros_d, zeros_q;
+  control_t control_d, control_q;
+  held_t held_d, held_q;
+
   logic [ShiftBits-1:0] shift_d, shift_q;
   logic [Circulant-1:0] column_data_d, column_data_q;
   logic [Circulant-1:0] low_q;
@@ -88,7 +92,7 @@ module pgh_chan_port
   column_t merge_address;
   logic commanded_buffer;
   logic merge_read_valid, merge_uncorrectable;
-  logic merge_mismatch, control_mismatch;
+  logic merge_mismatch, control_mismatch, held_mismatch;
   logic [Circulant-1:0] merge_read_data;
 
   logic receive_slot, tail_slot, receiving, sensing;
@@ -110,9 +114,7 @@ module pgh_chan_port
 
   always_comb begin
     control_d = control_q;
-    request_d = request_q;
-    slot_zeros_d = slot_zeros_q;
-    zeros_d = zeros_q;
+    held_d = held_q;
     shift_d = shift_q;
     column_data_d = column_data_q;
 
@@ -147,9 +149,9 @@ module pgh_chan_port
         !control_q.memory_error;
     transfer_end = accept_beat && data_last_i;
     finish = transfer_end && (control_q.transfer == final_transfer);
-    zeros_total = zeros_q;
+    zeros_total = held_q.zeros;
     if (accept_beat && !control_q.drop && control_q.transfer == TransferCenter) begin
-      zeros_total = zeros_q + beat_zeros;
+      zeros_total = held_q.zeros + beat_zeros;
     end
 
     // Assemble the column block
@@ -184,7 +186,7 @@ module pgh_chan_port
       control_d.memory_error = 1'b1;
     end
     if (accept_beat) begin
-      zeros_d = zeros_total;
+      held_d.zeros = zeros_total;
       if (data_last_i) begin
         control_d.beat = '0;
         control_d.drop = 1'b0;
@@ -208,8 +210,8 @@ module pgh_chan_port
       control_d.channel_error = 1'b0;
       control_d.memory_error = 1'b0;
       control_d.epoch = !control_q.epoch;
-      zeros_d = '0;
-      slot_zeros_d[receive_slot] = zeros_total;
+      held_d.zeros = '0;
+      held_d.slot_zeros[receive_slot] = zeros_total;
       if (control_q.channel_error || (!control_q.drop && beat_error)) begin
         control_d.slot[receive_slot].status = ReadChannelError;
       end else if (control_q.memory_error || memory_error_now) begin
@@ -225,7 +227,7 @@ module pgh_chan_port
     end
     if (accept_command) begin
       control_d.request_valid = 1'b1;
-      request_d = command_i.request;
+      held_d.request = command_i.request;
       control_d.slot[tail_slot].context_id = command_i.context_id;
       control_d.slot[tail_slot].step = command_i.step;
       control_d.slot[tail_slot].buffer = command_i.buffer;
@@ -251,19 +253,25 @@ module pgh_chan_port
       .mismatch_o(control_mismatch)
   );
 
-  // Hold the request, zero counts and beat data
+  // Hold the request and zero counts
+  pgh_tmr_reg #(
+      .Width($bits(held_t))
+  ) u_held (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (held_d),
+      .q_o       (held_q),
+      .mismatch_o(held_mismatch)
+  );
+
+  // Keep the beat data in single flops. An upset there is one more raw bit error of the
+  // codeword, which the LDPC decode corrects like any channel error.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      request_q <= '0;
-      slot_zeros_q <= '0;
-      zeros_q <= '0;
       shift_q <= '0;
       column_data_q <= '0;
       low_q <= '0;
     end else begin
-      request_q <= request_d;
-      slot_zeros_q <= slot_zeros_d;
-      zeros_q <= zeros_d;
       shift_q <= shift_d;
       column_data_q <= column_data_d;
       if (merge_read_valid) begin
@@ -298,7 +306,7 @@ module pgh_chan_port
   );
 
   assign merge_uncorrectable = ram_event_o.uncorrectable;
-  assign tmr_mismatch_o = control_mismatch || merge_mismatch;
+  assign tmr_mismatch_o = control_mismatch || held_mismatch || merge_mismatch;
 
   // Column writes into the codeword buffer
   assign write_valid_o = control_q.column_valid && (control_q.column_transfer != TransferLow);
@@ -309,13 +317,13 @@ module pgh_chan_port
 
   // Request and completion outputs
   assign req_valid_o = control_q.request_valid;
-  assign req_o = request_q;
+  assign req_o = held_q.request;
   assign done_valid_o = control_q.finished != '0;
   assign done_o.context_id = control_q.slot[control_q.head].context_id;
   assign done_o.step = control_q.slot[control_q.head].step;
   assign done_o.buffer = control_q.slot[control_q.head].buffer;
   assign done_o.status = control_q.slot[control_q.head].status;
-  assign done_o.zero_count = slot_zeros_q[control_q.head];
+  assign done_o.zero_count = held_q.slot_zeros[control_q.head];
   assign idle_o = control_q.used == '0;
 
   // Slot invariants

@@ -428,6 +428,13 @@ module tb_pgh_chan
     end
   end
 
+  // Count cycles with a copy mismatch
+  int mismatch_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && tmr_mismatch) mismatch_cycles <= mismatch_cycles + 1;
+  end
+
   // Check that nothing is accepted in reset
   always @(negedge clk) begin
     #2;
@@ -624,6 +631,31 @@ module tb_pgh_chan
     $display("[%0d] phase 5 done: %0d reads, idle checked low in %0d cycles", cycle, reads_checked,
              idle_checks);
     expect_idle("phase 5");
+
+    // Invert one copy of the held request and of the completion while reads run
+    $display("[%0d] phase 6: upset of one TMR copy in a port and in the completion", cycle);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      next_sequence[channel] = 0;
+    end
+    reads_checked = 0;
+    check(mismatch_cycles == 0, $sformatf("%0d mismatch cycles before the upsets", mismatch_cycles
+          ));
+    fork
+      run_traffic(6, 1'b0, 0, 1'b0);
+      begin
+        while (!req_valid[3]) @(negedge clk);
+        dut.g_port[3].u_port.u_held.u_copy_b.copy_q = ~dut.g_port[3].u_port.u_held.u_copy_b.copy_q;
+        $display("[%0d] inverted the held request copy of channel 3", cycle);
+        @(negedge clk);
+        while (!done_valid) @(negedge clk);
+        dut.u_done.u_copy_b.copy_q = ~dut.u_done.u_copy_b.copy_q;
+        $display("[%0d] inverted the completion copy", cycle);
+      end
+    join
+    check(reads_checked == 6 * NumChannels, "all reads with upsets completed");
+    check(mismatch_cycles == 2, $sformatf(
+          "%0d mismatch cycles after two upsets, expected 2", mismatch_cycles));
+    expect_idle("phase 6");
 
     $display("[%0d] finished: %0d column writes checked", cycle, writes_checked);
     $display("%0d passed, %0d failed", passed, failed);

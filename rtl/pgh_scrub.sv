@@ -137,7 +137,7 @@ module pgh_scrub
   logic [NumRams-1:0][PassWidth-1:0] ram_passes_q;
 
   // Patrol
-  logic [BudgetWindowWidth-1:0] window_q;
+  logic [BudgetWindowWidth-1:0] window_d, window_q;
   logic rollover;
   logic [NumPartitions-1:0] take;
   logic [NumPartitions-1:0] refund_d, refund_q;
@@ -145,6 +145,7 @@ module pgh_scrub
   logic [NumPartitions-1:0][BalanceWidth-1:0] balance;
   logic [NumPartitions-1:0] pass;
   logic [NumPartitions-1:0] patrol_mismatch;
+  logic window_mismatch, refund_mismatch, refund_amount_mismatch;
   patrol_counts_t [NumPartitions-1:0] counts_q;
 
   // Refresh queue
@@ -313,13 +314,17 @@ module pgh_scrub
   end
 
   // Count budget windows
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_q <= '0;
-    end else begin
-      window_q <= window_q + 1'b1;
-    end
-  end
+  assign window_d = window_q + 1'b1;
+
+  pgh_tmr_reg #(
+      .Width(BudgetWindowWidth)
+  ) u_window (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (window_d),
+      .q_o       (window_q),
+      .mismatch_o(window_mismatch)
+  );
 
   assign rollover = (window_q == '1);
 
@@ -340,15 +345,25 @@ module pgh_scrub
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      refund_q <= '0;
-      refund_amount_q <= '0;
-    end else begin
-      refund_q <= refund_d;
-      refund_amount_q <= refund_amount_d;
-    end
-  end
+  pgh_tmr_reg #(
+      .Width(NumPartitions)
+  ) u_refund (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (refund_d),
+      .q_o       (refund_q),
+      .mismatch_o(refund_mismatch)
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(refund_amount_q))
+  ) u_refund_amount (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (refund_amount_d),
+      .q_o       (refund_amount_q),
+      .mismatch_o(refund_amount_mismatch)
+  );
 
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_patrol
     pgh_scrub_patrol u_patrol (
@@ -457,7 +472,8 @@ module pgh_scrub
   end
 
   assign irq_o = |(irq_status_q & irq_enable_q);
-  assign tmr_mismatch_o = schedule_mismatch || refresh_mismatch || |patrol_mismatch;
+  assign tmr_mismatch_o = schedule_mismatch || window_mismatch || refund_mismatch ||
+      refund_amount_mismatch || refresh_mismatch || |patrol_mismatch;
 
   `PGH_ASSERT(OneTakePerCycle, patrol_take_valid_i |-> $onehot(take))
 

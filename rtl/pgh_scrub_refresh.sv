@@ -24,7 +24,7 @@ module pgh_scrub_refresh
     refresh_entry_t entry;
   } incoming_t;
 
-  incoming_t incoming_q;
+  incoming_t incoming_d, incoming_q;
   refresh_entry_t [RefreshDepth-1:0] entry_d, entry_q;
   logic [RefreshCountWidth-1:0] count_d, count_q;
   logic [RefreshDepth-1:0] match;
@@ -32,26 +32,34 @@ module pgh_scrub_refresh
   logic [RefreshCountWidth-1:0] kept;
   logic pop;
   logic append;
+  logic incoming_mismatch, entry_mismatch, count_mismatch;
 
   // Take every request at once, so that a full queue never holds up the ladder
   assign request_ready_o = 1'b1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      incoming_q <= '0;
-    end else begin
-      incoming_q.valid <= request_valid_i;
-      incoming_q.entry <= '{
-          partition: request_i.partition,
-          channel: request_i.channel,
-          die: request_i.address.die,
-          block: request_i.address.block,
-          reasons: {
-            request_i.reason_uncorrectable, request_i.reason_corrected, request_i.reason_step
-          }
-      };
-    end
+  // Register the request
+  always_comb begin
+    incoming_d.valid = request_valid_i;
+    incoming_d.entry = '{
+        partition: request_i.partition,
+        channel: request_i.channel,
+        die: request_i.address.die,
+        block: request_i.address.block,
+        reasons: {
+          request_i.reason_uncorrectable, request_i.reason_corrected, request_i.reason_step
+        }
+    };
   end
+
+  pgh_tmr_reg #(
+      .Width($bits(incoming_t))
+  ) u_incoming (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (incoming_d),
+      .q_o       (incoming_q),
+      .mismatch_o(incoming_mismatch)
+  );
 
   // Compare the incoming block with every queued one. The head is left out while it is
   // popped, so a request for that block is queued again rather than lost with the head.
@@ -91,16 +99,20 @@ module pgh_scrub_refresh
       .rst_ni    (rst_ni),
       .d_i       (count_d),
       .q_o       (count_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(count_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_q <= '0;
-    end else begin
-      entry_q <= entry_d;
-    end
-  end
+  pgh_tmr_reg #(
+      .Width($bits(entry_q))
+  ) u_entry (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (entry_d),
+      .q_o       (entry_q),
+      .mismatch_o(entry_mismatch)
+  );
+
+  assign tmr_mismatch_o = incoming_mismatch || entry_mismatch || count_mismatch;
 
   assign head_valid_o = count_q != '0;
   assign head_o = entry_q[0];

@@ -178,6 +178,31 @@ module tb_pgh_scrub;
   int step_cycles[$];
   always @(posedge clk) if (rst_n && scrub_step) step_cycles.push_back(cycle);
 
+  // Count cycles with a copy mismatch
+  int mismatch_cycles = 0;
+  bit upsets_done = 1'b0;
+  always @(posedge clk) if (rst_n && tmr_mismatch) mismatch_cycles <= mismatch_cycles + 1;
+
+  // Invert one copy of each triplicated register while the event stream runs
+  initial begin
+    wait (rst_n && cycle >= 1000);
+    @(negedge clk);
+    dut.u_window.u_copy_b.copy_q = ~dut.u_window.u_copy_b.copy_q;
+    $display("cycle %0d: inverted a window count copy", cycle);
+    @(negedge clk);
+    while (dut.refund_q == '0) @(negedge clk);
+    dut.u_refund.u_copy_b.copy_q = ~dut.u_refund.u_copy_b.copy_q;
+    dut.u_refund_amount.u_copy_c.copy_q = ~dut.u_refund_amount.u_copy_c.copy_q;
+    $display("cycle %0d: inverted the refund copies", cycle);
+    @(negedge clk);
+    while (dut.refresh_count == '0) @(negedge clk);
+    dut.u_refresh.u_entry.u_copy_b.copy_q = ~dut.u_refresh.u_entry.u_copy_b.copy_q;
+    @(negedge clk);
+    dut.u_refresh.u_incoming.u_copy_a.copy_q = ~dut.u_refresh.u_incoming.u_copy_a.copy_q;
+    $display("cycle %0d: inverted the refresh queue copies", cycle);
+    upsets_done = 1'b1;
+  end
+
   // Clear the pulses of the last cycle
   task automatic clear_pulses();
     patrol_ready = '0;
@@ -451,6 +476,9 @@ module tb_pgh_scrub;
     end
     repeat (20) @(posedge clk);
     check(!tmr_mismatch && !apply_mismatch, "no TMR mismatch");
+    check(upsets_done, "every TMR copy upset applied");
+    check(mismatch_cycles == 4, $sformatf("%0d mismatch cycles after the upsets, expected 4",
+                                          mismatch_cycles));
     check(transfers.size() == 0 && !apb_busy, "every APB transfer finished");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "scrub unit test failed");

@@ -48,6 +48,8 @@ module pgh_bch_chien
   logic [RootCountWidth-1:0] new_roots;
   error_list_t errors_q;
   error_list_t errors_d;
+  logic control_mismatch;
+  logic errors_mismatch;
 
   // Start at bit 0, the coefficient of x^LastDegree, and advance 32 bits a cycle
   assign initial_terms[0] = locator_i[0];
@@ -165,16 +167,20 @@ module pgh_bch_chien
       .rst_ni,
       .d_i       (control_d),
       .q_o       (control_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(control_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      errors_q <= '0;
-    end else begin
-      errors_q <= errors_d;
-    end
-  end
+  pgh_tmr_reg #(
+      .Width($bits(error_list_t))
+  ) u_errors (
+      .clk_i,
+      .rst_ni,
+      .d_i       (errors_d),
+      .q_o       (errors_q),
+      .mismatch_o(errors_mismatch)
+  );
+
+  assign tmr_mismatch_o = control_mismatch || errors_mismatch;
 
   assign busy_o = control_q.busy || control_q.stage_valid;
   assign done_o = control_q.done;

@@ -59,14 +59,18 @@ module pgh_bch_output
 
   control_t control_d;
   control_t control_q;
+  error_list_t errors_d;
   error_list_t errors_q;
   logic control_mismatch;
+  logic errors_mismatch;
+  logic mask_mismatch;
   logic skid_mismatch;
   logic streams;
   logic [FifoCountWidth-1:0] fifo_count;
   logic fifo_push_ready;
   logic fifo_pop;
   logic [FifoCountWidth:0] occupancy;
+  logic [AxiDataWidth-1:0] word_mask;
   logic [AxiDataWidth-1:0] mask_d;
   logic [AxiDataWidth-1:0] mask_q;
   logic [AxiDataWidth:0] push_entry;
@@ -86,30 +90,48 @@ module pgh_bch_output
 
   // Build the correction mask of the word being read, one Chien cycle per lane
   always_comb begin
-    mask_d = '0;
+    word_mask = '0;
     for (int lane = 0; lane < ChienPerWord; lane++) begin
       for (int e = 0; e < BchT; e++) begin
         if (errors_q[e].valid &&
             errors_q[e].cycle == {WordCycleWidth'(control_q.word), LaneWidth'(lane)}) begin
-          mask_d[lane*ChienWays+:ChienWays] = mask_d[lane*ChienWays+:ChienWays] | errors_q[e].hits;
+          word_mask[lane*ChienWays+:ChienWays] = word_mask[lane*ChienWays+:ChienWays] |
+              errors_q[e].hits;
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      errors_q <= '0;
-      mask_q   <= '0;
-    end else begin
-      if (job_valid_i && job_ready_o) begin
-        errors_q <= (job_i.status == BchCorrected) ? job_i.errors : '0;
-      end
-      if (read_request_o) begin
-        mask_q <= mask_d;
-      end
+  // Take the error list of a new job
+  always_comb begin
+    errors_d = errors_q;
+    if (job_valid_i && job_ready_o) begin
+      errors_d = (job_i.status == BchCorrected) ? job_i.errors : '0;
     end
   end
+
+  pgh_tmr_reg #(
+      .Width($bits(error_list_t))
+  ) u_errors (
+      .clk_i,
+      .rst_ni,
+      .d_i       (errors_d),
+      .q_o       (errors_q),
+      .mismatch_o(errors_mismatch)
+  );
+
+  // Hold the mask of the word in flight
+  assign mask_d = read_request_o ? word_mask : mask_q;
+
+  pgh_tmr_reg #(
+      .Width(AxiDataWidth)
+  ) u_mask (
+      .clk_i,
+      .rst_ni,
+      .d_i       (mask_d),
+      .q_o       (mask_q),
+      .mismatch_o(mask_mismatch)
+  );
 
   // Step through the sector
   always_comb begin
@@ -174,17 +196,17 @@ module pgh_bch_output
   ) u_skid (
       .clk_i,
       .rst_ni,
-      .push_valid_i(read_valid_i),
-      .push_ready_o(fifo_push_ready),
-      .push_data_i (push_entry),
-      .pop_valid_o (sector_valid_o),
-      .pop_ready_i (sector_ready_i),
-      .pop_data_o  (pop_entry),
-      .count_o     (fifo_count),
-    .tmr_mismatch_o(skid_mismatch)
+      .push_valid_i  (read_valid_i),
+      .push_ready_o  (fifo_push_ready),
+      .push_data_i   (push_entry),
+      .pop_valid_o   (sector_valid_o),
+      .pop_ready_i   (sector_ready_i),
+      .pop_data_o    (pop_entry),
+      .count_o       (fifo_count),
+      .tmr_mismatch_o(skid_mismatch)
   );
 
-  assign tmr_mismatch_o = control_mismatch || skid_mismatch;
+  assign tmr_mismatch_o = control_mismatch || errors_mismatch || mask_mismatch || skid_mismatch;
   assign sector_last_o = pop_entry[AxiDataWidth];
   assign sector_data_o = pop_entry[AxiDataWidth-1:0];
   assign sector_context_o = control_q.header.context_id;

@@ -353,6 +353,7 @@ module tb_pgh_bch;
     string path;
     int load_errors;
     int error_case;
+    int mismatch_before;
     int clean_case;
     int flagged_cases[4];
 
@@ -522,6 +523,31 @@ module tb_pgh_bch;
       end
     join
     wait_idle(5000);
+
+    $display("Phase 11: upset of one copy of the error lists and the word mask");
+    mismatch_before = mismatch_cycles;
+    fork
+      send_case(error_case);
+      begin
+        while (!dut.u_chien.busy_o) @(posedge clk);
+        repeat (100) @(negedge clk);
+        dut.u_chien.u_errors.u_copy_b.copy_q = ~dut.u_chien.u_errors.u_copy_b.copy_q;
+        while (!(sector_valid && sector_ready)) @(posedge clk);
+        @(negedge clk);
+        dut.u_output.u_errors.u_copy_b.copy_q = ~dut.u_output.u_errors.u_copy_b.copy_q;
+        @(negedge clk);
+        dut.u_output.u_mask.u_copy_b.copy_q = ~dut.u_output.u_mask.u_copy_b.copy_q;
+      end
+    join
+    wait_idle(5000);
+    if (mismatch_cycles - mismatch_before != 3) begin
+      $display("ERROR: three upsets raised %0d mismatch cycles, expected 3",
+               mismatch_cycles - mismatch_before);
+      failed++;
+    end else begin
+      $display("  mismatch reported for three cycles");
+      passed++;
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin

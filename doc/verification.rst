@@ -127,7 +127,9 @@ Unit tests
        cycles per sector, buffer ECC errors, reset in mid-sector, input beats marked
        with a memory error (status memory error and no sector, whatever the decode
        would give), and four engine streams through the arbiter with some codewords
-       marked.
+       marked. One copy of the search control, of both error lists and of the
+       correction mask is inverted while a sector with eight errors is decoded, and
+       each inversion must give one mismatch cycle and the expected sector.
    * - ``test-match``
      - 100,000 random request matrices and 53 directed ones through the matcher core,
        compared bit for bit with the model and judged against SciPy, 5,000 random
@@ -139,7 +141,9 @@ Unit tests
    * - ``test-chan``
      - Eight channels of hard and soft reads with gaps and backpressure, the merge
        rule, zero counts, error flags, short and long transfers, two reads outstanding,
-       held completions, reset in mid-transfer.
+       held completions, reset in mid-transfer. One copy of a port's held request and
+       zero counts and one of the completion register are inverted under traffic, and
+       each must give one mismatch cycle and no change in the reads.
    * - ``test-llr``
      - Reservations against an independent model of the quota rule, LUT mapping lane
        by lane for hard and soft steps, four loads at once, release by verdict and at
@@ -171,7 +175,10 @@ Unit tests
        pass and result counters, the refresh queue (merging, a pop meeting a request for the
        head's block, a full queue that drops), scrub step pacing, pass counts and the
        late check, clearing writes in the cycle of a drop and of the end of a late
-       interval, access errors, interrupts, and the apply check on the budget.
+       interval, access errors, interrupts, and the apply check on the budget. One copy
+       of the window count, the refunds and the refresh queue is inverted during the
+       stream, in four cycles that must give four mismatch cycles and leave every
+       result as the model gives it.
    * - ``scrub-playback``
      - The top-level proof that the patrol budget holds under full playback: 256 host
        descriptors of partitions 0 to 6 on every channel at the operating point,

@@ -86,6 +86,11 @@ SCRUB_DAMAGED_CORRECTED = 10
 SCRUB_PLANTED_ERRORS = 12
 SCRUB_REFRESH_BLOCKS = 3
 
+# Upset traffic, which goes from a short hard step to a soft step on most pages
+UPSET_HARD_LIMIT = 1
+UPSET_GOOD_DIE = 0
+UPSET_RING_LOG2 = 2
+
 
 @dataclass
 class Partition:
@@ -684,11 +689,16 @@ def throughput(seed, partition_count, per_channel):
 
 
 def upset_traffic(seed, count):
-    """Eight partitions on every channel and engine, with soft reads on every channel.
+    """Eight partitions that soft-sense every channel in turn, with a few ordinary reads.
 
-    Two descriptors of every eight read a damaged die. They move to another two partitions
-    and the next two channels with each block of eight, so that every partition and every
-    channel soft-senses early and again every 32 descriptors.
+    Descriptor n goes to partition n mod 8 and reads channel (n + n // 8) mod 8, so that
+    every round of eight descriptors reads each channel once and each partition moves to
+    the next channel with each round. Every partition stops its hard step after one
+    iteration and has no retry. Three descriptors in four read a die at the operating
+    point, fail that step and go to a soft step at offset 0, which converges in about two
+    iterations, so that soft reads come as often as the channels allow and from every
+    partition. The others read a good die, which mostly passes the hard step. Rings of four entries keep the published descriptors a few ahead of their
+    completions, so that the testbench can end the traffic when its trials end.
     """
     rng = np.random.default_rng(seed)
     kind, _ = operating_class()
@@ -697,24 +707,23 @@ def upset_traffic(seed, count):
         p.weight = int(rng.integers(1, 16))
         p.quota = 4
         p.reserve = 2
-        p.ring_log2 = 8
-        p.cpl_log2 = 8
+        p.ring_log2 = UPSET_RING_LOG2
+        p.settings.retry_count = 0
+        p.settings.hard_limit = UPSET_HARD_LIMIT
+        p.settings.soft_offset = 0
     die_map = {(c, d): kind for c in range(8) for d in range(NUM_DIES)}
     for c in range(8):
-        die_map[(c, 0)] = die.WORN
-        die_map[(c, 1)] = die.DAMAGED
+        die_map[(c, UPSET_GOOD_DIE)] = die.GOOD
     used = set()
     descriptors = []
     for number in range(count):
-        block, partition = divmod(number, 8)
-        channel = block % 8
-        if (partition + block) % 4 == 1:
-            address = random_address(rng, used, (2 * block + partition // 4) % 8, 1)
-        elif number % 16 == 3:
-            address = random_address(rng, used, channel, 0)
+        round_number, partition = divmod(number, 8)
+        channel = (partition + round_number) % 8
+        if (partition + round_number) % 4 == 3:
+            die_number = UPSET_GOOD_DIE
         else:
-            address = random_address(rng, used, channel, int(rng.integers(2, 8)))
-        descriptors.append(Descriptor(partition, *address))
+            die_number = int(rng.integers(UPSET_GOOD_DIE + 1, NUM_DIES))
+        descriptors.append(Descriptor(partition, *random_address(rng, used, channel, die_number)))
     return Scenario(f"upset{seed}", seed, partitions, descriptors, die_map,
                     slack_cycles=2_000_000)
 

@@ -9,6 +9,7 @@
   import "DPI-C" function int upset_hold_start(input string path, input int word, input int paired,
                                                input int seed);
   import "DPI-C" function int upset_hold_step(input int id);
+  import "DPI-C" function int upset_hold_every_write(input int id);
   import "DPI-C" function int upset_hold_end(input int id);
   import "DPI-C" function int upset_hold_intact(input int id, input int word);
   import "DPI-C" function void upset_hold_clear();
@@ -50,6 +51,13 @@
   localparam int IdlePolls = 20_000;
   localparam int ClearPolls = 100;
   localparam int RecordWaitCycles = 200_000;
+  localparam int SingleSettleCycles = 64;
+
+  // States of a RAM source in the single-bit trials
+  localparam int SingleIdle = 0;
+  localparam int SingleHeld = 1;
+  localparam int SingleWriteBack = 2;
+  localparam int SingleSettle = 3;
 
   // Outcomes of an uncorrectable error, as the target list gives them
   localparam string OutcomeFail = "fail";
@@ -79,6 +87,7 @@
   int arrays_tried = 0;
   int kinds_tried = 0;
   int kinds_counted = 0;
+  longint held_since[RamSources];
 
   // Read the target list written at build time
   task automatic load_upset_targets(input string path, output bit ok);
@@ -339,16 +348,16 @@
           if (state[m] == 0) injected[m] += upset_hold_step(ids[m]);
           if (state[m] == 1 && upset_hold_intact(ids[m], words[m]) == 0) begin
             int waited = int'(cycle - found[m]);
-            check_known(waited <= WriteBackCycles, writeback_issue(members[m]), $sformatf(
+            int limit = writeback_limit(members[m]);
+            check(waited <= limit, $sformatf(
                   "%s word %0d written back %0d cycles after its error was counted, at most %0d",
-                  upset_arrays[members[m]], words[m], waited, WriteBackCycles));
+                  upset_arrays[members[m]], words[m], waited, limit));
             restored[m] = upset_hold_end(ids[m]);
             state[m] = 2;
           end
           if (state[m] == 1 && cycle - found[m] > longint'(WriteBackLimit)) begin
-            check_known(1'b0, writeback_issue(members[m]), $sformatf(
-                        "%s word %0d not written back within %0d cycles of its count",
-                        upset_arrays[members[m]], words[m], WriteBackLimit));
+            check(1'b0, $sformatf("%s word %0d not written back within %0d cycles of its count",
+                                  upset_arrays[members[m]], words[m], WriteBackLimit));
             restored[m] = upset_hold_end(ids[m]);
             state[m] = 2;
           end
@@ -431,37 +440,208 @@
     write_reg(RegSafeIrqStatus, 32'(SafeCorrected | SafeUncorrectable));
   endtask
 
-  // Known issues that the upset trials can meet
-  function automatic string writeback_issue(input int array);
-    return upset_outcomes[array] == OutcomeTable ? "table_writeback" : "";
+  // A code table word is written back only in a cycle in which its engine reads no table
+  // word, which a running decode never leaves, so it is allowed the longest decode
+  function automatic int writeback_limit(input int array);
+    return upset_outcomes[array] == OutcomeTable ? WriteBackLimit : WriteBackCycles;
   endfunction
 
-  // Single errors in every array, in groups of one array per source, then double errors in
-  // every kind
-  task automatic ram_trials(input int shards, input int run_seed, input bit singles);
-    int rank[$];
-    int groups = 0;
-    write_reg(RegScrubPeriod, 32'(UpsetScrubPeriod));
+  // Single errors in the arrays of this run's shard. Each array holds an error in one random
+  // word, put in again whenever a write cleans it, so that the traffic keeps its pace. Every
+  // RAM source takes its arrays one at a time, so that an array that waits for rare traffic
+  // holds back only its own source. The arrays of a source go from the last listed to the
+  // first, which puts plane 1 of a codeword buffer, written by soft reads only, first.
+  task automatic single_trials(input int shards, input int run_seed);
+    // Keep the state of each source in dynamic arrays. Verilator unrolls a loop over a
+    // fixed array of 59, and the unrolled polls exhaust its memory.
+    int queue[][$] = new[RamSources];
+    int current[] = new[RamSources];
+    int ids[] = new[RamSources];
+    int words[] = new[RamSources];
+    bit scrubbed_ram[] = new[RamSources];
+    int state[] = new[RamSources];
+    longint since[] = new[RamSources];
+    longint found[] = new[RamSources];
+    int injected[] = new[RamSources];
+    int restored[] = new[RamSources];
+    int rank_skip[] = new[RamSources];
+    int counts[RamSources];
+    int other_counts[RamSources];
+    int tmr_counts[TmrSources];
+    logic [2:0] status;
+    bit holding = 1'b1;
+    int moved = 0;
+
+    // Queue the arrays of the shard by source. The shards alternate within each source and
+    // start on alternate sources, so that the slow planes are shared out too.
     foreach (upset_arrays[a]) begin
-      int same = 0;
-      for (int b = 0; b < a; b++) if (upset_ram_sources[b] == upset_ram_sources[a]) same++;
-      rank.push_back(same);
-      if (same + 1 > groups) groups = same + 1;
+      int source = upset_ram_sources[a];
+      if ((queue[source].size() + rank_skip[source] + source) % shards == run_seed % shards)
+        queue[source].push_front(a);
+      else rank_skip[source]++;
     end
-    for (int g = 0; g < groups && singles; g++) begin
-      int members[$];
-      int counted;
-      foreach (upset_arrays[a])
-        if (rank[a] == g && a % shards == run_seed % shards) members.push_back(a);
-      if (members.size() == 0) continue;
-      arrays_tried += members.size();
-      hold_trial(members, 1'b0, counted);
-      arrays_counted += counted;
+    read_safe_status(status);
+    check(status[2:1] == '0, $sformatf("SAFE_IRQ_STATUS %b before single errors", status));
+    foreach (queue[r]) begin
+      state[r] = SingleIdle;
+      current[r] = -1;
+      if (queue[r].size() > 0)
+        start_single(queue[r].pop_front(), current[r], ids[r], words[r], scrubbed_ram[r],
+                     state[r], since[r], found[r], injected[r]);
     end
-    $display("[%0t] %s: single errors counted in %0d of %0d arrays", $time, test_name,
-             arrays_counted, arrays_tried);
-    double_trials(shards, run_seed);
+
+    // One process keeps the errors up at every falling edge, the other reads the counters
+    fork
+      while (holding) begin
+        @(negedge clk);
+        foreach (state[r]) begin
+          if (state[r] == SingleHeld) injected[r] += upset_hold_step(ids[r]);
+          if (state[r] == SingleWriteBack && upset_hold_intact(ids[r], words[r]) == 0) begin
+            int waited = int'(cycle - found[r]);
+            int limit = writeback_limit(current[r]);
+            check(waited <= limit, $sformatf(
+                  "%s word %0d written back %0d cycles after its error was counted, at most %0d",
+                  upset_arrays[current[r]], words[r], waited, limit));
+            restored[r] = upset_hold_end(ids[r]);
+            state[r] = SingleSettle;
+            since[r] = cycle;
+          end
+          if (state[r] == SingleWriteBack && cycle - found[r] > longint'(WriteBackLimit)) begin
+            check(1'b0, $sformatf("%s word %0d not written back within %0d cycles of its count",
+                                  upset_arrays[current[r]], words[r], WriteBackLimit));
+            restored[r] = upset_hold_end(ids[r]);
+            state[r] = SingleSettle;
+            since[r] = cycle;
+          end
+        end
+      end
+      begin
+        bit waiting = 1'b1;
+        while (waiting) begin
+          waiting = 1'b0;
+          repeat (ram_poll) @(posedge clk);
+          foreach (state[r]) begin
+            int count;
+            int bound = scrubbed_ram[r] ? ScrubPassBound : ram_window;
+
+            // Wait for the count of a held error
+            if (state[r] == SingleHeld) begin
+              read_ram_count(RegCorrectedBase, r, count);
+              if (count > 0) begin
+                found[r] = cycle;
+                check(!descriptors_done(), $sformatf("%s counted under traffic",
+                                                     upset_arrays[current[r]]));
+                if (scrubbed_ram[r]) begin
+                  state[r] = SingleWriteBack;
+                end else begin
+                  restored[r] = upset_hold_end(ids[r]);
+                  state[r] = SingleSettle;
+                  since[r] = cycle;
+                end
+              end else if (cycle - since[r] > longint'(bound)) begin
+                restored[r] = upset_hold_end(ids[r]);
+                state[r] = SingleSettle;
+                since[r] = cycle;
+              end
+            end
+
+            // Judge the array once reads in flight have passed, then take the next one
+            if (state[r] == SingleSettle && cycle - since[r] >= longint'(SingleSettleCycles)) begin
+              read_ram_count(RegCorrectedBase, r, count);
+              check(count > 0, $sformatf(
+                    "%s: source %0d counted no corrected error within %0d cycles",
+                    upset_arrays[current[r]], r, bound));
+              if (count > 0) arrays_counted++;
+              $display("[%0t] %s: single error in %s word %0d (source %0d), %0d put in, %s",
+                       $time, test_name, upset_arrays[current[r]], words[r], r, injected[r],
+                       $sformatf("counted after %0d cycles (%0d), %0d removed afterwards",
+                                 found[r] < 0 ? -1 : found[r] - held_since[r], count,
+                                 restored[r]));
+              write_reg(RegCorrectedBase + 12'(4 * r), '0);
+              state[r] = SingleIdle;
+              restored[r] = 0;
+              if (queue[r].size() > 0)
+                start_single(queue[r].pop_front(), current[r], ids[r], words[r], scrubbed_ram[r],
+                             state[r], since[r], found[r], injected[r]);
+            end
+            if (state[r] != SingleIdle) waiting = 1'b1;
+          end
+        end
+        holding = 1'b0;
+      end
+    join
+    upset_hold_clear();
+    repeat (ram_poll) @(posedge clk);
+
+    // Every count was cleared after its array, so any count now came from no held error
+    read_ram_counts(RegCorrectedBase, counts);
+    read_ram_counts(RegUncorrectableBase, other_counts);
+    if (!tmr_running) begin
+      read_tmr_counts(tmr_counts);
+      foreach (tmr_counts[s]) moved += tmr_counts[s];
+    end
+    foreach (counts[r]) moved += counts[r] + other_counts[r];
+    check(moved == 0, $sformatf("%0d events after every array was judged, or of the other kind",
+                                moved));
+    read_safe_status(status);
+    check(status[2:1] == 2'b01, $sformatf("SAFE_IRQ_STATUS %b after single errors", status));
+    write_reg(RegFirstError, '0);
+    write_reg(RegSafeIrqStatus, 32'(SafeCorrected | SafeUncorrectable));
   endtask
+
+  // Start holding a single error in the next array of a source
+  task automatic start_single(input int next, output int array, output int id, output int word,
+                              output bit one, output int state, output longint since,
+                              output longint found, output int injected);
+    int depth = upset_depth(upset_arrays[next]);
+    array = next;
+    one = upset_scrubbed[array];
+    word = depth > 0 ? $urandom_range(depth - 1, 0) : 0;
+    id = upset_hold_start(upset_arrays[array], word, 0, int'($urandom));
+    check(depth > 0 && id >= 0, $sformatf("errors held in %s", upset_arrays[array]));
+
+    // A decode rewrites its words with unchanged values, so only a scrubbed word keeps a
+    // value that looks corrected
+    if (!one && id >= 0) void'(upset_hold_every_write(id));
+    check(!descriptors_done(), $sformatf("%s gets errors under traffic", upset_arrays[array]));
+    state = id >= 0 ? SingleHeld : SingleSettle;
+    since = cycle;
+    held_since[upset_ram_sources[array]] = cycle;
+    found = -1;
+    injected = 0;
+    arrays_tried++;
+  endtask
+
+  task automatic ram_trials(input int shards, input int run_seed, input bit singles,
+                            input bit doubles);
+    write_reg(RegScrubPeriod, 32'(UpsetScrubPeriod));
+    if (singles) begin
+      single_trials(shards, run_seed);
+      $display("[%0t] %s: single errors counted in %0d of %0d arrays", $time, test_name,
+               arrays_counted, arrays_tried);
+    end
+    if (doubles) double_trials(shards, run_seed);
+  endtask
+
+  // Publish nothing more, so that the run ends once the published descriptors complete
+  task automatic end_traffic();
+    int left = 0;
+    check(!descriptors_done(), "traffic runs until the last trial ends");
+    for (int p = 0; p < NumPartitions; p++) begin
+      left += order[p].size() - posted[p];
+      while (order[p].size() > posted[p]) void'(order[p].pop_back());
+    end
+    $display("[%0t] %s: trials done, %0d descriptors left unpublished", $time, test_name, left);
+  endtask
+
+  // Whether the comma-separated list of +upset_kinds names a kind
+  function automatic bit names_kind(input string kinds, input string kind);
+    string list = {",", kinds, ","};
+    string key = {",", kind, ","};
+    for (int i = 0; i + key.len() <= list.len(); i++)
+      if (list.substr(i, i + key.len() - 1) == key) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // Full traffic with the register and RAM trials beside it
   task automatic run_upset(input int reset_register, output bit finished);
@@ -470,8 +650,8 @@
     int run_seed = 0;
     string kinds = "all";
     bit registers;
-    bit arrays;
     bit singles;
+    bit doubles;
     logic [31:0] value;
     if (!$value$plusargs("upset_trials=%d", trials)) trials = 100;
     if (!$value$plusargs("upset_kinds=%s", kinds)) kinds = "all";
@@ -479,11 +659,11 @@
     if (!$value$plusargs("upset_poll=%d", ram_poll)) ram_poll = 8;
     if (!$value$plusargs("upset_window=%d", ram_window)) ram_window = 100_000;
     void'($sscanf(test_name, "upset%d", run_seed));
-    registers = kinds == "all" || kinds == "registers";
-    arrays = kinds == "all" || kinds == "arrays" || kinds == "doubles";
-    singles = kinds != "doubles";
-    check(registers || arrays, $sformatf(
-          "upset_kinds=%s names registers, arrays, doubles or all", kinds));
+    registers = kinds == "all" || names_kind(kinds, "registers");
+    singles = kinds == "all" || kinds == "arrays" || names_kind(kinds, "singles");
+    doubles = kinds == "all" || kinds == "arrays" || names_kind(kinds, "doubles");
+    check(registers || singles || doubles, $sformatf(
+          "upset_kinds=%s names registers, singles, doubles, arrays or all", kinds));
     $display("[%0t] %s: %s trials", $time, test_name, kinds);
 
     // Check the source count and the flip made right after reset
@@ -495,24 +675,30 @@
     write_reg(RegIrqEnable, 32'(1 << IrqTableFault) | 32'(8'hFF << IrqPartitionError));
     write_reg(RegControl, ControlScrub);
 
+    // Run the trials beside the traffic, and end the traffic with them
     fork
       collect("upset", longint'(slack_cycles), descriptors.size(), finished);
-      if (registers) begin
-        tmr_running = 1'b1;
-        tmr_trials(trials);
-        tmr_running = 1'b0;
-        $display("[%0t] %s: %0d TMR trials, copies a, b and c flipped %0d, %0d and %0d times, %0d in a transition (%0d%%)",
-                 $time, test_name, upset_trials_done, copy_trials[0], copy_trials[1],
-                 copy_trials[2], transition_trials, transition_trials * 100 / trials);
-        check(transition_trials * 100 >= trials * UpsetTransitionPercent, $sformatf(
-              "%0d of %0d flips met a transition, at least %0d%% wanted", transition_trials,
-              trials, UpsetTransitionPercent));
-        foreach (copy_trials[c])
-          check(copy_trials[c] > 0, $sformatf("%s flipped at least once", copy_names[c]));
+      begin
+        fork
+          if (registers) begin
+            tmr_running = 1'b1;
+            tmr_trials(trials);
+            tmr_running = 1'b0;
+            $display("[%0t] %s: %0d TMR trials, copies a, b and c flipped %0d, %0d and %0d times, %0d in a transition (%0d%%)",
+                     $time, test_name, upset_trials_done, copy_trials[0], copy_trials[1],
+                     copy_trials[2], transition_trials, transition_trials * 100 / trials);
+            check(transition_trials * 100 >= trials * UpsetTransitionPercent, $sformatf(
+                  "%0d of %0d flips met a transition, at least %0d%% wanted", transition_trials,
+                  trials, UpsetTransitionPercent));
+            foreach (copy_trials[c])
+              check(copy_trials[c] > 0, $sformatf("%s flipped at least once", copy_names[c]));
+          end
+          if (singles || doubles) ram_trials(shards, run_seed, singles, doubles);
+        join
+        end_traffic();
       end
-      if (arrays) ram_trials(shards, run_seed, singles);
     join
-    if (arrays) begin
+    if (singles || doubles) begin
       $display("[%0t] %s: single errors counted in %0d of %0d arrays, double errors counted in %0d of %0d kinds",
                $time, test_name, arrays_counted, arrays_tried, kinds_counted, kinds_tried);
       check(memory_error_records <= memory_error_bound, $sformatf(

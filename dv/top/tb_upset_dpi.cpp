@@ -62,6 +62,7 @@ struct Held {
   std::vector<bool> active;
   int width = 0;
   bool paired = false;
+  bool every_write = false;
   std::mt19937 random;
 };
 
@@ -153,7 +154,7 @@ extern "C" int upset_hold_step(int id) {
       if (now == array->injected[index]) continue;
       Value original = array->injected[index];
       for (int bit : array->bits[index]) original[2 * (bit / 32)] ^= 1u << (bit % 32);
-      if (now == original) continue;
+      if (now == original && !array->every_write) continue;
     }
     if (array->paired) {
       array->bits[index] = {0, 1};
@@ -166,6 +167,15 @@ extern "C" int upset_hold_step(int id) {
     count++;
   }
   return count;
+}
+
+// Put the error in again after every write, also one that stores the value the word had
+// before its error. Without it such a write counts as a write-back of the corrected word.
+extern "C" int upset_hold_every_write(int id) {
+  Held* array = held_at(id);
+  if (array == nullptr) return -1;
+  array->every_write = true;
+  return 0;
 }
 
 // Stop putting errors in, remove every error that no access has met and return their number

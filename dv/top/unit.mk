@@ -110,31 +110,27 @@ isolation-scenarios: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(IS
 isolation-fixed: build-top $(TOP_VECTORS)/isolation_fixed.txt
 	$(call TOP_RUN,$(ISOLATION_FIGURES))
 
-# Upset campaign on the TMR registers and RAM arrays listed from the elaborated top. The
-# register trials run beside the RAM trials, and the two seeds of test-upset share out the
-# arrays and RAM kinds (+upset_shards=2), so that each is covered once.
+# Upset campaign on the TMR registers and RAM arrays listed from the elaborated top. Each run
+# ends its traffic once its trials are done. The two seeds of test-upset flip registers and
+# share out the arrays for single-bit errors (+upset_shards=2), so that each array is
+# covered once. A failure of a known issue that the README lists prints a KNOWN ISSUE line
+# instead of failing. Remove a name from UPSET_KNOWN_ISSUES once its fix is in.
 UPSET_SEEDS := 1 2
 UPSET_FULL_SEEDS := 3 4 5 6 7 8 9 10
 UPSET_TRIALS := 100
 UPSET_FULL_TRIALS := 250
-UPSET_COUNT := 160
-UPSET_FULL_COUNT := 960
+UPSET_COUNT := 200
+UPSET_FULL_COUNT := 480
 UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
 UPSET_WINDOW := 100000
 UPSET_POLL := 8
-UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +upset_poll=$(UPSET_POLL) +verilator+seed+$${test\#upset}
+UPSET_KNOWN_ISSUES :=
+UPSET_KINDS := registers,singles
+UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +upset_poll=$(UPSET_POLL) \
+  +known_issues=$(UPSET_KNOWN_ISSUES) +verilator+seed+$${test\#upset}
 UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
 
-# Register trials alone on shorter traffic, the part of the campaign that fits make test.
-# A failure of a known issue that the README lists prints a KNOWN ISSUE line there instead
-# of failing. Remove a name once its fix is in.
-UPSET_REGISTER_SEEDS := 1 2
-UPSET_REGISTER_TRIALS := 100
-UPSET_REGISTER_COUNT := 64
-UPSET_REGISTERS := $(TOP_BUILD)/vectors_upset_registers
-UPSET_KNOWN_ISSUES :=
-
-.PHONY: test-upset test-upset-registers upset-full
+.PHONY: test-upset upset-full
 
 $(UPSET_TARGETS): dv/top/list_upset_targets.py model/pgh_model/upset.py rtl/pgh_top.f \
   $(shell cat rtl/pgh_top.f 2>/dev/null)
@@ -149,19 +145,12 @@ $(UPSET_FULL)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tes
 	@mkdir -p $(UPSET_FULL)
 	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_FULL_COUNT) $@
 
-$(UPSET_REGISTERS)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
-	@mkdir -p $(UPSET_REGISTERS)
-	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_REGISTER_COUNT) $@
-
-test-upset-registers: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_REGISTER_SEEDS),$(UPSET_REGISTERS)/upset$(seed).txt)
-	$(call TOP_RUN,$(addprefix upset,$(UPSET_REGISTER_SEEDS)),$(UPSET_REGISTERS),$(UPSET_ARGS) +upset_trials=$(UPSET_REGISTER_TRIALS) +upset_kinds=registers +known_issues=$(UPSET_KNOWN_ISSUES),$(TOP_BUILD)/runs_upset_registers)
-
-UNIT_TESTS += test-upset-registers
-
 test-upset: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
-	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +upset_trials=$(UPSET_TRIALS) +upset_shards=2)
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +upset_trials=$(UPSET_TRIALS) +upset_kinds=$(UPSET_KINDS) +upset_shards=2)
 
-# Larger seed count, outside make test
+UNIT_TESTS += test-upset
+
+# Larger seed count, every array and kind on every seed, outside make test
 upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
 	$(call TOP_RUN,$(addprefix upset,$(UPSET_FULL_SEEDS)),$(UPSET_FULL),$(UPSET_ARGS) +upset_trials=$(UPSET_FULL_TRIALS))
 

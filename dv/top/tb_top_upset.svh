@@ -239,19 +239,15 @@
              upset_registers[register], copy_names[copy], transition ? ", in a transition" : "");
   endtask
 
-  // Wait for the register to change in two cycles in a row, so that the flip is likely to
-  // meet a third change, and settle for a single change late in the wait
+  // Wait until the input of the register differs from its copies, so that the flip falls
+  // in the cycle in which the register changes
   task automatic hunt_transition(input int register);
+    string next = {upset_registers[register], ".d_i"};
     string path = copy_path(register, 0);
-    longint last = upset_signature(path, -1);
-    bit changed = 1'b0;
+    check(upset_width(next, -1) == upset_width(path, -1), $sformatf("%s is reachable", next));
     @(negedge clk);
     for (int k = 0; k < UpsetHuntCycles; k++) begin
-      longint now = upset_signature(path, -1);
-      if (now != last && changed) return;
-      changed = now != last;
-      last = now;
-      if (changed && k >= UpsetHuntCycles / 2) return;
+      if (upset_signature(next, -1) != upset_signature(path, -1)) return;
       @(negedge clk);
     end
   endtask

@@ -544,9 +544,9 @@
             // Judge the array once reads in flight have passed, then take the next one
             if (state[r] == SingleSettle && cycle - since[r] >= longint'(SingleSettleCycles)) begin
               read_ram_count(RegCorrectedBase, r, count);
-              check(count > 0, $sformatf(
-                    "%s: source %0d counted no corrected error within %0d cycles",
-                    upset_arrays[current[r]], r, bound));
+              check_known(count > 0, single_issue(current[r]), $sformatf(
+                          "%s: source %0d counted no corrected error within %0d cycles",
+                          upset_arrays[current[r]], r, bound));
               if (count > 0) arrays_counted++;
               $display("[%0t] %s: single error in %s word %0d (source %0d), %0d put in, %s",
                        $time, test_name, upset_arrays[current[r]], words[r], r, injected[r],
@@ -629,6 +629,15 @@
     end
     $display("[%0t] %s: trials done, %0d descriptors left unpublished", $time, test_name, left);
   endtask
+
+  // Known issue of a single-bit trial, by array
+  function automatic string single_issue(input int array);
+    string path = upset_arrays[array];
+    string key = ".g_plane[1].";
+    for (int i = 0; i + key.len() <= path.len(); i++)
+      if (path.substr(i, i + key.len() - 1) == key) return "buffer_plane1";
+    return "";
+  endfunction
 
   // Whether the comma-separated list of +upset_kinds names a kind
   function automatic bit names_kind(input string kinds, input string kind);

@@ -271,14 +271,14 @@ the fix or the reason for none, and the run that shows it.
    * - A random initial state can start the synchronized reset low, so it has no
        falling edge when ``rst_ni`` falls. In simulation the flops behind it keep their
        initial values until the first clock edge, and a ready output was high in the
-       first reset cycle (``make test-upset-registers`` seed 2, ``test-top`` test
+       first reset cycle (``make test-upset`` seed 2, ``test-top`` test
        ``smoke`` at ``SIM_SEED=2``).
      - low
      - Every ready output of ``pgh_top`` is gated with the synchronized reset, and
        assertion ``NoReadyInReset`` checks the ports in reset and in the
        synchronizer's delay.
      - Every ``test-top`` run counts ready outputs in reset and in the two edges after
-       it, ``make test-upset-registers``.
+       it, ``make test-upset``.
    * - After a table fault clears ``table_loaded``, ``TABLE_DATA`` reaches engines that
        are still decoding with the old table (assertion ``TableWriteWhileIdle`` in the
        upset campaign).

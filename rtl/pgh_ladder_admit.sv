@@ -47,7 +47,8 @@ module pgh_ladder_admit
   logic accept;
   logic retire_host;
   admission_t winner_admission;
-  admission_t held_admission_q;
+  admission_t held_admission_d, held_admission_q;
+  logic admission_mismatch;
   logic held_valid_d;
   logic held_valid_q;
   logic held_mismatch;
@@ -120,13 +121,17 @@ module pgh_ladder_admit
       .mismatch_o(held_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_admission_q <= '0;
-    end else if (accept) begin
-      held_admission_q <= winner_admission;
-    end
-  end
+  assign held_admission_d = accept ? winner_admission : held_admission_q;
+
+  pgh_tmr_reg #(
+      .Width($bits(admission_t))
+  ) u_admission (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (held_admission_d),
+      .q_o       (held_admission_q),
+      .mismatch_o(admission_mismatch)
+  );
 
   assign admission_valid_o = held_valid_q;
   assign admission_o = held_admission_q;
@@ -172,7 +177,8 @@ module pgh_ladder_admit
         (held_valid_q && held_admission_q.partition == partition_t'(p));
   end
 
-  assign tmr_mismatch_o = (|ring_mismatch) || held_mismatch || arbiter_mismatch;
+  assign tmr_mismatch_o = (|ring_mismatch) || held_mismatch || arbiter_mismatch ||
+      admission_mismatch;
 
   // Check retirement order and ring bounds
   context_t retire_expected;

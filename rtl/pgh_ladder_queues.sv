@@ -68,14 +68,21 @@ module pgh_ladder_queues
     logic [NumChannels-1:0] command_valid;
   } flags_t;
 
+  typedef struct packed {
+    context_t context_id;
+    buffer_t buffer;
+  } lost_read_t;
+
   queue_state_t [NumQueues-1:0] queue_d, queue_q;
   logic [NumQueues-1:0] queue_mismatch;
   flags_t flags_d, flags_q;
   logic flags_mismatch;
   stage_t stage_d, stage_q;
+  logic stage_mismatch;
   read_command_t [NumChannels-1:0] command_d, command_q;
-  context_t error_context_d, error_context_q;
-  buffer_t error_buffer_d, error_buffer_q;
+  logic command_mismatch;
+  lost_read_t lost_read_d, lost_read_q;
+  logic lost_read_mismatch;
 
   logic [NumChannels-1:0] channel_open;
   logic [NumChannels-1:0][NumPartitions-1:0] eligible;
@@ -228,8 +235,7 @@ module pgh_ladder_queues
   always_comb begin
     flags_d = flags_q;
     command_d = command_q;
-    error_context_d = error_context_q;
-    error_buffer_d = error_buffer_q;
+    lost_read_d = lost_read_q;
 
     for (int unsigned c = 0; c < NumChannels; c++) begin
       if (command_ready_i[c]) flags_d.command_valid[c] = 1'b0;
@@ -250,8 +256,8 @@ module pgh_ladder_queues
     end
     if (stage_error) begin
       flags_d.error_valid = 1'b1;
-      error_context_d = stage_q.context_id;
-      error_buffer_d = stage_q.buffer;
+      lost_read_d.context_id = stage_q.context_id;
+      lost_read_d.buffer = stage_q.buffer;
     end
   end
 
@@ -339,29 +345,48 @@ module pgh_ladder_queues
       .mismatch_o(flags_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_q <= '0;
-      command_q <= '0;
-      error_context_q <= '0;
-      error_buffer_q <= '0;
-    end else begin
-      stage_q <= stage_d;
-      command_q <= command_d;
-      error_context_q <= error_context_d;
-      error_buffer_q <= error_buffer_d;
-    end
-  end
+  pgh_tmr_reg #(
+      .Width($bits(stage_t))
+  ) u_stage (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (stage_d),
+      .q_o       (stage_q),
+      .mismatch_o(stage_mismatch)
+  );
+
+  // Vote the waiting commands as well, because nothing downstream checks their address,
+  // buffer or context
+  pgh_tmr_reg #(
+      .Width($bits(command_q))
+  ) u_command (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (command_d),
+      .q_o       (command_q),
+      .mismatch_o(command_mismatch)
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(lost_read_t))
+  ) u_lost_read (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (lost_read_d),
+      .q_o       (lost_read_q),
+      .mismatch_o(lost_read_mismatch)
+  );
 
   assign command_valid_o = flags_q.command_valid;
   assign command_o = command_q;
   assign error_valid_o = flags_q.error_valid;
-  assign error_context_o = error_context_q;
-  assign error_buffer_o = error_buffer_q;
+  assign error_context_o = lost_read_q.context_id;
+  assign error_buffer_o = lost_read_q.buffer;
   assign busy_o = flags_q.stage_valid || flags_q.error_valid || (|flags_q.command_valid);
   assign link_uncorrectable = link_event_o.uncorrectable;
   assign tmr_mismatch_o = (|queue_mismatch) || flags_mismatch || link_mismatch || pick_mismatch ||
-      (|partition_arbiter_mismatch) || channel_arbiter_mismatch;
+      (|partition_arbiter_mismatch) || channel_arbiter_mismatch || stage_mismatch ||
+      command_mismatch || lost_read_mismatch;
 
   // Check heads, reads and handshakes
   logic head_matches;

@@ -1006,6 +1006,8 @@ module tb_ladder;
     hold_cycles = test_hold_cycles[t];
     hold_active = (hold_cycles != 0);
     pace_retire = 1'b1;
+    clear_upsets();
+    upset_enable = 1'b1;
     apply_reset(t);
     load_test(t, 1'b0);
     drive_sources();
@@ -1039,8 +1041,10 @@ module tb_ladder;
     end
 
     wait_done(t, test_first[t], timed_out);
+    upset_enable = 1'b0;
     if (timed_out) fail($sformatf("watchdog expired after %0d cycles", test_watchdog[t]));
     check_end(t);
+    check_upsets();
     if (hold_active) begin
       $display("  %0d reads of other partitions issued while partition %0d sat at its quota",
                host_quota_issues, hold_partition);
@@ -1055,6 +1059,7 @@ module tb_ladder;
   endtask
 
   `include "tb_ladder_scrub.svh"
+  `include "tb_ladder_upset.svh"
 
   initial begin
     string path;
@@ -1066,6 +1071,7 @@ module tb_ladder;
     cycle = 0;
     models_enabled = 1'b0;
     scrub_enable = 1'b0;
+    upset_enable = 1'b0;
     config_settings = '0;
     admit_enable = '0;
     clear_models();

@@ -9,10 +9,12 @@ LADDER_SOURCES := $(shell cat rtl/pgh_ladder.f) dv/ladder/tb_ladder.sv
 $(LADDER_CASES): dv/ladder/make_cases.py $(wildcard model/pgh_model/*.py)
 	$(PYTHON) dv/ladder/make_cases.py --out $@
 
-# Unused package parameters and the assertion macros' use of rst_ni are common to every unit
-$(LADDER_BUILD)/obj/tb_ladder: $(LADDER_SOURCES) dv/ladder/tb_ladder_scrub.svh rtl/pgh_ladder.f
+# Unused package parameters and the assertion macros' use of rst_ni are common to every unit. The
+# testbench writes register copies as upsets would.
+$(LADDER_BUILD)/obj/tb_ladder: $(LADDER_SOURCES) dv/ladder/tb_ladder_scrub.svh \
+  dv/ladder/tb_ladder_upset.svh rtl/pgh_ladder.f
 	$(call VERILATE,$(LADDER_BUILD)/obj,tb_ladder,-Idv/ladder --timescale 1ns/1ps \
-	  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET $(LADDER_SOURCES))
+	  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Wno-MULTIDRIVEN $(LADDER_SOURCES))
 
 # The arbiter testbench writes the pointer copies as upsets would
 $(LADDER_BUILD)/arbiter/tb_ladder_arbiter: rtl/pgh_pkg.sv rtl/pgh_tmr_copy.sv rtl/pgh_tmr_reg.sv \

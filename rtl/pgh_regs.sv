@@ -77,6 +77,18 @@ module pgh_regs
     logic table_fault;
   } global_state_t;
 
+  typedef struct packed {
+    logic [TableAddrWidth-1:0] index;
+    logic write;
+    logic [TableAddrWidth-1:0] address;
+    table_word_t data;
+  } table_state_t;
+
+  typedef struct packed {
+    logic [IrqBits-1:0] status;
+    logic [IrqBits-1:0] enable;
+  } irq_state_t;
+
   // APB decode
   logic [IndexWidth-1:0] index;
   logic global_hit;
@@ -97,13 +109,13 @@ module pgh_regs
   global_state_t global_d;
   global_state_t global_q;
   logic global_mismatch;
-  logic [IrqBits-1:0] irq_status_q;
-  logic [IrqBits-1:0] irq_enable_q;
+  irq_state_t irq_d;
+  irq_state_t irq_q;
+  logic irq_mismatch;
   logic [IrqBits-1:0] irq_event;
-  logic [TableAddrWidth-1:0] table_index_q;
-  logic table_write_q;
-  logic [TableAddrWidth-1:0] table_address_q;
-  table_word_t table_data_q;
+  table_state_t table_d;
+  table_state_t table_q;
+  logic table_mismatch;
   logic table_accept;
   logic idle;
   logic unused_pprot;
@@ -207,9 +219,9 @@ module pgh_regs
         global_read[3] = init_done_i && prefetch_init_done;
         global_read[4] = engines_idle_i;
       end
-      RegIrqStatus: global_read[IrqBits-1:0] = irq_status_q;
-      RegIrqEnable: global_read[IrqBits-1:0] = irq_enable_q;
-      RegTableIndex: global_read[TableAddrWidth-1:0] = table_index_q;
+      RegIrqStatus: global_read[IrqBits-1:0] = irq_q.status;
+      RegIrqEnable: global_read[IrqBits-1:0] = irq_q.enable;
+      RegTableIndex: global_read[TableAddrWidth-1:0] = table_q.index;
       default: begin
         if (global_index >= RegEngineCycles && global_index < EngineCyclesEnd) begin
           global_read = engine_cycles_i[global_index-RegEngineCycles];
@@ -220,7 +232,7 @@ module pgh_regs
 
   // Control and table state
   assign table_accept = global_write && global_index == RegTableData && !global_q.table_loaded &&
-      table_index_q < TableAddrWidth'(TableWords);
+      table_q.index < TableAddrWidth'(TableWords);
 
   always_comb begin
     global_d = global_q;
@@ -253,29 +265,36 @@ module pgh_regs
       .mismatch_o(global_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_index_q <= '0;
-      table_write_q <= 1'b0;
-      table_address_q <= '0;
-      table_data_q <= '0;
-    end else begin
-      table_write_q <= table_accept;
-      if (global_write && global_index == RegTableIndex) begin
-        table_index_q <= wdata[TableAddrWidth-1:0];
-      end else if (table_accept) begin
-        table_index_q <= table_index_q + 1'b1;
-      end
-      if (table_accept) begin
-        table_address_q <= table_index_q;
-        table_data_q <= wdata[TableWordWidth-1:0];
-      end
+  // Stage code table writes
+  // The staged word is voted too, because the table RAM encodes whatever arrives here as a
+  // valid SECDED word.
+  always_comb begin
+    table_d = table_q;
+    table_d.write = table_accept;
+    if (global_write && global_index == RegTableIndex) begin
+      table_d.index = wdata[TableAddrWidth-1:0];
+    end else if (table_accept) begin
+      table_d.index = table_q.index + 1'b1;
+    end
+    if (table_accept) begin
+      table_d.address = table_q.index;
+      table_d.data = wdata[TableWordWidth-1:0];
     end
   end
 
-  assign table_write_o = table_write_q;
-  assign table_address_o = table_address_q;
-  assign table_data_o = table_data_q;
+  pgh_tmr_reg #(
+      .Width($bits(table_state_t))
+  ) u_table (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (table_d),
+      .q_o       (table_q),
+      .mismatch_o(table_mismatch)
+  );
+
+  assign table_write_o = table_q.write;
+  assign table_address_o = table_q.address;
+  assign table_data_o = table_q.data;
   assign table_loaded_o = global_q.table_loaded;
   assign quiesce_o = global_q.quiesce;
   assign scrub_enable_o = global_q.scrub;
@@ -284,7 +303,7 @@ module pgh_regs
 
   // Gather the TMR mismatches of the unit
   assign tmr_mismatch_o = global_mismatch || apply_mismatch || fetch_mismatch ||
-      (|partition_mismatch);
+      (|partition_mismatch) || table_mismatch || irq_mismatch;
 
   // Interrupt events
   always_comb begin
@@ -295,23 +314,30 @@ module pgh_regs
     irq_event[IrqApply] = |apply_done;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
+  // Set and clear interrupt status
+  always_comb begin
+    irq_d = irq_q;
+    if (global_write && global_index == RegIrqStatus) begin
+      irq_d.status = (irq_q.status & ~wdata[IrqBits-1:0]) | irq_event;
     end else begin
-      if (global_write && global_index == RegIrqStatus) begin
-        irq_status_q <= (irq_status_q & ~wdata[IrqBits-1:0]) | irq_event;
-      end else begin
-        irq_status_q <= irq_status_q | irq_event;
-      end
-      if (global_write && global_index == RegIrqEnable) begin
-        irq_enable_q <= wdata[IrqBits-1:0];
-      end
+      irq_d.status = irq_q.status | irq_event;
+    end
+    if (global_write && global_index == RegIrqEnable) begin
+      irq_d.enable = wdata[IrqBits-1:0];
     end
   end
 
-  assign irq_o = |(irq_status_q & irq_enable_q);
+  pgh_tmr_reg #(
+      .Width($bits(irq_state_t))
+  ) u_irq (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (irq_d),
+      .q_o       (irq_q),
+      .mismatch_o(irq_mismatch)
+  );
+
+  assign irq_o = |(irq_q.status & irq_q.enable);
 
   // Partitions
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition

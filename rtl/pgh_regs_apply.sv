@@ -31,6 +31,8 @@ module pgh_regs_apply
   logic [ReserveSumWidth-1:0] reserve_sum;
   logic [ReserveSumWidth-1:0] active_total;
   logic [ReserveSumWidth-1:0] active_total_q;
+  logic select_mismatch;
+  logic total_mismatch;
   logic [ContextWidth+1:0] candidate_end;
   logic [NumPartitions-1:0] overlap;
   iteration_t costly_limit;
@@ -61,7 +63,7 @@ module pgh_regs_apply
       .rst_ni    (rst_ni),
       .d_i       (select_d),
       .q_o       (select_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(select_mismatch)
   );
 
   assign candidate = shadow_i[select_q.partition];
@@ -77,13 +79,17 @@ module pgh_regs_apply
   // Register the active total
   // The total is registered to keep the adder chain off the commit path. Active reserves change
   // only on a commit, and the next check comes two cycles later, so the total is always current.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_total_q <= '0;
-    end else begin
-      active_total_q <= active_total;
-    end
-  end
+  pgh_tmr_reg #(
+      .Width(ReserveSumWidth)
+  ) u_active_total (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (active_total),
+      .q_o       (active_total_q),
+      .mismatch_o(total_mismatch)
+  );
+
+  assign tmr_mismatch_o = select_mismatch || total_mismatch;
 
   // Swap the candidate reserve into the total
   assign reserve_sum = active_total_q - ReserveSumWidth'(active_i[select_q.partition].reserve) +

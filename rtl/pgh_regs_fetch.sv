@@ -57,6 +57,7 @@ module pgh_regs_fetch
   request_t request_d;
   request_t request_q;
   logic active_q;
+  logic active_mismatch;
   logic load;
   logic pick_valid;
   partition_t pick;
@@ -109,13 +110,16 @@ module pgh_regs_fetch
       .mismatch_o(state_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  // Open the read channel one cycle after reset
+  pgh_tmr_reg #(
+      .Width(1)
+  ) u_active (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (1'b1),
+      .q_o       (active_q),
+      .mismatch_o(active_mismatch)
+  );
 
   always_comb begin
     grant_o = '0;
@@ -191,7 +195,7 @@ module pgh_regs_fetch
   assign read_uncorrectable_o = read_valid_o && ram_uncorrectable;
   assign ram_uncorrectable = ram_event_o.uncorrectable;
   assign tmr_mismatch_o = state_mismatch || ram_mismatch || fetch_arbiter_mismatch ||
-      read_arbiter_mismatch;
+      read_arbiter_mismatch || active_mismatch;
 
   `PGH_ASSERT_STABLE(ArStable, axi_arvalid_o, axi_arready_i, {axi_arid_o, axi_araddr_o})
   `PGH_ASSERT(ReadIdKnown, axi_rvalid_i |-> axi_rid_i < AxiIdWidth'(NumPartitions))

@@ -1465,6 +1465,63 @@ module tb_pgh_regs;
     check(!axi_arvalid && descriptor_valid == '0, "no fetch and no descriptor after reset");
   endtask
 
+  // Invert one copy of a voted register
+  task automatic invert_copy(input int unsigned target);
+    case (target)
+      0: dut.u_table.u_copy_b.copy_q = ~dut.u_table.u_copy_b.copy_q;
+      1: dut.u_irq.u_copy_b.copy_q = ~dut.u_irq.u_copy_b.copy_q;
+      2: dut.u_apply.u_active_total.u_copy_b.copy_q = ~dut.u_apply.u_active_total.u_copy_b.copy_q;
+      default: dut.u_fetch.u_active.u_copy_b.copy_q = ~dut.u_fetch.u_active.u_copy_b.copy_q;
+    endcase
+  endtask
+
+  // Reload the table while register copies are upset
+  task automatic test_register_upsets();
+    logic [31:0] irq_status;
+    int unsigned mismatch_before;
+    int unsigned upsets;
+    bit loading;
+    bit same;
+    $display("[%0d] register copy upsets during a table load", cycle);
+    apb_read(12'h00C, irq_status);
+    apb_write(12'h01C, 32'h2);
+    check(!table_loaded, "table unloaded for the reload");
+    wait_cycles(2);
+    mismatch_before = mismatch_count;
+    upsets = 0;
+    loading = 1'b1;
+    fork
+      begin
+        load_table();
+        loading = 1'b0;
+      end
+      begin
+        while (loading) begin
+          repeat (3) @(negedge clk);
+          if (loading) begin
+            invert_copy(upsets % 4);
+            upsets++;
+          end
+        end
+      end
+    join
+    wait_cycles(2);
+    $display("  %0d copies inverted, %0d mismatch cycles", upsets, mismatch_count - mismatch_before);
+    check(upsets >= 8, $sformatf("only %0d copies inverted", upsets));
+    check(mismatch_count == mismatch_before + upsets, $sformatf(
+          "%0d mismatch cycles for %0d upsets", mismatch_count - mismatch_before, upsets));
+    check(table_writes == TableWords, $sformatf("%0d table writes under upsets", table_writes));
+    same = 1'b1;
+    for (int i = 0; i < TableWords; i++) begin
+      same &= table_seen[i] == table_image[i];
+    end
+    check(same, "every table word reaches its address under upsets");
+    check(table_loaded, "table_loaded after the reload");
+    check(!irq, "irq_o stays low under upsets");
+    expect_read(12'h00C, irq_status, "IRQ_STATUS unchanged by upsets");
+    expect_read(12'h014, 32'(TableWords), "TABLE_INDEX after the reload");
+  endtask
+
   initial begin
     $display("tb_pgh_regs: start");
     do_reset();
@@ -1479,6 +1536,7 @@ module tb_pgh_regs;
     test_quiesce();
     test_counters();
     test_irq();
+    test_register_upsets();
     test_prefetch_ecc();
     test_prefetch_drop();
     test_reset_in_fetch();

@@ -70,7 +70,7 @@ module pgh_ladder_queues
 
   typedef struct packed {
     context_t context_id;
-    buffer_t buffer;
+    buffer_t  buffer;
   } lost_read_t;
 
   queue_state_t [NumQueues-1:0] queue_d, queue_q;

@@ -289,10 +289,22 @@ counters is still found by the next check of those counters.
    * - Double-bit errors
      - One array of each RAM kind (instances that differ only by index form a kind)
        gets two flipped bits in the first segment of every word, held in the same way,
-       with ``CONTROL.scrub`` clear so that only functional reads find them. No other
-       source may count, ``SAFE_IRQ_STATUS[2]`` and ``irq_o`` must be set and
-       ``FIRST_ERROR`` must name the source. The effect must follow the rule of the
-       RAM source table (below).
+       with ``CONTROL.scrub`` clear so that only functional reads find them. The array
+       is drawn from the members whose sampled words a write changes within 20,000
+       cycles, so that reads follow while the errors are held. The source must count
+       within 100,000 cycles and no other source may count. ``SAFE_IRQ_STATUS[2]`` and
+       ``irq_o`` must be set, ``FIRST_ERROR`` must name the source, and
+       ``FIRST_ERROR_ADDRESS`` must give the bank of the array and a word within it.
+       The effect must follow the rule of the RAM source table (below).
+
+In the double-bit trials the testbench publishes the descriptors itself. While a trial
+waits for its count, every partition has at most two published descriptors without a
+record. After the count no descriptor is published until every published one has its
+record, which must happen within 300,000 cycles. Each record with status memory error
+is therefore judged by the rule of exactly one trial, and such a record outside a trial
+whose rule allows it fails. When the trial has drained, no source other than the failed
+one may have counted, and ``IRQ_STATUS``, ``SAFE_IRQ_STATUS`` and ``irq_o`` must be
+clear once the testbench has cleared the status bits.
 
 .. list-table::
    :header-rows: 1
@@ -301,26 +313,35 @@ counters is still found by the next check of those counters.
    * - Rule (``model/pgh_model/upset.py``)
      - What the testbench checks and does
    * - Memory error
-     - At least one record with status memory error follows, with zero counts and no
-       sector written. Over the run, these records must not outnumber the
-       uncorrectable errors counted in these kinds.
+     - At least one record with status memory error follows, with the descriptor's
+       tag and destination, zero counts and no line of the sector written. This holds
+       for the hard-decision buffers too. Over the run, these records must not
+       outnumber the uncorrectable errors counted in these kinds.
+   * - Memory error, completion slots written at admission (source 57)
+     - As above, but the record carries zero tag and destination, and the sector is
+       either not written at all or written in full and equal to the model.
+   * - Memory error, BCH sector buffer (sources 55 and 56)
+     - As above, but the sector is either not written at all or written in full.
    * - Lost queue link
-     - No record with status memory error. It runs first.
+     - No record with status memory error, and every published descriptor completes.
    * - Descriptor prefetch
-     - At least one partition enters its error state and no record has status memory
-       error. The testbench waits until ``PART_STATUS`` shows no context in flight,
-       takes the descriptors from ``CPL_PRODUCER`` up to ``RING_CONSUMER`` as dropped,
-       clears the error and publishes them again behind the published ones. Every
+     - At least one partition enters its error state, its bit of ``IRQ_STATUS`` is set
+       and no record has status memory error. The testbench waits until
+       ``PART_STATUS`` shows no context in flight, checks that ``RING_CONSUMER`` kept
+       its value, takes the descriptors from ``CPL_PRODUCER`` up to ``RING_CONSUMER``
+       as dropped, clears the error (again, up to four writes, while a fetch is
+       outstanding) and publishes them again behind the published ones. Every
        descriptor must then complete with exactly one record equal to the model.
    * - Code table
-     - ``STATUS.table_fault`` is set and ``table_loaded`` clear, and the codeword that
-       used the table completes with status memory error. The testbench waits for
-       ``STATUS.engines_idle`` and loads the table again, and none of these writes may
-       be answered with ``PSLVERR``. Later codewords decode normally.
+     - ``STATUS.table_fault`` and ``IRQ_STATUS[20]`` are set and ``table_loaded`` is
+       clear, and the codeword that used the table completes with status memory
+       error. The testbench waits for ``STATUS.engines_idle`` and loads the table
+       again. None of these writes may be answered with ``PSLVERR``, and afterwards
+       ``table_loaded`` is set and ``table_fault`` clear. Later codewords decode
+       normally.
 
-The rule for the hard-decision buffers is the one for memory errors, so that an
-uncorrectable error read from them fails the codeword with status memory error like
-the other engine memories.
+The two late cases come from the RAM source table and are chosen by source number in
+the testbench, because the target list gives one outcome for every memory error.
 
 Each trial reads the counters before its flip and expects them at zero, so an event
 that no flip caused also fails. Each trial must start before the last descriptor

@@ -69,6 +69,7 @@
   bit accept_memory_errors = 1'b0;
   int memory_error_records = 0;
   int memory_error_bound = 0;
+  logic [31:0] first_error_address;
   int upset_trials_done = 0;
   int transition_trials = 0;
   int copy_trials[3];
@@ -414,6 +415,7 @@
     if (paired) begin
       logic [31:0] first;
       read_reg(RegFirstError, first);
+      read_reg(RegFirstError + 12'h4, first_error_address);
       check(status[2:1] == 2'b10 && irq && first[31] && int'(first[7:0]) ==
             upset_ram_sources[members[0]], $sformatf(
             "SAFE_IRQ_STATUS %b, irq_o %0d, FIRST_ERROR %h after double errors in %s", status,
@@ -494,6 +496,7 @@
     write_reg(RegSafeIrqEnable, 32'(SafeUncorrectable));
     write_reg(RegIrqEnable, 32'(1 << IrqTableFault) | 32'(8'hFF << IrqPartitionError));
     write_reg(RegControl, ControlScrub);
+    if (!singles) foreach (post_limit[p]) post_limit[p] = 0;
 
     fork
       collect("upset", longint'(slack_cycles), descriptors.size(), finished);

@@ -140,7 +140,8 @@ extern "C" int upset_hold_start(const char* path, int word, int paired, int seed
 
 // Put an error into every held word whose value is not the one its last error left, which
 // is every word at the first call and later each word that a write cleaned. A word that
-// holds its value from before the error was written back corrected, and keeps that value.
+// holds its value from before a single error was written back corrected, and keeps that
+// value. A double error cannot be corrected, so a write of the same data brings a new pair.
 // Double errors go into two adjacent bits of the first segment, so that SECDED sees two.
 extern "C" int upset_hold_step(int id) {
   Held* array = held_at(id);
@@ -153,7 +154,7 @@ extern "C" int upset_hold_step(int id) {
       if (now == array->injected[index]) continue;
       Value original = array->injected[index];
       for (int bit : array->bits[index]) original[2 * (bit / 32)] ^= 1u << (bit % 32);
-      if (now == original) continue;
+      if (now == original && !array->paired) continue;
     }
     if (array->paired) {
       array->bits[index] = {0, 1};

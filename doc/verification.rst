@@ -371,6 +371,15 @@ default). The flip after reset is made and checked in every run.
    * - ``upset-full``
      - Seeds 3 to 10, 960 descriptors and 250 register flips each, every array and
        kind in every seed. Not part of ``make test``.
+   * - ``test-upset-doubles``
+     - The double-bit trials alone on seeds 1 and 2 side by side, 160 descriptors
+       each, with the kinds shared out between them (``+upset_shards=2``), so that
+       each kind is tried once. Failures of the known issues named in
+       ``UPSET_DOUBLE_KNOWN_ISSUES`` print a ``KNOWN ISSUE`` line instead of failing.
+       Not part of ``make test``, because it needs more than the CI budget (below).
+   * - ``upset-doubles-full``
+     - The double-bit trials alone on seeds 3 to 6, 960 descriptors each, every kind in
+       every seed. Not part of ``make test``.
 
 The last ``make test-upset-registers`` passed in 3.0 CPU-minutes for both seeds (3.7
 with the vectors and the target list). Every flip, and the flip after reset, counted
@@ -406,41 +415,50 @@ gave the results below.
      - not judged, because the traffic ended first. The link RAM trial of seed 2 then
        saw no read in 100,000 cycles
 
-A run of the double-bit trials alone (``+upset_kinds=doubles``, 160 descriptors, seed
-1 without known issues and seed 2 with ``hard_rule`` and ``table_reload`` skipped) gave
-the results below, in 3.7 CPU-minutes for seed 2. Seed 1 was stopped after its traffic
-stalled.
+The double-bit trials were last run with the plusargs of ``test-upset-doubles`` (seeds 1
+and 2, ``+upset_shards=2``) but no known issues named, on a machine shared with other
+jobs. Seed 1 took 6.3 CPU-minutes (325,000 cycles) and seed 2 took 6.5 (334,000
+cycles). Every kind counted, the final checks of both runs passed, and each trial gave
+the results below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 60
 
-   * - Kind
+   * - Kind (seed, member drawn)
      - Result
-   * - Ladder queue links, BCH sector buffer, APP memory, check summaries, edge signs,
-       input buffer, edge queue, merge plane
-     - counted within 31,000 cycles, first error and interrupt correct, a record with
-       status memory error followed where the rule asks for one, none after the links
-   * - Descriptor prefetch
-     - partitions 0 and 1 failed and dropped one descriptor each, but the error did not
-       clear within 100 polls and both stalled, see the known issues
-   * - Edge queue of engine 3 (second run of seed 1)
-     - the record with status memory error that followed had its sector written, see
-       the known issues
-   * - Completion slots written at admission
-     - the failed record carries a destination with bits 0 and 1 flipped, and its sector
-       was written, see the known issues
-   * - Completion finish RAM, ladder descriptor words
-     - counted within 612 cycles in a second run of seed 1, with memory error records
-       after the descriptor words. The first run reached them only after its stall
-   * - Codeword buffer plane
-     - not counted within 100,000 cycles in seed 2
+   * - Descriptor prefetch (1)
+     - partitions 0 and 1 entered their error state and dropped one descriptor each.
+       ``RING_CONSUMER`` kept its value, the error cleared, and the dropped
+       descriptors completed equal to the model after they were published again
+   * - Ladder queue links (2)
+     - counted after 3,264 cycles, no record with status memory error, no context lost
+   * - Ladder descriptor words (1), APP memory (1, engine 2 bank 1), check summaries
+       (1, engine 2), input buffer (1, engine 1 half 0 bank 1), edge queue (1, engine
+       1), edge signs (2, engine 0), hard decisions (2, engine 2 half 0 bank 1), merge
+       plane (2, channel 0)
+     - counted, one record with status memory error, the descriptor's tag and
+       destination, zero counts and no sector. The merge plane counted only after
+       17,080 cycles, because the probe saw no write to a sampled word of any merge
+       plane within 20,000 cycles and drew channel 0 at random
+   * - BCH sector buffer (2, decoder 0)
+     - counted after 204 cycles, one record with status memory error and no sector
+   * - Code table (2, engine 3)
+     - counted after 12 cycles, ``table_fault`` set, one record with status memory
+       error, reload without ``PSLVERR``, later codewords normal
+   * - Completion slots written at finish (1)
+     - the record has status memory error, but its sector was written in full, equal to
+       the model, see the known issues
+   * - Completion slots written at admission (2)
+     - the record has status memory error but carries the descriptor's tag (0x2012)
+       and destination, not zero, see the known issues
+   * - Codeword buffer plane (2)
+     - buffer 0, plane 0 counted 12 errors after 1,200 cycles, one record with status
+       memory error and no sector
 
-The arrays that depend on soft reads (merge planes and plane 1 of the codeword buffers)
-and on converged decodes (hard-decision banks) need more traffic than one window of a
-single group, and the group that holds them runs until its last array counts. The
-whole campaign therefore needs far more than the CI budget of 6 CPU-minutes and stays
-outside ``make test``.
+Each trial waits until every published descriptor has its record, which took 30,000 to
+40,000 cycles whenever a soft read was among them. This drain, not the held errors,
+sets the length of the run.
 
 Mutants
 -------

@@ -3,7 +3,6 @@
   localparam int AdmissionSource = 57;
   localparam int FirstBchSource = 55;
   localparam int LastBchSource = 56;
-  localparam int HardSlot = 6;
   localparam int DoubleAhead = 2;
   localparam int DoubleFeedCycles = 32;
   localparam int DoubleProbeCycles = 20_000;
@@ -154,6 +153,7 @@
     longint last[$];
     int depths[$];
     int active[$];
+    int written;
     longint start = cycle;
     foreach (members[m]) begin
       depths.push_back(upset_depth(upset_arrays[members[m]]));
@@ -167,10 +167,11 @@
         last[m] = now;
       end
     end
-    if (active.size() == 0) active = members;
+    written = active.size();
+    if (written == 0) active = members;
     array = active[$urandom_range(active.size() - 1, 0)];
     $display("[%0t] %s: %0d of %0d members written within %0d cycles, drew %s", $time,
-             test_name, active.size(), members.size(), cycle - start, upset_arrays[array]);
+             test_name, written, members.size(), cycle - start, upset_arrays[array]);
   endtask
 
   // Descriptors that a partition publishes before its feed stops, counting those that a

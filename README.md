@@ -110,6 +110,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make isolation-fixed` | the isolation run with every quota 4 and reserve 2, printed as a figure (not part of `make test`) |
 | `make test-upset-registers` | the register trials of the upset campaign (part of `make test`) |
 | `make test-upset`, `make upset-full` | the whole upset campaign, on two and on eight seeds (not part of `make test`) |
+| `make test-upset-doubles`, `make upset-doubles-full` | the double-bit RAM trials alone, each RAM kind once over seeds 1 and 2, and every kind on each of seeds 3 to 6 (not part of `make test`) |
 | `make test-tmr-netlist` | triplicated registers synthesized to gates, with every flop flipped (part of `make test`) |
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
 | `make formal` | SymbiYosys proofs (not part of `make test`) |
@@ -139,16 +140,14 @@ and the design review.
 | Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 93.8%, 94.1%, 93.9% and 93.9% to partitions 2, 3, 4 and 6, while partition 7 reaches 95.3% and the weight-1 partitions 1 and 5 take 114.0% and 102.9%. When an engine frees, a partition with credit often has no buffer ready, and the engine goes to a partition without credit. The system model gives 94.2% at best. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss. The scheduling rules have been redesigned three times, and the miss stays listed |
 | Other isolation scenarios | missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. The top-level runs also judge windows in which another partition drains or applies a new weight, which the scheduling chapter does not judge |
 | Upset campaign | only the register trials are part of `make test` (`make test-upset-registers`, 3.7 CPU-minutes). The whole campaign (`make test-upset`) needs far more than the CI budget, and its last run failed. The merge planes of channels 0, 1, 3, 4 and 6, plane 1 of nine codeword buffers and the hard-decision banks held after the first group did not count a single-bit error within 100,000 cycles, although the vectors soft-sense early on every channel, and the traffic of 160 descriptors ended before the double-bit trials. The merge planes that did count were rewritten by one soft read in that time, so the traffic soft-senses each channel less often than the vectors suggest |
-| Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The upset campaign's own reload has not been run against it. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
+| Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-ldpc` with `PGH_SRAM_MACROS` and the models passes (56 checks, 304.00 cycles per iteration, bit-exact), and its memory error case flips bits in the macro models. The testbenches of `pgh_bch`, `pgh_chan` and `pgh_cpl` still flip stored bits through `u_array.words_q`, which the macro build does not use, and were not run on the macros |
-| Double-bit errors in the hard-decision buffers | the campaign expects status memory error, the rule of the engines now. The one run with that rule (seed 2 with `+upset_kinds=doubles`) drew engine 0, half 1, bank 0, which no decode wrote or read within 100,000 cycles, so the rule is not judged yet |
-| Double-bit errors in the descriptor prefetch RAM | seed 1 of `make test-upset` with `+upset_kinds=doubles`: partitions 0 and 1 entered their error state and each dropped one descriptor, but `PART_STATUS` read 0x9 (enabled, error) after `PART_CONTROL` was written with 0x5 (enable, clear error), and neither partition completed another descriptor. The clear was refused because the partition was enabled, a condition that the specification never stated. `PART_CONTROL` bit 2 now clears the error while the partition is enabled or has contexts in flight, and is ignored only while a descriptor fetch is outstanding (`make test-regs`). The campaign has not been run again |
-| Sector written beside a memory error record | seed 1 of `make test-upset` with `+upset_kinds=doubles` wrote the first line of a sector whose record has status memory error, after double-bit errors in the edge queue of engine 3, where the rule allows no sector. `test-ldpc` times such an error in the last layer of a decode beside a held unload, and the engine reports it without an unload, so the cause is not found. The one window found instead, an error in a BCH sector buffer word after the whole-sector check, is now a stated rule (interface specification, table of RAM sources) that `test-bch` checks. The campaign has not been run again |
-| Double-bit errors in the completion slot RAM written at admission | seed 2 of `make test-upset` with `+upset_kinds=doubles`: after errors in bits 0 and 1 of every word of `u_cpl.u_open_ram`, record 17 of partition 7 (tag 0x7011) has status memory error but destination 0x0108F003 instead of 0x0108F000, and its sector was written. The errors were put in less than a sector length before the record, so the sector lookup had read the word clean and only the record lookup found the error. Such a record now carries zero tag and destination (interface specification, RAM sources table), and `make test-cpl` checks an error held from before the sector lookup. The campaign still expects the descriptor's tag and destination and no sector, and has not been run again |
-| Upset campaign checks after the fixes | the prefetch clear and the zero tag and destination of a record whose admission word is unreadable were fixed after the last `make test-upset` run, and the campaign's record check still expects the descriptor's tag and destination for RAM source 57, so it will fail there until it is changed. A probe run of seed 1 with `+upset_kinds=doubles` on the design before those fixes also saw partition 0's records carry the previous descriptor's tag from cycle 111,606, after the ladder link RAM and descriptor prefetch trials. It has not been run again |
+| Sector written beside a memory error record | after double-bit errors in the completion slot words written at finish (`u_cpl.u_finish_ram`, source 58), record 10 of partition 0 has status memory error and its sector is written in full, equal to the model (`make test-upset-doubles`, seed 1). The Sector section of the interface specification allows a sector beside such a record only for sources 55 + d and 57, while the table of RAM sources says that only the record lookup reads the finish word, which comes after the sector is written. The earlier sector after errors in the edge queue of engine 3 came from a run in which the finish RAM trial had already begun, and the edge queue trials now give no sector. The double-bit trials list the case as `double_finish` |
+| Double-bit errors in the completion slot RAM written at admission | after double-bit errors in every word of `u_cpl.u_open_ram` (source 57), record 18 of partition 2 has status memory error but carries the descriptor's tag (0x2012) and destination (0x01092000) instead of zero (`make test-upset-doubles`, seed 2). `make test-cpl` checks the zero fields only for an error held from before the sector lookup. The double-bit trials list the case as `double_admission` |
+| Double-bit trials outside `make test` | `make test-upset-doubles` took 12.8 CPU-minutes for its two seeds on a shared machine, far above the 6 CPU-minutes it may take in `make test`. Each trial stops publishing once its source counts and waits until every published descriptor has its record, so that each record is judged by the rule of one trial, and this takes 30,000 to 40,000 cycles whenever a soft read is among them. Trials that overlap, with each record judged against the rules of the trials still open, would shorten the run but are not written |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |

@@ -415,11 +415,12 @@ gave the results below.
      - not judged, because the traffic ended first. The link RAM trial of seed 2 then
        saw no read in 100,000 cycles
 
-The double-bit trials were last run with the plusargs of ``test-upset-doubles`` (seeds 1
-and 2, ``+upset_shards=2``) but no known issues named, on a machine shared with other
-jobs. Seed 1 took 6.3 CPU-minutes (325,000 cycles) and seed 2 took 6.5 (334,000
-cycles). Every kind counted, the final checks of both runs passed, and each trial gave
-the results below.
+The last ``make test-upset-doubles`` passed with 2,563 checks and the two known issues
+named in ``UPSET_DOUBLE_KNOWN_ISSUES`` (``double_finish`` and ``double_admission``). It
+took 9.9 CPU-minutes on a machine shared with other jobs, 4.8 for seed 1 (325,000
+cycles) and 5.1 for seed 2 (334,000 cycles), not counting the build, the vectors and the
+target list. Every kind counted, the final checks of both runs passed, and each trial
+gave the results below. ``upset-doubles-full`` has not been run.
 
 .. list-table::
    :header-rows: 1

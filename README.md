@@ -149,6 +149,7 @@ and the design review.
 | Double-bit errors in the completion slot RAM written at admission | after double-bit errors in every word of `u_cpl.u_open_ram` (source 57), record 18 of partition 2 has status memory error but carries the descriptor's tag (0x2012) and destination (0x01092000) instead of zero (`make test-upset-doubles`, seed 2). `make test-cpl` checks the zero fields only for an error held from before the sector lookup. The double-bit trials list the case as `double_admission` |
 | Double-bit trials outside `make test` | `make test-upset-doubles` passes with the two cases above listed as known issues, but took 9.9 CPU-minutes for its two seeds (4.8 and 5.1) on a shared machine, above the 6 CPU-minutes in all and the 3 per process that it may take in `make test`. Each trial stops publishing once its source counts and waits until every published descriptor has its record, so that each record is judged by the rule of one trial, and this takes 30,000 to 40,000 cycles whenever a soft read is among them. Trials that overlap, with each record judged against the rules of the trials still open, would shorten the run but are not written |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
+| Descriptor word lost before the refresh read | a corrected codeword whose step asks for a refresh reads its ladder descriptor word once more, after its sector has streamed, to get the refresh address. A double-bit error found by that read completes the codeword with status memory error, but the finish still announces its sector, which is then written beside the record. The rule for the ladder descriptor words allows no sector. `make test-ladder` case `refresh_error` shows it (finish with status memory error, counts and `sector_follows` set, where the model expects none) and reports it as a known issue (`LADDER_KNOWN_ISSUES` in `dv/ladder/unit.mk`). The event stage of the ladder is not changed yet |
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |

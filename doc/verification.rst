@@ -374,10 +374,22 @@ counters is still found by the next check of those counters.
    * - Double-bit errors
      - One array of each RAM kind (instances that differ only by index form a kind)
        gets two flipped bits in the first segment of every word, put in again after
-       every write that cleans a word, with ``CONTROL.scrub`` clear so that only functional reads find them. No other
-       source may count, ``SAFE_IRQ_STATUS[2]`` and ``irq_o`` must be set and
-       ``FIRST_ERROR`` must name the source. The effect must follow the rule of the
-       RAM source table (below).
+       every write, with ``CONTROL.scrub`` clear so that only functional reads find them. The array
+       is drawn from the members whose sampled words a write changes within 20,000
+       cycles, so that reads follow while the errors are held. The source must count
+       within 100,000 cycles and no other source may count. ``SAFE_IRQ_STATUS[2]`` and
+       ``irq_o`` must be set, ``FIRST_ERROR`` must name the source, and
+       ``FIRST_ERROR_ADDRESS`` must give the bank of the array and a word within it.
+       The effect must follow the rule of the RAM source table (below).
+
+In the double-bit trials the testbench publishes the descriptors itself. While a trial
+waits for its count, every partition has at most two published descriptors without a
+record. After the count no descriptor is published until every published one has its
+record, which must happen within 300,000 cycles. Each record with status memory error
+is therefore judged by the rule of exactly one trial, and such a record outside a trial
+whose rule allows it fails. When the trial has drained, no source other than the failed
+one may have counted, and ``IRQ_STATUS``, ``SAFE_IRQ_STATUS`` and ``irq_o`` must be
+clear once the testbench has cleared the status bits.
 
 .. list-table::
    :header-rows: 1
@@ -386,26 +398,35 @@ counters is still found by the next check of those counters.
    * - Rule (``model/pgh_model/upset.py``)
      - What the testbench checks and does
    * - Memory error
-     - At least one record with status memory error follows, with zero counts and no
-       sector written. Over the run, these records must not outnumber the
-       uncorrectable errors counted in these kinds.
+     - At least one record with status memory error follows, with the descriptor's
+       tag and destination, zero counts and no line of the sector written. This holds
+       for the hard-decision buffers too. Over the run, these records must not
+       outnumber the uncorrectable errors counted in these kinds.
+   * - Memory error, completion slots written at admission (source 57)
+     - As above, but the record carries zero tag and destination, and the sector is
+       either not written at all or written in full and equal to the model.
+   * - Memory error, BCH sector buffer (sources 55 and 56)
+     - As above, but the sector is either not written at all or written in full.
    * - Lost queue link
-     - No record with status memory error. It runs first.
+     - No record with status memory error, and every published descriptor completes.
    * - Descriptor prefetch
-     - At least one partition enters its error state and no record has status memory
-       error. The testbench waits until ``PART_STATUS`` shows no context in flight,
-       takes the descriptors from ``CPL_PRODUCER`` up to ``RING_CONSUMER`` as dropped,
-       clears the error and publishes them again behind the published ones. Every
+     - At least one partition enters its error state, its bit of ``IRQ_STATUS`` is set
+       and no record has status memory error. The testbench waits until
+       ``PART_STATUS`` shows no context in flight, checks that ``RING_CONSUMER`` kept
+       its value, takes the descriptors from ``CPL_PRODUCER`` up to ``RING_CONSUMER``
+       as dropped, clears the error (again, up to four writes, while a fetch is
+       outstanding) and publishes them again behind the published ones. Every
        descriptor must then complete with exactly one record equal to the model.
    * - Code table
-     - ``STATUS.table_fault`` is set and ``table_loaded`` clear, and the codeword that
-       used the table completes with status memory error. The testbench waits for
-       ``STATUS.engines_idle`` and loads the table again, and none of these writes may
-       be answered with ``PSLVERR``. Later codewords decode normally.
+     - ``STATUS.table_fault`` and ``IRQ_STATUS[20]`` are set and ``table_loaded`` is
+       clear, and the codeword that used the table completes with status memory
+       error. The testbench waits for ``STATUS.engines_idle`` and loads the table
+       again. None of these writes may be answered with ``PSLVERR``, and afterwards
+       ``table_loaded`` is set and ``table_fault`` clear. Later codewords decode
+       normally.
 
-The rule for the hard-decision buffers is the one for memory errors, so that an
-uncorrectable error read from them fails the codeword with status memory error like
-the other engine memories.
+The two late cases come from the RAM source table and are chosen by source number in
+the testbench, because the target list gives one outcome for every memory error.
 
 Each trial reads the counters before its flip and expects them at zero, so an event
 that no flip caused also fails. Each trial and each array must start before the last
@@ -434,6 +455,15 @@ are shared out as well.
    * - ``upset-full``
      - Seeds 3 to 10, 320 descriptors and 250 register flips each, every array and
        kind in every seed. Not part of ``make test``.
+   * - ``test-upset-doubles``
+     - The double-bit trials alone on seeds 1 and 2 side by side, 160 descriptors
+       each, with the kinds shared out between them (``+upset_shards=2``), so that
+       each kind is tried once. Failures of the known issues named in
+       ``UPSET_DOUBLE_KNOWN_ISSUES`` print a ``KNOWN ISSUE`` line instead of failing.
+       Not part of ``make test``, because it needs more than the CI budget (below).
+   * - ``upset-doubles-full``
+     - The double-bit trials alone on seeds 3 to 6, 960 descriptors each, every kind in
+       every seed. Not part of ``make test``.
 
 The last ``make test-upset`` passed with 7,319 checks and two known-issue failures. Its
 two simulations took 116 and 113 CPU-seconds side by side, and the vectors of both seeds
@@ -486,35 +516,51 @@ stopped after 16 CPU-minutes per seed, at about 910,000 cycles. The results are 
        links, from cycle 203,000), so no later trial ran under traffic and every one
        failed
 
-A run of the double-bit trials alone (``+upset_kinds=doubles``, 160 descriptors, seed
-1 without known issues and seed 2 with ``hard_rule`` and ``table_reload`` skipped) gave
-the results below, in 3.7 CPU-minutes for seed 2. Seed 1 was stopped after its traffic
-stalled.
+The last ``make test-upset-doubles`` passed with 2,563 checks and the two known issues
+named in ``UPSET_DOUBLE_KNOWN_ISSUES`` (``double_finish`` and ``double_admission``). It
+took 9.9 CPU-minutes on a machine shared with other jobs, 4.8 for seed 1 (325,000
+cycles) and 5.1 for seed 2 (334,000 cycles), not counting the build, the vectors and the
+target list. Every kind counted, the final checks of both runs passed, and each trial
+gave the results below. ``upset-doubles-full`` has not been run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 60
 
-   * - Kind
+   * - Kind (seed, member drawn)
      - Result
-   * - Ladder queue links, BCH sector buffer, APP memory, check summaries, edge signs,
-       input buffer, edge queue, merge plane
-     - counted within 31,000 cycles, first error and interrupt correct, a record with
-       status memory error followed where the rule asks for one, none after the links
-   * - Descriptor prefetch
-     - partitions 0 and 1 failed and dropped one descriptor each, but the error did not
-       clear within 100 polls and both stalled, see the known issues
-   * - Edge queue of engine 3 (second run of seed 1)
-     - the record with status memory error that followed had its sector written, see
-       the known issues
-   * - Completion slots written at admission
-     - the failed record carries a destination with bits 0 and 1 flipped, and its sector
-       was written, see the known issues
-   * - Completion finish RAM, ladder descriptor words
-     - counted within 612 cycles in a second run of seed 1, with memory error records
-       after the descriptor words. The first run reached them only after its stall
-   * - Codeword buffer plane
-     - not counted within 100,000 cycles in seed 2
+   * - Descriptor prefetch (1)
+     - partitions 0 and 1 entered their error state and dropped one descriptor each.
+       ``RING_CONSUMER`` kept its value, the error cleared, and the dropped
+       descriptors completed equal to the model after they were published again
+   * - Ladder queue links (2)
+     - counted after 3,264 cycles, no record with status memory error, no context lost
+   * - Ladder descriptor words (1), APP memory (1, engine 2 bank 1), check summaries
+       (1, engine 2), input buffer (1, engine 1 half 0 bank 1), edge queue (1, engine
+       1), edge signs (2, engine 0), hard decisions (2, engine 2 half 0 bank 1), merge
+       plane (2, channel 0)
+     - counted, one record with status memory error, the descriptor's tag and
+       destination, zero counts and no sector. The merge plane counted only after
+       17,080 cycles, because the probe saw no write to a sampled word of any merge
+       plane within 20,000 cycles and drew channel 0 at random
+   * - BCH sector buffer (2, decoder 0)
+     - counted after 204 cycles, one record with status memory error and no sector
+   * - Code table (2, engine 3)
+     - counted after 12 cycles, ``table_fault`` set, one record with status memory
+       error, reload without ``PSLVERR``, later codewords normal
+   * - Completion slots written at finish (1)
+     - the record has status memory error, but its sector was written in full, equal to
+       the model, see the known issues
+   * - Completion slots written at admission (2)
+     - the record has status memory error but carries the descriptor's tag (0x2012)
+       and destination, not zero, see the known issues
+   * - Codeword buffer plane (2)
+     - buffer 0, plane 0 counted 12 errors after 1,200 cycles, one record with status
+       memory error and no sector
+
+Each trial waits until every published descriptor has its record, which took 30,000 to
+40,000 cycles whenever a soft read was among them. This drain, not the held errors,
+sets the length of the run.
 
 Mutants
 -------

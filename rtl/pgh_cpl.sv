@@ -93,7 +93,8 @@ module pgh_cpl
   logic [NumLookups-1:0] lookup_grant;
   logic lookup_grant_valid;
   logic [LookupWidth-1:0] lookup_winner;
-  logic [LookupWidth-1:0] lookup_pointer_q;
+  logic [LookupWidth-1:0] lookup_pointer_d, lookup_pointer_q;
+  logic lookup_pointer_mismatch;
   context_t [NumLookups-1:0] lookup_context;
   context_t read_context;
   lookup_reply_t reply_d, reply_q;
@@ -150,6 +151,7 @@ module pgh_cpl
   logic retire_mismatch_out;
   logic [NumPartitions-1:0] written_q;
   logic [NumPartitions-1:0] error_q;
+  logic events_mismatch;
 
   logic open_handshake;
   logic finish_handshake;
@@ -254,14 +256,23 @@ module pgh_cpl
   // read the stale word of its previous use and report its errors
   assign finish_lookup = lookup_grant_valid && lookup_winner >= LookupWidth'(NumBurstSources);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_pointer_q <= '0;
-    end else if (lookup_grant_valid) begin
-      lookup_pointer_q <= (lookup_winner == LookupWidth'(NumLookups - 1)) ? '0 :
+  always_comb begin
+    lookup_pointer_d = lookup_pointer_q;
+    if (lookup_grant_valid) begin
+      lookup_pointer_d = (lookup_winner == LookupWidth'(NumLookups - 1)) ? '0 :
           lookup_winner + 1'b1;
     end
   end
+
+  pgh_tmr_reg #(
+      .Width(LookupWidth)
+  ) u_lookup_pointer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (lookup_pointer_d),
+      .q_o       (lookup_pointer_q),
+      .mismatch_o(lookup_pointer_mismatch)
+  );
 
   assign reply_d.valid = lookup_grant_valid;
   assign reply_d.requester = lookup_winner;
@@ -455,15 +466,16 @@ module pgh_cpl
   assign retire_valid_o = retire_q.valid;
   assign retire_context_o = retire_q.context_id;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q <= '0;
-      error_q   <= '0;
-    end else begin
-      written_q <= written;
-      error_q   <= record_error;
-    end
-  end
+  // Register the completion events
+  pgh_tmr_reg #(
+      .Width(2 * NumPartitions)
+  ) u_events (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ({written, record_error}),
+      .q_o       ({written_q, error_q}),
+      .mismatch_o(events_mismatch)
+  );
 
   assign completion_written_o = written_q;
   assign completion_error_o = error_q;
@@ -511,6 +523,7 @@ module pgh_cpl
   assign idle_o = (&source_idle) && (fill_count == '0) && writer_idle && (&retire_idle) &&
       !retire_q.valid;
   assign tmr_mismatch_o = reply_mismatch || flags_mismatch || (|source_mismatch) ||
+      lookup_pointer_mismatch || events_mismatch ||
       writer_mismatch || (|retire_mismatch) || retire_mismatch_out || (|ram_mismatch) ||
       fill_mismatch;
 

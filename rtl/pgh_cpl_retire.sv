@@ -58,6 +58,8 @@ module pgh_cpl_retire
 
   retire_t retire_d, retire_q;
   logic [RecordWidth-1:0] record_d, record_q;
+  logic state_mismatch;
+  logic record_mismatch;
   logic [16:0] ring_entries;
   logic [15:0] ring_mask;
   logic [15:0] ring_used;
@@ -153,16 +155,20 @@ module pgh_cpl_retire
       .rst_ni    (rst_ni),
       .d_i       (retire_d),
       .q_o       (retire_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(state_mismatch)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_q <= '0;
-    end else begin
-      record_q <= record_d;
-    end
-  end
+  pgh_tmr_reg #(
+      .Width(RecordWidth)
+  ) u_record (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (record_d),
+      .q_o       (record_q),
+      .mismatch_o(record_mismatch)
+  );
+
+  assign tmr_mismatch_o = state_mismatch || record_mismatch;
 
   assign lookup_valid_o = (retire_q.state == RetireLookup);
   assign burst_valid_o = (retire_q.state == RetireWrite);

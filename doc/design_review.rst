@@ -338,7 +338,7 @@ the fix or the reason for none, and the run that shows it.
        ``pgh_ladder_arbiter`` are ``pgh_tmr_reg``, and each mismatch counts toward its
        unit's TMR source.
      - ``test-ladder`` (one copy of every voted register flipped against a second stage
-       and a round-robin reference), ``test-upset-registers``.
+       and a round-robin reference), ``test-upset``.
    * - A BCH decoder that finds a sector buffer error after its whole-sector check
        streams the sector and then reports memory error. The ladder finishes the slot
        without a sector, so its record could be written before the sector's write
@@ -355,3 +355,17 @@ the fix or the reason for none, and the run that shows it.
      - The record carries zero tag and destination whenever the slot lost its sector
        to an admission word error.
      - ``test-cpl`` case "open slot memory error" (word repaired before the record).
+   * - The ladder's waiting read commands, issue stage, lost-read report and held
+       admission, the register unit's code table staging and interrupt registers, the
+       channel ports' read requests and zero counts, the BCH decoders' error lists and
+       correction masks, the scrub unit's budget window, refunds and refresh queue,
+       and the completion unit's lookup pointer, events and record being written sat
+       in plain flops, so an upset could send a read to a wrong page, buffer or
+       context, write a code table word that SECDED then stored as valid, or skip a
+       correction in a sector reported as corrected.
+     - high
+     - Each is held in a ``pgh_tmr_reg`` whose mismatch counts toward its unit's TMR
+       source. The raw bits of a read in a channel port stay in single flops, because
+       an upset there is one more channel error for the decode.
+     - Copy upsets in ``test-ladder``, ``test-regs``, ``test-chan``, ``test-bch`` and
+       ``test-scrub``, ``test-upset``.

@@ -688,13 +688,22 @@ Safety
 Control state is held in triplicated registers that are voted and rewritten every
 cycle, so a single upset is corrected at the next clock edge and gives one cycle of
 mismatch. This covers the state machines of every unit, the sweep and scrub state of
-every RAM wrapper, the FIFO pointers and the head descriptor that waits for admission
-in each partition. Every RAM carries SECDED. A corrected error is counted and the
-data is used. With ``CONTROL.scrub`` set, the long-lived RAMs (the descriptor prefetch
-RAM, the ladder's descriptor and link RAMs, the code table of each engine and the two
-completion slot RAMs) are read, corrected and written back at the pace described in
-"SRAM scrub schedule", and a corrected error found by an ordinary read of these RAMs is
-written back as well.
+every RAM wrapper, the FIFO pointers, the round-robin pointers of the ladder and
+register arbiters and the head descriptor that waits for admission in each partition.
+It also covers the registers that carry a context, a buffer or an address between
+stages: the ladder's event outputs, read commands and held admission, the channel
+ports' read requests and zero counts, the BCH decoders' error lists and correction
+masks, the code table words on their way to the engines, the scrub unit's budget
+window, refunds and refresh queue, the completion unit's lookup pointer, completion
+events and the record being written, and the interrupt status and enable registers of
+the register unit. The raw bits of a read on their way through a channel port are held
+once, because an upset there is one more channel error that the decode corrects. Every
+RAM carries SECDED. A corrected error is counted and the data is used. With
+``CONTROL.scrub`` set, the long-lived RAMs (the descriptor prefetch RAM, the ladder's
+descriptor and link RAMs, the code table of each engine and the two completion slot
+RAMs) are read, corrected and written back at the pace described in "SRAM scrub
+schedule", and a corrected error found by an ordinary read of these RAMs is written
+back as well.
 
 The safety unit counts these events by source and raises the safety interrupts. A TMR
 source is one unit instance, and a mismatch anywhere in it counts once per cycle. A RAM

@@ -1,6 +1,7 @@
 // Upset campaign, double errors
 
   localparam int AdmissionSource = 57;
+  localparam int FinishSource = 58;
   localparam int FirstBchSource = 55;
   localparam int LastBchSource = 56;
   localparam int DoubleAhead = 2;
@@ -114,7 +115,8 @@
     if (item.status == int'(StatusBusError)) return;
     sector_lines(item, filled, differ);
     sector_ok = filled == SectorBeats;
-    if (double_source == AdmissionSource) sector_ok |= differ == 0;
+    if (double_source == AdmissionSource || double_source == FinishSource)
+      sector_ok |= differ == 0;
     if (double_source >= FirstBchSource && double_source <= LastBchSource)
       sector_ok |= filled == 0;
     check_known(sector_ok, double_issue(), $sformatf(

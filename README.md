@@ -151,6 +151,7 @@ and the design review.
 | Sector written beside a memory error record | after double-bit errors in the completion slot words written at finish (`u_cpl.u_finish_ram`, source 58), record 10 of partition 0 has status memory error and its sector is written in full, equal to the model (`make test-upset-doubles`, seed 1). The Sector section of the interface specification allows a sector beside such a record only for sources 55 + d and 57, while the table of RAM sources says that only the record lookup reads the finish word, which comes after the sector is written. The earlier sector after errors in the edge queue of engine 3 came from a run in which the finish RAM trial had already begun, and the edge queue trials now give no sector. The double-bit trials list the case as `double_finish` |
 | Double-bit errors in the completion slot RAM written at admission | after double-bit errors in every word of `u_cpl.u_open_ram` (source 57), record 18 of partition 2 has status memory error but carries the descriptor's tag (0x2012) and destination (0x01092000) instead of zero (`make test-upset-doubles`, seed 2). `make test-cpl` checks the zero fields only for an error held from before the sector lookup. The double-bit trials list the case as `double_admission` |
 | Double-bit trials outside `make test` | `make test-upset-doubles` passes with the two cases above listed as known issues, but took 9.9 CPU-minutes for its two seeds (4.8 and 5.1) on a shared machine, above the 6 CPU-minutes in all and the 3 per process that it may take in `make test`. Each trial stops publishing once its source counts and waits until every published descriptor has its record, so that each record is judged by the rule of one trial, and this takes 30,000 to 40,000 cycles whenever a soft read is among them. Trials that overlap, with each record judged against the rules of the trials still open, would shorten the run but are not written |
+| Plain control flops left | by reading the RTL, the active soft-step LUTs (`lut_q`) and the shadow settings (`shadow_q`) of `pgh_regs_partition` still sit in single flops and count toward no TMR source. An upset in `lut_q` changes the LLR mapping of one step until the next apply, and one in `shadow_q` changes what the next apply takes. The raw read bits of the channel ports are single flops by design (interface specification, section Safety) |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |

@@ -347,7 +347,9 @@ counters is still found by the next check of those counters.
        ``TMR_COUNT`` of the register's own source reads 1 and the other 14 read 0.
        Three trials in four first wait up to 128 cycles for a cycle in which the
        register's input ``d_i`` differs from its copies, which is the cycle of a
-       transition, and every fourth is made at a random cycle. A flip is counted as a
+       transition. When the register stays still, another is drawn, up to eight in all,
+       because many registers change rarely. Every fourth trial is made at a random
+       cycle on the register first drawn. A flip is counted as a
        transition when the voted value changes on the edge after it. At least 10% of
        the flips of a run must be, and every copy index must be flipped.
    * - Flip after reset
@@ -460,7 +462,8 @@ are shared out as well.
        each, with the kinds shared out between them (``+upset_shards=2``), so that
        each kind is tried once. Failures of the known issues named in
        ``UPSET_DOUBLE_KNOWN_ISSUES`` print a ``KNOWN ISSUE`` line instead of failing.
-       Not part of ``make test``, because it needs more than the CI budget (below).
+       Not part of ``make test``, because it fails on the traffic of ``test-upset``
+       and needs more than the CI budget (below).
    * - ``upset-doubles-full``
      - The double-bit trials alone on seeds 3 to 6, 960 descriptors each, every kind in
        every seed. Not part of ``make test``.
@@ -478,7 +481,9 @@ not included). The results are below.
      - Result
    * - Register flips (200, and 2 after reset)
      - every one counted once in its own source and nowhere else, 14 and 12 of 100 met
-       a transition in seeds 1 and 2, and each copy was flipped 33 or 34 times
+       a transition in seeds 1 and 2 (48 and 43 in the run after the hunt drew other
+       registers, on the merged design with 536 TMR registers), and each copy was
+       flipped 33 or 34 times
    * - Single-bit errors counted in their own source only, data unchanged
      - 101 of 103 arrays, half of them within 3,400 cycles and 90% within 14,200
    * - Arrays that depend on soft reads
@@ -516,8 +521,10 @@ stopped after 16 CPU-minutes per seed, at about 910,000 cycles. The results are 
        links, from cycle 203,000), so no later trial ran under traffic and every one
        failed
 
-The last ``make test-upset-doubles`` passed with 2,563 checks and the two known issues
-named in ``UPSET_DOUBLE_KNOWN_ISSUES`` (``double_finish`` and ``double_admission``). It
+The ``make test-upset-doubles`` run on the traffic that the trials were written for,
+before ``test-upset`` moved to soft reads with four-entry rings, passed with 2,563
+checks and two known issues, since fixed (``double_finish``, a rule that the interface
+specification now states, and ``double_admission``, fixed in the completion unit). It
 took 9.9 CPU-minutes on a machine shared with other jobs, 4.8 for seed 1 (325,000
 cycles) and 5.1 for seed 2 (334,000 cycles), not counting the build, the vectors and the
 target list. Every kind counted, the final checks of both runs passed, and each trial
@@ -549,14 +556,23 @@ gave the results below. ``upset-doubles-full`` has not been run.
      - counted after 12 cycles, ``table_fault`` set, one record with status memory
        error, reload without ``PSLVERR``, later codewords normal
    * - Completion slots written at finish (1)
-     - the record has status memory error, but its sector was written in full, equal to
-       the model, see the known issues
+     - the record has status memory error, and its sector was written in full, equal to
+       the model, which the rule of the RAM source table now allows
    * - Completion slots written at admission (2)
-     - the record has status memory error but carries the descriptor's tag (0x2012)
-       and destination, not zero, see the known issues
+     - the record had status memory error but carried the descriptor's tag (0x2012)
+       and destination, not zero. The completion unit now zeroes both once the sector
+       lookup has found the word unreadable (``test-cpl``)
    * - Codeword buffer plane (2)
      - buffer 0, plane 0 counted 12 errors after 1,200 cycles, one record with status
        memory error and no sector
+
+On the merged design and the traffic of ``test-upset``, seed 1 of ``make
+test-upset-doubles`` passed its seven kinds (descriptor prefetch, APP memory, check
+summaries, input buffer, edge queue, completion slots written at finish, ladder
+descriptor words) in 185 CPU-seconds. Seed 2 passed the BCH sector buffer and the edge
+signs, then failed the ladder queue links and the hard decisions of engine 1 (half 0,
+bank 1), which counted no error while the traffic slowed, and ran out of traffic before
+the code table trial. It was stopped there, after about 7 CPU-minutes.
 
 Each trial waits until every published descriptor has its record, which took 30,000 to
 40,000 cycles whenever a soft read was among them. This drain, not the held errors,

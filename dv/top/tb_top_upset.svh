@@ -43,6 +43,7 @@
   localparam int UpsetGapCycles = 100;
   localparam int UpsetSettleCycles = 16;
   localparam int UpsetHuntCycles = 128;
+  localparam int UpsetHuntDraws = 8;
   localparam int UpsetPlainEvery = 4;
   localparam int UpsetTransitionPercent = 10;
   localparam int UpsetScrubPeriod = 15;
@@ -242,13 +243,15 @@
 
   // Wait until the input of the register differs from its copies, so that the flip falls
   // in the cycle in which the register changes
-  task automatic hunt_transition(input int register);
+  task automatic hunt_transition(input int register, output bit found);
     string next = {upset_registers[register], ".d_i"};
     string path = copy_path(register, 0);
+    found = 1'b0;
     check(upset_width(next, -1) == upset_width(path, -1), $sformatf("%s is reachable", next));
     @(negedge clk);
     for (int k = 0; k < UpsetHuntCycles; k++) begin
-      if (upset_signature(next, -1) != upset_signature(path, -1)) return;
+      found = upset_signature(next, -1) != upset_signature(path, -1);
+      if (found) return;
       @(negedge clk);
     end
   endtask
@@ -273,8 +276,16 @@
       check(moved == 0, $sformatf("trial %0d: %0d mismatches counted before the flip", trial,
                                   moved));
       check(!descriptors_done(), $sformatf("trial %0d runs under traffic", trial));
-      if (hunt) hunt_transition(register);
-      else @(negedge clk);
+      // Draw another register while the drawn one stays still, because many change rarely
+      if (hunt) begin
+        bit found = 1'b0;
+        for (int draw = 0; draw < UpsetHuntDraws && !found; draw++) begin
+          if (draw > 0) register = $urandom_range(upset_registers.size() - 1, 0);
+          hunt_transition(register, found);
+        end
+      end else begin
+        @(negedge clk);
+      end
       flip_copy(register, copy, transition);
       repeat (UpsetSettleCycles) @(posedge clk);
       check_tmr_counts(register, $sformatf("trial %0d", trial));

@@ -75,7 +75,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Line and branch coverage of the RTL, every unit testbench and 16 top-level tests, after the listed exclusions | at least 90% each | 100.0% and 99.8% (95.8% and 98.6% before the exclusions) | `make coverage` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
-| Register flips that meet a transition of their register | at least 10% per run | 14% and 12% (seeds 1 and 2), copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
+| Register flips that meet a transition of their register | at least 10% per run | 48% and 43% (seeds 1 and 2), copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
 | RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 101 of 103 (plane 1 of codeword buffers 14 and 15 missed, see the known issues) | `make test-upset` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
@@ -141,17 +141,15 @@ and the design review.
 |---|---|
 | Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 93.8%, 94.1%, 93.9% and 93.9% to partitions 2, 3, 4 and 6, while partition 7 reaches 95.3% and the weight-1 partitions 1 and 5 take 114.0% and 102.9%. When an engine frees, a partition with credit often has no buffer ready, and the engine goes to a partition without credit. The system model gives 94.2% at best. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss. The scheduling rules have been redesigned three times, and the miss stays listed |
 | Other isolation scenarios | missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. The top-level runs also judge windows in which another partition drains or applies a new weight, which the scheduling chapter does not judge |
-| Upset campaign | `make test-upset` runs the register flips and the single-bit trials of every array as part of `make test`, in 4.8 CPU-minutes with its vectors (two processes of about 115 CPU-seconds each). The double-bit trials are not part of `make test`, and `make upset-full` runs them on eight seeds. It was run for seeds 3 and 4 only and stopped after 16 CPU-minutes each: 99 and 98 of 103 arrays counted their single-bit error (the highest codeword buffers missed), 28 and 17 of 250 register flips met a transition (11% and 6%, so seed 4 fails the 10% rule), and the 320 descriptors ran out during the first double-bit trial, so every double-bit trial failed for lack of traffic |
+| Upset campaign | `make test-upset` runs the register flips and the single-bit errors of every array as part of `make test` (two processes, about 150 CPU-seconds each). The double-bit trials (`make test-upset-doubles`) are not part of `make test`. On the traffic they were written for, before the single-bit trials moved to a traffic of soft reads with four-entry rings, they passed with every RAM kind counted and judged by its rule (2,563 checks, 9.9 CPU-minutes). On the merged design and that new traffic, seed 1 passed its seven kinds (prefetch, APP, check summaries, input buffer, edge queue, finish words, ladder descriptor words), and seed 2 passed the BCH sector buffer and the edge signs but failed three kinds: the queue links and the hard-decision bank of engine 1 (half 0, bank 1) counted no error within the trial while the traffic slowed, and the traffic ran out before the code table trial. Seed 2 was stopped there, so the admission words, the merge planes and the codeword buffers were not judged on the merged design. The trials must pace the new traffic to last, and they cost more than the CI budget left for them. `make upset-full` was run on seeds 3 and 4 before the merge only, and stopped after 16 CPU-minutes each: 99 and 98 of 103 arrays counted their single-bit error (the highest codeword buffers missed), 11% and 6% of the register flips met a transition (seed 4 below the 10% rule, before the hunt drew other registers), and the 320 descriptors ran out during the first double-bit trial |
 | Highest codeword buffers in the upset traffic | no soft read wrote plane 1 of buffer 15 (word 45, seed 1) or of buffer 14 (word 1, seed 2) within 100,000 cycles of `make test-upset`, so their held single-bit errors were never read or counted, while plane 1 of buffers 0 to 13 counted within 40,000 cycles. Seed 1 gave the same for buffer 15 with reserves of 0 and 1 instead of 2. In `make upset-full` seeds 3 and 4, plane 1 of buffers 12, 14 and 15 and of 13, 14 and 15 missed, and then plane 0 of buffer 15 and of buffers 14 and 15 was not written for another 100,000 cycles, while plane 0 of both counted within 4,800 cycles at the start of `make test-upset`. The highest buffers therefore seem to be taken only when nearly all 16 are held, which this traffic (two requests per channel, decodes of about two iterations) rarely reaches. The specification does not say which free buffer is taken, so this is not shown to be a design fault. Traffic that keeps every buffer held, for example with fewer engines per partition, was not tried. The check of plane 1 prints a `KNOWN ISSUE buffer_plane1` line instead of failing |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
-| Sector written beside a memory error record | after double-bit errors in the completion slot words written at finish (`u_cpl.u_finish_ram`, source 58), record 10 of partition 0 has status memory error and its sector is written in full, equal to the model (`make test-upset-doubles`, seed 1). The Sector section of the interface specification allows a sector beside such a record only for sources 55 + d and 57, while the table of RAM sources says that only the record lookup reads the finish word, which comes after the sector is written. The earlier sector after errors in the edge queue of engine 3 came from a run in which the finish RAM trial had already begun, and the edge queue trials now give no sector. The double-bit trials list the case as `double_finish` |
-| Double-bit errors in the completion slot RAM written at admission | after double-bit errors in every word of `u_cpl.u_open_ram` (source 57), record 18 of partition 2 has status memory error but carries the descriptor's tag (0x2012) and destination (0x01092000) instead of zero (`make test-upset-doubles`, seed 2). `make test-cpl` checks the zero fields only for an error held from before the sector lookup. The double-bit trials list the case as `double_admission` |
-| Double-bit trials outside `make test` | `make test-upset-doubles` passes with the two cases above listed as known issues, but took 9.9 CPU-minutes for its two seeds (4.8 and 5.1) on a shared machine, above the 6 CPU-minutes in all and the 3 per process that it may take in `make test`. Each trial stops publishing once its source counts and waits until every published descriptor has its record, so that each record is judged by the rule of one trial, and this takes 30,000 to 40,000 cycles whenever a soft read is among them. Trials that overlap, with each record judged against the rules of the trials still open, would shorten the run but are not written |
 | Plain control flops left | by reading the RTL, the active soft-step LUTs (`lut_q`) and the shadow settings (`shadow_q`) of `pgh_regs_partition` still sit in single flops and count toward no TMR source. An upset in `lut_q` changes the LLR mapping of one step until the next apply, and one in `shadow_q` changes what the next apply takes. The raw read bits of the channel ports are single flops by design (interface specification, section Safety) |
+| Synthesis after the added triplication | the synthesis figures above come from the design before the control registers of the ladder, register unit, channel ports, BCH decoders, scrub unit and completion unit were triplicated, which adds about 7,600 flip-flops (counted with Yosys `stat -width` per unit) and about 2,100 more in the completion unit (from the register widths). `make synth` has not been run again, so its timing and area are not measured for the current design. Each new register adds one majority level on its output |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |

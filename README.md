@@ -53,7 +53,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Safety unit (`pgh_safe`): a saturating counter per TMR source and per RAM, first uncorrectable error, safety interrupts | built, checked against a counter model in its testbench |
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
-| Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips and the single-bit errors of every array in `make test`, the double-bit trials outside it, see the known issues |
+| Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips and the single-bit errors of every array in `make test` (101 of 103 arrays count), the double-bit trials outside it and failing on its traffic, see the known issues |
 | Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, 64 MHz met before placement |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven |
 | Line and branch coverage of the RTL from the unit and top-level testbenches (`make coverage`) | built, outside CI |
@@ -84,8 +84,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 0.157 ns (in `pgh_match`), no failing endpoint | `make synth` |
 | Cell and macro area of four engines and the rest of the top, before placement | none given | about 107 mm2 (engine 21.75 mm2, rest of the top 19.56 mm2), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
-| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 20 minutes | 18 minutes 11 seconds on 6 of the 8 cores (`taskset -c 2-7`, while the 2-core run below used the other two), lint, test and elab 874 s, 39 mutants 211 s, 92 passed, 0 failed, measured before the mutants became make goals. A run of commit 74c9931 (mutants as make goals) on `taskset -c 2-7` took 74 minutes 33 seconds (92 passed, 0 failed, 108 CPU-minutes) while other jobs held the load of the machine at 17 to 32, so it is no figure for CI. Its top-level runs waited up to 12 minutes for a job slot, which the next commit removes, and that commit has not been measured | `bash .ci/run` |
-| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 60 minutes | 44 minutes 43 seconds (lint, test and elab 2,020 s, 39 mutants 656 s), 92 passed, 0 failed, measured on the commit before the last two memory-error fixes and their unit test cases were merged. A run of commit 74c9931 was stopped after 23 minutes, because it could not finish in the time left on the loaded machine. The 6-core run of that commit used 108 CPU-minutes (verification chapter, section CI schedule), so two cores need at least 54 minutes on a machine as loaded | `bash .ci/run` |
+| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 20 minutes | missed on the measurement available: 22 minutes 15 seconds on 6 of the 8 cores (`taskset -c 2-7`, while the 2-core run below used the other two), lint, test, elab and mutants as make goals 1,328 s, 92 passed, 0 failed, 115 CPU-minutes (user and system). The longest top-level run is `isolation` (423 CPU-seconds). Measured on the commit before the last changes to README.md and the verification chapter | `bash .ci/run` |
+| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 60 minutes | 55 minutes 22 seconds (lint, test, elab and mutants as make goals in one pass), 92 passed, 0 failed, 110 CPU-minutes (user and system), measured at the same time as the 6-core run above on the same commit | `bash .ci/run` |
 
 The throughput runs use pages at the operating point's bit error rate, where the
 model's mean iteration count is 3.78. They count 16,384 data bits per sector completed
@@ -157,6 +157,6 @@ and the design review.
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
 | Coverage | `make coverage` (not part of `make test` or CI) passes with all 35 simulations. Two branches are unreached and have no test: a BCH solver result of degree above eight, which fails the sector without a Chien search (`pgh_bch.sv` line 218), and the saturation of a partition's booking at `BookingMax` in the matcher (`pgh_match.sv` line 493). The 81 excluded points rest on reading the RTL, and each has its reason in `dv/coverage_exclusions.tsv`. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
-| CI time on two cores | one `.ci/run` took 108 CPU-minutes on a loaded machine, of which 36 are top-level simulations, 25 mutants and 16 the top-level build (verification chapter, section CI schedule). Two cores need at least 54 minutes for that, and the 14 CPU-minutes that the upset campaign will add bring it to 61 minutes, over the 60-minute limit. The last complete 2-core run took 44 minutes 43 seconds, so the figures of an idle machine are likely lower, but that has not been measured on this commit |
+| CI time on two cores | the last 2-core `.ci/run` took 55 minutes 22 seconds, within the 60-minute limit by less than 5 minutes, and the 6-core run beside it took 22 minutes 15 seconds, over the 20-minute limit for 8 cores (an idle 8-core machine was not measured). The double-bit upset trials (about 12 CPU-minutes on two seeds) do not fit in the 2-core budget as they stand |
 | Layout | not run yet |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -57,13 +57,13 @@ module pgh_regs_partition
 
   `include "pgh_assert.svh"
 
-  // The LUTs and the enable bit are kept out of the voted settings. A LUT upset
-  // only weakens LLRs, and enable lives in the control state.
-  localparam int unsigned LutBits = NumSteps * $bits(lut_step_t);
-  localparam int unsigned ScrubBits = $bits(patrol_config_t);
+  // Settings are voted without their enable bit, which lives in the control state. The
+  // shadow never sets it, and the active copy takes it from there.
   localparam int unsigned ConfigBits = $bits(partition_config_t);
-  localparam int unsigned GuardedHighBits = ConfigBits - 1 - LutBits - ScrubBits;
-  localparam int unsigned GuardedBits = GuardedHighBits + ScrubBits;
+  localparam int unsigned VotedBits = ConfigBits - 1;
+  localparam partition_config_t Defaults = default_settings();
+  localparam logic [VotedBits-1:0] VotedDefaults = Defaults[VotedBits-1:0];
+  localparam int unsigned NumVoted = 6;
 
   part_control_t control_d;
   part_control_t control_q;
@@ -71,17 +71,17 @@ module pgh_regs_partition
   ring_t ring_q;
   prefetch_t prefetch_d;
   prefetch_t prefetch_q;
-  partition_config_t shadow_d;
   partition_config_t shadow_q;
   /* verilator lint_off UNUSEDSIGNAL */
+  partition_config_t shadow_d;
   partition_config_t active_d;
   /* verilator lint_on UNUSEDSIGNAL */
   partition_config_t active_q;
-  logic [GuardedBits-1:0] guarded_q;
-  lut_step_t [NumSteps-1:0] lut_q;
+  logic [VotedBits-1:0] shadow_voted;
+  logic [VotedBits-1:0] active_voted;
   descriptor_t stage_d;
   descriptor_t stage_q;
-  logic [4:0] mismatch;
+  logic [NumVoted-1:0] mismatch;
 
   logic [15:0] fetch_index;
   logic [15:0] ring_mask;
@@ -338,35 +338,30 @@ module pgh_regs_partition
   );
 
   pgh_tmr_reg #(
-      .Width(GuardedBits)
+      .Width     (VotedBits),
+      .ResetValue(VotedDefaults)
   ) u_active (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       ({active_d[ConfigBits-2-:GuardedHighBits], active_d[ScrubBits-1:0]}),
-      .q_o       (guarded_q),
+      .d_i       (active_d[VotedBits-1:0]),
+      .q_o       (active_voted),
       .mismatch_o(mismatch[3])
   );
 
+  pgh_tmr_reg #(
+      .Width     (VotedBits),
+      .ResetValue(VotedDefaults)
+  ) u_shadow (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (shadow_d[VotedBits-1:0]),
+      .q_o       (shadow_voted),
+      .mismatch_o(mismatch[5])
+  );
+
   assign tmr_mismatch_o = |mismatch;
-
-  // Rebuild the active settings
-  always_comb begin
-    active_q = {
-      1'b0, guarded_q[GuardedBits-1-:GuardedHighBits], LutBits'(0), guarded_q[ScrubBits-1:0]
-    };
-    active_q.lut = lut_q;
-  end
-
-  // Shadow settings and active LUTs
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_q <= default_settings();
-      lut_q <= default_settings().lut;
-    end else begin
-      shadow_q <= shadow_d;
-      lut_q <= active_d.lut;
-    end
-  end
+  assign active_q = {1'b0, active_voted};
+  assign shadow_q = {1'b0, shadow_voted};
 
   // Vote the head descriptor, because it can wait in the output stage for as long as the ladder
   // holds admission

@@ -1522,6 +1522,101 @@ module tb_pgh_regs;
     expect_read(12'h014, 32'(TableWords), "TABLE_INDEX after the reload");
   endtask
 
+  // Bit positions of the voted settings, which leave out the enable bit
+  localparam int unsigned PatrolBits = $bits(patrol_config_t);
+  localparam int unsigned LutBits = NumSteps * $bits(lut_step_t);
+  localparam int unsigned SettingBits = $bits(partition_config_t) - 1;
+  localparam int unsigned UpsetPartition = 5;
+
+  // Invert one bit of one copy of the shadow or active settings of the upset partition
+  task automatic invert_setting(input bit active, input int unsigned copy, input int unsigned bit_index);
+    $display("  invert bit %0d of %s copy %0d", bit_index, active ? "active" : "shadow", copy);
+    if (active) begin
+      case (copy)
+        0: dut.gen_partition[UpsetPartition].u_partition.u_active.u_copy_a.copy_q[bit_index] =
+            ~dut.gen_partition[UpsetPartition].u_partition.u_active.u_copy_a.copy_q[bit_index];
+        1: dut.gen_partition[UpsetPartition].u_partition.u_active.u_copy_b.copy_q[bit_index] =
+            ~dut.gen_partition[UpsetPartition].u_partition.u_active.u_copy_b.copy_q[bit_index];
+        default: dut.gen_partition[UpsetPartition].u_partition.u_active.u_copy_c.copy_q[bit_index] =
+            ~dut.gen_partition[UpsetPartition].u_partition.u_active.u_copy_c.copy_q[bit_index];
+      endcase
+    end else begin
+      case (copy)
+        0: dut.gen_partition[UpsetPartition].u_partition.u_shadow.u_copy_a.copy_q[bit_index] =
+            ~dut.gen_partition[UpsetPartition].u_partition.u_shadow.u_copy_a.copy_q[bit_index];
+        1: dut.gen_partition[UpsetPartition].u_partition.u_shadow.u_copy_b.copy_q[bit_index] =
+            ~dut.gen_partition[UpsetPartition].u_partition.u_shadow.u_copy_b.copy_q[bit_index];
+        default: dut.gen_partition[UpsetPartition].u_partition.u_shadow.u_copy_c.copy_q[bit_index] =
+            ~dut.gen_partition[UpsetPartition].u_partition.u_shadow.u_copy_c.copy_q[bit_index];
+      endcase
+    end
+  endtask
+
+  // Upset the shadow settings before an apply and the active LUTs after it
+  task automatic test_settings_upsets();
+    settings_t s;
+    bit refused;
+    bit held;
+    int unsigned mismatch_before;
+    int unsigned bits[4];
+    $display("[%0d] copy upsets of the shadow and active settings", cycle);
+    bits = '{PatrolBits + 3, PatrolBits + LutBits - 1, 2, SettingBits - 1};
+    s = good_settings(UpsetPartition);
+    write_settings(UpsetPartition, s);
+
+    // Upset the shadow copies, each seen for one cycle and voted out
+    for (int copy = 0; copy < 3; copy++) begin
+      foreach (bits[i]) begin
+        mismatch_before = mismatch_count;
+        @(negedge clk);
+        invert_setting(1'b0, copy, bits[i]);
+        wait_cycles(2);
+        check(mismatch_count == mismatch_before + 1, $sformatf(
+              "shadow upset of copy %0d bit %0d seen in %0d cycles, expected 1", copy, bits[i],
+              mismatch_count - mismatch_before));
+      end
+    end
+    check(settings_match(dut.gen_partition[UpsetPartition].u_partition.shadow_o, s),
+          "shadow settings intact after upsets");
+    for (int k = 0; k < 5; k++) begin
+      expect_read(part(UpsetPartition, 'h44 + 4 * k), s.lut[k], "shadow LUT read back after upsets");
+    end
+    apply(UpsetPartition, refused);
+    check(!refused, "apply after shadow upsets accepted");
+    check(settings_match(config_active[UpsetPartition], s), "apply takes the intended settings");
+
+    // Upset the active copies while config_o holds
+    for (int copy = 0; copy < 3; copy++) begin
+      foreach (bits[i]) begin
+        mismatch_before = mismatch_count;
+        @(negedge clk);
+        invert_setting(1'b1, copy, bits[i]);
+        held = 1'b1;
+        repeat (3) begin
+          @(posedge clk);
+          #1 held &= settings_match(config_active[UpsetPartition], s);
+        end
+        check(held, $sformatf("active settings hold under upset of copy %0d bit %0d", copy, bits[i]));
+        wait_cycles(1);
+        check(mismatch_count == mismatch_before + 1, $sformatf(
+              "active upset of copy %0d bit %0d seen in %0d cycles, expected 1", copy, bits[i],
+              mismatch_count - mismatch_before));
+      end
+    end
+
+    // Shadow and active upsets in the same cycle count once
+    mismatch_before = mismatch_count;
+    @(negedge clk);
+    invert_setting(1'b0, 1, PatrolBits + 40);
+    invert_setting(1'b1, 2, PatrolBits + 40);
+    wait_cycles(2);
+    check(mismatch_count == mismatch_before + 1, $sformatf(
+          "two upsets in one cycle seen in %0d cycles, expected 1", mismatch_count - mismatch_before));
+    check(settings_match(config_active[UpsetPartition], s), "active settings intact at the end");
+    check(settings_match(dut.gen_partition[UpsetPartition].u_partition.shadow_o, s),
+          "shadow settings intact at the end");
+  endtask
+
   initial begin
     $display("tb_pgh_regs: start");
     do_reset();
@@ -1537,6 +1632,7 @@ module tb_pgh_regs;
     test_counters();
     test_irq();
     test_register_upsets();
+    test_settings_upsets();
     test_prefetch_ecc();
     test_prefetch_drop();
     test_reset_in_fetch();

@@ -116,6 +116,7 @@ module pgh_ram_1p
       .Depth(Depth)
   ) u_array (
       .clk_i,
+      .rst_ni,
       .request_i   (array_request),
       .write_i     (array_write),
       .address_i   (array_address),

@@ -119,6 +119,7 @@ module pgh_ram_1r1w
       .SameWordRead(SameWordRead || Scrub)
   ) u_array (
       .clk_i,
+      .rst_ni,
       .read_request_i (array_read),
       .read_address_i (array_read_address),
       .read_data_o    (array_read_word),

@@ -6,6 +6,7 @@ module pgh_ram_array_1p #(
     localparam int unsigned AddressWidth = $clog2(Depth)
 ) (
     input  logic                    clk_i,
+    input  logic                    rst_ni,
     input  logic                    request_i,
     input  logic                    write_i,
     input  logic [AddressWidth-1:0] address_i,
@@ -309,6 +310,17 @@ module pgh_ram_array_1p #(
     end
 
     assign read_data_o = read_data_q;
+  end
+
+  `include "pgh_assert.svh"
+
+  // Access rules
+  // An unknown write enable would both read and write the macro in one cycle
+  `PGH_ASSERT_KNOWN(RequestKnown, request_i)
+  `PGH_ASSERT(OneAccessKnown, request_i |-> !$isunknown({write_i, address_i}))
+
+  if (Depth < 2 ** AddressWidth) begin : gen_address_range
+    `PGH_ASSERT(AddressInRange, request_i |-> 32'(address_i) < Depth)
   end
 
 endmodule

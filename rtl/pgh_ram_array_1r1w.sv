@@ -7,6 +7,7 @@ module pgh_ram_array_1r1w #(
     localparam int unsigned AddressWidth = $clog2(Depth)
 ) (
     input  logic                    clk_i,
+    input  logic                    rst_ni,
     input  logic                    read_request_i,
     input  logic [AddressWidth-1:0] read_address_i,
     output logic [       Width-1:0] read_data_o,
@@ -376,6 +377,23 @@ module pgh_ram_array_1r1w #(
     end
 
     assign read_data_o = read_data_q;
+  end
+
+  `include "pgh_assert.svh"
+
+  // Access rules
+  `PGH_ASSERT_KNOWN(ReadRequestKnown, read_request_i)
+  `PGH_ASSERT_KNOWN(WriteRequestKnown, write_request_i)
+
+  // Without the write hold a macro must never read the word it writes
+  if (!SameWordRead) begin : gen_no_same_word_read
+    `PGH_ASSERT(NoSameWordRead,
+                !(read_request_i && write_request_i && read_address_i == write_address_i))
+  end
+
+  if (Depth < 2 ** AddressWidth) begin : gen_address_range
+    `PGH_ASSERT(ReadAddressInRange, read_request_i |-> 32'(read_address_i) < Depth)
+    `PGH_ASSERT(WriteAddressInRange, write_request_i |-> 32'(write_address_i) < Depth)
   end
 
 endmodule

@@ -36,6 +36,7 @@ module pgh_ram_macro_bench #(
         .Depth(Depth)
     ) u_array (
         .clk_i,
+        .rst_ni         (started),
         .read_request_i (request && (!write || both)),
         .read_address_i (address),
         .read_data_o    (read_data),
@@ -52,6 +53,7 @@ module pgh_ram_macro_bench #(
         .Depth(Depth)
     ) u_array (
         .clk_i,
+        .rst_ni      (started),
         .request_i   (request),
         .write_i     (write),
         .address_i   (address),

@@ -123,7 +123,10 @@ Unit tests
        cases.
    * - ``test-bch``
      - Model cases with 0 to 8 errors anywhere (parity included), exactly nine errors
-       (a reported failure, never a miscorrection), raw sectors, backpressure,
+       (a reported failure, never a miscorrection), two cases whose error locator has
+       degree 15 and 9 in the model (a codeword of the seven-error BCH code alone and
+       with six more errors), which must fail without a Chien search and give exactly
+       two solver results above degree eight, raw sectors, backpressure,
        cycles per sector, buffer ECC errors, reset in mid-sector, input beats marked
        with a memory error (status memory error and no sector, whatever the decode
        would give), and four engine streams through the arbiter with some codewords
@@ -764,8 +767,10 @@ failed, 2.2 CPU-minutes). The normal build was not run on it.
 Unreached points
 ~~~~~~~~~~~~~~~~
 
-Two branches stay unreached. Both are design behaviour that no test reaches yet, so
-they are not excluded.
+The last ``make coverage`` left two branches unreached. The first is now reached by
+``test-bch``, whose testbench counts the solver results above degree eight, and the
+second cannot be reached by any input, so it is excluded with its reason in
+``dv/coverage_exclusions.tsv``. ``make coverage`` has not been run again since.
 
 .. list-table:: Unreached branches of the last ``make coverage``
    :header-rows: 1
@@ -775,10 +780,12 @@ they are not excluded.
      - Behaviour
    * - ``pgh_bch.sv`` line 218, ``else``
      - The solver ends with an error locator of degree above eight, so the sector fails
-       without a Chien search. In every run the degree was eight or less, so each
-       failed sector failed on the root count of the search
+       without a Chien search. The two cases of ``test-bch`` with locator degrees 15
+       and 9 take it
    * - ``pgh_match.sv`` line 493, ``if``
-     - The booking of a partition saturates at ``BookingMax``
+     - The booking of a partition saturates at ``BookingMax``. The booking sums the
+       costs of at most three decodes per engine, at most 246,528 with four engines,
+       below ``BookingMax`` (262,143)
 
 The run was read for untested behaviour in the safety, scrub, register, completion and
 ladder units and in the SECDED and RAM wrapper code, and two cases were added to the

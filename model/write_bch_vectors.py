@@ -29,6 +29,29 @@ def sector_beats(bits):
             for m in range(0, len(sector), SECTOR_BEAT_BYTES)]
 
 
+def seven_error_word(shift):
+    """Bits of x^shift times the generator of the seven-error BCH code of the same field.
+
+    Syndromes 1 to 14 of this word vanish, while its 15th does not, so an error locator that
+    meets it grows past the eight coefficients of the decoder at the last step.
+    """
+    generator = 1
+    seen = set()
+    for power in range(1, 2 * (bch.T - 1) + 1):
+        poly, coset = bch._minimal_polynomial(power)
+        if coset & seen:
+            continue
+        seen |= coset
+        generator = bch._poly_mul_gf2(generator, poly)
+    bits = np.zeros(bch.BITS, dtype=np.uint8)
+    for degree in range(generator.bit_length()):
+        if (generator >> degree) & 1:
+            bits[bch.BITS - 1 - (degree + shift)] = 1
+    syndrome = bch.syndromes(bits)
+    assert not any(syndrome[:2 * (bch.T - 1)]) and syndrome[2 * (bch.T - 1)] != 0
+    return bits
+
+
 class CaseWriter:
     def __init__(self, out, rng):
         self.out = out
@@ -43,9 +66,11 @@ class CaseWriter:
             return np.ones(bch.DATA_BITS, dtype=np.uint8)
         return self.rng.integers(0, 2, bch.DATA_BITS).astype(np.uint8)
 
-    def write(self, received, raw, result, label):
+    def write(self, received, raw, result, label, degree=None):
         context = int(self.rng.integers(128))
         self.out.write(f"case {self.index} {int(raw)} {context} {int(result.status)} {result.count}\n")
+        if degree is not None:
+            self.out.write(f"degree {degree}\n")
         for word in unload_beats(received):
             self.out.write(f"i {word:016x}\n")
         if result.status != bch.BchStatus.FAILED:
@@ -111,6 +136,21 @@ def write_cases(path, scale, seed):
             cases.write(received, False, result, "9 errors")
             nine += 1
         print(f"nine-error cases: {nine} written, {skipped} seeds skipped for miscorrection")
+
+        # Error locators above degree eight, from a seven-error codeword alone and with six
+        # more errors, which fail without a Chien search
+        for extra, expected in ((0, 2 * bch.T - 1), (6, bch.T + 1)):
+            word = seven_error_word(int(rng.integers(0, bch.BITS - 2 * bch.PARITY_BITS)))
+            codeword = bch.encode(cases.message())
+            received = codeword ^ word
+            spare = np.flatnonzero(word == 0)
+            received[rng.choice(spare, extra, replace=False)] ^= 1
+            _, degree = bch.berlekamp_massey(bch.syndromes(received))
+            assert degree == expected, degree
+            result = bch.decode(received)
+            assert result.status == bch.BchStatus.FAILED
+            assert np.array_equal(result.bits, received)
+            cases.write(received, False, result, f"locator degree {degree}", degree=degree)
 
         # Far beyond the radius
         for weight in (10, 16, 60, 500):

@@ -10,6 +10,7 @@ package bch_cases_pkg;
     int context_id;
     int status;
     int count;
+    int degree;
     logic [UnloadWidth-1:0] beats[UnloadBeats];
     logic [AxiDataWidth-1:0] sector[SectorBeats];
   } bch_case_t;
@@ -67,9 +68,16 @@ package bch_cases_pkg;
           errors++;
         end
         current.raw = raw_value[0];
+        current.degree = -1;
         beat = 0;
         word = 0;
         open_case = 1'b1;
+      end else if (tag == "degree" && open_case) begin
+        fields = $sscanf(line, "degree %d", current.degree);
+        if (fields != 1) begin
+          $display("ERROR: %s:%0d: bad degree line", path, line_number);
+          errors++;
+        end
       end else if (tag == "i" && open_case) begin
         fields = $sscanf(line, "i %h", beat_value);
         if (fields != 1 || beat >= UnloadBeats) begin

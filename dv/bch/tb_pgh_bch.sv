@@ -108,6 +108,14 @@ module tb_pgh_bch;
     result_ready <= ($urandom_range(99) >= result_stall_percent);
   end
 
+  // Count solver results above the correction radius
+  int wide_locators = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.solver_done && int'(dut.degree) > int'(BchT)) begin
+      wide_locators++;
+    end
+  end
+
   // Check sector beats against the oldest pending case
   always @(posedge clk) begin
     if (rst_n && sector_valid && sector_ready) begin
@@ -356,6 +364,7 @@ module tb_pgh_bch;
     int mismatch_before;
     int clean_case;
     int flagged_cases[4];
+    int expected_wide;
 
     rst_n = 1'b0;
     in_valid = 1'b0;
@@ -385,10 +394,23 @@ module tb_pgh_bch;
     gap_percent = 30;
     stall_percent = 40;
     result_stall_percent = 50;
+    wide_locators = 0;
     foreach (cases[c]) begin
       send_case(c);
     end
     wait_idle(cases.size() * 3000);
+    expected_wide = 0;
+    foreach (cases[c]) begin
+      if (cases[c].degree > int'(BchT)) expected_wide++;
+    end
+    $display("  %0d locators above degree %0d, %0d expected", wide_locators, BchT, expected_wide);
+    if (expected_wide > 0 && wide_locators == expected_wide) begin
+      passed++;
+    end else begin
+      $display("ERROR: %0d locators above degree %0d, expected %0d", wide_locators, BchT,
+               expected_wide);
+      failed++;
+    end
 
     $display("Phase 3: every case back to back");
     gap_percent = 0;

@@ -153,7 +153,9 @@ def test_vector_file_round_trip(tmp_path):
     for line in path.read_text().splitlines():
         fields = line.split()
         if fields[0] == "case":
-            case = {"head": [int(x) for x in fields[1:]], "i": [], "o": []}
+            case = {"head": [int(x) for x in fields[1:]], "i": [], "o": [], "degree": None}
+        elif fields[0] == "degree":
+            case["degree"] = int(fields[1])
         elif fields[0] in ("i", "o"):
             case[fields[0]].append(int(fields[1], 16))
         else:
@@ -162,6 +164,7 @@ def test_vector_file_round_trip(tmp_path):
 
     # Rebuild every case from its beats and decode it again
     statuses = set()
+    degrees_above = 0
     for case in cases:
         _, raw, _, status, count = case["head"]
         assert len(case["i"]) == 260
@@ -170,6 +173,9 @@ def test_vector_file_round_trip(tmp_path):
         assert not bits[bch.BITS:].any()
         result = bch.decode(bits, raw=bool(raw))
         assert (status, count) == (int(result.status), result.count)
+        if case["degree"] is not None:
+            assert case["degree"] == bch.berlekamp_massey(bch.syndromes(bits))[1] > bch.T
+            degrees_above += 1
         sector = b"".join(word.to_bytes(16, "little") for word in case["o"])
         if status == bch.BchStatus.FAILED:
             assert sector == b""
@@ -177,4 +183,5 @@ def test_vector_file_round_trip(tmp_path):
             assert sector == bch.sector_bytes(result.bits).tobytes()
         statuses.add(status)
     assert statuses == {0, 1, 2}
+    assert degrees_above == 2
     print(f"{len(cases)} cases read back")

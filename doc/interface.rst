@@ -690,15 +690,65 @@ cycle, so a single upset is corrected at the next clock edge and gives one cycle
 mismatch. This covers the state machines of every unit, the sweep and scrub state of
 every RAM wrapper, the FIFO pointers, the round-robin pointers of the ladder and
 register arbiters and the head descriptor that waits for admission in each partition.
-It also covers the registers that carry a context, a buffer or an address between
-stages: the ladder's event outputs, read commands and held admission, the channel
-ports' read requests and zero counts, the BCH decoders' error lists and correction
-masks, the code table words on their way to the engines, the scrub unit's budget
-window, refunds and refresh queue, the completion unit's lookup pointer, completion
-events and the record being written, and the interrupt status and enable registers of
-the register unit. The raw bits of a read on their way through a channel port are held
-once, because an upset there is one more channel error that the decode corrects. Every
-RAM carries SECDED. A corrected error is counted and the data is used. With
+It covers the settings of every partition as well, both the shadow settings that you
+write and the active settings that an apply takes, soft-step LUTs included. It also
+covers the registers that carry a context, a buffer or an address between stages: the
+ladder's event outputs, read commands and held admission and the entries of its read
+and BCH result queues, the channel ports' read requests and zero counts, the framing
+flags of the codeword loads, the engines' decode results and the memory error flag of
+their input reads, the BCH decoders' error lists and correction masks, the code table
+words on their way to the engines, the scrub unit's budget window, refunds and refresh
+queue, the completion unit's lookup pointer, completion events, fill queue, burst and
+response queues and the record being written, the interrupt status and enable
+registers of the register unit and the scrub unit, and the ``PREADY`` and ``PSLVERR``
+flags of every register window. The registers in the table below are held once, each
+for the reason given.
+
+.. list-table:: Registers held once
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Registers
+     - Reason
+   * - Raw bits of a read on their way through a channel port
+     - An upset is one more channel error, which the decode corrects.
+   * - Step LUT held for one load, plane bits of the load queue and the codeword buffer
+       write stage
+     - An upset changes the LLRs of one codeword, which the decode and the BCH code see
+       as channel errors. A codeword that fails goes to the next ladder step.
+   * - Messages, APP values, signs, check summaries and layer parity in the engine
+       pipeline
+     - An upset acts on one decode like channel noise. A parity bit upset to clean can end
+       a decode on a word that is not a codeword, which the BCH decode of the sector then
+       corrects or fails.
+   * - BCH syndromes, error locator state and Chien search terms
+     - An upset gives one sector a wrong locator. A locator is used only when the Chien
+       search finds as many roots as its degree, so the sector nearly always fails, and
+       otherwise it is miscorrected as by an error pattern beyond eight bits.
+   * - Sector and record data in the output queues and the write staging of a RAM sweep
+     - These carry data after its last check. The sweep writes a word that SECDED
+       corrects when it is next read, and an upset in the output queues corrupts one
+       sector, as an upset on the AXI bus would.
+   * - Corrected counts of the engines, patrol counters, scrub pass and drop counts,
+       engine cycle counters and the safety counters
+     - An upset changes a count but no data. A corrected count can also set or clear the
+       refresh flag of one read.
+   * - Scrub pass and late flags
+     - An upset can hide or add the miss of one RAM in one interval, or change a late
+       flag until you clear it. The scrub itself and the data are not affected.
+   * - Matcher cycle sums, rank and value snapshots and the ready enable after reset
+     - Each is rewritten every cycle or every slot. An upset changes the decisions of one
+       slot or charges one report wrongly, which changes the engine shares until the
+       partition's credit returns to zero when it goes idle. It never changes data.
+   * - Read data of the register windows
+     - The data is held from its capture to the cycle in which the bus samples it, one
+       cycle per read.
+   * - Write hold, read row and forward flag of the SRAM macro tiling
+     - Each is captured in one cycle and used in the next, as the macros' own input
+       latches are. An upset in that cycle can drop or misplace one write or return one
+       wrong word.
+
+Every RAM carries SECDED. A corrected error is counted and the data is used. With
 ``CONTROL.scrub`` set, the long-lived RAMs (the descriptor prefetch RAM, the ladder's
 descriptor and link RAMs, the code table of each engine and the two completion slot
 RAMs) are read, corrected and written back at the pace described in "SRAM scrub

@@ -109,8 +109,8 @@ Unit tests
        errors flagged, the clearing sweep, the scrubber with functional writes in the
        cycle of its read, the next cycle and its write-back cycle, write-back of
        corrected reads, scrub steps and pass pulses, TMR copies flipped one at a time,
-       FIFO against a queue with pointer copies flipped under traffic, reset in
-       mid-traffic.
+       FIFO against a queue with pointer copies flipped under traffic (entry copies too
+       on a voted FIFO), reset in mid-traffic.
    * - ``test-ldpc``
      - 44 model cases (hard and soft LLRs, raw jobs, limits 1 to 20, codewords that
        never converge and ones that converge only in the extension at the limit):
@@ -179,9 +179,9 @@ Unit tests
        head's block, a full queue that drops), scrub step pacing, pass counts and the
        late check, clearing writes in the cycle of a drop and of the end of a late
        interval, access errors, interrupts, and the apply check on the budget. One copy
-       of the window count, the refunds and the refresh queue is inverted during the
-       stream, in four cycles that must give four mismatch cycles and leave every
-       result as the model gives it.
+       of the window count, the refunds, the refresh queue and the interrupt registers
+       is inverted during the stream, in five cycles that must give five mismatch
+       cycles and leave every result as the model gives it.
    * - ``scrub-playback``
      - The top-level proof that the patrol budget holds under full playback: 256 host
        descriptors of partitions 0 to 6 on every channel at the operating point,

@@ -20,7 +20,8 @@ module pgh_apb_target
     output logic [  IndexWidth-1:0] index_o,
     input  logic                    refuse_i,
     input  logic [ApbDataWidth-1:0] read_data_i,
-    output logic                    write_o
+    output logic                    write_o,
+    output logic                    tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
@@ -48,17 +49,23 @@ module pgh_apb_target
   // Answer after one wait state so that the read mux is registered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pready_q  <= 1'b0;
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-    end else begin
-      pready_q <= respond;
-      if (respond) begin
-        prdata_q  <= (apb_pwrite_i || access_error) ? '0 : read_data_i;
-        pslverr_q <= access_error;
-      end
+      prdata_q <= '0;
+    end else if (respond) begin
+      prdata_q <= (apb_pwrite_i || access_error) ? '0 : read_data_i;
     end
   end
+
+  // Vote the response flags, because an early PREADY would complete a write with the
+  // PSLVERR of the previous access
+  pgh_tmr_reg #(
+      .Width(2)
+  ) u_response (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ({respond, respond ? access_error : pslverr_q}),
+      .q_o       ({pready_q, pslverr_q}),
+      .mismatch_o(tmr_mismatch_o)
+  );
 
   assign apb_pready_o = pready_q;
   assign apb_prdata_o = prdata_q;

@@ -307,7 +307,8 @@ module pgh_cpl
 
   pgh_fifo #(
       .Width(ContextWidth),
-      .Depth(FillDepth)
+      .Depth(FillDepth),
+      .Voted(1'b1)
   ) u_fill (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

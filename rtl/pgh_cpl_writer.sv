@@ -136,7 +136,8 @@ module pgh_cpl_writer
 
   pgh_fifo #(
       .Width($bits(write_order_t)),
-      .Depth(WriteOrderDepth)
+      .Depth(WriteOrderDepth),
+      .Voted(1'b1)
   ) u_order (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -157,7 +158,8 @@ module pgh_cpl_writer
 
   pgh_fifo #(
       .Width($bits(response_t)),
-      .Depth(OutstandingBursts)
+      .Depth(OutstandingBursts),
+      .Voted(1'b1)
   ) u_response (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

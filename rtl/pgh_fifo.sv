@@ -2,7 +2,8 @@
 
 module pgh_fifo #(
     parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 4
+    parameter int unsigned Depth = 4,
+    parameter bit Voted = 1'b0
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -39,6 +40,8 @@ module pgh_fifo #(
   pointers_t pointers_q;
   logic push;
   logic pop;
+  logic pointer_mismatch;
+  logic entry_mismatch;
 
   // Take and give beats, none while in reset
   assign push_ready_o = pointers_q.active && pointers_q.count != Full;
@@ -46,10 +49,36 @@ module pgh_fifo #(
   assign push = push_valid_i && push_ready_o;
   assign pop = pop_valid_o && pop_ready_i;
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      entries_q[pointers_q.tail] <= push_data_i;
+  // Hold the entries, voted where they carry control state
+  if (Voted) begin : gen_voted
+    logic [Depth-1:0] mismatch;
+
+    for (genvar entry = 0; entry < Depth; entry++) begin : gen_entry
+      logic [Width-1:0] entry_d;
+
+      assign entry_d = (push && pointers_q.tail == PointerWidth'(entry)) ? push_data_i :
+          entries_q[entry];
+
+      pgh_tmr_reg #(
+          .Width(Width)
+      ) u_entry (
+          .clk_i,
+          .rst_ni,
+          .d_i       (entry_d),
+          .q_o       (entries_q[entry]),
+          .mismatch_o(mismatch[entry])
+      );
     end
+
+    assign entry_mismatch = |mismatch;
+  end else begin : gen_plain
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        entries_q[pointers_q.tail] <= push_data_i;
+      end
+    end
+
+    assign entry_mismatch = 1'b0;
   end
 
   // Move the pointers
@@ -77,8 +106,10 @@ module pgh_fifo #(
       .rst_ni,
       .d_i       (pointers_d),
       .q_o       (pointers_q),
-      .mismatch_o(tmr_mismatch_o)
+      .mismatch_o(pointer_mismatch)
   );
+
+  assign tmr_mismatch_o = pointer_mismatch || entry_mismatch;
 
   assign pop_data_o = entries_q[pointers_q.head];
   assign count_o = pointers_q.count;

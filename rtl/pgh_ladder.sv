@@ -233,7 +233,8 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   // reach the channel ports' control.
   pgh_fifo #(
       .Width($bits(read_done_t)),
-      .Depth(2)
+      .Depth(2),
+      .Voted(1'b1)
   ) u_done_fifo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -251,7 +252,8 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   for (genvar b = 0; b < NumBch; b++) begin : gen_bch_fifo
     pgh_fifo #(
         .Width($bits(bch_result_t)),
-        .Depth(2)
+        .Depth(2),
+        .Voted(1'b1)
     ) u_bch_fifo (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),

@@ -218,7 +218,8 @@ module pgh_ldpc_control
 
   pgh_fifo #(
       .Width($bits(decode_result_t)),
-      .Depth(ResultDepth)
+      .Depth(ResultDepth),
+      .Voted(1'b1)
   ) u_result (
       .clk_i,
       .rst_ni,

@@ -66,6 +66,7 @@ module pgh_ldpc_input
   logic state_mismatch;
   logic [Halves-1:0][Slots-1:0] unused_read_valid;
   logic poison_read_q;
+  logic poison_mismatch;
 
   // Accept a new codeword only into a free half
   assign load_ready_o = (state_q.half[state_q.load_half] == HalfLoading) ||
@@ -157,17 +158,19 @@ module pgh_ldpc_input
   // Flag reads of a half whose load carried a buffer memory error
   // The error is reported with the read data, like an error of the input RAM itself, so the
   // decode of that codeword fails with a memory error.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      poison_read_q <= 1'b0;
-    end else begin
-      poison_read_q <= (|read_i) && state_q.poisoned[state_q.decode_half];
-    end
-  end
+  pgh_tmr_reg #(
+      .Width(1)
+  ) u_poison (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ((|read_i) && state_q.poisoned[state_q.decode_half]),
+      .q_o       (poison_read_q),
+      .mismatch_o(poison_mismatch)
+  );
 
   assign poison_o = poison_read_q;
   assign init_done_o = &ram_init_done;
-  assign tmr_mismatch_o = state_mismatch || (|ram_mismatch);
+  assign tmr_mismatch_o = state_mismatch || poison_mismatch || (|ram_mismatch);
 
   // Load stream rules
   `PGH_ASSERT_KNOWN(LoadValidKnown, load_valid_i)

@@ -110,7 +110,8 @@ module pgh_ldpc_issue
   // Queue fetched words ahead of the issue stage
   pgh_fifo #(
       .Width($bits(fetched_t)),
-      .Depth(TablePrefetch)
+      .Depth(TablePrefetch),
+      .Voted(1'b1)
   ) u_prefetch (
       .clk_i,
       .rst_ni,

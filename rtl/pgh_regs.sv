@@ -116,6 +116,7 @@ module pgh_regs
   table_state_t table_d;
   table_state_t table_q;
   logic table_mismatch;
+  logic apb_mismatch;
   logic table_accept;
   logic idle;
   logic unused_pprot;
@@ -160,20 +161,21 @@ module pgh_regs
   pgh_apb_target #(
       .IndexWidth(IndexWidth)
   ) u_apb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .apb_psel_i   (apb_psel_i),
-      .apb_penable_i(apb_penable_i),
-      .apb_pwrite_i (apb_pwrite_i),
-      .apb_paddr_i  (apb_paddr_i),
-      .apb_pstrb_i  (apb_pstrb_i),
-      .apb_pready_o (apb_pready_o),
-      .apb_prdata_o (apb_prdata_o),
-      .apb_pslverr_o(apb_pslverr_o),
-      .index_o      (index),
-      .refuse_i     (refuse),
-      .read_data_i  (read_data),
-      .write_o      (write_enable)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .apb_psel_i    (apb_psel_i),
+      .apb_penable_i (apb_penable_i),
+      .apb_pwrite_i  (apb_pwrite_i),
+      .apb_paddr_i   (apb_paddr_i),
+      .apb_pstrb_i   (apb_pstrb_i),
+      .apb_pready_o  (apb_pready_o),
+      .apb_prdata_o  (apb_prdata_o),
+      .apb_pslverr_o (apb_pslverr_o),
+      .index_o       (index),
+      .refuse_i      (refuse),
+      .read_data_i   (read_data),
+      .write_o       (write_enable),
+      .tmr_mismatch_o(apb_mismatch)
   );
 
   assign wdata = apb_pwdata_i;
@@ -303,7 +305,7 @@ module pgh_regs
 
   // Gather the TMR mismatches of the unit
   assign tmr_mismatch_o = global_mismatch || apply_mismatch || fetch_mismatch ||
-      (|partition_mismatch) || table_mismatch || irq_mismatch;
+      (|partition_mismatch) || table_mismatch || irq_mismatch || apb_mismatch;
 
   // Interrupt events
   always_comb begin

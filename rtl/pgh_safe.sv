@@ -84,6 +84,7 @@ module pgh_safe
   safe_state_t state_d;
   safe_state_t state_q;
   logic own_mismatch;
+  logic apb_mismatch;
   counter_t tmr_count_q[NumTmrSources];
   counter_t corrected_count_q[NumRamSources];
   counter_t uncorrectable_count_q[NumRamSources];
@@ -109,10 +110,11 @@ module pgh_safe
       .apb_pready_o,
       .apb_prdata_o,
       .apb_pslverr_o,
-      .index_o    (index),
-      .refuse_i   (!mapped),
-      .read_data_i(read_data),
-      .write_o    (write_enable)
+      .index_o       (index),
+      .refuse_i      (!mapped),
+      .read_data_i   (read_data),
+      .write_o       (write_enable),
+      .tmr_mismatch_o(apb_mismatch)
   );
 
   always_comb begin
@@ -167,7 +169,7 @@ module pgh_safe
   // Gather the events by source
   always_comb begin
     tmr_events = tmr_mismatch_i;
-    tmr_events[TmrSafe] = own_mismatch;
+    tmr_events[TmrSafe] = own_mismatch || apb_mismatch;
   end
 
   always_comb begin

@@ -157,6 +157,7 @@ module pgh_scrub
   logic refresh_dropped;
   logic [15:0] dropped_q;
   logic refresh_mismatch;
+  logic apb_mismatch;
 
   // Decode the address
   pgh_apb_target #(
@@ -172,10 +173,11 @@ module pgh_scrub
       .apb_pready_o,
       .apb_prdata_o,
       .apb_pslverr_o,
-      .index_o    (index),
-      .refuse_i   (!mapped),
-      .read_data_i(read_data),
-      .write_o    (write)
+      .index_o       (index),
+      .refuse_i      (!mapped),
+      .read_data_i   (read_data),
+      .write_o       (write),
+      .tmr_mismatch_o(apb_mismatch)
   );
 
   assign wdata = apb_pwdata_i;
@@ -457,23 +459,34 @@ module pgh_scrub
     irq_event[IrqLate] = check_end && |missed;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-    end else begin
-      if (write && index == RegIrqStatus) begin
-        irq_status_q <= (irq_status_q & ~wdata[IrqBits-1:0]) | irq_event;
-      end else begin
-        irq_status_q <= irq_status_q | irq_event;
-      end
-      if (write && index == RegIrqEnable) irq_enable_q <= wdata[IrqBits-1:0];
+  // Set and clear interrupt status
+  logic [IrqBits-1:0] irq_status_d;
+  logic [IrqBits-1:0] irq_enable_d;
+  logic irq_mismatch;
+
+  always_comb begin
+    irq_status_d = irq_status_q | irq_event;
+    if (write && index == RegIrqStatus) begin
+      irq_status_d = (irq_status_q & ~wdata[IrqBits-1:0]) | irq_event;
     end
+    irq_enable_d = irq_enable_q;
+    if (write && index == RegIrqEnable) irq_enable_d = wdata[IrqBits-1:0];
   end
+
+  pgh_tmr_reg #(
+      .Width(2 * IrqBits)
+  ) u_irq (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ({irq_status_d, irq_enable_d}),
+      .q_o       ({irq_status_q, irq_enable_q}),
+      .mismatch_o(irq_mismatch)
+  );
 
   assign irq_o = |(irq_status_q & irq_enable_q);
   assign tmr_mismatch_o = schedule_mismatch || window_mismatch || refund_mismatch ||
-      refund_amount_mismatch || refresh_mismatch || |patrol_mismatch;
+      refund_amount_mismatch || refresh_mismatch || irq_mismatch || apb_mismatch ||
+      |patrol_mismatch;
 
   `PGH_ASSERT(OneTakePerCycle, patrol_take_valid_i |-> $onehot(take))
 

@@ -4,6 +4,7 @@ module pgh_fifo_bench #(
     parameter string Name = "fifo",
     parameter int unsigned Width = 16,
     parameter int unsigned Depth = 4,
+    parameter bit Voted = 1'b0,
     parameter int unsigned Seed = 1
 ) (
     input  logic clk_i,
@@ -35,10 +36,14 @@ module pgh_fifo_bench #(
   int upsets;
   int upset_copy = -1;
   int upset_bit;
+  int upset_entry = -1;
+  int entry_upsets;
+  event entry_upset;
 
   pgh_fifo #(
       .Width(Width),
-      .Depth(Depth)
+      .Depth(Depth),
+      .Voted(Voted)
   ) u_dut (
       .clk_i,
       .rst_ni      (rst_n),
@@ -87,6 +92,7 @@ module pgh_fifo_bench #(
       check(mismatch, $sformatf("no mismatch after an upset of copy %0d bit %0d", upset_copy,
                                 upset_bit));
       upset_copy = -1;
+      upset_entry = -1;
     end
     check(count == CountWidth'(queue.size()), $sformatf(
           "count %0d, expected %0d", count, queue.size()));
@@ -136,8 +142,32 @@ module pgh_fifo_bench #(
     end
   end
 
-  // Invert one bit of one pointer copy
+  // Invert one bit of one entry copy, from the entry's own scope
+  if (Voted) begin : gen_entry_upsets
+    for (genvar entry = 0; entry < Depth; entry++) begin : gen_entry
+      always @(entry_upset) begin
+        if (upset_entry == entry) begin
+          case (upset_copy)
+            0: u_dut.gen_voted.gen_entry[entry].u_entry.u_copy_a.copy_q[upset_bit] =
+                !u_dut.gen_voted.gen_entry[entry].u_entry.u_copy_a.copy_q[upset_bit];
+            1: u_dut.gen_voted.gen_entry[entry].u_entry.u_copy_b.copy_q[upset_bit] =
+                !u_dut.gen_voted.gen_entry[entry].u_entry.u_copy_b.copy_q[upset_bit];
+            default: u_dut.gen_voted.gen_entry[entry].u_entry.u_copy_c.copy_q[upset_bit] =
+                !u_dut.gen_voted.gen_entry[entry].u_entry.u_copy_c.copy_q[upset_bit];
+          endcase
+        end
+      end
+    end
+  end
+
+  // Invert one bit of one pointer or entry copy
   function automatic void upset(input int copy, input int bit_index);
+    if (upset_entry >= 0) begin
+      ->entry_upset;
+      entry_upsets++;
+      upsets++;
+      return;
+    end
     case (copy)
       0: u_dut.u_pointers.u_copy_a.copy_q[bit_index] = !u_dut.u_pointers.u_copy_a.copy_q[bit_index];
       1: u_dut.u_pointers.u_copy_b.copy_q[bit_index] = !u_dut.u_pointers.u_copy_b.copy_q[bit_index];
@@ -154,16 +184,24 @@ module pgh_fifo_bench #(
     pointer_bits = $bits(u_dut.pointers_q);
     mismatch_before = mismatch_cycles;
     upsets = 0;
+    entry_upsets = 0;
     for (int n = 0; n < cycles; n++) begin
       if ($urandom_range(3) == 0) begin
         upset_copy = $urandom_range(2);
-        upset_bit  = $urandom_range(pointer_bits - 1);
+        if (Voted && $urandom_range(1) == 1) begin
+          upset_entry = $urandom_range(Depth - 1);
+          upset_bit = $urandom_range(Width - 1);
+        end else begin
+          upset_bit = $urandom_range(pointer_bits - 1);
+        end
       end
       cycle(60, 60);
     end
     check(mismatch_cycles - mismatch_before == upsets, $sformatf(
           "%0d mismatch cycles for %0d upsets", mismatch_cycles - mismatch_before, upsets));
-    $display("[%s] pointer upsets: %0d in %0d cycles", Name, upsets, cycles);
+    check(!Voted || entry_upsets > 100, $sformatf("only %0d entry upsets", entry_upsets));
+    $display("[%s] copy upsets: %0d in %0d cycles, %0d of them in entries", Name, upsets, cycles,
+             entry_upsets);
   endtask
 
   initial begin
@@ -213,7 +251,8 @@ module pgh_fifo_bench #(
 
     // Pointer upsets under traffic leave the order intact
     traffic_upsets(2000);
-    finish_test("pointer upsets voted out and reported once each");
+    finish_test(Voted ? "pointer and entry upsets voted out and reported once each" :
+                        "pointer upsets voted out and reported once each");
 
     // Drain
     while (queue.size() != 0) cycle(0, 100);

@@ -2,7 +2,7 @@
 
 module tb_pgh_fifo;
 
-  localparam int unsigned Benches = 3;
+  localparam int unsigned Benches = 4;
   localparam int unsigned WatchdogCycles = 200_000;
 
   logic clk;
@@ -51,6 +51,19 @@ module tb_pgh_fifo;
       .done_o  (done[2]),
       .passed_o(passed[2]),
       .failed_o(failed[2])
+  );
+
+  pgh_fifo_bench #(
+      .Name ("fifo 33x5 voted"),
+      .Width(33),
+      .Depth(5),
+      .Voted(1'b1),
+      .Seed (9)
+  ) u_voted (
+      .clk_i   (clk),
+      .done_o  (done[3]),
+      .passed_o(passed[3]),
+      .failed_o(failed[3])
   );
 
   // Stop a hung run

@@ -200,6 +200,9 @@ module tb_pgh_scrub;
     @(negedge clk);
     dut.u_refresh.u_incoming.u_copy_a.copy_q = ~dut.u_refresh.u_incoming.u_copy_a.copy_q;
     $display("cycle %0d: inverted the refresh queue copies", cycle);
+    @(negedge clk);
+    dut.u_irq.u_copy_c.copy_q = ~dut.u_irq.u_copy_c.copy_q;
+    $display("cycle %0d: inverted an interrupt register copy", cycle);
     upsets_done = 1'b1;
   end
 
@@ -477,7 +480,7 @@ module tb_pgh_scrub;
     repeat (20) @(posedge clk);
     check(!tmr_mismatch && !apply_mismatch, "no TMR mismatch");
     check(upsets_done, "every TMR copy upset applied");
-    check(mismatch_cycles == 4, $sformatf("%0d mismatch cycles after the upsets, expected 4",
+    check(mismatch_cycles == 5, $sformatf("%0d mismatch cycles after the upsets, expected 5",
                                           mismatch_cycles));
     check(transfers.size() == 0 && !apb_busy, "every APB transfer finished");
     $display("%0d passed, %0d failed", passed, failed);

@@ -695,14 +695,14 @@ write and the active settings that an apply takes, soft-step LUTs included. It a
 covers the registers that carry a context, a buffer or an address between stages: the
 ladder's event outputs, read commands and held admission and the entries of its read
 and BCH result queues, the channel ports' read requests and zero counts, the framing
-flags of the codeword loads, the engines' decode results and the memory error flag of
-their input reads, the BCH decoders' error lists and correction masks, the code table
-words on their way to the engines, the scrub unit's budget window, refunds and refresh
-queue, the completion unit's lookup pointer, completion events, fill queue, burst and
-response queues and the record being written, the interrupt status and enable
-registers of the register unit and the scrub unit, and the ``PREADY`` and ``PSLVERR``
-flags of every register window. The registers in the table below are held once, each
-for the reason given.
+flags of the codeword loads and of the corrected sectors and AXI write beats, the
+engines' decode results and the memory error flag of their input reads, the BCH
+decoders' error lists and correction masks, the code table words on their way to the
+engines, the scrub unit's budget window, refunds and refresh queue, the completion
+unit's lookup pointer, completion events, fill queue, burst and response queues and
+the record being written, the interrupt status and enable registers of the register
+unit and the scrub unit, and the ``PREADY`` and ``PSLVERR`` flags of every register
+window. The registers in the table below are held once, each for the reason given.
 
 .. list-table:: Registers held once
    :header-rows: 1
@@ -716,6 +716,9 @@ for the reason given.
        write stage
      - An upset changes the LLRs of one codeword, which the decode and the BCH code see
        as channel errors. A codeword that fails goes to the next ladder step.
+   * - Hard decisions and their memory error mark on the way to the BCH decoder
+     - An upset is one more bit error for the BCH decoder. A lost mark leaves the errors
+       of an unreadable word to the BCH decoder as well.
    * - Messages, APP values, signs, check summaries and layer parity in the engine
        pipeline
      - An upset acts on one decode like channel noise. A parity bit upset to clean can end

@@ -13,8 +13,8 @@ $(MATCH_TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/de
   rtl/pgh_assert.svh $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt \
   syn/verilator_waivers.vlt dv/match_top/pgh_match_monitor.sv dv/top/tb_upset_public.vlt dv/top/tb_upset_dpi.cpp
 	$(call VERILATE,$(MATCH_TOP_BUILD)/obj,tb_pgh_top,$(TOP_FLAGS) --vpi syn/verilator_waivers.vlt \
-	  dv/top/tb_waivers.vlt -f rtl/pgh_top.f $(TOP_MODELS) $(TOP_UPSET) dv/top/tb_pgh_top.sv \
-	  dv/match_top/pgh_match_monitor.sv)
+	  dv/top/tb_waivers.vlt -f rtl/pgh_top.f $(TOP_MODELS) $(TOP_UPSET) $(TOP_CHECKERS) \
+	  dv/top/tb_pgh_top.sv dv/match_top/pgh_match_monitor.sv)
 
 # Run the scenarios side by side, then judge every slot file
 match-top: build-match-top

@@ -288,6 +288,22 @@ module tb_pgh_top;
     return int'(partition_words[p][3][3:0]);
   endfunction
 
+  // Violations of the checker bound into the block, and its open work at the end of a run
+  int invariant_violations = 0;
+
+  task automatic check_invariants(input bit drained);
+    int seen = u_top.u_invariant_checker.violations;
+    check(seen == invariant_violations, $sformatf("%0d invariant violations inside the block",
+                                                  seen - invariant_violations));
+    invariant_violations = seen;
+    if (!drained) return;
+    check(u_top.u_invariant_checker.open_descriptors() == 0, $sformatf(
+          "%0d admitted descriptors without a record",
+          u_top.u_invariant_checker.open_descriptors()));
+    check(u_top.u_invariant_checker.buffers_held() == 0, $sformatf(
+          "%0d buffers still held after the last record", u_top.u_invariant_checker.buffers_held()));
+  endtask
+
   task automatic check(input bit condition, input string text);
     if (condition) begin
       passed++;
@@ -669,6 +685,7 @@ module tb_pgh_top;
     check(stray_requests == 0, $sformatf(
           "%0d channel requests for unknown addresses", stray_requests));
     check_ports(watch_reads);
+    check_invariants(finished && test_name != "scrub");
     reset_accepts = 0;
     stray_requests = 0;
     u_memory.violations = 0;
@@ -999,6 +1016,10 @@ module tb_pgh_top;
       $display("[%0t] test %s: %s (%0d passed, %0d failed so far)", $time, names[t],
                failed == failures ? "pass" : "FAIL", passed, failed);
     end
+    $display("invariant checker: %0d reservations, %0d loads and %0d records checked",
+             u_top.u_invariant_checker.reservations_checked, u_top.u_invariant_checker.loads_checked,
+             u_top.u_invariant_checker.records_checked);
+    if (u_top.u_invariant_checker.violations != invariant_violations) check_invariants(1'b0);
     if (known_failures > 0) $display("%0d failures of known issues (%s)", known_failures, known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "top-level test failed");

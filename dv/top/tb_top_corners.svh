@@ -174,6 +174,19 @@
     end
   endtask
 
+  // Resets by phase of a soft sense
+  covergroup cp_soft_reset with function sample (int reset_phase);
+    option.per_instance = 1;
+    phase: coverpoint reset_phase {
+      bins sense_gap = {0};
+      bins plane = {1};
+      bins decode = {2};
+      bins bch = {3};
+    }
+  endgroup
+
+  cp_soft_reset soft_reset_cover = new();
+
   // Reset in a soft sense, a plane transfer, a decode or a BCH pass, then access in the first cycle
   task automatic interrupt_soft(input string phase);
     bit reached = 1'b0;
@@ -206,6 +219,10 @@
       endcase
     end
     check(reached, $sformatf("reset point %s reached", phase));
+    if (reached) begin
+      int index = phase == "sense_gap" ? 0 : phase == "plane" ? 1 : phase == "decode" ? 2 : 3;
+      soft_reset_cover.sample(index);
+    end
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (ResetCycles) @(posedge clk);
@@ -296,17 +313,30 @@
     quiesce_at = descriptors.size() / 2;
   endfunction
 
+  // Applies under traffic by outcome
+  covergroup cp_apply_under_traffic with function sample (bit apply_refused);
+    option.per_instance = 1;
+    outcome: coverpoint apply_refused {
+      bins accepted = {0};
+      bins refused = {1};
+    }
+  endgroup
+
+  cp_apply_under_traffic apply_cover = new();
+
   task automatic apply_change(input int k);
     change_t change = settings_changes[k];
     int p = change.partition;
     logic [31:0] value;
     bit done;
+    bit traffic_seen;
     string outcome = change.refused ? "refusal" : "acceptance";
     $display("[%0t] %s: partition %0d applies settings after %0d descriptors (%s expected)",
              $time, test_name, p, change.after, outcome);
     for (int w = 4; w < NumPartitionWords; w++)
       write_reg(part_reg(p, PartitionOffsets[w]), change.words[w]);
     write_reg(part_reg(p, RegPartControl), 32'h3);
+    traffic_seen = (u_top.in_flight & ~(NumPartitions'(1) << p)) != '0;
     // Allow for the partition's contexts to climb the whole ladder before the apply is checked
     poll(part_reg(p, RegPartStatus), 32'(1 << PartApplyPending), 32'h0, ApplyPolls, done);
     read_reg(part_reg(p, RegPartStatus), value);
@@ -314,6 +344,7 @@
           "partition %0d apply under traffic, status %h, refusal expected %0d", p, value,
           change.refused));
     if (!change.refused) partition_words[p][5] = change.words[5];
+    if (done && traffic_seen) apply_cover.sample(value[PartApplyRefused]);
     post_limit[p] = -1;
   endtask
 

@@ -262,6 +262,14 @@
     return 1'b1;
   endfunction
 
+  // Copy flips that met a transition, by copy index
+  covergroup cp_tmr_flip_transition with function sample (int flipped_copy);
+    option.per_instance = 1;
+    copy_index: coverpoint flipped_copy {bins copy[] = {[0 : 2]};}
+  endgroup
+
+  cp_tmr_flip_transition flip_cover = new();
+
   task automatic tmr_trials(input int count);
     for (int trial = 0; trial < count; trial++) begin
       int register = $urandom_range(upset_registers.size() - 1, 0);
@@ -291,7 +299,10 @@
       check_tmr_counts(register, $sformatf("trial %0d", trial));
       upset_trials_done++;
       copy_trials[copy]++;
-      if (transition) transition_trials++;
+      if (transition) begin
+        transition_trials++;
+        flip_cover.sample(copy);
+      end
       if (trial % 20 == 19)
         $display("[%0t] %s: %0d TMR trials, %0d in a transition", $time, test_name, trial + 1,
                  transition_trials);

@@ -6,6 +6,7 @@ TOP_FLAGS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Idv/top
 TOP_MODELS := dv/top/pgh_die_pkg.sv dv/top/pgh_vector_pkg.sv dv/top/pgh_apb_master.sv \
   dv/top/pgh_axi_memory.sv dv/top/pgh_nand_channel.sv
 TOP_UPSET := dv/top/tb_upset_public.vlt dv/top/tb_upset_dpi.cpp
+TOP_CHECKERS := dv/top/pgh_invariant_checker.sv dv/top/pgh_top_cover.sv
 TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall ringfull
 TOP_TESTS += tablereload
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
@@ -38,10 +39,11 @@ test-top-models: $(TOP_BUILD)/models/obj/tb_pgh_bfm $(TOP_BUILD)/models/bfm.txt
 build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
 $(TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) rtl/pgh_assert.svh \
-  $(TOP_MODELS) $(TOP_UPSET) dv/top/tb_pgh_top.sv $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt \
-  syn/verilator_waivers.vlt
+  $(TOP_MODELS) $(TOP_UPSET) $(TOP_CHECKERS) dv/top/tb_pgh_top.sv $(wildcard dv/top/*.svh) \
+  dv/top/tb_waivers.vlt syn/verilator_waivers.vlt
 	$(call VERILATE,$(TOP_BUILD)/obj,tb_pgh_top,$(TOP_FLAGS) --vpi syn/verilator_waivers.vlt \
-	  dv/top/tb_waivers.vlt -f rtl/pgh_top.f $(TOP_MODELS) $(TOP_UPSET) dv/top/tb_pgh_top.sv)
+	  dv/top/tb_waivers.vlt -f rtl/pgh_top.f $(TOP_MODELS) $(TOP_UPSET) $(TOP_CHECKERS) \
+	  dv/top/tb_pgh_top.sv)
 
 # Write the vectors of every scenario
 $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex \

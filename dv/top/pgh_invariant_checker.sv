@@ -1,0 +1,411 @@
+// Top-level invariant checker
+
+module pgh_invariant_checker
+  import pgh_pkg::*;
+(
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input partition_config_t [NumPartitions-1:0]     config_i,
+    input completion_ring_t [NumPartitions-1:0]      completion_ring_i,
+    input logic [NumPartitions-1:0]                  descriptor_valid_i,
+    input logic [NumPartitions-1:0]                  descriptor_ready_i,
+    input descriptor_t [NumPartitions-1:0]           descriptor_i,
+    input logic                                      reserve_valid_i,
+    input partition_t                                reserve_partition_i,
+    input buffer_t                                   reserve_buffer_i,
+    input logic                                      release_valid_i,
+    input buffer_t                                   release_buffer_i,
+    input logic                                      ready_valid_i,
+    input logic                                      ready_ready_i,
+    input read_verdict_t                             ready_i,
+    input logic                                      load_valid_i,
+    input logic                                      load_ready_i,
+    input load_command_t                             load_i,
+    input logic [NumEngines-1:0]                     engine_load_valid_i,
+    input logic [NumEngines-1:0]                     engine_load_ready_i,
+    input logic [NumEngines-1:0]                     engine_load_first_i,
+    input logic [NumEngines-1:0]                     engine_load_last_i,
+    input logic                                      axi_awvalid_i,
+    input logic                                      axi_awready_i,
+    input address_t                                  axi_awaddr_i,
+    input logic                                      axi_wvalid_i,
+    input logic                                      axi_wready_i,
+    input logic [AxiDataWidth-1:0]                   axi_wdata_i,
+    input logic                                      axi_wlast_i
+);
+
+  localparam int RecordBytes = 16;
+  localparam int NoPartition = -1;
+  localparam int StatusMemoryErrorValue = 6;
+
+  typedef enum logic [1:0] {
+    BufferFree,
+    BufferReserved,
+    BufferReady,
+    BufferLoading
+  } buffer_state_e;
+
+  typedef struct {
+    logic [TagWidth-1:0] tag;
+    address_t destination;
+  } open_descriptor_t;
+
+  // Violations so far, read by the testbench
+  int violations = 0;
+  int records_checked = 0;
+  int loads_checked = 0;
+  int reservations_checked = 0;
+
+  // Buffer ownership
+  buffer_state_e state_q[NumBuffers];
+  partition_t owner_q[NumBuffers];
+  read_verdict_t verdict_q[NumBuffers];
+  int held_q[NumPartitions];
+
+  // Loads per engine, in command order
+  int unstarted_q[NumEngines];
+  buffer_t loading_q[NumEngines][$];
+
+  // Descriptors admitted and records seen
+  open_descriptor_t admitted_q[NumPartitions][$];
+  int admitted_total_q[NumPartitions];
+  int records_q[NumPartitions];
+  int aw_owner_q[$];
+  address_t aw_address_q[$];
+  logic [AxiDataWidth-1:0] w_first_q[$];
+  logic w_in_burst_q;
+  logic [AxiDataWidth-1:0] w_data_q;
+  logic record_fault_q;
+
+  // Buffers taken at the quota and below the reserve
+  covergroup cp_buffer_take with function sample (int taker, bit quota_reached, bit reserve_short);
+    option.per_instance = 1;
+    at_quota: coverpoint taker iff (quota_reached) {bins partition[] = {[0 : NumPartitions - 1]};}
+    below_reserve: coverpoint taker iff (reserve_short) {
+      bins partition[] = {[0 : NumPartitions - 1]};
+    }
+  endgroup
+
+  // Completion records by status, and records that wrap their ring
+  covergroup cp_completion_status with function sample (int record_status);
+    option.per_instance = 1;
+    status: coverpoint record_status {
+      bins ok = {0};
+      bins erased = {1};
+      bins uncorrectable = {2};
+      bins descriptor_error = {3};
+      bins channel_error = {4};
+      bins bus_error = {5};
+      bins memory_error = {6};
+    }
+  endgroup
+
+  cp_buffer_take buffer_take = new();
+  cp_completion_status completion_status = new();
+  logic record_wrap_q;
+
+  logic load_fire;
+  logic [NumEngines-1:0] load_start;
+  logic [NumEngines-1:0] load_end;
+  logic verdict_decode;
+
+  assign load_fire = load_valid_i && load_ready_i;
+  assign load_start = engine_load_valid_i & engine_load_ready_i & engine_load_first_i;
+  assign load_end = engine_load_valid_i & engine_load_ready_i & engine_load_last_i;
+  assign verdict_decode = ready_valid_i && ready_ready_i && ready_i.verdict == VerdictDecode;
+
+  // Judge the events of this cycle against the state before it
+  logic reserve_clash;
+  logic reserve_beyond_quota;
+  logic verdict_unreserved;
+  logic release_unreserved;
+  logic load_unrequested;
+  logic load_unmasked;
+  logic load_engine_taken;
+  logic [NumEngines-1:0] start_without_command;
+  logic [NumEngines-1:0] end_without_load;
+  logic [NumPartitions-1:0] quota_exceeded;
+
+  always_comb begin
+    reserve_clash = reserve_valid_i && state_q[reserve_buffer_i] != BufferFree;
+    reserve_beyond_quota = reserve_valid_i &&
+        held_q[reserve_partition_i] >= int'(config_i[reserve_partition_i].quota);
+    verdict_unreserved = verdict_decode && (state_q[ready_i.buffer] != BufferReserved ||
+                                            owner_q[ready_i.buffer] != ready_i.partition);
+    release_unreserved = release_valid_i && state_q[release_buffer_i] != BufferReserved;
+    load_unrequested = load_fire && (state_q[load_i.buffer] != BufferReady ||
+        verdict_q[load_i.buffer].partition != load_i.job.partition ||
+        verdict_q[load_i.buffer].context_id != load_i.job.context_id ||
+        verdict_q[load_i.buffer].step != load_i.job.step);
+    load_unmasked = load_fire && !config_i[load_i.job.partition].engine_mask[load_i.engine];
+    load_engine_taken = load_fire &&
+        unstarted_q[load_i.engine] - int'(load_start[load_i.engine]) != 0;
+    for (int e = 0; e < NumEngines; e++) begin
+      start_without_command[e] = load_start[e] && unstarted_q[e] == 0;
+      end_without_load[e] = load_end[e] && loading_q[e].size() == 0;
+    end
+    for (int p = 0; p < NumPartitions; p++)
+      quota_exceeded[p] = held_q[p] > int'(config_i[p].quota);
+  end
+
+  // Buffer reservations, verdicts, loads and releases
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (state_q[b]) begin
+        state_q[b] <= BufferFree;
+        owner_q[b] <= '0;
+        verdict_q[b] <= '0;
+      end
+      foreach (held_q[p]) held_q[p] <= 0;
+      foreach (unstarted_q[e]) begin
+        unstarted_q[e] <= 0;
+        loading_q[e].delete();
+      end
+    end else begin
+      automatic int held_change[NumPartitions];
+      foreach (held_change[p]) held_change[p] = 0;
+
+      // Reserve
+      if (reserve_valid_i) begin
+        reservations_checked++;
+        if (reserve_clash)
+          $display("[%0t] INVARIANT buffer %0d reserved for partition %0d while held", $time,
+                   reserve_buffer_i, reserve_partition_i);
+        if (reserve_beyond_quota)
+          $display("[%0t] INVARIANT partition %0d reserves beyond its quota %0d (holds %0d)",
+                   $time, reserve_partition_i, config_i[reserve_partition_i].quota,
+                   held_q[reserve_partition_i]);
+        state_q[reserve_buffer_i] <= BufferReserved;
+        owner_q[reserve_buffer_i] <= reserve_partition_i;
+        held_change[reserve_partition_i]++;
+        buffer_take.sample(int'(reserve_partition_i),
+                           held_q[reserve_partition_i] + 1 == int'(config_i[reserve_partition_i].quota),
+                           held_q[reserve_partition_i] < int'(config_i[reserve_partition_i].reserve));
+      end
+
+      // Decode verdict
+      if (verdict_decode) begin
+        if (verdict_unreserved)
+          $display("[%0t] INVARIANT decode verdict for buffer %0d of partition %0d, state %s",
+                   $time, ready_i.buffer, ready_i.partition, state_q[ready_i.buffer].name());
+        state_q[ready_i.buffer] <= BufferReady;
+        verdict_q[ready_i.buffer] <= ready_i;
+      end
+
+      // Release by verdict
+      if (release_valid_i) begin
+        if (release_unreserved)
+          $display("[%0t] INVARIANT release of buffer %0d in state %s", $time, release_buffer_i,
+                   state_q[release_buffer_i].name());
+        if (state_q[release_buffer_i] != BufferFree) held_change[owner_q[release_buffer_i]]--;
+        state_q[release_buffer_i] <= BufferFree;
+      end
+
+      // Load command
+      if (load_fire) begin
+        loads_checked++;
+        if (load_unrequested)
+          $display("[%0t] INVARIANT load of buffer %0d (partition %0d, context %0d, step %0d) %s",
+                   $time, load_i.buffer, load_i.job.partition, load_i.job.context_id,
+                   load_i.job.step, state_q[load_i.buffer] == BufferReady ?
+                   "differs from its verdict" : "without a decode verdict");
+        if (load_unmasked)
+          $display("[%0t] INVARIANT load of partition %0d to engine %0d outside mask %b", $time,
+                   load_i.job.partition, load_i.engine,
+                   config_i[load_i.job.partition].engine_mask);
+        if (load_engine_taken)
+          $display("[%0t] INVARIANT load to engine %0d before its previous load started", $time,
+                   load_i.engine);
+        state_q[load_i.buffer] <= BufferLoading;
+        loading_q[load_i.engine].push_back(load_i.buffer);
+      end
+
+      // Load start and end
+      for (int e = 0; e < NumEngines; e++) begin
+        unstarted_q[e] <= unstarted_q[e] - int'(load_start[e] && unstarted_q[e] > 0) +
+            int'(load_fire && int'(load_i.engine) == e);
+        if (start_without_command[e])
+          $display("[%0t] INVARIANT engine %0d starts a load without a command", $time, e);
+        if (load_end[e]) begin
+          if (end_without_load[e]) begin
+            $display("[%0t] INVARIANT engine %0d ends a load without a command", $time, e);
+          end else begin
+            automatic buffer_t buffer = loading_q[e].pop_front();
+            if (state_q[buffer] != BufferLoading)
+              $display("[%0t] INVARIANT buffer %0d ends its load in state %s", $time, buffer,
+                       state_q[buffer].name());
+            else held_change[owner_q[buffer]]--;
+            state_q[buffer] <= BufferFree;
+          end
+        end
+      end
+
+      foreach (held_q[p]) held_q[p] <= held_q[p] + held_change[p];
+    end
+  end
+
+  // Name the partition whose completion ring holds an address
+  function automatic int record_owner(input address_t address);
+    for (int p = 0; p < NumPartitions; p++) begin
+      longint base = longint'(completion_ring_i[p].base);
+      longint span = longint'(RecordBytes) << completion_ring_i[p].size_log2;
+      if (admitted_total_q[p] != 0 && longint'(address) >= base && longint'(address) < base + span)
+        return p;
+    end
+    return NoPartition;
+  endfunction
+
+  // Check one record against the oldest open descriptor of its partition
+  function automatic bit record_ok(input int p, input address_t address,
+                                   input logic [AxiDataWidth-1:0] data);
+    open_descriptor_t expected;
+    address_t slot;
+    logic [TagWidth-1:0] tag = data[15:0];
+    int status = int'(data[19:16]);
+    address_t destination = data[95:64];
+    bit ok = 1'b1;
+    if (admitted_q[p].size() == 0) begin
+      $display("[%0t] INVARIANT partition %0d record (tag %h) without an open descriptor", $time, p,
+               tag);
+      return 1'b0;
+    end
+    expected = admitted_q[p].pop_front();
+    completion_status.sample(status);
+    slot = completion_ring_i[p].base + address_t'(RecordBytes) *
+        address_t'(records_q[p] % (1 << completion_ring_i[p].size_log2));
+    if (address != slot) begin
+      $display("[%0t] INVARIANT partition %0d record %0d at %h, expected slot %h", $time, p,
+               records_q[p], address, slot);
+      ok = 1'b0;
+    end
+
+    // A memory error in the admission slot zeroes tag and destination
+    if (!(tag == expected.tag && destination == expected.destination) &&
+        !(status == StatusMemoryErrorValue && tag == '0 && destination == '0)) begin
+      $display("[%0t] INVARIANT partition %0d record %0d tag %h destination %h, oldest open %h %h",
+               $time, p, records_q[p], tag, destination, expected.tag, expected.destination);
+      ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  // Descriptors admitted and records written
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (admitted_q[p]) begin
+        admitted_q[p].delete();
+        admitted_total_q[p] = 0;
+        records_q[p] = 0;
+      end
+      aw_owner_q.delete();
+      aw_address_q.delete();
+      w_first_q.delete();
+      w_in_burst_q <= 1'b0;
+      record_fault_q <= 1'b0;
+      record_wrap_q <= 1'b0;
+    end else begin
+      automatic bit fault = 1'b0;
+      automatic bit wrap = 1'b0;
+      for (int p = 0; p < NumPartitions; p++) begin
+        if (descriptor_valid_i[p] && descriptor_ready_i[p]) begin
+          admitted_q[p].push_back('{tag: descriptor_i[p].tag,
+                                    destination: descriptor_i[p].destination});
+          admitted_total_q[p]++;
+        end
+      end
+      if (axi_awvalid_i && axi_awready_i) begin
+        aw_owner_q.push_back(record_owner(axi_awaddr_i));
+        aw_address_q.push_back(axi_awaddr_i);
+      end
+      if (axi_wvalid_i && axi_wready_i) begin
+        if (!w_in_burst_q) w_first_q.push_back(axi_wdata_i);
+        w_in_burst_q <= !axi_wlast_i;
+      end
+
+      // Pair bursts with their addresses in order
+      while (aw_owner_q.size() != 0 && w_first_q.size() != 0) begin
+        automatic int p = aw_owner_q.pop_front();
+        automatic address_t address = aw_address_q.pop_front();
+        automatic logic [AxiDataWidth-1:0] data = w_first_q.pop_front();
+        if (p != NoPartition) begin
+          records_checked++;
+          if (!record_ok(p, address, data)) fault = 1'b1;
+          if (records_q[p] != 0 && records_q[p] % (1 << completion_ring_i[p].size_log2) == 0)
+            wrap = 1'b1;
+          records_q[p]++;
+        end
+      end
+      record_fault_q <= fault;
+      record_wrap_q <= wrap;
+    end
+  end
+
+  // Descriptors admitted since reset that have no record yet
+  function automatic int open_descriptors();
+    int total = 0;
+    foreach (admitted_q[p]) total += admitted_q[p].size();
+    return total;
+  endfunction
+
+  function automatic int buffers_held();
+    int total = 0;
+    foreach (held_q[p]) total += held_q[p];
+    return total;
+  endfunction
+
+  // Count every violation into the testbench's result
+  `define PGH_INVARIANT(name, condition) \
+    name: assert property (@(posedge clk_i) disable iff (!rst_ni) (condition)) \
+      else begin violations++; $display("[%0t] INVARIANT %s failed", $time, `"name`"); end
+
+  `PGH_INVARIANT(ReserveFreeBuffer, !reserve_clash)
+  `PGH_INVARIANT(ReserveWithinQuota, !reserve_beyond_quota)
+  `PGH_INVARIANT(VerdictOnReservedBuffer, !verdict_unreserved)
+  `PGH_INVARIANT(ReleaseOnce, !release_unreserved)
+  `PGH_INVARIANT(LoadRequested, !load_unrequested)
+  `PGH_INVARIANT(LoadMasked, !load_unmasked)
+  `PGH_INVARIANT(LoadEngineFree, !load_engine_taken)
+  `PGH_INVARIANT(LoadStartCommanded, start_without_command == '0)
+  `PGH_INVARIANT(LoadEndCommanded, end_without_load == '0)
+  `PGH_INVARIANT(QuotaHeldAtBoundary, quota_exceeded == '0)
+  `PGH_INVARIANT(RecordInOrder, !record_fault_q)
+
+  `undef PGH_INVARIANT
+
+  cp_completion_ring_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) record_wrap_q);
+
+endmodule
+
+// Bind the checker into every build of the top-level testbench
+bind pgh_top pgh_invariant_checker u_invariant_checker (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .config_i           (config_active),
+    .completion_ring_i  (completion_ring),
+    .descriptor_valid_i (descriptor_valid),
+    .descriptor_ready_i (descriptor_ready),
+    .descriptor_i       (descriptor),
+    .reserve_valid_i    (reserve_valid),
+    .reserve_partition_i(reserve_partition),
+    .reserve_buffer_i   (reserve_buffer),
+    .release_valid_i    (release_valid),
+    .release_buffer_i   (release_buffer),
+    .ready_valid_i      (ready_valid),
+    .ready_ready_i      (ready_ready),
+    .ready_i            (ready),
+    .load_valid_i       (load_valid),
+    .load_ready_i       (load_ready),
+    .load_i             (load),
+    .engine_load_valid_i(engine_load_valid),
+    .engine_load_ready_i(engine_load_ready),
+    .engine_load_first_i(engine_load_first),
+    .engine_load_last_i (engine_load_last),
+    .axi_awvalid_i      (axi_awvalid_o),
+    .axi_awready_i      (axi_awready_i),
+    .axi_awaddr_i       (axi_awaddr_o),
+    .axi_wvalid_i       (axi_wvalid_o),
+    .axi_wready_i       (axi_wready_i),
+    .axi_wdata_i        (axi_wdata_o),
+    .axi_wlast_i        (axi_wlast_o)
+);

@@ -138,6 +138,15 @@ module tb_pgh_bch;
     end
   end
 
+  // Results that matched the model, by corrected count and failure
+  covergroup cp_bch_result with function sample (int corrected, bit decode_failed);
+    option.per_instance = 1;
+    corrected_bits: coverpoint corrected iff (!decode_failed) {bins count[] = {[0 : 8]};}
+    failure: coverpoint decode_failed {bins nine_or_more = {1};}
+  endgroup
+
+  cp_bch_result bch_result_cover = new();
+
   // Check each result and retire its case
   always @(posedge clk) begin
     if (rst_n && result_valid && result_ready) begin
@@ -167,6 +176,9 @@ module tb_pgh_bch;
           failed++;
         end else begin
           passed++;
+          if (!cases[expected.case_number].raw && !expected.late_error &&
+              result.status inside {BchCorrected, BchFailed})
+            bch_result_cover.sample(int'(result.corrected), result.status == BchFailed);
         end
         $display("  case %0d: status %0d, %0d corrected, %s", cases[expected.case_number].index,
                  result.status, result.corrected, expected.bad ? "FAIL" : "ok");

@@ -94,9 +94,32 @@ module pgh_ram_bench #(
   logic read_pending;
   data_t read_expected;
 
+  // Errors reported per RAM kind: one-port or two-port, narrow or wide
+  localparam int Kind = (TwoPort ? 1 : 0) + (Width >= 256 ? 2 : 0);
+
+  covergroup cp_ram_error with function sample (int ram_kind, bit double_error);
+    option.per_instance = 1;
+    single_bit: coverpoint ram_kind iff (!double_error) {
+      bins narrow_1p = {0};
+      bins narrow_1r1w = {1};
+      bins wide_1p = {2};
+      bins wide_1r1w = {3};
+    }
+    double_bit: coverpoint ram_kind iff (double_error) {
+      bins narrow_1p = {0};
+      bins narrow_1r1w = {1};
+      bins wide_1p = {2};
+      bins wide_1r1w = {3};
+    }
+  endgroup
+
+  cp_ram_error ram_error_cover = new();
+
   initial begin
     forever begin
       @(negedge clk_i);
+      if (ram_event.corrected) ram_error_cover.sample(Kind, 1'b0);
+      if (ram_event.uncorrectable) ram_error_cover.sample(Kind, 1'b1);
       if (ram_event.corrected) corrected_count++;
       if (ram_event.uncorrectable) uncorrectable_count++;
       if (ram_event.scrub_pass) pass_count++;

@@ -178,6 +178,58 @@ module tb_pgh_scrub;
   int step_cycles[$];
   always @(posedge clk) if (rst_n && scrub_step) step_cycles.push_back(cycle);
 
+  // Refresh requests merged into a queued entry or dropped at a full queue, from a queue
+  // kept by the rule of the specification, and patrol bookings carried over or refused
+  localparam int RefreshEntries = 16;
+  localparam logic [ApbAddrWidth-1:0] RegRefreshPop = 'h81C;
+  localparam int BudgetWindow = 65_536;
+
+  covergroup cp_refresh_queue with function sample (int outcome);
+    option.per_instance = 1;
+    request: coverpoint outcome {
+      bins merged = {1};
+      bins dropped = {2};
+    }
+  endgroup
+
+  covergroup cp_patrol_budget with function sample (int event_kind);
+    option.per_instance = 1;
+    budget: coverpoint event_kind {
+      bins carry_over = {0};
+      bins refused_booking = {1};
+    }
+  endgroup
+
+  cp_refresh_queue refresh_cover = new();
+  cp_patrol_budget budget_cover = new();
+  logic [31:0] refresh_keys[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refresh_keys.delete();
+    end else begin
+      if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == RegRefreshPop &&
+          refresh_keys.size() != 0)
+        void'(refresh_keys.pop_front());
+      if (refresh_valid && refresh_ready) begin
+        automatic logic [31:0] key = {
+          5'(refresh.partition), 4'(refresh.channel), 3'(refresh.address.die),
+          12'(refresh.address.block)
+        };
+        automatic int found[$] = refresh_keys.find_index with (item == key);
+        if (found.size() != 0) refresh_cover.sample(1);
+        else if (refresh_keys.size() == RefreshEntries) refresh_cover.sample(2);
+        else refresh_keys.push_back(key);
+      end
+      if (cycle % BudgetWindow == 4) begin
+        for (int p = 0; p < NumPartitions; p++)
+          if (patrol_config[p].enable && patrol_config[p].budget != '0 &&
+              int'(dut.balance[p]) > int'(patrol_config[p].budget))
+            budget_cover.sample(0);
+      end
+    end
+  end
+
   // Count cycles with a copy mismatch
   int mismatch_cycles = 0;
   bit upsets_done = 1'b0;
@@ -270,6 +322,7 @@ module tb_pgh_scrub;
             check(patrol_grant[partition] == 1'(expected), $sformatf(
                   "partition %0d grant for cost %0d is %0d, model %0d (balance %0d)",
                   partition, cost, patrol_grant[partition], expected, dut.balance[partition]));
+            if (expected == 0 && !patrol_grant[partition]) budget_cover.sample(1);
           end
         join_none
       end

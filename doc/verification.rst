@@ -260,6 +260,110 @@ check that no partition has more reads open than its buffer quota.
        memory error and no sector, its engine's ``ECC_UNCORRECTABLE`` count must be 1,
        and every other record must match the model.
 
+Invariants inside the block
+---------------------------
+
+Every build of the top-level testbench binds two modules into ``pgh_top``. The
+invariant checker (``dv/top/pgh_invariant_checker.sv``) watches the unit boundaries
+and checks the rules below. It is part of every top-level build, so it runs in
+``test-top``, ``throughput``, ``isolation``, ``scrub-playback``, ``test-upset``,
+``match-top`` and the coverage run. It is written from
+the interface specification and the engine scheduling chapter, and it keeps its own
+state of every buffer and descriptor. Each rule is a concurrent assertion whose failure
+prints an ``INVARIANT`` line and adds to a violation count. The testbench turns that
+count into a failed check at the end of every run (``finish_checks``) and before its
+result line, so a violation fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Rule
+   * - ``ReserveFreeBuffer``
+     - A reservation (``reserve_valid``) names a buffer that is free, that is, never
+       reserved since reset or released since its last reservation.
+   * - ``ReserveWithinQuota``, ``QuotaHeldAtBoundary``
+     - A partition reserves only while it holds fewer buffers than the quota of its
+       active settings, and it never holds more. The count is the checker's own, from
+       reservations and releases, not the buffer unit's ``held_o``.
+   * - ``VerdictOnReservedBuffer``
+     - A decode verdict on the ready port names a buffer that its partition has
+       reserved and that is neither ready nor loading.
+   * - ``ReleaseOnce``
+     - A release verdict (``release_valid``) names a buffer that is reserved and has no
+       decode verdict, so a buffer is never released twice, never by both paths and
+       never without a reservation. The other release is the engine's acceptance of the
+       last column of the buffer's load.
+   * - ``LoadRequested``
+     - A load command names a buffer with a decode verdict and no earlier load, and its
+       job carries the partition, context and step of that verdict.
+   * - ``LoadMasked``
+     - The engine of a load command is in the engine mask of the job's partition.
+   * - ``LoadEngineFree``
+     - No load command goes to an engine while an earlier command for it has not
+       started its load.
+   * - ``LoadStartCommanded``, ``LoadEndCommanded``
+     - An engine starts and ends a load only for a load command, in command order.
+   * - ``RecordInOrder``
+     - Every completion record written on the AXI port belongs to the oldest descriptor
+       of its partition that the ladder admitted and that has no record yet. Its tag and
+       destination must match, except for a record with status memory error whose tag
+       and destination are zero (an unreadable admission slot), and it must sit in the
+       next slot of the completion ring.
+
+At the end of every run in which each descriptor completed, the testbench also checks
+that no admitted descriptor lacks its record and that no buffer is still held. The
+buffer check is left out of ``scrub-playback``, because patrol reads keep their
+buffers busy after the last host record. Descriptors and buffers are forgotten at
+every reset of the block, since a reset drops parked contexts. The checker does not
+check that an engine's ``input_free_o`` was high when it was granted, because the
+matcher samples it at the start of a slot and the command leaves up to 12 cycles later.
+
+The checker has run in ``smoke``, ``quota``, ``mix1``, ``dead``, ``erased``,
+``memerr``, ``nine``, ``quiesce``, ``random1``, ``ringfull`` and ``stallsoft``, each of
+which passed with no violation and with nothing left open at its end (``random1``
+checked 78 reservations, 78 loads and 64 records). The other ``test-top`` tests and
+the long runs have not yet run with it.
+
+Each rule was shown to fire in a scratch testbench, not part of the repository, that
+drives the checker alone through two legal reads (descriptor, reservation, decode
+verdict, load command, load start and end, record) and then repeats them with one
+fault each. The legal reads gave no violation. The table gives the fault and the
+assertions that fired.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Fired
+   * - A buffer reserved a second time while held
+     - ``ReserveFreeBuffer``, ``ReserveWithinQuota``, ``QuotaHeldAtBoundary``
+   * - Three reservations by a partition whose quota is 2
+     - ``ReserveWithinQuota``, ``QuotaHeldAtBoundary``
+   * - A reservation of another buffer than the one the verdict names
+     - ``VerdictOnReservedBuffer``
+   * - A decode verdict with another partition than the reservation
+     - ``VerdictOnReservedBuffer``, ``LoadRequested``
+   * - A release verdict for a buffer whose load has ended
+     - ``ReleaseOnce``
+   * - A load command with another context than the verdict
+     - ``LoadRequested``
+   * - A load command to engine 2 for a partition masked to engines 0 and 1
+     - ``LoadMasked`` (with ``LoadEngineFree``, ``LoadStartCommanded`` and
+       ``LoadEndCommanded`` on the engine ports that follow)
+   * - A second load command for the same buffer and engine before its load started
+     - ``LoadEngineFree``, ``LoadRequested``
+   * - A load start and end without a load command
+     - ``LoadStartCommanded``, ``LoadEndCommanded``
+   * - A load end in the cycle of the load start, and again at the last column
+     - ``LoadEndCommanded``
+   * - A record whose tag differs from the admitted descriptor
+     - ``RecordInOrder``
+   * - A load whose last column is never accepted
+     - no assertion, and the end-of-run check finds two buffers still held
+
 Matching at the top level
 -------------------------
 
@@ -805,29 +909,77 @@ unit testbenches.
 Cover points
 ~~~~~~~~~~~~
 
-The test plan in this chapter names no cover points. The RTL holds one cover property,
-``WritePhaseWaits`` in ``pgh_ldpc_queue``, which ``make coverage`` counts through
-``--coverage-user`` and which was reached 8,267 times. The corner cases of the
-requirements are checked by named tests instead of cover points.
+The test plan names the cover points below. Each is a covergroup or a cover property
+in a testbench, and its name begins with ``cp_``. A covergroup counts every bin apart,
+so each bin must be reached. ``make coverage`` counts them through ``--coverage-user``
+from the same builds as the line and branch figures. Bins list only values that a
+test can reach, because Verilator ignores ``binsof`` and ``ignore_bins`` in crosses.
+The top-level points sit in the two modules bound into ``pgh_top``
+(``dv/top/pgh_top_cover.sv`` and the invariant checker) and in the top-level testbench.
 
-.. list-table:: Corner cases and the tests that reach them
+.. list-table:: Cover points
    :header-rows: 1
-   :widths: 45 55
+   :widths: 24 44 32
 
-   * - Corner case
-     - Test and last result
-   * - A passing chain that wraps the ring and stops at a channel that never requested
-     - directed cases of ``test-match``. At the top level, ``make match-top`` saw 2
-       slots with a pass across the wrap, one of them over a channel that did not
-       request the engine
-   * - An erased page
-     - ``erased`` and ``erasedretry``, passed in the coverage run
-   * - Exactly nine residual errors reaching BCH
-     - ``nine``, passed in the coverage run
-   * - An AXI write stall during a soft sense, with every reorder slot of a partition
-       held
-     - ``stallsoft``, passed in the coverage run
-   * - An upset in the same cycle as an FSM transition
-     - ``test-upset``, not run for this section
-   * - Reset in the middle of a soft sense
-     - ``resetsoft``, passed in the coverage run
+   * - Point
+     - Meaning
+     - Tests that hit it
+   * - ``cp_ladder_steps``, bins ``reached``, ``finished`` (steps 0 to 9) and ``failed`` (steps 0 to 8)
+     - A read command of each step left the ladder, a read finished at each step, and a read failed each step below 9 and climbed
+     - ``mix1`` to ``mix3`` (every step from 0 to 9 ends some read), ``nine``, ``erasedretry``
+   * - ``cp_erased_read``, bins ``hard``, ``retry``, ``soft_sense``
+     - A read command for a page that the die model holds erased, at step 0, at a retry step and at the soft step
+     - ``erased`` (step 0), ``erasedretry`` (every step)
+   * - ``cp_completion_status``, one bin per status 0 to 6
+     - A completion record with each status was written on the AXI port
+     - ``random1`` to ``random3`` (descriptor, channel and bus errors), ``erased``, ``dead``, ``memerr``
+   * - ``cp_buffer_take``, bins ``at_quota`` and ``below_reserve`` for partitions 0 to 7
+     - A partition took the buffer that brought it to its quota, and took a buffer while it held fewer than its reserve
+     - ``isolation``, ``test-upset`` and ``scrub-playback`` use all eight partitions. The ``test-top`` tests use at most six
+   * - ``cp_completion_ring_full``
+     - A partition's completion ring held as many unconsumed records as its size
+     - ``ringfull``
+   * - ``cp_completion_ring_wrap``
+     - A record was written to slot 0 of a ring after the first pass
+     - ``ringfull``, ``mix1`` to ``mix3``
+   * - ``cp_write_stall_slots_held``
+     - ``axi_awvalid_o`` waited without ``axi_awready_i`` while a partition held every host context of its region
+     - ``stallsoft``, ``stall``
+   * - ``cp_apply_under_traffic``, bins ``accepted`` and ``refused``
+     - An apply finished with each outcome while another partition had contexts in flight
+     - ``mix1`` to ``mix3``
+   * - ``cp_soft_reset``, bins ``sense_gap``, ``plane``, ``decode``, ``bch``
+     - The testbench reached each reset point of a soft sense and reset the block there
+     - ``resetsoft``
+   * - ``cp_tmr_flip_transition``, bins for copies a, b and c
+     - A flip of each copy index met a transition of its register
+     - ``test-upset``
+   * - ``cp_bch_result``, bins for 0 to 8 corrected bits and ``nine_or_more``
+     - A BCH result equal to the model's with each corrected count, and a failure (nine or more errors)
+     - ``test-bch`` (``tb_pgh_bch``), every bin, 6 to 28 times each
+   * - ``cp_refresh_queue``, bins ``merged`` and ``dropped``
+     - A refresh request merged into a queued block, and one dropped at a full queue, judged by a queue kept in the testbench by the rule of the specification
+     - ``test-scrub``, 29 merged and 12 dropped
+   * - ``cp_patrol_budget``, bins ``carry_over`` and ``refused_booking``
+     - A balance above one budget a few cycles after a window edge (carried balance), and a patrol request refused for its booking as the model expects
+     - ``test-scrub``, 14 and 464 times
+   * - ``cp_ram_error``, bins ``single_bit`` and ``double_bit`` for narrow and wide one-port and two-port wrappers
+     - A corrected and an uncorrectable error reported by each RAM wrapper shape of the RAM bench
+     - ``test-common`` (``tb_pgh_ram``), 51 to 1,220 times each
+
+The RTL holds one further cover property, ``WritePhaseWaits`` in ``pgh_ldpc_queue``.
+
+The unit counts above are from one run of ``test-bch``, ``test-scrub`` and
+``test-common`` built with ``--coverage-user``. The top-level points were not yet
+counted in a coverage run, so their column names the tests written to reach them, not
+measured hits. ``cp_buffer_take`` can reach every partition only in the long runs,
+which the coverage run must then include.
+
+Two points of the test plan have no cover point yet. A passing chain that wraps the
+channel ring and stops at a channel that never requested is decided inside
+``pgh_match_core``, whose ports show only requests and accepts, so a cover point needs
+the grant trace of the model. ``make match-top`` counts such slots with
+``dv/match_top/count_wraps.py`` (2 in its last run), and directed cases of
+``test-match`` hold more. A double-bit error in each RAM kind at the top level is
+reached only by ``make test-upset-doubles``, which is outside ``make test``, so the
+point sits in the RAM bench of ``test-common`` instead.

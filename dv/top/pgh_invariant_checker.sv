@@ -3,35 +3,35 @@
 module pgh_invariant_checker
   import pgh_pkg::*;
 (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input partition_config_t [NumPartitions-1:0]     config_i,
-    input completion_ring_t [NumPartitions-1:0]      completion_ring_i,
-    input logic [NumPartitions-1:0]                  descriptor_valid_i,
-    input logic [NumPartitions-1:0]                  descriptor_ready_i,
-    input descriptor_t [NumPartitions-1:0]           descriptor_i,
-    input logic                                      reserve_valid_i,
-    input partition_t                                reserve_partition_i,
-    input buffer_t                                   reserve_buffer_i,
-    input logic                                      release_valid_i,
-    input buffer_t                                   release_buffer_i,
-    input logic                                      ready_valid_i,
-    input logic                                      ready_ready_i,
-    input read_verdict_t                             ready_i,
-    input logic                                      load_valid_i,
-    input logic                                      load_ready_i,
-    input load_command_t                             load_i,
-    input logic [NumEngines-1:0]                     engine_load_valid_i,
-    input logic [NumEngines-1:0]                     engine_load_ready_i,
-    input logic [NumEngines-1:0]                     engine_load_first_i,
-    input logic [NumEngines-1:0]                     engine_load_last_i,
-    input logic                                      axi_awvalid_i,
-    input logic                                      axi_awready_i,
-    input address_t                                  axi_awaddr_i,
-    input logic                                      axi_wvalid_i,
-    input logic                                      axi_wready_i,
-    input logic [AxiDataWidth-1:0]                   axi_wdata_i,
-    input logic                                      axi_wlast_i
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input partition_config_t [NumPartitions-1:0] config_i,
+    input completion_ring_t  [NumPartitions-1:0] completion_ring_i,
+    input logic              [NumPartitions-1:0] descriptor_valid_i,
+    input logic              [NumPartitions-1:0] descriptor_ready_i,
+    input descriptor_t       [NumPartitions-1:0] descriptor_i,
+    input logic                                  reserve_valid_i,
+    input partition_t                            reserve_partition_i,
+    input buffer_t                               reserve_buffer_i,
+    input logic                                  release_valid_i,
+    input buffer_t                               release_buffer_i,
+    input logic                                  ready_valid_i,
+    input logic                                  ready_ready_i,
+    input read_verdict_t                         ready_i,
+    input logic                                  load_valid_i,
+    input logic                                  load_ready_i,
+    input load_command_t                         load_i,
+    input logic              [   NumEngines-1:0] engine_load_valid_i,
+    input logic              [   NumEngines-1:0] engine_load_ready_i,
+    input logic              [   NumEngines-1:0] engine_load_first_i,
+    input logic              [   NumEngines-1:0] engine_load_last_i,
+    input logic                                  axi_awvalid_i,
+    input logic                                  axi_awready_i,
+    input address_t                              axi_awaddr_i,
+    input logic                                  axi_wvalid_i,
+    input logic                                  axi_wready_i,
+    input logic              [ AxiDataWidth-1:0] axi_wdata_i,
+    input logic                                  axi_wlast_i
 );
 
   localparam int RecordBytes = 16;
@@ -144,16 +144,15 @@ module pgh_invariant_checker
       start_without_command[e] = load_start[e] && unstarted_q[e] == 0;
       end_without_load[e] = load_end[e] && loading_q[e].size() == 0;
     end
-    for (int p = 0; p < NumPartitions; p++)
-      quota_exceeded[p] = held_q[p] > int'(config_i[p].quota);
+    for (int p = 0; p < NumPartitions; p++) quota_exceeded[p] = held_q[p] > int'(config_i[p].quota);
   end
 
   // Buffer reservations, verdicts, loads and releases
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       foreach (state_q[b]) begin
-        state_q[b] <= BufferFree;
-        owner_q[b] <= '0;
+        state_q[b]   <= BufferFree;
+        owner_q[b]   <= '0;
         verdict_q[b] <= '0;
       end
       foreach (held_q[p]) held_q[p] <= 0;
@@ -169,34 +168,52 @@ module pgh_invariant_checker
       if (reserve_valid_i) begin
         reservations_checked++;
         if (reserve_clash)
-          $display("[%0t] INVARIANT buffer %0d reserved for partition %0d while held", $time,
-                   reserve_buffer_i, reserve_partition_i);
+          $display(
+              "[%0t] INVARIANT buffer %0d reserved for partition %0d while held",
+              $time,
+              reserve_buffer_i,
+              reserve_partition_i
+          );
         if (reserve_beyond_quota)
-          $display("[%0t] INVARIANT partition %0d reserves beyond its quota %0d (holds %0d)",
-                   $time, reserve_partition_i, config_i[reserve_partition_i].quota,
-                   held_q[reserve_partition_i]);
+          $display(
+              "[%0t] INVARIANT partition %0d reserves beyond its quota %0d (holds %0d)",
+              $time,
+              reserve_partition_i,
+              config_i[reserve_partition_i].quota,
+              held_q[reserve_partition_i]
+          );
         state_q[reserve_buffer_i] <= BufferReserved;
         owner_q[reserve_buffer_i] <= reserve_partition_i;
         held_change[reserve_partition_i]++;
-        buffer_take.sample(int'(reserve_partition_i),
-                           held_q[reserve_partition_i] + 1 == int'(config_i[reserve_partition_i].quota),
-                           held_q[reserve_partition_i] < int'(config_i[reserve_partition_i].reserve));
+        buffer_take.sample(
+            int'(reserve_partition_i),
+            held_q[reserve_partition_i] + 1 == int'(config_i[reserve_partition_i].quota),
+            held_q[reserve_partition_i] < int'(config_i[reserve_partition_i].reserve));
       end
 
       // Decode verdict
       if (verdict_decode) begin
         if (verdict_unreserved)
-          $display("[%0t] INVARIANT decode verdict for buffer %0d of partition %0d, state %s",
-                   $time, ready_i.buffer, ready_i.partition, state_q[ready_i.buffer].name());
-        state_q[ready_i.buffer] <= BufferReady;
+          $display(
+              "[%0t] INVARIANT decode verdict for buffer %0d of partition %0d, state %s",
+              $time,
+              ready_i.buffer,
+              ready_i.partition,
+              state_q[ready_i.buffer].name()
+          );
+        state_q[ready_i.buffer]   <= BufferReady;
         verdict_q[ready_i.buffer] <= ready_i;
       end
 
       // Release by verdict
       if (release_valid_i) begin
         if (release_unreserved)
-          $display("[%0t] INVARIANT release of buffer %0d in state %s", $time, release_buffer_i,
-                   state_q[release_buffer_i].name());
+          $display(
+              "[%0t] INVARIANT release of buffer %0d in state %s",
+              $time,
+              release_buffer_i,
+              state_q[release_buffer_i].name()
+          );
         if (state_q[release_buffer_i] != BufferFree) held_change[owner_q[release_buffer_i]]--;
         state_q[release_buffer_i] <= BufferFree;
       end
@@ -205,17 +222,30 @@ module pgh_invariant_checker
       if (load_fire) begin
         loads_checked++;
         if (load_unrequested)
-          $display("[%0t] INVARIANT load of buffer %0d (partition %0d, context %0d, step %0d) %s",
-                   $time, load_i.buffer, load_i.job.partition, load_i.job.context_id,
-                   load_i.job.step, state_q[load_i.buffer] == BufferReady ?
-                   "differs from its verdict" : "without a decode verdict");
+          $display(
+              "[%0t] INVARIANT load of buffer %0d (partition %0d, context %0d, step %0d) %s",
+              $time,
+              load_i.buffer,
+              load_i.job.partition,
+              load_i.job.context_id,
+              load_i.job.step,
+              state_q[load_i.buffer] == BufferReady ?
+                   "differs from its verdict" : "without a decode verdict"
+          );
         if (load_unmasked)
-          $display("[%0t] INVARIANT load of partition %0d to engine %0d outside mask %b", $time,
-                   load_i.job.partition, load_i.engine,
-                   config_i[load_i.job.partition].engine_mask);
+          $display(
+              "[%0t] INVARIANT load of partition %0d to engine %0d outside mask %b",
+              $time,
+              load_i.job.partition,
+              load_i.engine,
+              config_i[load_i.job.partition].engine_mask
+          );
         if (load_engine_taken)
-          $display("[%0t] INVARIANT load to engine %0d before its previous load started", $time,
-                   load_i.engine);
+          $display(
+              "[%0t] INVARIANT load to engine %0d before its previous load started",
+              $time,
+              load_i.engine
+          );
         state_q[load_i.buffer] <= BufferLoading;
         loading_q[load_i.engine].push_back(load_i.buffer);
       end
@@ -232,8 +262,12 @@ module pgh_invariant_checker
           end else begin
             automatic buffer_t buffer = loading_q[e].pop_front();
             if (state_q[buffer] != BufferLoading)
-              $display("[%0t] INVARIANT buffer %0d ends its load in state %s", $time, buffer,
-                       state_q[buffer].name());
+              $display(
+                  "[%0t] INVARIANT buffer %0d ends its load in state %s",
+                  $time,
+                  buffer,
+                  state_q[buffer].name()
+              );
             else held_change[owner_q[buffer]]--;
             state_q[buffer] <= BufferFree;
           end
@@ -265,8 +299,8 @@ module pgh_invariant_checker
     address_t destination = data[95:64];
     bit ok = 1'b1;
     if (admitted_q[p].size() == 0) begin
-      $display("[%0t] INVARIANT partition %0d record (tag %h) without an open descriptor", $time, p,
-               tag);
+      $display("[%0t] INVARIANT partition %0d record (tag %h) without an open descriptor", $time,
+               p, tag);
       return 1'b0;
     end
     expected = admitted_q[p].pop_front();
@@ -300,16 +334,16 @@ module pgh_invariant_checker
       aw_owner_q.delete();
       aw_address_q.delete();
       w_first_q.delete();
-      w_in_burst_q <= 1'b0;
+      w_in_burst_q   <= 1'b0;
       record_fault_q <= 1'b0;
-      record_wrap_q <= 1'b0;
+      record_wrap_q  <= 1'b0;
     end else begin
       automatic bit fault = 1'b0;
       automatic bit wrap = 1'b0;
       for (int p = 0; p < NumPartitions; p++) begin
         if (descriptor_valid_i[p] && descriptor_ready_i[p]) begin
           admitted_q[p].push_back('{tag: descriptor_i[p].tag,
-                                    destination: descriptor_i[p].destination});
+                                  destination: descriptor_i[p].destination});
           admitted_total_q[p]++;
         end
       end
@@ -336,7 +370,7 @@ module pgh_invariant_checker
         end
       end
       record_fault_q <= fault;
-      record_wrap_q <= wrap;
+      record_wrap_q  <= wrap;
     end
   end
 

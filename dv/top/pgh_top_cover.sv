@@ -4,24 +4,24 @@ module pgh_top_cover
   import pgh_pkg::*;
   import pgh_die_pkg::*;
 (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input partition_config_t [NumPartitions-1:0] config_i,
-    input completion_ring_t [NumPartitions-1:0]  completion_ring_i,
-    input logic [NumPartitions-1:0][15:0]        completion_producer_i,
-    input logic [NumChannels-1:0]                command_valid_i,
-    input logic [NumChannels-1:0]                command_ready_i,
-    input read_command_t [NumChannels-1:0]       command_i,
-    input logic                                  finish_valid_i,
-    input logic                                  finish_ready_i,
-    input slot_finish_t                          finish_i,
-    input logic                                  open_valid_i,
-    input logic                                  open_ready_i,
-    input slot_open_t                            open_i,
-    input logic                                  retire_valid_i,
-    input context_t                              retire_context_i,
-    input logic                                  axi_awvalid_i,
-    input logic                                  axi_awready_i
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input partition_config_t [NumPartitions-1:0]       config_i,
+    input completion_ring_t  [NumPartitions-1:0]       completion_ring_i,
+    input logic              [NumPartitions-1:0][15:0] completion_producer_i,
+    input logic              [  NumChannels-1:0]       command_valid_i,
+    input logic              [  NumChannels-1:0]       command_ready_i,
+    input read_command_t     [  NumChannels-1:0]       command_i,
+    input logic                                        finish_valid_i,
+    input logic                                        finish_ready_i,
+    input slot_finish_t                                finish_i,
+    input logic                                        open_valid_i,
+    input logic                                        open_ready_i,
+    input slot_open_t                                  open_i,
+    input logic                                        retire_valid_i,
+    input context_t                                    retire_context_i,
+    input logic                                        axi_awvalid_i,
+    input logic                                        axi_awready_i
 );
 
   localparam int ContextSlots = 1 << ContextWidth;
@@ -42,13 +42,45 @@ module pgh_top_cover
   covergroup cp_erased_read with function sample (int read_step);
     option.per_instance = 1;
     step_kind: coverpoint read_step {
-      bins hard = {0};
-      bins retry = {[1 : 7]};
-      bins soft_sense = {8};
+      bins hard = {0}; bins retry = {[1 : 7]}; bins soft_sense = {8};
     }
   endgroup
 
+  // Events that the testbench reports: resets by phase of a soft sense, applies under
+  // traffic by outcome, and register copy flips that met a transition by copy index
+  covergroup cp_soft_reset with function sample (int reset_phase);
+    option.per_instance = 1;
+    phase: coverpoint reset_phase {
+      bins sense_gap = {0}; bins plane = {1}; bins decode = {2}; bins bch = {3};
+    }
+  endgroup
+
+  covergroup cp_apply_under_traffic with function sample (bit apply_refused);
+    option.per_instance = 1;
+    outcome: coverpoint apply_refused {bins accepted = {0}; bins refused = {1};}
+  endgroup
+
+  covergroup cp_tmr_flip_transition with function sample (int flipped_copy);
+    option.per_instance = 1;
+    copy_index: coverpoint flipped_copy {bins copy[] = {[0 : 2]};}
+  endgroup
+
+  cp_soft_reset soft_reset = new();
+  cp_apply_under_traffic apply_outcome = new();
+  cp_tmr_flip_transition flip_transition = new();
   cp_ladder_steps ladder_steps = new();
+
+  function automatic void note_soft_reset(input int reset_phase);
+    soft_reset.sample(reset_phase);
+  endfunction
+
+  function automatic void note_apply(input bit refused);
+    apply_outcome.sample(refused);
+  endfunction
+
+  function automatic void note_flip_transition(input int copy);
+    flip_transition.sample(copy);
+  endfunction
   cp_erased_read erased_read = new();
 
   int last_step_q[ContextSlots];

@@ -174,19 +174,6 @@
     end
   endtask
 
-  // Resets by phase of a soft sense
-  covergroup cp_soft_reset with function sample (int reset_phase);
-    option.per_instance = 1;
-    phase: coverpoint reset_phase {
-      bins sense_gap = {0};
-      bins plane = {1};
-      bins decode = {2};
-      bins bch = {3};
-    }
-  endgroup
-
-  cp_soft_reset soft_reset_cover = new();
-
   // Reset in a soft sense, a plane transfer, a decode or a BCH pass, then access in the first cycle
   task automatic interrupt_soft(input string phase);
     bit reached = 1'b0;
@@ -221,7 +208,7 @@
     check(reached, $sformatf("reset point %s reached", phase));
     if (reached) begin
       int index = phase == "sense_gap" ? 0 : phase == "plane" ? 1 : phase == "decode" ? 2 : 3;
-      soft_reset_cover.sample(index);
+      u_top.u_top_cover.note_soft_reset(index);
     end
     @(posedge clk);
     rst_n <= 1'b0;
@@ -313,17 +300,6 @@
     quiesce_at = descriptors.size() / 2;
   endfunction
 
-  // Applies under traffic by outcome
-  covergroup cp_apply_under_traffic with function sample (bit apply_refused);
-    option.per_instance = 1;
-    outcome: coverpoint apply_refused {
-      bins accepted = {0};
-      bins refused = {1};
-    }
-  endgroup
-
-  cp_apply_under_traffic apply_cover = new();
-
   task automatic apply_change(input int k);
     change_t change = settings_changes[k];
     int p = change.partition;
@@ -344,7 +320,7 @@
           "partition %0d apply under traffic, status %h, refusal expected %0d", p, value,
           change.refused));
     if (!change.refused) partition_words[p][5] = change.words[5];
-    if (done && traffic_seen) apply_cover.sample(value[PartApplyRefused]);
+    if (done && traffic_seen) u_top.u_top_cover.note_apply(value[PartApplyRefused]);
     post_limit[p] = -1;
   endtask
 

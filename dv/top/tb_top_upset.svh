@@ -262,14 +262,6 @@
     return 1'b1;
   endfunction
 
-  // Copy flips that met a transition, by copy index
-  covergroup cp_tmr_flip_transition with function sample (int flipped_copy);
-    option.per_instance = 1;
-    copy_index: coverpoint flipped_copy {bins copy[] = {[0 : 2]};}
-  endgroup
-
-  cp_tmr_flip_transition flip_cover = new();
-
   task automatic tmr_trials(input int count);
     for (int trial = 0; trial < count; trial++) begin
       int register = $urandom_range(upset_registers.size() - 1, 0);
@@ -301,7 +293,7 @@
       copy_trials[copy]++;
       if (transition) begin
         transition_trials++;
-        flip_cover.sample(copy);
+        u_top.u_top_cover.note_flip_transition(copy);
       end
       if (trial % 20 == 19)
         $display("[%0t] %s: %0d TMR trials, %0d in a transition", $time, test_name, trial + 1,

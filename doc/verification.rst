@@ -321,10 +321,11 @@ check that an engine's ``input_free_o`` was high when it was granted, because th
 matcher samples it at the start of a slot and the command leaves up to 12 cycles later.
 
 The checker has run in ``smoke``, ``quota``, ``mix1``, ``dead``, ``erased``,
-``memerr``, ``nine``, ``quiesce``, ``random1``, ``ringfull`` and ``stallsoft``, each of
-which passed with no violation and with nothing left open at its end (``random1``
-checked 78 reservations, 78 loads and 64 records). The other ``test-top`` tests and
-the long runs have not yet run with it.
+``memerr``, ``nine``, ``quiesce``, ``random1``, ``ringfull``, ``stallsoft`` and
+``throughput8``, each of which passed with no violation and with nothing left open at
+its end (``throughput8`` checked 192 reservations, loads and records, and gave 62.7
+bits per cycle after start-up as before). The other ``test-top`` tests, ``throughput1``
+and the long runs have not yet run with it.
 
 Each rule was shown to fire in a scratch testbench, not part of the repository, that
 drives the checker alone through two legal reads (descriptor, reservation, decode
@@ -932,7 +933,7 @@ The top-level points sit in the two modules bound into ``pgh_top``
      - ``erased`` (step 0), ``erasedretry`` (every step)
    * - ``cp_completion_status``, one bin per status 0 to 6
      - A completion record with each status was written on the AXI port
-     - ``random1`` to ``random3`` (descriptor, channel and bus errors), ``erased``, ``dead``, ``memerr``
+     - ``random1`` (OK, uncorrectable, descriptor error, bus error), ``erased`` (erased, channel error), ``memerr`` (memory error)
    * - ``cp_buffer_take``, bins ``at_quota`` and ``below_reserve`` for partitions 0 to 7
      - A partition took the buffer that brought it to its quota, and took a buffer while it held fewer than its reserve
      - ``isolation``, ``test-upset`` and ``scrub-playback`` use all eight partitions. The ``test-top`` tests use at most six

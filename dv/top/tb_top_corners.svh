@@ -206,6 +206,10 @@
       endcase
     end
     check(reached, $sformatf("reset point %s reached", phase));
+    if (reached) begin
+      int index = phase == "sense_gap" ? 0 : phase == "plane" ? 1 : phase == "decode" ? 2 : 3;
+      u_top.u_top_cover.note_soft_reset(index);
+    end
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (ResetCycles) @(posedge clk);
@@ -301,12 +305,14 @@
     int p = change.partition;
     logic [31:0] value;
     bit done;
+    bit traffic_seen;
     string outcome = change.refused ? "refusal" : "acceptance";
     $display("[%0t] %s: partition %0d applies settings after %0d descriptors (%s expected)",
              $time, test_name, p, change.after, outcome);
     for (int w = 4; w < NumPartitionWords; w++)
       write_reg(part_reg(p, PartitionOffsets[w]), change.words[w]);
     write_reg(part_reg(p, RegPartControl), 32'h3);
+    traffic_seen = (u_top.in_flight & ~(NumPartitions'(1) << p)) != '0;
     // Allow for the partition's contexts to climb the whole ladder before the apply is checked
     poll(part_reg(p, RegPartStatus), 32'(1 << PartApplyPending), 32'h0, ApplyPolls, done);
     read_reg(part_reg(p, RegPartStatus), value);
@@ -314,6 +320,7 @@
           "partition %0d apply under traffic, status %h, refusal expected %0d", p, value,
           change.refused));
     if (!change.refused) partition_words[p][5] = change.words[5];
+    if (done && traffic_seen) u_top.u_top_cover.note_apply(value[PartApplyRefused]);
     post_limit[p] = -1;
   endtask
 

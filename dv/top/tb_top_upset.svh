@@ -291,7 +291,10 @@
       check_tmr_counts(register, $sformatf("trial %0d", trial));
       upset_trials_done++;
       copy_trials[copy]++;
-      if (transition) transition_trials++;
+      if (transition) begin
+        transition_trials++;
+        u_top.u_top_cover.note_flip_transition(copy);
+      end
       if (trial % 20 == 19)
         $display("[%0t] %s: %0d TMR trials, %0d in a transition", $time, test_name, trial + 1,
                  transition_trials);

@@ -73,7 +73,7 @@ test: model-test $(UNIT_TESTS)
 # The longest chains come first, because make -j starts jobs in the order of its goals.
 # TOP_CHECKS are the runs of the top-level build, which CI gives a make of its own, so
 # that they start as soon as that build is done. Add every new top-level run there.
-TOP_CHECKS := test-top test-upset isolation throughput scrub-playback
+TOP_CHECKS := test-top test-upset test-upset-doubles isolation throughput scrub-playback
 CHECKS_FIRST := $(TOP_CHECKS) test-cpl lint-pgh_top
 ALL_CHECKS = $(LINT_CHECKS) model-test $(UNIT_TESTS) $(ELAB_CHECKS)
 .PHONY: checks top-checks

@@ -304,17 +304,20 @@ The upset campaign runs in the top-level testbench while every channel streams a
 every engine decodes. Scenario ``upset<seed>`` of ``model/write_top_vectors.py`` gives
 eight partitions, each of which stops its hard step after one iteration and has no
 retry. Descriptor ``n`` belongs to partition ``n mod 8`` and reads channel
-``(n + n / 8) mod 8``, so every round of eight descriptors reads each channel once.
-Three descriptors in four read a die at the operating point, fail the hard step and go
-to a soft step at offset 0 that converges in about two iterations. The rest read a good
-die and mostly pass the hard step. Soft reads therefore come from every partition and
-on every channel as often as the channels allow, which the merge planes and plane 1 of
-the codeword buffers need, because only soft reads write them and the buffers are taken
-in no fixed order. Every record and sector is checked against the model as it retires,
-so a trial that corrupts data fails there.
+``(n + n / 32) mod 8``, so every round of eight descriptors reads each channel once and
+a partition stays on one channel for four rounds. Three descriptors in four read a die
+at the operating point, fail the hard step and go to a soft step at offset 0 that
+converges in about two iterations. The rest read a good die and mostly pass the hard
+step. Soft reads therefore come from every partition and on every channel as often as
+the channels allow, which the merge planes and plane 1 of the codeword buffers need,
+because only soft reads write them. Every record and sector is checked against the
+model as it retires, so a trial that corrupts data fails there.
 
 The rings hold four descriptors, so that the testbench publishes only a few ahead of
-the completions. Once the last trial has ended, it publishes no more descriptors and
+the completions. A full ring of one partition reads one channel, which takes two reads
+at a time, so the other two wait in one ladder queue, and the link between them is read
+when the first of them is issued. A queue link is read only when its queue holds two
+reads. Once the last trial has ended, it publishes no more descriptors and
 the run ends when the published ones have completed. Traffic that runs out before the
 last trial ends is a failure.
 
@@ -448,30 +451,29 @@ are shared out as well.
    * - Target
      - Runs
    * - ``test-upset``
-     - Part of ``make test``. Seeds 1 and 2 side by side, 160 descriptors each, with
+     - Part of ``make test``. Seeds 1 and 2 side by side, 256 descriptors each, with
        100 register flips, the flip after reset and the single-bit trials of half of
        the arrays (``+upset_kinds=registers,singles``, ``+upset_shards=2``), so that
        each of the 103 arrays is covered once. Failures of the known issues named in
-       ``UPSET_KNOWN_ISSUES`` print a ``KNOWN ISSUE`` line and a closing count instead
-       of failing the run.
+       ``UPSET_KNOWN_ISSUES`` (none at present) print a ``KNOWN ISSUE`` line and a
+       closing count instead of failing the run.
    * - ``upset-full``
      - Seeds 3 to 10, 320 descriptors and 250 register flips each, every array and
        kind in every seed. Not part of ``make test``.
    * - ``test-upset-doubles``
-     - The double-bit trials alone on seeds 1 and 2 side by side, 160 descriptors
-       each, with the kinds shared out between them (``+upset_shards=2``), so that
-       each kind is tried once. Failures of the known issues named in
-       ``UPSET_DOUBLE_KNOWN_ISSUES`` print a ``KNOWN ISSUE`` line instead of failing.
-       Not part of ``make test``, because it fails on the traffic of ``test-upset``
-       and needs more than the CI budget (below).
+     - Part of ``make test``. The double-bit trials alone on seeds 1 and 2 side by
+       side, on the vectors of ``test-upset``, with the 15 kinds shared out between
+       them (``+upset_shards=2``), so that each kind is tried once. Failures of the
+       known issues named in ``UPSET_DOUBLE_KNOWN_ISSUES`` (none at present) print a
+       ``KNOWN ISSUE`` line instead of failing.
    * - ``upset-doubles-full``
-     - The double-bit trials alone on seeds 3 to 6, 960 descriptors each, every kind in
+     - The double-bit trials alone on seeds 3 to 6, 320 descriptors each, every kind in
        every seed. Not part of ``make test``.
 
-The last ``make test-upset`` passed with 7,319 checks and two known-issue failures. Its
-two simulations took 116 and 113 CPU-seconds side by side, and the vectors of both seeds
-56 CPU-seconds, 4.8 CPU-minutes in all (measured with ``/usr/bin/time``, the target list
-not included). The results are below.
+The last ``make test-upset`` passed with 7,750 checks and no known-issue failure, on
+the merged design with 536 TMR registers and 103 arrays. Its two simulations took 251
+and 270 CPU-seconds side by side on a machine loaded with other jobs (116 and 113 in an
+earlier run on a quieter machine), about 100,000 cycles each. The results are below.
 
 .. list-table::
    :header-rows: 1
@@ -480,27 +482,26 @@ not included). The results are below.
    * - Check
      - Result
    * - Register flips (200, and 2 after reset)
-     - every one counted once in its own source and nowhere else, 14 and 12 of 100 met
-       a transition in seeds 1 and 2 (48 and 43 in the run after the hunt drew other
-       registers, on the merged design with 536 TMR registers), and each copy was
-       flipped 33 or 34 times
+     - every one counted once in its own source and nowhere else, 54 and 46 of 100 met
+       a transition in seeds 1 and 2, and each copy was flipped 33 or 34 times
    * - Single-bit errors counted in their own source only, data unchanged
-     - 101 of 103 arrays, half of them within 3,400 cycles and 90% within 14,200
+     - 103 of 103 arrays, half of them within 4,100 cycles and 90% within 17,400
    * - Arrays that depend on soft reads
-     - the merge planes within 9,200 to 13,700 cycles, plane 1 of codeword buffers 0 to
-       13 within 9,700 to 39,200 cycles. Plane 1 of buffers 14 and 15 had not been
-       rewritten after 100,000 cycles, see the known issues
+     - the merge planes within 11,400 to 13,900 cycles, plane 1 of the codeword
+       buffers within 12,500 to 23,900 cycles, the last being buffers 14 and 15
    * - Hard-decision banks
-     - within 740 to 36,900 cycles, except engine 1, half 1, bank 0 in seed 2 after
-       61,400 cycles, whose word was rewritten 13 times before a read met its error
+     - within 1,000 to 33,200 cycles
    * - Scrubbed words written back
      - every one within its limit
    * - Traffic
-     - ran until the last trial ended, with 17 and 19 of 160 descriptors left
-       unpublished
+     - ran until the last trial ended, with 34 and 35 of 160 descriptors left
+       unpublished. The vectors now hold 256 descriptors, of which the first 160 are
+       those of this run
 
-``make upset-full`` was run for seeds 3 and 4 only (``UPSET_FULL_SEEDS="3 4"``) and
-stopped after 16 CPU-minutes per seed, at about 910,000 cycles. The results are below.
+``make upset-full`` was run for seeds 3 and 4 only (``UPSET_FULL_SEEDS="3 4"``), on the
+earlier traffic in which a partition moved to the next channel every round, and stopped
+after 16 CPU-minutes per seed, at about 910,000 cycles. It has not been run on the
+present traffic. The results are below.
 
 .. list-table::
    :header-rows: 1
@@ -514,8 +515,7 @@ stopped after 16 CPU-minutes per seed, at about 910,000 cycles. The results are 
    * - Single-bit errors
      - 99 and 98 of 103 arrays. Plane 1 of codeword buffers 12, 14 and 15 (seed 3) and
        13, 14 and 15 (seed 4) missed, and after them plane 0 of buffer 15 (seed 3) and
-       of buffers 14 and 15 (seed 4) was not written within 100,000 cycles, see the
-       known issues
+       of buffers 14 and 15 (seed 4) was not written within 100,000 cycles
    * - Double-bit errors
      - not judged. The 320 descriptors ran out during the first trial (ladder queue
        links, from cycle 203,000), so no later trial ran under traffic and every one
@@ -566,17 +566,30 @@ gave the results below. ``upset-doubles-full`` has not been run.
      - buffer 0, plane 0 counted 12 errors after 1,200 cycles, one record with status
        memory error and no sector
 
-On the merged design and the traffic of ``test-upset``, seed 1 of ``make
-test-upset-doubles`` passed its seven kinds (descriptor prefetch, APP memory, check
-summaries, input buffer, edge queue, completion slots written at finish, ladder
-descriptor words) in 185 CPU-seconds. Seed 2 passed the BCH sector buffer and the edge
-signs, then failed the ladder queue links and the hard decisions of engine 1 (half 0,
-bank 1), which counted no error while the traffic slowed, and ran out of traffic before
-the code table trial. It was stopped there, after about 7 CPU-minutes.
+On the merged design, the traffic in which a partition moved to the next channel every
+round failed seed 2. Its first trial held double errors in the ladder queue links for
+100,000 cycles without a count, because no link was ever read. The two published
+descriptors of a partition read different channels, so no ladder queue held two reads.
+That trial used up 111 of the 160 descriptors, and the hard-decision and code table
+trials then ran with one descriptor left and with none. The design was not at fault.
+A partition now stays on one channel for four rounds (above).
 
-Each trial waits until every published descriptor has its record, which took 30,000 to
-40,000 cycles whenever a soft read was among them. This drain, not the held errors,
-sets the length of the run.
+On that traffic, seed 1 of ``make test-upset-doubles`` passed its seven kinds
+(descriptor prefetch, APP memory, check summaries, input buffer, edge queue, completion
+slots written at finish, ladder descriptor words) with 994 checks, and seed 2 judged
+all of its eight kinds by their rules. The queue links counted after 28,400 cycles with
+no record with status memory error and no context lost. The BCH sector buffer, edge
+signs, hard decisions (engine 0, half 0, bank 1), code table (engine 0, reloaded without
+``PSLVERR``), merge plane (channel 5), completion slots written at admission and
+codeword buffer (buffer 0, plane 0) each gave one record with status memory error as
+their rules require. Seed 2 still failed one check, because its last trial used up the
+160 descriptors before it ended, so the vectors now hold 256. Seed 1 took 408
+CPU-seconds for 165,000 cycles on a machine loaded with other jobs, and seed 2 ran for
+200,000 cycles.
+
+Each trial waits until every published descriptor has its record, which took 14,000 to
+27,000 cycles after the count. This drain, not the held errors, sets the length of the
+run.
 
 Mutants
 -------

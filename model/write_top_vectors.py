@@ -90,6 +90,7 @@ SCRUB_REFRESH_BLOCKS = 3
 UPSET_HARD_LIMIT = 1
 UPSET_GOOD_DIE = 0
 UPSET_RING_LOG2 = 2
+UPSET_CHANNEL_ROUNDS = 4
 
 
 @dataclass
@@ -691,14 +692,17 @@ def throughput(seed, partition_count, per_channel):
 def upset_traffic(seed, count):
     """Eight partitions that soft-sense every channel in turn, with a few ordinary reads.
 
-    Descriptor n goes to partition n mod 8 and reads channel (n + n // 8) mod 8, so that
+    Descriptor n goes to partition n mod 8 and reads channel (n + n // 32) mod 8, so that
     every round of eight descriptors reads each channel once and each partition moves to
-    the next channel with each round. Every partition stops its hard step after one
+    the next channel after four rounds. Every partition stops its hard step after one
     iteration and has no retry. Three descriptors in four read a die at the operating
     point, fail that step and go to a soft step at offset 0, which converges in about two
     iterations, so that soft reads come as often as the channels allow and from every
-    partition. The others read a good die, which mostly passes the hard step. Rings of four entries keep the published descriptors a few ahead of their
-    completions, so that the testbench can end the traffic when its trials end.
+    partition. The others read a good die, which mostly passes the hard step. Rings of
+    four entries keep the published descriptors a few ahead of their completions, so that
+    the testbench can end the traffic when its trials end. A full ring of one partition
+    reads one channel, which takes two reads at a time, so the other two wait in one
+    ladder queue and the link between them is read.
     """
     rng = np.random.default_rng(seed)
     kind, _ = operating_class()
@@ -718,7 +722,7 @@ def upset_traffic(seed, count):
     descriptors = []
     for number in range(count):
         round_number, partition = divmod(number, 8)
-        channel = (partition + round_number) % 8
+        channel = (partition + round_number // UPSET_CHANNEL_ROUNDS) % 8
         if (partition + round_number) % 4 == 3:
             die_number = UPSET_GOOD_DIE
         else:

@@ -120,15 +120,15 @@ UPSET_SEEDS := 1 2
 UPSET_FULL_SEEDS := 3 4 5 6 7 8 9 10
 UPSET_TRIALS := 100
 UPSET_FULL_TRIALS := 250
-UPSET_COUNT := 160
+UPSET_COUNT := 256
 UPSET_FULL_COUNT := 320
 UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
 UPSET_WINDOW := 100000
 UPSET_POLL := 8
-UPSET_KNOWN_ISSUES := buffer_plane1
+UPSET_KNOWN_ISSUES :=
 UPSET_KINDS := registers,singles
 UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +upset_poll=$(UPSET_POLL) \
-  +known_issues=$(UPSET_KNOWN_ISSUES) +verilator+seed+$${test\#upset}
+  +verilator+seed+$${test\#upset}
 UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
 
 .PHONY: test-upset upset-full
@@ -147,27 +147,36 @@ $(UPSET_FULL)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tes
 	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_FULL_COUNT) $@
 
 test-upset: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
-	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +upset_trials=$(UPSET_TRIALS) +upset_kinds=$(UPSET_KINDS) +upset_shards=2)
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +known_issues=$(UPSET_KNOWN_ISSUES) \
+	  +upset_trials=$(UPSET_TRIALS) +upset_kinds=$(UPSET_KINDS) +upset_shards=2)
 
 UNIT_TESTS += test-upset
 
 # Larger seed count, every array and kind on every seed, outside make test
 upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
-	$(call TOP_RUN,$(addprefix upset,$(UPSET_FULL_SEEDS)),$(UPSET_FULL),$(UPSET_ARGS) +upset_trials=$(UPSET_FULL_TRIALS))
+	$(call TOP_RUN,$(addprefix upset,$(UPSET_FULL_SEEDS)),$(UPSET_FULL),$(UPSET_ARGS) \
+	  +known_issues=$(UPSET_FULL_KNOWN_ISSUES) +upset_trials=$(UPSET_FULL_TRIALS))
 
 # Double-bit trials alone, each RAM kind once over the two seeds of test-upset-doubles and
 # every kind in every seed of the larger run. A failure of a known issue that the README
 # lists prints a KNOWN ISSUE line instead of failing. Remove a name once its fix is in.
-# test-upset-doubles stays outside make test, because it fails on the traffic of test-upset.
 UPSET_DOUBLE_SEEDS := 1 2
 UPSET_DOUBLE_FULL_SEEDS := 3 4 5 6
 UPSET_DOUBLE_KNOWN_ISSUES :=
 UPSET_DOUBLE_ARGS = $(UPSET_ARGS) +upset_kinds=doubles +known_issues=$(UPSET_DOUBLE_KNOWN_ISSUES)
 
+# Join the known issues of both kinds for the larger run
+UPSET_EMPTY :=
+UPSET_SPACE := $(UPSET_EMPTY) $(UPSET_EMPTY)
+UPSET_COMMA := ,
+UPSET_FULL_KNOWN_ISSUES = $(subst $(UPSET_SPACE),$(UPSET_COMMA),$(strip $(UPSET_KNOWN_ISSUES) $(UPSET_DOUBLE_KNOWN_ISSUES)))
+
 .PHONY: test-upset-doubles upset-doubles-full
 
 test-upset-doubles: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_DOUBLE_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
 	$(call TOP_RUN,$(addprefix upset,$(UPSET_DOUBLE_SEEDS)),,$(UPSET_DOUBLE_ARGS) +upset_shards=2,$(TOP_BUILD)/runs_upset_doubles)
+
+UNIT_TESTS += test-upset-doubles
 
 upset-doubles-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_DOUBLE_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
 	$(call TOP_RUN,$(addprefix upset,$(UPSET_DOUBLE_FULL_SEEDS)),$(UPSET_FULL),$(UPSET_DOUBLE_ARGS),$(TOP_BUILD)/runs_upset_doubles_full)

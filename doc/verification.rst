@@ -574,18 +574,20 @@ That trial used up 111 of the 160 descriptors, and the hard-decision and code ta
 trials then ran with one descriptor left and with none. The design was not at fault.
 A partition now stays on one channel for four rounds (above).
 
-On that traffic, seed 1 of ``make test-upset-doubles`` passed its seven kinds
-(descriptor prefetch, APP memory, check summaries, input buffer, edge queue, completion
-slots written at finish, ladder descriptor words) with 994 checks, and seed 2 judged
-all of its eight kinds by their rules. The queue links counted after 28,400 cycles with
-no record with status memory error and no context lost. The BCH sector buffer, edge
-signs, hard decisions (engine 0, half 0, bank 1), code table (engine 0, reloaded without
-``PSLVERR``), merge plane (channel 5), completion slots written at admission and
-codeword buffer (buffer 0, plane 0) each gave one record with status memory error as
-their rules require. Seed 2 still failed one check, because its last trial used up the
-160 descriptors before it ended, so the vectors now hold 256. Seed 1 took 408
-CPU-seconds for 165,000 cycles on a machine loaded with other jobs, and seed 2 ran for
-200,000 cycles.
+The last ``make test-upset-doubles``, on the present traffic and the merged design,
+passed with 2,427 checks, and each of the 15 kinds counted and was judged by its rule.
+Seed 1 took the descriptor prefetch, APP memory, check summaries, input buffer, edge
+queue, completion slots written at finish and ladder descriptor words (994 checks,
+165,000 cycles, 501 CPU-seconds). Seed 2 took the queue links, BCH sector buffer, edge
+signs, hard decisions (engine 0, half 0, bank 1), code table (engine 0), merge plane
+(channel 5), completion slots written at admission and codeword buffer (buffer 4, plane
+0) (1,433 checks, 225,000 cycles, 690 CPU-seconds). Both ran side by side on a machine
+loaded with other jobs. The queue links counted after 28,400 cycles with no record with
+status memory error and no context lost, the code table was loaded again without
+``PSLVERR``, and every other kind gave one record with status memory error. An earlier
+run of seed 2 on the first 160 of these descriptors judged the same kinds alike but
+failed one check, because its last trial used up the traffic, so the vectors now hold
+256.
 
 Each trial waits until every published descriptor has its record, which took 14,000 to
 27,000 cycles after the count. This drain, not the held errors, sets the length of the

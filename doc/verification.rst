@@ -458,7 +458,7 @@ are shared out as well.
        ``UPSET_KNOWN_ISSUES`` (none at present) print a ``KNOWN ISSUE`` line and a
        closing count instead of failing the run.
    * - ``upset-full``
-     - Seeds 3 to 10, 320 descriptors and 250 register flips each, every array and
+     - Seeds 3 to 10, 512 descriptors and 250 register flips each, every array and
        kind in every seed. Not part of ``make test``.
    * - ``test-upset-doubles``
      - Part of ``make test``. The double-bit trials alone on seeds 1 and 2 side by
@@ -467,8 +467,9 @@ are shared out as well.
        known issues named in ``UPSET_DOUBLE_KNOWN_ISSUES`` (none at present) print a
        ``KNOWN ISSUE`` line instead of failing.
    * - ``upset-doubles-full``
-     - The double-bit trials alone on seeds 3 to 6, 320 descriptors each, every kind in
-       every seed. Not part of ``make test``.
+     - The double-bit trials alone on seeds 3 to 6, 512 descriptors each, every kind in
+       every seed. Not part of ``make test``. Seed 2 of ``test-upset-doubles`` used
+       about 180 descriptors for its eight kinds, so 320 would not last for all 15.
 
 The last ``make test-upset`` passed with 7,750 checks and no known-issue failure, on
 the merged design with 536 TMR registers and 103 arrays. Its two simulations took 251

@@ -472,9 +472,10 @@ are shared out as well.
        about 180 descriptors for its eight kinds, so 320 would not last for all 15.
 
 The last ``make test-upset`` passed with 7,750 checks and no known-issue failure, on
-the merged design with 536 TMR registers and 103 arrays. Its two simulations took 251
-and 270 CPU-seconds side by side on a machine loaded with other jobs (116 and 113 in an
-earlier run on a quieter machine), about 100,000 cycles each. The results are below.
+the merged design with 536 TMR registers and 103 arrays. Its two simulations took 231
+and 242 CPU-seconds side by side on a machine loaded with other jobs (116 and 113 in an
+earlier run on a quieter machine), about 100,000 cycles each, and the vectors of both
+seeds 84 CPU-seconds. The results are below.
 
 .. list-table::
    :header-rows: 1
@@ -495,9 +496,8 @@ earlier run on a quieter machine), about 100,000 cycles each. The results are be
    * - Scrubbed words written back
      - every one within its limit
    * - Traffic
-     - ran until the last trial ended, with 34 and 35 of 160 descriptors left
-       unpublished. The vectors now hold 256 descriptors, of which the first 160 are
-       those of this run
+     - ran until the last trial ended, with 130 and 131 of 256 descriptors left
+       unpublished
 
 ``make upset-full`` was run for seeds 3 and 4 only (``UPSET_FULL_SEEDS="3 4"``), on the
 earlier traffic in which a partition moved to the next channel every round, and stopped

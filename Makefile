@@ -38,7 +38,7 @@ COMPILE_JOBS ?= $(shell nproc)
 define VERILATE
 	@mkdir -p $(1)
 	@echo "== $(2): verilating"
-	@$(VERILATOR) $(VERILATOR_FLAGS) --cc --exe --main --timing \
+	@$(VERILATOR) $(VERILATOR_FLAGS) $(COVERAGE_FLAGS) --cc --exe --main --timing \
 	  --top-module $(2) --Mdir $(1) -o $(2) $(3) > $(1)/verilate.log 2>&1 \
 	  || { cat $(1)/verilate.log; echo "$(2): verilation FAILED"; exit 1; }
 	@echo "== $(2): compiling at $(call sim_opt,$(2))"
@@ -55,7 +55,7 @@ endef
 # time, so every figure repeats exactly. Override SIM_SEED to draw another initial state.
 SIM_SEED ?= 1
 SIM_INIT ?= 2
-SIM_ARGS = +verilator+seed+$(SIM_SEED) +verilator+rand+reset+$(SIM_INIT)
+SIM_ARGS = +verilator+seed+$(SIM_SEED) +verilator+rand+reset+$(SIM_INIT) $(COVERAGE_ARGS)
 
 # Pull in lint, elaboration and each unit's test rules
 include syn/lint.mk
@@ -74,8 +74,8 @@ test: model-test $(UNIT_TESTS)
 # TOP_CHECKS are the runs of the top-level build, which CI gives a make of its own, so
 # that they start as soon as that build is done. Add every new top-level run there.
 TOP_CHECKS := test-top test-upset isolation throughput scrub-playback
-CHECKS_FIRST := $(TOP_CHECKS) test-cpl lint-pgh_top
-ALL_CHECKS = $(LINT_CHECKS) model-test $(UNIT_TESTS) $(ELAB_CHECKS)
+CHECKS_FIRST := $(TOP_CHECKS) test-cpl formal lint-pgh_top
+ALL_CHECKS = $(LINT_CHECKS) model-test $(UNIT_TESTS) $(ELAB_CHECKS) formal
 .PHONY: checks top-checks
 checks:
 	@printf '%s\n' $(foreach check,$(CHECKS_FIRST),$(filter $(check),$(ALL_CHECKS))) \

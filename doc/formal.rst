@@ -22,9 +22,10 @@ Running the proofs
 then one line per property set. A task passes only when SymbiYosys reports ``PASS``. A
 failed, undecided (``UNKNOWN``), timed-out or broken task fails its set, and the target
 then fails. ``FORMAL_JOBS`` sets the number of tasks run at once and ``FORMAL_TIMEOUT``
-the limit per task (300 seconds). ``FORMAL_SETS`` names the sets to run, for example
-``FORMAL_SETS="quota reserve-apply"``, and all sets run when it is not given. A task
-that two sets share runs once. Logs and counterexample traces are written to
+the limit of each process of a task in CPU seconds (300). A task that runs eight times
+that in wall time is stopped as well, and either way the task fails. ``FORMAL_SETS``
+names the sets to run, for example ``FORMAL_SETS="quota reserve-apply"``, and all sets
+run when it is not given. A task that two sets share runs once. Logs and counterexample traces are written to
 ``$(BUILD)/formal/<file>_<task>``.
 
 Sizes

@@ -31,18 +31,30 @@ Running the checks
      - Yosys reads every file list and fails on a latch, a combinational loop, an
        undriven or multiply driven net, and on a triplicated register whose copies
        synthesis merged
+   * - ``make formal``
+     - every SymbiYosys task of ``dv/formal``, failing on any task that is not proven
+       or whose cover is not reached
+   * - ``make coverage``
+     - every simulation of ``make test``, then the coverage report of section Coverage
    * - ``make mutants``
      - every row of ``dv/mutants/mutants.tsv`` against its test
 
 CI schedule
 ~~~~~~~~~~~
 
-``.ci/run`` installs the packages it needs and then runs lint, test, elab and the
-mutants as goals of ``make -k -j`` over every core. Each mutant is a goal of its own
+``.ci/run`` installs the packages it needs and then runs lint, test, elab, formal and
+the mutants as goals of ``make -k -j`` over every core. Each mutant is a goal of its own
 (``mutant-<id>``) that waits for its unit's test, so the mutants of a unit start as soon
 as that test has passed and run beside the longer checks. A mutant whose test failed is
-not run and counts as failed. After the make, ``dv/mutants/run.sh`` runs any selected
-mutant that still has no outcome and counts them all.
+not run and counts as failed. After the make, ``make coverage-report`` judges the
+coverage files that the tests left, and ``dv/mutants/run.sh`` runs any selected mutant
+that still has no outcome and counts them all.
+
+The tests and the mutants run on the coverage builds, so coverage costs no build or
+run of its own. ``formal`` is one goal, and ``dv/formal/run.sh`` runs its tasks four
+at a time within it. Its limit of 300 seconds is CPU time per process rather than wall
+time, so a task is not timed out because the machine is loaded. A task that is still
+running after eight times the limit in wall time is stopped and fails too.
 
 The top-level testbench is the longest chain. Its Verilator run is one process, and its
 C++ compile and every top-level simulation wait for it. The checks that use this build
@@ -604,12 +616,15 @@ the remaining subtraction, and the three-channel core run kills it.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL. It builds every unit
-testbench and the top-level testbench again under ``build/coverage`` with Verilator's
-``--coverage-line`` and ``--coverage-user``, runs them on the usual seeds, and lets each
-simulation write its own coverage file. ``verilator_coverage`` merges the files, and
-``dv/coverage_report.py`` prints the figures of every file in ``rtl/pgh_top.f`` and the
-total. The run is not part of ``make test`` or CI.
+Coverage is taken from the simulations of ``make test`` themselves. Every Verilator
+testbench is built with ``--coverage-line`` and ``--coverage-user``, and every simulation
+writes a coverage file of its own to ``build/coverage/data``, named after its top-level
+test or its make target. ``make coverage-report`` merges the files with
+``verilator_coverage``, and ``dv/coverage_report.py`` prints the figures of every file in
+``rtl/pgh_top.f``, the total, and the count of every cover point. ``make coverage``
+removes the data folder, runs every simulation of ``make test`` and then the report. CI
+runs the report once after its tests. ``COVERAGE=0`` builds and runs without coverage,
+but changing it does not rebuild a testbench, so remove the build folder first.
 
 Verilator places a line point on every block of procedural statements and on every
 case item, and a branch point on each arm of an ``if`` (the ``else`` arm included,
@@ -619,10 +634,49 @@ A source line is covered when a block that contains it ran, and a branch when it
 was taken, in any instance of any testbench. Packages of types and constants have no
 points.
 
-The run fails when a test fails, when a simulation leaves an empty coverage file, when
-an exclusion matches no point, or when the total line or branch figure is below 90%.
-A file below 90% is marked in the report but does not fail the run. Every uncovered
-point is written to ``build/coverage/uncovered.txt``.
+A cover point of the test plan is a ``cover property`` or a covergroup coverpoint in a
+testbench whose name begins with ``cp_``. Verilator writes the two differently, as
+follows.
+
+.. list-table:: Cover points in a Verilator coverage file
+   :header-rows: 1
+   :widths: 20 16 24 40
+
+   * - Source
+     - Type (``t``)
+     - Page (``page``)
+     - Name
+   * - ``cover property``, only with ``--coverage-user``
+     - ``user``
+     - ``v_user/<module>``
+     - the label in ``o``, the instance path and label in ``h``
+   * - covergroup bin, with or without the option
+     - ``covergroup``
+     - ``v_covergroup/<covergroup>``
+     - the bin in ``bin``, and ``<covergroup>.<coverpoint>.<bin>`` in ``h``, with no
+       instance path
+
+Ignore and illegal bins carry a ``bin_type`` field and are not cover points, and a cross
+bin carries a ``cross`` field. The report names a cover property by its label and a bin
+as ``<coverpoint>.<bin>``, and adds up each over its instances and testbenches. The test
+plan names its points as literals in this chapter, and every literal that begins with
+``cp_`` is taken as one. A name can be a cover property, a coverpoint, which needs every
+bin, or a single bin.
+
+The report fails the check in the following cases.
+
+* A simulation left an empty coverage file, a simulation of ``make test`` (the list
+  ``COVERAGE_RUNS`` in ``dv/coverage.mk``) left none, or the merged file is missing or
+  empty. The file of a run is created before the run starts, so a run that ends without
+  writing it leaves an empty file.
+* A line of the merged file cannot be read.
+* An exclusion has no reason or matches no point.
+* The total line or branch figure is below 90%.
+* A ``cp_`` point was never hit, or the test plan names one that is not in the data.
+
+A file below 90% is marked in the report but does not fail the check. ``make coverage``
+also fails when a test fails. Every uncovered point is written to
+``build/coverage/uncovered.txt``.
 
 Exclusions
 ~~~~~~~~~~

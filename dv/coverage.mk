@@ -1,55 +1,53 @@
-# Line and branch coverage of the RTL
+# Line, branch and cover point coverage of the test runs
 
+COVERAGE ?= 1
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_DATA := $(abspath $(COVERAGE_BUILD))/data
+COVERAGE_MERGED := $(COVERAGE_BUILD)/merged.dat
 COVERAGE_TARGET := 90
-COVERAGE_FLAGS := --coverage-line --coverage-user
-COVERAGE_UNITS := test-common test-ldpc test-bch test-match test-chan test-llr test-ladder \
-  test-regs test-scrub test-safe test-cpl
-COVERAGE_TOP_TESTS := smoke random1 quota dead erased reset quiesce stall ringfull nine erasedretry \
-  resetsoft stallsoft mix1 mix2 mix3
 COVERAGE_SOURCES := $(sort $(shell cat rtl/pgh_top.f))
+COVERAGE_PLAN := doc/verification.rst
 VERILATOR_COVERAGE ?= verilator_coverage
 
-.PHONY: coverage coverage-top
+# Instrument every Verilator testbench and give each simulation a coverage file of its own.
+# The file is created before the run starts, so a run that ends without writing it leaves
+# an empty file, which fails the report. A top-level run is named after its test (the
+# shell variable of TOP_RUN), any other after its make target or testbench folder.
+ifeq ($(COVERAGE),1)
+COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_ARGS = +verilator+coverage+file+$$(mkdir -p $(COVERAGE_DATA) && mktemp -p $(COVERAGE_DATA) \
+  --suffix=.dat $${test:-$(notdir $(patsubst %/run.log,%,$@))}.XXXXXX)
+endif
 
-# Run every unit testbench, then the top-level tests, in a build with coverage, one data
-# file per simulation, then merge and judge them. A failing test fails the run after the
-# report. The units go first so that their runs do not wait behind the top-level compile.
+# Simulations of make test that must each leave a coverage file. test-tmr-netlist runs a
+# gate netlist in Icarus and has no coverage.
+COVERAGE_CHECKS = $(filter-out test-tmr-netlist,$(UNIT_TESTS))
+COVERAGE_RUNS = $(COMMON_TESTS) $(BCH_TESTS) test-chan test-cpl test-ladder test-ldpc test-llr \
+  test-match test-regs test-safe test-scrub test-top-models $(TOP_TESTS) throughput8 throughput1 \
+  isolation scrub $(addprefix upset,$(UPSET_SEEDS))
+
+.PHONY: coverage coverage-report
+
+# Run the simulations of make test from a clean data folder, then merge and judge. A
+# failing test fails the run after the report.
 coverage:
-	@rm -rf $(COVERAGE_DATA) $(COVERAGE_BUILD)/top/coverage_runs
-	@find $(COVERAGE_BUILD) -name run.log -delete 2> /dev/null || true
-	@mkdir -p $(COVERAGE_DATA)
-	@echo "== coverage: units $(COVERAGE_UNITS)"
-	@echo "== coverage: top-level tests $(COVERAGE_TOP_TESTS)"
+	@rm -rf $(COVERAGE_DATA)
+	@rm -f $(BCH_BUILD)/*/run.log $(COMMON_BUILD)/*/run.log
 	@failed=0; \
-	for stage in '$(COVERAGE_UNITS)' coverage-top; do \
-	  $(MAKE) --no-print-directory -k BUILD=$(COVERAGE_BUILD) \
-	    'VERILATOR_FLAGS=$(VERILATOR_FLAGS) $(COVERAGE_FLAGS)' \
-	    'SIM_ARGS=$(SIM_ARGS) +verilator+coverage+file+$$$$(mktemp -p $(COVERAGE_DATA) --suffix=.dat run.XXXXXX)' \
-	    $$stage || failed=1; \
-	done; \
-	echo "== coverage: merging $$(ls $(COVERAGE_DATA) | wc -l) data files"; \
-	find $(COVERAGE_DATA) -name 'run.*.dat' -empty -printf 'empty coverage file %f\n' \
-	  -exec false {} + || failed=1; \
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_DATA)/run.*.dat || failed=1; \
-	$(PYTHON) dv/coverage_report.py $(COVERAGE_BUILD)/merged.dat --target $(COVERAGE_TARGET) \
-	  --exclusions dv/coverage_exclusions.tsv --sources $(COVERAGE_SOURCES) \
-	  --uncovered $(COVERAGE_BUILD)/uncovered.txt || failed=1; \
+	$(MAKE) --no-print-directory -k $(COVERAGE_CHECKS) || failed=1; \
+	$(MAKE) --no-print-directory coverage-report || failed=1; \
 	if [ $$failed -ne 0 ]; then echo "coverage: FAILED"; fi; \
 	[ $$failed -eq 0 ]
 
-# Run the top-level tests within make's job slots, for the coverage build only
-COVERAGE_TOP_RUNS := $(TOP_BUILD)/coverage_runs
-
-coverage-top: $(addprefix $(COVERAGE_TOP_RUNS)/,$(addsuffix .log,$(COVERAGE_TOP_TESTS)))
-
-$(COVERAGE_TOP_RUNS)/%.log: $(TOP_BUILD)/obj/tb_pgh_top \
-  $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_SCENARIOS)))
-	@mkdir -p $(COVERAGE_TOP_RUNS)
-	@echo "== $*: running"
-	@$(TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(TOP_VECTORS) +tests=$* > $@.tmp 2>&1; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $@.tmp | tail -n 1); \
-	  echo "$*: $${line:-no result line}"; \
-	  [[ "$$line" == *" 0 failed" ]] || { tail -n 20 $@.tmp; exit 1; }
-	@mv $@.tmp $@
+# Merge and judge every coverage file in the data folder, which holds the runs since the
+# folder was last removed
+coverage-report:
+	@mkdir -p $(COVERAGE_BUILD)
+	@rm -f $(COVERAGE_MERGED)
+	@files=$$(find $(COVERAGE_DATA) -name '*.dat' ! -empty 2> /dev/null | sort); \
+	echo "== coverage: merging $$(wc -w <<< "$$files") coverage files"; \
+	if [ -n "$$files" ]; then $(VERILATOR_COVERAGE) --write $(COVERAGE_MERGED) $$files; fi; \
+	$(PYTHON) dv/coverage_report.py $(COVERAGE_MERGED) --target $(COVERAGE_TARGET) \
+	  --exclusions dv/coverage_exclusions.tsv --sources $(COVERAGE_SOURCES) \
+	  --plan $(COVERAGE_PLAN) --runs $(COVERAGE_DATA) --expect $(COVERAGE_RUNS) \
+	  --uncovered $(COVERAGE_BUILD)/uncovered.txt

@@ -74,6 +74,50 @@ def excluded(rows, source, line, kind, label):
     return False
 
 
+def cover_name(fields):
+    """Name of a cp_ cover point, or None for every other point.
+
+    A cover property is a user point whose label is in the o field. A covergroup bin has
+    type covergroup and the hierarchy group.coverpoint.bin, and its point is named
+    coverpoint.bin. Ignore and illegal bins carry a bin_type and are left out.
+    """
+    kind = fields.get("t", "")
+    if kind == "user" or fields.get("page", "").startswith("v_user"):
+        label = fields.get("o", "")
+        return label if label.startswith("cp_") else None
+    if kind == "covergroup" or fields.get("page", "").startswith("v_covergroup"):
+        if fields.get("bin_type"):
+            return None
+        parts = fields.get("h", "").split(".", 2)
+        if len(parts) < 3:
+            return None
+        point, cover_bin = parts[1], parts[2]
+        if point.startswith("cp_") or cover_bin.startswith("cp_"):
+            return f"{point}.{cover_bin}"
+    return None
+
+
+def plan_names(path):
+    """Every literal cp_ name of the test plan, as ``cp_name`` or ``cp_name.bin``."""
+    with open(path) as text:
+        return set(re.findall(r"``(cp_[A-Za-z0-9_]+(?:\.[A-Za-z0-9_\[\]]+)?)``", text.read()))
+
+
+def check_runs(folder, expected, problems):
+    """Every simulation leaves one non-empty coverage file named after it."""
+    names = sorted(name for name in os.listdir(folder) if name.endswith(".dat")) \
+        if os.path.isdir(folder) else []
+    print(f"coverage: {len(names)} coverage files in {folder}")
+    if not names:
+        problems.append(f"no coverage files in {folder}")
+    for name in names:
+        if not os.path.getsize(os.path.join(folder, name)):
+            problems.append(f"empty coverage file {name}")
+    for run in expected:
+        if not any(name.startswith(run + ".") for name in names):
+            problems.append(f"no coverage file of {run}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Sum line and branch coverage per RTL file.")
     parser.add_argument("data", help="merged coverage file of verilator_coverage --write")
@@ -81,10 +125,22 @@ def main():
     parser.add_argument("--sources", nargs="+", required=True, help="RTL files to judge")
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and branches")
     parser.add_argument("--uncovered", help="write the uncovered points to this file")
+    parser.add_argument("--plan", help="test plan whose cp_ names must each be counted")
+    parser.add_argument("--runs", help="folder of the coverage files of every simulation")
+    parser.add_argument("--expect", nargs="*", default=[],
+                        help="simulations that must each have left a coverage file")
     arguments = parser.parse_args()
 
     problems = []
-    points = read_points(arguments.data, problems)
+    if arguments.runs:
+        check_runs(arguments.runs, arguments.expect, problems)
+    points = []
+    if not os.path.isfile(arguments.data) or not os.path.getsize(arguments.data):
+        problems.append(f"coverage file {arguments.data} is missing or empty")
+    else:
+        points = read_points(arguments.data, problems)
+        if not points:
+            problems.append(f"coverage file {arguments.data} holds no points")
     rows = read_exclusions(arguments.exclusions, problems)
     sources = {os.path.normpath(path) for path in arguments.sources}
     print(f"coverage: {len(points)} points read from {arguments.data}")
@@ -92,9 +148,15 @@ def main():
     # Merge instances of one source point over every hierarchy and testbench
     hits = collections.defaultdict(int)
     user = collections.defaultdict(int)
+    plan_points = collections.defaultdict(lambda: [0, set()])
     for fields, count in points:
         source = os.path.relpath(os.path.normpath(fields.get("f", "")))
         kind = fields.get("t", "")
+        name = cover_name(fields)
+        if name:
+            plan_points[name][0] += count
+            plan_points[name][1].add(fields.get("h", ""))
+            continue
         if kind == "user" or fields.get("page", "").startswith("v_user"):
             user[(source, int(fields.get("l", 0)), fields.get("o", ""))] += count
             continue
@@ -163,6 +225,19 @@ def main():
     # Print the cover points of the RTL and the testbenches
     for (source, line, label), count in sorted(user.items()):
         print(f"cover {source}:{line} {label}: {count}")
+
+    # Print the cp_ cover points of the test plan, each summed over its instances
+    for name, (count, instances) in sorted(plan_points.items()):
+        print(f"cover point {name}: {count} in {len(instances)} instances")
+        if not count:
+            problems.append(f"cover point {name} was never hit")
+    if arguments.plan:
+        named = plan_names(arguments.plan)
+        print(f"coverage: {len(named)} cover points named in {arguments.plan}, "
+              f"{len(plan_points)} found in the data")
+        for name in sorted(named):
+            if not any(point == name or point.startswith(name + ".") for point in plan_points):
+                problems.append(f"cover point {name} of the test plan is not in the data")
 
     if arguments.uncovered:
         with open(arguments.uncovered, "w") as out:

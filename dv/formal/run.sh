@@ -30,14 +30,17 @@ if [ -n "${FORMAL_SETS:-}" ]; then
   sets=("${kept[@]}")
 fi
 
-# Run one task and report it as it ends
+# Run one task and report it as it ends. The limit is CPU time per process, so that a
+# loaded machine does not time out a task that would pass alone, and eight times the limit
+# in wall time stops a task that waits.
 run_task() {
   local file=$1 task=$2 build=$3 limit=$4
   local dir=$build/${file}_$task start=$SECONDS result
-  timeout "$limit" sby -f -d "$dir" "$file.sby" "$task" > "$build/${file}_$task.log" 2>&1
+  ( ulimit -t "$limit"; timeout $((8 * limit)) sby -f -d "$dir" "$file.sby" "$task" ) \
+    > "$build/${file}_$task.log" 2>&1
   case $? in
     0) result=PASS ;;
-    124) result=TIMEOUT ;;
+    124 | 152) result=TIMEOUT ;;
     *) result=$(cut -d' ' -f1 "$dir/status" 2> /dev/null || echo ERROR) ;;
   esac
   echo "$result" > "$build/${file}_$task.result"

@@ -34,7 +34,8 @@ COMPILE_JOBS ?= $(shell nproc)
 # leaves the executable <object folder>/<top module> and the logs verilate.log and compile.log
 # beside it. Every unit.mk builds its testbenches this way, so that make -j sizes the whole run,
 # and passes $(SIM_ARGS) to every run. A unit with mutants also names a build-<unit> target
-# and keeps its vectors under $(BUILD)/<unit>, where the mutants start from.
+# and keeps its vectors under $(BUILD)/<unit>, where the mutants start from. The builds and
+# runs carry the coverage options of dv/coverage.mk unless COVERAGE=0.
 define VERILATE
 	@mkdir -p $(1)
 	@echo "== $(2): verilating"
@@ -69,7 +70,7 @@ model-test:
 
 test: model-test $(UNIT_TESTS)
 
-# Name every check that CI runs, one a line
+# Name every check that CI runs, one a line. CI runs coverage-report after all of them.
 # The longest chains come first, because make -j starts jobs in the order of its goals.
 # TOP_CHECKS are the runs of the top-level build, which CI gives a make of its own, so
 # that they start as soon as that build is done. Add every new top-level run there.

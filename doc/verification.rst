@@ -99,6 +99,14 @@ against 11.5 user CPU-minutes in an earlier cold ``make build-top``.
    * - Total
      - 108.3
 
+The split above was taken before coverage and formal joined CI. ``make formal`` took
+7.0 CPU-minutes (``FORMAL_JOBS=2``) with every set proven, on a machine that ran far more
+jobs than it has cores. On the same machine the top-level build without coverage took
+20.5 CPU-minutes (Verilator and compile). The coverage options make the generated C++
+of the top-level testbench 12% larger (224 MB against 200 MB), which sets roughly the
+added compile time. The coverage build and runs of the top level were not timed to the
+end, so the cost that coverage adds to the top-level simulations is not measured here.
+
 Without ``-j``, one testbench compiles on ``COMPILE_JOBS`` jobs (every core by default).
 With ``-j``, its compile shares make's job slots with the rest of the run.
 
@@ -721,7 +729,7 @@ report lists them as reached excluded points.
 Simulations and results
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table:: Simulations of ``make coverage``
+.. list-table:: Simulations that write coverage files
    :header-rows: 1
    :widths: 25 75
 
@@ -729,24 +737,27 @@ Simulations and results
      - Runs
    * - Unit testbenches
      - ``test-common``, ``test-ldpc``, ``test-bch``, ``test-match``, ``test-chan``,
-       ``test-llr``, ``test-ladder``, ``test-regs``, ``test-scrub``, ``test-safe`` and
-       ``test-cpl``, as in ``make test``
+       ``test-llr``, ``test-ladder``, ``test-regs``, ``test-scrub``, ``test-safe``,
+       ``test-cpl`` and the model self-test of ``test-top``
    * - Top-level tests
-     - ``smoke``, ``random1``, ``quota``, ``dead``, ``erased``, ``reset``, ``quiesce``,
-       ``stall``, ``ringfull``, ``nine``, ``erasedretry``, ``resetsoft``, ``stallsoft``
-       and ``mix1`` to ``mix3``
-   * - Not run
-     - ``random2`` and ``random3`` (the traffic of ``random1`` on other seeds),
-       ``throughput``, ``isolation``, ``scrub-playback``, the upset campaign,
-       ``test-tmr-netlist`` (a gate netlist in Icarus) and the model tests. The long
-       top-level runs are left out to keep the run short
+     - every test of ``test-top``, ``throughput8`` and ``throughput1``, ``isolation``,
+       ``scrub`` of ``scrub-playback``, and ``upset1`` and ``upset2`` of ``test-upset``
+   * - No coverage
+     - ``test-tmr-netlist`` (a gate netlist in Icarus) and the model tests
 
-The last ``make coverage`` passed with all 35 simulations. It took 27.8 CPU-minutes
-(18 minutes on two jobs) with the builds in place except those of ``test-ladder`` and
-``test-scrub``. The simulations took 2.4 CPU-minutes in the unit testbenches and 24.4
-in the 16 top-level tests. A run from an empty build directory took 64.1 CPU-minutes.
-Without the exclusions the same run reaches 95.8% of lines (1,467 of 1,531) and 98.6%
-of branches (1,021 of 1,036).
+The upset runs count the points that their flips reach, because the flips are inputs
+that the design must handle. A point that an upset reaches through the TMR vote or the
+SECDED logic is therefore counted as covered, and a reached excluded point is listed by
+the report as usual.
+
+The figures below are from the last ``make coverage`` of the earlier flow, which built
+every testbench a second time and ran the unit testbenches and 16 top-level tests
+(``smoke``, ``random1``, ``quota``, ``dead``, ``erased``, ``reset``, ``quiesce``,
+``stall``, ``ringfull``, ``nine``, ``erasedretry``, ``resetsoft``, ``stallsoft`` and
+``mix1`` to ``mix3``), 35 simulations in all. It passed. Without the exclusions the same
+run reached 95.8% of lines (1,467 of 1,531) and 98.6% of branches (1,021 of 1,036). The
+flow above runs every one of those simulations and more on the same seeds, on the RTL
+of today, and its figures have not been taken yet.
 
 .. list-table:: Last ``make coverage``, after the exclusions
    :header-rows: 1

@@ -99,13 +99,43 @@ against 11.5 user CPU-minutes in an earlier cold ``make build-top``.
    * - Total
      - 108.3
 
-The split above was taken before coverage and formal joined CI. ``make formal`` took
-7.0 CPU-minutes (``FORMAL_JOBS=2``) with every set proven, on a machine that ran far more
-jobs than it has cores. On the same machine the top-level build without coverage took
-20.5 CPU-minutes (Verilator and compile). The coverage options make the generated C++
-of the top-level testbench 12% larger (224 MB against 200 MB), which sets roughly the
-added compile time. The coverage build and runs of the top level were not timed to the
-end, so the cost that coverage adds to the top-level simulations is not measured here.
+The split above was taken before coverage and formal joined CI. What they add was
+measured piece by piece on a machine that ran far more jobs than it has cores, where
+CPU times run high and vary with the load.
+
+.. list-table:: Cost of coverage and formal
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Piece
+     - Without coverage
+     - With coverage
+     - Unit
+   * - ``make build-top`` (Verilator and compile, empty cache)
+     - 20.5
+     - 29.5
+     - CPU-minutes
+   * - ``smoke`` of ``test-top``
+     - 39.4
+     - 45.3
+     - CPU-seconds
+   * - ``tb_pgh_chan`` and ``tb_pgh_llr`` runs
+     - 3.3 and 4.3
+     - 3.1 and 4.1
+     - CPU-seconds
+   * - ``make coverage-report`` on ``smoke`` and two unit files
+     -
+     - 0.5
+     - CPU-seconds
+   * - ``make formal FORMAL_JOBS=2``, every set proven
+     - 7.0
+     - 7.0
+     - CPU-minutes
+
+The build with coverage ran under a heavier load than the one without, so part of its
+44% is the load. Its generated C++ is 12% larger (224 MB against 200 MB). A top-level
+coverage file holds about 0.55 MB. The other top-level runs were not timed with
+coverage.
 
 Without ``-j``, one testbench compiles on ``COMPILE_JOBS`` jobs (every core by default).
 With ``-j``, its compile shares make's job slots with the rest of the run.

@@ -331,10 +331,12 @@ System model
 ``model/pgh_model/schedule.py`` runs the matcher model of this chapter inside a model
 of the channels, the buffer quotas, the engines and the ladder, slot by slot, and
 measures the shares as above. ``model/simulate_isolation.py`` runs the scenarios of
-the isolation target, each with seeds 1 to 3 and 20 windows, and takes about five
-seconds per run. Partition 0 reads a dead die with weight 4, one hard step at limit 8
-and a soft step at limit 60, and partitions 1 to 7 read good dies at a hard limit of
-20. The model uses these figures.
+the isolation target, each with seeds 1 to 5 and 20 windows, and prints every
+partition's lowest share, partition 0 included, with the losses of the lowest window
+(``--losses`` prints them for every judged window). A run takes 5 to 40 seconds,
+depending on the load of the machine. Partition 0 reads a dead die with weight 4, one
+hard step at limit 8 and a soft step at limit 60, and partitions 1 to 7 read good dies
+at a hard limit of 20. The model uses these figures.
 
 .. list-table:: System model settings
    :header-rows: 1
@@ -357,7 +359,7 @@ and a soft step at limit 60, and partitions 1 to 7 read good dies at a hard limi
    * - Quotas and reserves
      - reserve ``max(1, ceil(4 * w / W_all * 3,600 / 1,200))``, quota one more
 
-.. list-table:: Lowest share of a judged partition over seeds 1 to 3 (python3 model/simulate_isolation.py)
+.. list-table:: Lowest share of a judged partition over seeds 1 to 5, rules of this chapter (python3 model/simulate_isolation.py)
    :header-rows: 1
    :widths: 40 15 45
 
@@ -365,41 +367,244 @@ and a soft step at limit 60, and partitions 1 to 7 read good dies at a hard limi
      - Lowest share
      - Where
    * - Weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7
-     - 94.2%
-     - partition 6 (weight 2), seed 3, window 16
+     - 92.5%
+     - partition 5 (weight 1), seed 5, window 15
    * - All weights 4
-     - 95.9%
-     - partition 6, seed 2, window 0
+     - 95.5%
+     - partition 7, seed 4, window 13
    * - Partition 0 on engines 0 and 1 only
      - 92.6%
-     - partitions 1, 5 and 6, windows 14 to 17
+     - partitions 1, 5 and 6 in four of the five seeds
    * - Partition 4 idle from cycle 200,000 to 350,000
      - 75.0%
      - partition 4 (weight 8), seed 2, window 30 (first window after its return)
    * - Weights and quotas of partitions 4 and 5 swapped at cycle 200,000
-     - 91.8%
-     - partition 5 (weight 8 after the swap), seed 1, window 24
+     - 90.6%
+     - partition 4 (weight 1 after the swap), seed 4, window 36
    * - Every quota 4 and every reserve 2 (figure only)
      - 56.2%
      - partition 4 (weight 8), seed 1, window 7
 
-The model therefore misses the target in every scenario but the equal-weight one. The
-remaining shortfall of the weighted runs comes from partitions of weight 1 and 2.
-Their share in a window is about 15,000 and 30,000 engine cycles, so one hard decode
-of about 1,250 cycles started just inside or just outside a window moves the share by
-4 to 8%. With the earlier rules (quantum 16,384, replenish when no waiting partition
-had credit, floor at one quantum) the same model gives 45.2% in the weighted run.
+The model therefore misses the target in every scenario but the equal-weight one.
+
+Where the shares are lost
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loss of a judged partition in a judged window is its shortfall, the fair share
+``(w[p] / W) * E`` minus the engine cycles it received. The partitions above their
+share hold exactly what the others lack, so each shortfall is split among them in
+proportion to their excess. The part held by partition 0 is counted as such. For
+every other partition the part covered by its decodes granted without credit counts as
+free grants, and the rest as credited grants, which includes grants won on value or
+tie. Two further columns are not part of the split: the cycles in which the partition
+had credit and was backlogged without a ready buffer (starved), and the engine cycles
+left idle in those cycles. The idle column was zero in the lowest window of every run,
+so it is left out of the table.
+
+.. list-table:: Losses of the lowest window per scenario, rules of this chapter, seeds 1 to 5 (python3 model/simulate_isolation.py)
+   :header-rows: 1
+   :widths: 22 14 10 12 12 10 10 10
+
+   * - Scenario
+     - Window, partition
+     - Share
+     - Shortfall
+     - Partition 0
+     - Free
+     - Credited
+     - Starved
+   * - Weighted
+     - 15, 5 (seed 5)
+     - 92.5%
+     - 1,147
+     - 644
+     - 504
+     - 0
+     - 24
+   * - Equal weights
+     - 13, 7 (seed 4)
+     - 95.5%
+     - 2,254
+     - 2,253
+     - 1
+     - 0
+     - 1,392
+   * - Engine mask
+     - 17, 6 (seed 1)
+     - 92.6%
+     - 2,271
+     - 1,587
+     - 683
+     - 0
+     - 11,604
+   * - Idle and back
+     - 30, 4 (seed 2)
+     - 75.0%
+     - 30,570
+     - 0
+     - 3,235
+     - 27,335
+     - 3,060
+   * - Weight change
+     - 36, 4 (seed 4)
+     - 90.6%
+     - 1,446
+     - 1,446
+     - 0
+     - 0
+     - 852
+
+Partition 0 takes 101% to 116% of its own share in the weighted and masked runs.
+Its hard step is short, so it is granted without credit and charged only down to zero,
+and each of its soft decodes holds an engine for 18,280 cycles, so its share in one
+window moves by about 12% with the phase of its decodes. Partitions of weight 2 have
+credit and no ready buffer for 12,000 to 20,000 cycles of every window, and the engines
+then go to partitions without credit. After the idle spell, partition 4 loses to the
+credit that the others kept while it was away. The partitions of weight 1 lose most in
+relative terms because their share in a window is about 15,000 engine cycles, so a
+single hard decode of about 1,200 cycles moves it by 8%.
+
+Rules tried
+~~~~~~~~~~~
+
+Each rule below can be switched on in the system model (``--rules``, names as in the
+first column). None is built, and the matcher and buffer unit follow the rules of this
+chapter.
+
+.. list-table:: Rules of the system model beyond those built
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rule
+     - Behaviour
+   * - ``charge_shared``
+     - A decode granted without credit is charged in full when another backlogged
+       partition may use the engine by its mask, and down to zero otherwise
+   * - ``confine``
+     - A partition without credit is not offered an engine that a backlogged partition
+       with credit may use
+   * - ``debt_rounds=n``
+     - A decode granted without credit is charged down to ``-n * 256 * weight``
+   * - ``charge_booked``
+     - A long decode is charged its booked cost instead of its cycles
+   * - ``supply_by_value``
+     - A channel issues the read of the partition with the highest value among those
+       that can reserve, instead of round-robin
+   * - ``short_hold``
+     - The quota counts a read from its issue, but the buffer is taken at the first
+       beat of the page's final transfer, and the transfer waits while no buffer may
+       be taken
+   * - ``credit_cap=n``
+     - A round raises ``D`` to at most ``n * 256 * weight``
+   * - ``round_bonus=n``
+     - Every backlogged partition gains ``weight * 256 + n`` per round, and a round
+       lasts the sum of these over the backlogged partitions
+
+.. list-table:: Lowest share over seeds 1 to 5 (python3 model/simulate_isolation.py --rules ...)
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Rules
+     - Weighted
+     - Equal
+     - Mask
+     - Idle
+     - Weight change
+   * - none (this chapter)
+     - 92.5%
+     - 95.5%
+     - 92.6%
+     - 75.0%
+     - 90.6%
+   * - ``charge_shared``
+     - 84.4%
+     - 95.4%
+     - 78.2%
+     - 22.6%
+     - 70.0%
+   * - ``confine``
+     - 90.2%
+     - 91.7%
+     - 81.8%
+     - 80.4%
+     - 88.4%
+   * - ``debt_rounds=4``
+     - 86.0%
+     - 95.4%
+     - 90.6%
+     - 75.1%
+     - 88.9%
+   * - ``charge_booked``
+     - 92.8%
+     - 95.9%
+     - 92.8%
+     - 80.3%
+     - 89.9%
+   * - ``supply_by_value``
+     - 90.6%
+     - 94.9%
+     - 92.6%
+     - 80.3%
+     - 90.3%
+   * - ``short_hold``
+     - 88.3%
+     - 94.5%
+     - 90.4%
+     - 87.9%
+     - 90.3%
+   * - ``short_hold,charge_shared``
+     - 90.5%
+     - 91.4%
+     - 88.4%
+     - 84.4%
+     - 90.5%
+   * - ``short_hold,charge_shared,credit_cap=8``
+     - 90.6%
+     - 95.7%
+     - 91.9%
+     - 82.1%
+     - 80.1%
+   * - ``short_hold,charge_shared,credit_cap=8,round_bonus=32,charge_booked``
+     - 97.5%
+     - 96.7%
+     - 97.5%
+     - 80.1%
+     - 88.9%
+
+Charging the free grants alone sends the light partitions into debt, which they pay
+back while starved. Confining them idles engines, and the light partitions then lose
+the margin that the free grants gave them against their own decode grain. The short
+hold removes the starved cycles (24 or fewer per window), after which partition 0's
+excess is the largest loss. Only the five rules together reach the target in three
+scenarios. In the other two the light partitions fall to 80% to 89% in the first
+windows after partition 4 returns or the weights change, while partition 4 takes 110%
+of its share with decodes granted without credit.
+
+Choice
+~~~~~~
+
+No set of rules reaches 95.5% in all five scenarios, so none is chosen for the
+matcher, and the isolation target stays missed. The rules of this chapter remain
+those built. The five rules of the last row are the best set found, and the model
+keeps them so that the figures above can be repeated. Of them, the short hold changes
+the buffer unit and the channel ports, and the other four change the matcher only.
+
+A buffer taken at the final transfer always frees, which the short hold relies on.
+While a transfer waits, its channel is blocked, but every held buffer is in a transfer,
+waiting for its verdict, ready or loading. None of these waits for another buffer. A
+ready buffer is granted in bounded time, because engines free and a partition with a
+ready buffer is backlogged, so it gains credit every round. The waiting transfer
+belongs to a read counted in its partition's quota, so the partition holds at most
+``quota - 1`` buffers. When it holds fewer than its reserve, the free buffers cover it
+(section Buffer quotas). Otherwise it holds its own buffers, and these free as they
+decode. The model runs the case in which every buffer is held while a transfer wants
+one (``test_short_hold_keeps_quotas_and_pool`` in ``model/tests/test_schedule.py``).
 
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
 1, 2) and gives a lowest share of 93.8% (partition 2, window 9), while the weight-1
 partitions take about 114% of theirs. ``make throughput`` gives 57.7 bits per cycle
 overall for eight partitions and 58.6 for one.
-
-After an idle spell, partition 4 needs about 70,000 cycles to reach its share. While it
-was away, the partitions whose buffers could not feed their larger share kept the
-credit they could not spend, and they spend it once partition 4 returns. Capping that
-credit at 4 to 64 rounds did not help in the model, and the cap is not built.
 
 Measured matching quality
 -------------------------

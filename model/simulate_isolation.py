@@ -9,9 +9,10 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+from pgh_model.matcher import Rules  # noqa: E402
 from pgh_model.schedule import (  # noqa: E402
-    NUM_PARTITIONS, WARMUP, WINDOW, WINDOW_STEP, Change, PartitionSetup, Scenario, lowest_shares,
-    simulate)
+    LOSS_CAUSES, NUM_PARTITIONS, WARMUP, WINDOW, WINDOW_STEP, Change, PartitionSetup, Scenario,
+    lowest_shares, simulate, window_losses)
 
 WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
 HOLD_CYCLES = 3600
@@ -32,7 +33,7 @@ def supply(weights, masks):
     return [reserve + 1 for reserve in reserves], reserves
 
 
-def build(name, seed, windows):
+def build(name, seed, windows, rules=Rules()):
     weights = [4] * 8 if name == "equal" else list(WEIGHTS)
     masks = [0xF] * 8
     if name == "mask":
@@ -53,28 +54,46 @@ def build(name, seed, windows):
         for p, q in ((4, 5), (5, 4)):
             changes.append(Change(partition=p, start=WARMUP + 150_000, weight=weights[q],
                                   quota=quotas[q], reserve=reserves[q]))
-    return Scenario(name, partitions, changes, windows, seed)
+    return Scenario(name, partitions, changes, windows, seed, rules)
 
 
 def main():
     parser = argparse.ArgumentParser(description="Weighted engine shares with partition 0 in soft decode")
     parser.add_argument("scenarios", nargs="*",
                         default=["weighted", "equal", "mask", "idle", "weight", "fixed"])
-    parser.add_argument("--seeds", type=int, default=3)
+    parser.add_argument("--seeds", type=int, default=5)
     parser.add_argument("--windows", type=int, default=20)
+    parser.add_argument("--losses", action="store_true",
+                        help="print the loss of every judged partition in every judged window")
+    parser.add_argument("--rules", default="", type=Rules.parse,
+                        help="rules beyond those built, for example short_hold,round_bonus=16")
     args = parser.parse_args()
 
     failed = 0
     for name in args.scenarios:
         for seed in range(1, args.seeds + 1):
             begun = time.time()
-            scenario = build(name, seed, args.windows)
+            scenario = build(name, seed, args.windows, args.rules)
             system, results = simulate(scenario)
             judged = sum(1 for result in results if result[3] is not None)
             lowest = lowest_shares(results)
             print(f"{name} seed {seed}: {judged} of {len(results)} windows judged, "
                   f"{time.time() - begun:.1f} s", flush=True)
             worst = min(share for share, _ in lowest.values())
+            zero = lowest_shares(results, partitions=[0])
+            if zero:
+                print(f"  partition 0 weight {scenario.partitions[0].weight:2d}: lowest share "
+                      f"{100 * zero[0][0]:5.1f}% in window {zero[0][1]}, highest "
+                      f"{100 * max(r[3][0] for r in results if r[3]):5.1f}%")
+            # Print the losses of every judged window, or of the lowest share only
+            table = window_losses(system, results)
+            if not args.losses:
+                table = [min(table, key=lambda row: row[2])] if table else []
+            print("  window partition  share  shortfall  " + "  ".join(
+                f"{cause:>11s}" for cause in LOSS_CAUSES))
+            for k, p, share, shortfall, causes in table:
+                print(f"  {k:6d} {p:9d} {100 * share:5.1f}% {shortfall:10.0f}  " + "  ".join(
+                    f"{causes[cause]:11.0f}" for cause in LOSS_CAUSES))
             for p, (share, window) in sorted(lowest.items()):
                 first = WARMUP + window * WINDOW_STEP
                 print(f"  partition {p} weight {scenario.partitions[p].weight:2d}: lowest share "
@@ -82,6 +101,7 @@ def main():
                       f"{first + WINDOW})")
             if name != "fixed" and (worst < TARGET or judged < 10):
                 failed += 1
+            print(f"  lowest {100 * worst:5.1f}%", flush=True)
     print(f"{failed} scenario runs below {100 * TARGET:.0f}%")
     return 1 if failed else 0
 

@@ -26,6 +26,7 @@
   longint used_cycles[NumPartitions];
   real fair_cycles[NumPartitions];
   bit steady[NumPartitions];
+  bit touched[NumPartitions];
   bit backlogged[NumPartitions];
   bit ring_held[NumPartitions];
   bit applying[NumPartitions];
@@ -33,6 +34,7 @@
   longint used_at[IsolationMaxSteps+1][NumPartitions];
   real fair_at[IsolationMaxSteps+1][NumPartitions];
   bit judged_step[IsolationMaxSteps][NumPartitions];
+  bit touched_step[IsolationMaxSteps][NumPartitions];
   real lowest_share[NumPartitions];
   int lowest_window[NumPartitions];
   int windows_judged[NumPartitions];
@@ -87,7 +89,8 @@
         for (int p = 0; p < NumPartitions; p++) begin
           if (backlogged[p])
             fair_cycles[p] += real'(engines) * real'(active_weight[p]) / real'(weights);
-          if (!backlogged[p] || ring_held[p] || applying[p]) steady[p] = 1'b0;
+          if (!backlogged[p] || applying[p]) steady[p] = 1'b0;
+          if (backlogged[p]) touched[p] = 1'b1;
         end
         if (cycle == next_boundary) take_snapshot();
       end
@@ -98,8 +101,12 @@
     for (int p = 0; p < NumPartitions; p++) begin
       used_at[steps_done][p] = used_cycles[p];
       fair_at[steps_done][p] = fair_cycles[p];
-      if (steps_done > 0) judged_step[steps_done-1][p] = steady[p];
-      steady[p] = 1'b1;
+      if (steps_done > 0) begin
+        judged_step[steps_done-1][p]  = steady[p];
+        touched_step[steps_done-1][p] = touched[p];
+      end
+      steady[p]  = 1'b1;
+      touched[p] = 1'b0;
     end
     steps_done++;
     next_boundary += longint'(IsolationStep);
@@ -152,6 +159,7 @@
     for (int p = 0; p < NumPartitions; p++) begin
       fair_cycles[p] = 0.0;
       steady[p] = 1'b1;
+      touched[p] = 1'b0;
       ring_held[p] = 1'b0;
       applying[p] = 1'b0;
       active_weight[p] = weight_of(p);
@@ -255,6 +263,7 @@
     bit judge = kind != "isolation_fixed";
     int target_met = 0;
     int target_missed = 0;
+    int windows_whole = 0;
     logic [31:0] value;
     check(windows >= IsolationMinWindows && steps_done > isolation_steps, $sformatf(
           "%0d windows measured, %0d needed", windows < 0 ? 0 : windows, IsolationMinWindows));
@@ -266,31 +275,46 @@
     for (int w = 0; w < windows; w++) begin
       string line;
       longint delivered = 0;
+      bit judged_window = 1'b1;
       for (int p = 0; p < NumPartitions; p++) delivered += used_at[w+IsolationSpan][p] - used_at[w][p];
       line = $sformatf("%s: window %2d from cycle %6d, engines %5.1f%% busy, shares", test_name, w,
                        IsolationWarmup + w * IsolationStep,
                        100.0 * real'(delivered) / (real'(NumEngines) * real'(IsolationWindow)));
+
+      // Judge the window only when every partition is backlogged throughout or not at all
+      for (int p = 0; p < NumPartitions; p++) begin
+        bit whole = 1'b1;
+        bit absent = 1'b1;
+        if (!partition_used[p]) continue;
+        for (int s = w; s < w + IsolationSpan; s++) begin
+          whole &= judged_step[s][p];
+          absent &= !touched_step[s][p];
+        end
+        if (!whole && !absent) judged_window = 1'b0;
+      end
+      if (judged_window) windows_whole++;
       for (int p = 0; p < NumPartitions; p++) begin
         bit whole = 1'b1;
         real fair = fair_at[w+IsolationSpan][p] - fair_at[w][p];
         real share;
         if (!partition_used[p]) continue;
         for (int s = w; s < w + IsolationSpan; s++) whole &= judged_step[s][p];
-        if (!whole || fair <= 0.0) begin
+        if (!judged_window || !whole || fair <= 0.0) begin
           line = {line, "      -"};
           continue;
         end
         share = real'(used_at[w+IsolationSpan][p] - used_at[w][p]) / fair;
         line = {line, $sformatf(" %6.1f", 100.0 * share)};
-        if (p == 0) continue;
         windows_judged[p]++;
         if (share < lowest_share[p]) begin
           lowest_share[p]  = share;
           lowest_window[p] = w;
         end
       end
+      if (!judged_window) line = {line, "  (not judged)"};
       $display("%s", line);
     end
+    $display("%s: %0d of %0d windows judged", test_name, windows_whole, windows);
 
     // Print and judge the lowest share of every partition
     for (int p = 0; p < NumPartitions; p++) begin
@@ -299,13 +323,13 @@
         $display("%s: partition %0d buffer hold %0d cycles on average (read %0d), %0d at most",
                  test_name, p, hold_sum[p] / hold_count[p], read_sum[p] / hold_count[p],
                  hold_max[p]);
+      $display("%s: partition %0d weight %2d, lowest share %.1f%% in window %0d of %0d judged",
+               test_name, p, active_weight[p], 100.0 * lowest_share[p], lowest_window[p],
+               windows_judged[p]);
       if (p == 0) begin
         check(used_at[steps_done-1][0] > used_at[0][0], "partition 0 decoded while measured");
         continue;
       end
-      $display("%s: partition %0d weight %2d, lowest share %.1f%% in window %0d of %0d judged",
-               test_name, p, active_weight[p], 100.0 * lowest_share[p], lowest_window[p],
-               windows_judged[p]);
       check(windows_judged[p] >= IsolationMinWindows, $sformatf(
             "partition %0d judged in %0d windows", p, windows_judged[p]));
       if (judge) begin

@@ -23,6 +23,30 @@ STEP_SOFT = 8
 STEP_RAW = 9
 
 
+
+@dataclass(frozen=True)
+class Rules:
+    """Rules tried in the system model beyond those of pgh_match, all off by default."""
+    charge_shared: bool = False
+    confine: bool = False
+    debt_rounds: int = 0
+    charge_booked: bool = False
+    round_bonus: int = 0
+    supply_by_value: bool = False
+    short_hold: bool = False
+    credit_cap: int = 0
+
+    @classmethod
+    def parse(cls, text):
+        """Read a comma-separated list such as 'short_hold,round_bonus=16'."""
+        values = {}
+        for item in filter(None, text.split(",")):
+            name, _, number = item.partition("=")
+            assert name in cls.__dataclass_fields__, f"unknown rule {name}"
+            values[name] = int(number) if number else True
+        return cls(**values)
+
+
 def max_cost(limit):
     return (limit + 1) * COST_PER_ITERATION + COST_FILL
 
@@ -207,8 +231,9 @@ class SlotEvents:
 class SlotMatcher:
     """Deficits, bookings and one decision per slot, as pgh_match keeps them."""
 
-    def __init__(self, settings, channels=NUM_CHANNELS, engines=NUM_ENGINES):
+    def __init__(self, settings, channels=NUM_CHANNELS, engines=NUM_ENGINES, rules=Rules()):
         self.settings = list(settings)
+        self.rules = rules
         self.channels = channels
         self.engines = engines
         self.partitions = len(self.settings)
@@ -249,6 +274,8 @@ class SlotMatcher:
         if not credited:
             self.free_charge[partition] += cycles
             return False
+        if self.rules.charge_booked and cost > LONG_COST:
+            cycles = cost
         floored = self.deficit[partition] - cycles < DEFICIT_MIN
         self.deficit[partition] = max(self.deficit[partition] - cycles, DEFICIT_MIN)
         return floored
@@ -265,10 +292,13 @@ class SlotMatcher:
         for b in self.ready:
             has_ready[b.partition] = True
         backlog = [has_ready[p] or bool((in_flight >> p) & 1) for p in range(self.partitions)]
+        self._backlog = backlog
 
         # Charge decodes granted without credit, at most down to zero
         for p in range(self.partitions):
-            self.deficit[p] = max(self.deficit[p] - self.free_charge[p], min(self.deficit[p], 0))
+            floor = -self.rules.debt_rounds * QUANTUM * self.settings[p].weight
+            self.deficit[p] = max(self.deficit[p] - self.free_charge[p],
+                                  min(self.deficit[p], floor))
             self.free_charge[p] = 0
 
         # Drop credit of idle partitions
@@ -281,16 +311,21 @@ class SlotMatcher:
                     events.credit_kept.append(p)
 
         # Credit every backlogged partition once per round of engine cycles
-        round_cycles = QUANTUM * sum(self.settings[p].weight for p in range(self.partitions)
-                                     if backlog[p])
+        bonus = self.rules.round_bonus
+        round_cycles = sum(QUANTUM * self.settings[p].weight + bonus
+                           for p in range(self.partitions) if backlog[p])
         self.clock = min(self.clock, round_cycles) + ROUND_STEP
         if round_cycles and self.clock >= round_cycles:
             self.clock -= round_cycles
             events.replenished = True
             for p in range(self.partitions):
                 if backlog[p]:
-                    self.deficit[p] = min(self.deficit[p] + self.settings[p].weight * QUANTUM,
-                                          DEFICIT_MAX)
+                    limit = DEFICIT_MAX
+                    if self.rules.credit_cap:
+                        limit = max(min(self.deficit[p], DEFICIT_MAX),
+                                    self.rules.credit_cap * QUANTUM * self.settings[p].weight)
+                    self.deficit[p] = min(self.deficit[p] + self.settings[p].weight * QUANTUM
+                                          + bonus, limit)
 
         # Build requests and values
         engine_free &= ~self.pending & ~self.long_busy()
@@ -301,6 +336,8 @@ class SlotMatcher:
                 events.held_back.append(b.buffer)
                 continue
             for j in range(self.engines):
+                if self._confined(b, j):
+                    continue
                 if (engine_free >> j) & 1 and self._eligible(b, j):
                     r = self.value(b.partition)
                     if not request[b.channel][j] or r > value[b.channel][j]:
@@ -328,7 +365,12 @@ class SlotMatcher:
             self.booking[c.partition] += max_cost(c.limit)
             assert self.booking[c.partition] <= BOOKING_MAX
             assert len(self.jobs[c.engine]) < 2
-            self.jobs[c.engine].append((max_cost(c.limit) > LONG_COST, credited[c.partition]))
+            charged = credited[c.partition]
+            if not charged and self.rules.charge_shared:
+                charged = any(q != c.partition and backlog[q]
+                              and (self.settings[q].engine_mask >> c.engine) & 1
+                              for q in range(self.partitions))
+            self.jobs[c.engine].append((max_cost(c.limit) > LONG_COST, charged))
             self.ready = [b for b in self.ready if b.buffer != c.buffer]
 
         self.pending = 0
@@ -337,9 +379,15 @@ class SlotMatcher:
         self.start = (self.start + 1) % self.channels
         return commands, events
 
+    def _confined(self, b, j):
+        return (self.rules.confine and self.rank(b.partition) <= 0
+                and any(q != b.partition and self._backlog[q] and self.rank(q) > 0
+                        and (self.settings[q].engine_mask >> j) & 1
+                        for q in range(self.partitions)))
+
     def _pick(self, channel, engine):
         candidates = [b for b in self.ready if b.channel == channel and self._eligible(b, engine)
-                      and self._allowed(b)]
+                      and self._allowed(b) and not self._confined(b, engine)]
         best_partition = None
         for n in range(self.partitions):
             p = (self.start + n) % self.partitions

@@ -29,14 +29,14 @@ class BufferPool:
     def outstanding(self, partition):
         return max(self.reserve[partition] - self.held[partition], 0)
 
-    def can_reserve(self, partition):
+    def can_reserve(self, partition, quota=True):
         others = sum(self.outstanding(q) for q in range(len(self.quota)) if q != partition)
-        return (self.enable[partition] and self.held[partition] < self.quota[partition]
+        return (self.enable[partition] and (not quota or self.held[partition] < self.quota[partition])
                 and self.free > others)
 
-    def reserve_buffer(self, partition):
+    def reserve_buffer(self, partition, quota=True):
         """Take the lowest free buffer for a partition that may reserve."""
-        assert self.can_reserve(partition), f"partition {partition} may not reserve"
+        assert self.can_reserve(partition, quota), f"partition {partition} may not reserve"
         buffer = self.owner.index(None)
         self.owner[buffer] = partition
         self.held[partition] += 1

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .matcher import DECISION_PERIOD, NUM_ENGINES, STEP_RAW, STEP_SOFT, PartitionSettings, \
-    SlotMatcher
+    Rules, SlotMatcher
 from .quota import BufferPool, Release
 
 NUM_CHANNELS = 8
@@ -61,6 +61,7 @@ class Scenario:
     changes: list = field(default_factory=list)
     windows: int = 20
     seed: int = 1
+    rules: Rules = Rules()
 
 
 @dataclass
@@ -90,7 +91,8 @@ class System:
         self.rng = np.random.default_rng(scenario.seed)
         self.settings = [PartitionSettings(s.mask, s.weight, s.hard_limit, s.soft_limit)
                          for s in self.setups]
-        self.matcher = SlotMatcher(self.settings)
+        self.rules = scenario.rules
+        self.matcher = SlotMatcher(self.settings, rules=self.rules)
         self.pool = BufferPool([s.quota for s in self.setups], [s.reserve for s in self.setups],
                                [s.enabled for s in self.setups])
         self.engines = [Engine() for _ in range(NUM_ENGINES)]
@@ -109,6 +111,12 @@ class System:
         self.weight_bins = {}
         self.cycle = 0
         self.pending = []
+        self.free_bins = {}
+        self.idle_engine_bins = {}
+        self.starved_bins = {}
+        self.claimed = [0] * NUM_PARTITIONS
+        self.sensed = [deque() for _ in range(NUM_CHANNELS)]
+        self.final = [None] * NUM_CHANNELS
 
     # Event queue
     def post(self, time, kind, *data):
@@ -129,17 +137,46 @@ class System:
                 chosen = None
                 for n in range(NUM_PARTITIONS):
                     p = (self.pointer[c] + n) % NUM_PARTITIONS
-                    if self.queues[c][p] and self.pool.can_reserve(p):
-                        chosen = p
-                        break
+                    if self.queues[c][p] and self.may_issue(p):
+                        if not self.rules.supply_by_value:
+                            chosen = p
+                            break
+                        if chosen is None or self.matcher.value(p) > self.matcher.value(chosen):
+                            chosen = p
                 if chosen is None:
                     break
                 self.pointer[c] = (chosen + 1) % NUM_PARTITIONS
                 context = self.queues[c][chosen].popleft()
                 senses = SOFT_SENSES if context.step == STEP_SOFT else 1
                 self.outstanding[c] += 1
+                if self.rules.short_hold:
+                    self.claimed[chosen] += 1
+                    self.post(self.cycle + senses * SENSE_CYCLES, "sensed", c, context)
+                    continue
                 self.transfer(c, context, self.pool.reserve_buffer(chosen),
                               self.cycle + senses * SENSE_CYCLES)
+
+    def may_issue(self, p):
+        if not self.rules.short_hold:
+            return self.pool.can_reserve(p)
+        return self.pool.enable[p] and self.claimed[p] < self.pool.quota[p]
+
+    # Move sensed pages over the bus, taking a buffer at the first beat of the final transfer
+    def pump(self, c):
+        while self.sensed[c] and self.bus_free[c] <= self.cycle and self.final[c] is None:
+            context = self.sensed[c].popleft()
+            senses = SOFT_SENSES if context.step == STEP_SOFT else 1
+            self.bus_free[c] = self.cycle + (senses - 1) * TRANSFER_CYCLES
+            self.final[c] = context
+        context = self.final[c]
+        if context is None or self.bus_free[c] > self.cycle:
+            return
+        if not self.pool.can_reserve(context.partition, quota=False):
+            return
+        self.final[c] = None
+        buffer = self.pool.reserve_buffer(context.partition, quota=False)
+        self.bus_free[c] = self.cycle + TRANSFER_CYCLES
+        self.post(self.bus_free[c] + VERDICT_CYCLES, "verdict", buffer, context)
 
     # Queue the transfer behind the channel's previous one
     def transfer(self, c, context, buffer, sensed):
@@ -156,11 +193,12 @@ class System:
         iterations = int(self.rng.choice([3, 4, 5], p=[0.2, 0.76, 0.04]))
         return min(iterations, limit) * ITERATION_CYCLES + DECODE_FILL
 
-    def count_busy(self, p, start, end):
+    def count_busy(self, p, start, end, bins=None):
+        bins = self.busy_bins if bins is None else bins
         bin_index = start // BIN
         while start < end:
             stop = min(end, (bin_index + 1) * BIN)
-            self.busy_bins.setdefault(bin_index, [0] * NUM_PARTITIONS)[p] += stop - start
+            bins.setdefault(bin_index, [0] * NUM_PARTITIONS)[p] += stop - start
             start = stop
             bin_index += 1
 
@@ -168,10 +206,12 @@ class System:
         engine = self.engines[e]
         if engine.decoding is not None or not engine.waiting:
             return
-        context, limit = engine.waiting.popleft()
+        context, limit, credited = engine.waiting.popleft()
         cycles = self.decode_cycles(context, limit)
         engine.decoding = (context, limit, cycles)
         self.count_busy(context.partition, self.cycle, self.cycle + cycles)
+        if not credited:
+            self.count_busy(context.partition, self.cycle, self.cycle + cycles, self.free_bins)
         self.post(self.cycle + cycles, "decoded", e)
 
     # Handle one event
@@ -182,10 +222,12 @@ class System:
             self.buffers[buffer] = context
             self.matcher.add_ready(buffer, context.channel, context.partition, 0, context.step)
         elif kind == "loaded":
-            e, buffer, context, limit = data
+            e, buffer, context, limit, credited = data
             self.pool.release(buffer, Release.LOAD_END)
+            if self.rules.short_hold:
+                self.claimed[context.partition] -= 1
             self.engines[e].loading = False
-            self.engines[e].waiting.append((context, limit))
+            self.engines[e].waiting.append((context, limit, credited))
             self.start_decode(e)
         elif kind == "decoded":
             e, = data
@@ -195,6 +237,9 @@ class System:
             self.matcher.usage(e, context.partition, limit, cycles)
             self.next_step(context)
             self.start_decode(e)
+        elif kind == "sensed":
+            c, context = data
+            self.sensed[c].append(context)
         elif kind == "retired":
             p, = data
             self.contexts[p] -= 1
@@ -232,6 +277,21 @@ class System:
             self.admit(p)
             self.pending.remove(change)
 
+    # Count slots in which a partition with credit had no buffer ready, and idle engines then
+    def count_starved(self, ranks, in_flight, commands):
+        has_ready = set(b.partition for b in self.matcher.ready)
+        granted = set(c.engine for c in commands)
+        idle = sum(1 for e, engine in enumerate(self.engines)
+                   if engine.decoding is None and not engine.waiting and not engine.loading
+                   and e not in granted)
+        bin_index = self.cycle // BIN
+        starved = self.starved_bins.setdefault(bin_index, [0] * NUM_PARTITIONS)
+        idle_engines = self.idle_engine_bins.setdefault(bin_index, [0] * NUM_PARTITIONS)
+        for p in range(NUM_PARTITIONS):
+            if ranks[p] > 0 and (in_flight >> p) & 1 and p not in has_ready:
+                starved[p] += DECISION_PERIOD
+                idle_engines[p] += idle * DECISION_PERIOD
+
     def in_flight(self):
         return sum(1 << p for p in range(NUM_PARTITIONS) if self.contexts[p] > 0)
 
@@ -244,6 +304,9 @@ class System:
             while self.events and self.events[0][0] <= self.cycle:
                 _, _, kind, data = heapq.heappop(self.events)
                 self.handle(kind, data)
+            if self.rules.short_hold:
+                for c in range(NUM_CHANNELS):
+                    self.pump(c)
             self.issue_reads()
 
             # Record who is backlogged and with which weight
@@ -260,12 +323,15 @@ class System:
 
             # Run one decision slot
             free = sum(1 << e for e, engine in enumerate(self.engines) if engine.free())
-            commands, _ = self.matcher.slot(free, in_flight)
+            ranks = self.matcher.ranks()
+            commands, events = self.matcher.slot(free, in_flight)
+            self.count_starved(ranks, in_flight, commands)
             for command in commands:
                 context = self.buffers.pop(command.buffer)
                 self.engines[command.engine].loading = True
                 self.post(self.cycle + DECISION_PERIOD + LOAD_CYCLES, "loaded", command.engine,
-                          command.buffer, context, command.limit)
+                          command.buffer, context, command.limit,
+                          command.partition not in events.uncredited)
             self.cycle += DECISION_PERIOD
 
     # Weighted shares per window
@@ -322,3 +388,47 @@ def lowest_shares(results, partitions=range(1, NUM_PARTITIONS)):
             if p in partitions and (p not in lowest or share < lowest[p][0]):
                 lowest[p] = (share, k)
     return lowest
+
+
+LOSS_CAUSES = ("partition 0", "free", "credited", "starved", "idle")
+
+
+def window_losses(system, results):
+    """Shortfall of every judged partition in every judged window, split by cause.
+
+    The partitions above their share together hold what the others lack. A partition's
+    shortfall is split among them in proportion to their excess: partition 0's part, and
+    for the others the part covered by their decodes granted without credit (free) and the
+    rest (credited). Starved counts the cycles in which the partition had credit and no
+    buffer ready, and idle the engine cycles left unused in them.
+    """
+    table = []
+    for k, first, busy, shares in results:
+        if shares is None:
+            continue
+        bins = range(first // BIN, (first + WINDOW) // BIN)
+        free = [sum(system.free_bins.get(b, [0] * NUM_PARTITIONS)[p] for b in bins)
+                for p in range(NUM_PARTITIONS)]
+        fair = {p: busy[p] / shares[p] if shares[p] else 0.0 for p in shares}
+        excess = {q: busy[q] - fair[q] for q in shares if busy[q] > fair[q]}
+        total_excess = sum(excess.values())
+        for p in sorted(shares):
+            if p == 0:
+                continue
+            shortfall = fair[p] - busy[p]
+            causes = dict.fromkeys(LOSS_CAUSES, 0.0)
+            if shortfall > 0 and total_excess:
+                for q, cycles in excess.items():
+                    part = shortfall * cycles / total_excess
+                    if q == 0:
+                        causes["partition 0"] += part
+                    else:
+                        uncredited = min(1.0, free[q] / cycles)
+                        causes["free"] += part * uncredited
+                        causes["credited"] += part * (1 - uncredited)
+            causes["starved"] = sum(system.starved_bins.get(b, [0] * NUM_PARTITIONS)[p]
+                                    for b in bins)
+            causes["idle"] = sum(system.idle_engine_bins.get(b, [0] * NUM_PARTITIONS)[p]
+                                 for b in bins)
+            table.append((k, p, shares[p], shortfall, causes))
+    return table

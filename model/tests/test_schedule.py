@@ -1,7 +1,9 @@
 # System scheduling model checks
 
+from pgh_model.matcher import DECISION_PERIOD, Rules
 from pgh_model.schedule import (
     BIN,
+    NUM_CHANNELS,
     NUM_PARTITIONS,
     WARMUP,
     WINDOW,
@@ -10,6 +12,7 @@ from pgh_model.schedule import (
     System,
     lowest_shares,
     simulate,
+    window_losses,
 )
 
 
@@ -63,3 +66,52 @@ def test_weighted_run_adds_up():
     lowest = lowest_shares(results)
     print(" ".join(f"{p}: {100 * share:.1f}% (window {k})" for p, (share, k) in lowest.items()))
     assert set(lowest) == set(range(1, NUM_PARTITIONS))
+
+
+def weighted_scenario(windows, rules=Rules()):
+    return Scenario("weighted", [
+        PartitionSetup(weight=w, quota=r + 1, reserve=r, contexts=4 if p == 0 else 16,
+                       hard_limit=8 if p == 0 else 20, dead=p == 0, retries=0)
+        for p, (w, r) in enumerate(zip([4, 1, 2, 4, 8, 1, 2, 4], [2, 1, 1, 2, 4, 1, 1, 2]))],
+        windows=windows, rules=rules)
+
+
+def test_losses_add_up_to_shortfall():
+    system, results = simulate(weighted_scenario(2))
+    table = window_losses(system, results)
+    assert len(table) == 2 * 7
+    for _, p, share, shortfall, causes in table:
+        split = causes["partition 0"] + causes["free"] + causes["credited"]
+        if shortfall > 0:
+            assert share < 1
+            assert abs(split - shortfall) < 1e-6
+        else:
+            assert split == 0
+
+
+def test_short_hold_keeps_quotas_and_pool():
+    rules = Rules(short_hold=True)
+    system = System(weighted_scenario(1, rules))
+    for p in range(NUM_PARTITIONS):
+        system.admit(p)
+    waited = 0
+    full = 0
+    for _ in range(20_000):
+        system.run(DECISION_PERIOD)
+        assert all(system.claimed[p] <= system.pool.quota[p] for p in range(NUM_PARTITIONS))
+        assert all(system.pool.held[p] <= system.claimed[p] for p in range(NUM_PARTITIONS))
+        assert system.pool.free >= 0
+        waiting = sum(1 for c in range(NUM_CHANNELS) if system.final[c] is not None
+                      and system.bus_free[c] <= system.cycle)
+        waited += waiting
+        full += waiting > 0 and system.pool.free == 0
+
+    # Transfers must have waited with every buffer held, and still the decodes went on
+    print(f"{waited} channel slots waited for a buffer, {full} slots with every buffer held")
+    assert full > 0
+    assert sum(sum(b) for b in system.busy_bins.values()) > 0
+
+
+def test_rules_parse():
+    assert Rules.parse("short_hold,round_bonus=16") == Rules(short_hold=True, round_bonus=16)
+    assert Rules.parse("") == Rules()

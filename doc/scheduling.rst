@@ -454,7 +454,8 @@ so it is left out of the table.
      - 0
      - 852
 
-Partition 0 takes 101% to 116% of its own share in the weighted and masked runs.
+Partition 0 takes up to 117% of its own share in a window of the weighted and masked
+runs.
 Its hard step is short, so it is granted without credit and charged only down to zero,
 and each of its soft decodes holds an engine for 18,280 cycles, so its share in one
 window moves by about 12% with the phase of its decodes. Partitions of weight 2 have
@@ -570,24 +571,60 @@ chapter.
      - 97.5%
      - 80.1%
      - 88.9%
+   * - ``short_hold,charge_shared,credit_cap=8,round_bonus=32``
+     - 96.7%
+     - 94.8%
+     - 94.7%
+     - 86.3%
+     - 93.1%
+   * - ``short_hold,charge_shared,credit_cap=8,round_bonus=64`` (seeds 1 to 3 in the
+       last two scenarios)
+     - 91.1%
+     - 92.8%
+     - 94.8%
+     - 90.6%
+     - 94.7%
+   * - ``short_hold,charge_shared,credit_cap=4,round_bonus=32`` (seeds 1 to 3 in the
+       last two scenarios)
+     - 99.7%
+     - 94.9%
+     - 98.7%
+     - 78.1%
+     - 95.9%
+   * - ``short_hold,charge_shared,credit_cap=6,round_bonus=32``
+     - 97.5%
+     - 97.8%
+     - 95.9%
+     - 92.4%
+     - 95.9%
 
 Charging the free grants alone sends the light partitions into debt, which they pay
 back while starved. Confining them idles engines, and the light partitions then lose
 the margin that the free grants gave them against their own decode grain. The short
 hold removes the starved cycles (24 or fewer per window), after which partition 0's
-excess is the largest loss. Only the five rules together reach the target in three
-scenarios. In the other two the light partitions fall to 80% to 89% in the first
-windows after partition 4 returns or the weights change, while partition 4 takes 110%
-of its share with decodes granted without credit.
+excess is the largest loss. Without the short hold the best set below falls to 82.4%
+in the weighted run and 44.5% after the idle spell.
+
+The best set found is ``short_hold,charge_shared,credit_cap=6,round_bonus=32``. It
+reaches 95.9% or more in four scenarios and 92.4% after the idle spell, in window 32,
+where partitions 3, 6 and 7 lose about 4,000 cycles each to decodes granted without
+credit while partition 4 returns. The bonus moves every share toward the light
+partitions (a weight-1 partition is owed 4.2% of the engines instead of 3.8%, a
+weight-8 one 30.1% instead of 30.8%), which gives them the margin for their decode
+grain. The cap discards credit that a partition could not spend, and partition 0,
+whose soft reads hold a buffer for three senses, is the partition that loses most of
+it. In the weighted run partition 0 then gets 68% to 101% of its share in a window
+instead of 89% to 117%, which the target allows because its own share is not judged. A cap of 4 rounds holds it lower
+still and fails after the idle spell.
 
 Choice
 ~~~~~~
 
 No set of rules reaches 95.5% in all five scenarios, so none is chosen for the
 matcher, and the isolation target stays missed. The rules of this chapter remain
-those built. The five rules of the last row are the best set found, and the model
-keeps them so that the figures above can be repeated. Of them, the short hold changes
-the buffer unit and the channel ports, and the other four change the matcher only.
+those built. The model keeps every rule of the table so that the figures above can be
+repeated. Of the best set, the short hold changes the buffer unit and the channel
+ports, and the other three change the matcher only.
 
 A buffer taken at the final transfer always frees, which the short hold relies on.
 While a transfer waits, its channel is blocked, but every held buffer is in a transfer,

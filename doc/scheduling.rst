@@ -639,8 +639,9 @@ one (``test_short_hold_keeps_quotas_and_pool`` in ``model/tests/test_schedule.py
 
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
-1, 2) and gives a lowest share of 93.8% (partition 2, window 9), while the weight-1
-partitions take about 114% of theirs. ``make throughput`` gives 57.7 bits per cycle
+1, 2) and judges all of its 10 windows. It gives a lowest share of 93.8% (partition 2,
+window 9), while the weight-1 partitions take 103% to 135% of theirs and partition 0
+takes 101.8% to 113.8% of its own. ``make throughput`` gives 57.7 bits per cycle
 overall for eight partitions and 58.6 for one.
 
 Measured matching quality

@@ -219,7 +219,8 @@ module pgh_cpl_writer
   );
 
   assign axi_wdata_o = output_word[AxiDataWidth-1:0];
-  assign axi_wlast_o = output_word[AxiDataWidth];
+  // Hold last low without valid, because the FIFO words are not reset
+  assign axi_wlast_o = axi_wvalid_o && output_word[AxiDataWidth];
   assign axi_wstrb_o = '1;
 
   // Hand write responses back in issue order

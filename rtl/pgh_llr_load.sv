@@ -172,8 +172,9 @@ module pgh_llr_load
     end
   end
 
+  // Hold last low without valid, because the FIFO words are not reset
   assign load_first_o = pop_entry.first;
-  assign load_last_o = pop_entry.last;
+  assign load_last_o = load_valid_o && pop_entry.last;
   assign tmr_mismatch_o = control_mismatch || fifo_mismatch;
   assign load_error_o = pop_entry.error;
   assign load_job_o = control_q.job;

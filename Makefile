@@ -62,6 +62,7 @@ include syn/lint.mk
 include syn/elab.mk
 include syn/synth.mk
 include $(sort $(wildcard dv/*/unit.mk))
+include syn/gate.mk
 include dv/coverage.mk
 
 model-test:

@@ -14,7 +14,7 @@ SYNTH_SRAM_LEFS := $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SYNTH_UNITS_pgh_ldpc := pgh_ldpc_input pgh_ldpc_issue pgh_ldpc_app pgh_ldpc_check pgh_ldpc_queue \
   pgh_ldpc_update pgh_ldpc_hard pgh_ldpc_control
 SYNTH_UNITS_pgh_top := pgh_rst_sync pgh_apb_split pgh_regs pgh_ladder pgh_chan pgh_llr pgh_match \
-  pgh_bch_arb pgh_bch pgh_cpl
+  pgh_bch_arb pgh_bch pgh_cpl pgh_scrub pgh_safe
 SYNTH_LIST_pgh_ldpc := rtl/pgh_ldpc.f
 SYNTH_LIST_pgh_top := rtl/pgh_top.f
 SYNTH_BLACKBOX_pgh_top := pgh_ldpc
@@ -54,3 +54,21 @@ sta-pgh_ldpc sta-pgh_top sta-pgh_ladder: sta-%:
 	  $(OPENROAD) -no_init -exit syn/sta.tcl > $(SYNTH_BUILD)/$*.sta.log 2>&1 \
 	  || { tail -20 $(SYNTH_BUILD)/$*.sta.log; echo "synth $*: sta FAILED"; exit 1; }
 	@grep -E '^(worst slack|tns)' $(SYNTH_BUILD)/$*.sta.log
+
+# Cells of the largest units by the blocks inside them, with every module kept
+SYNTH_CELL_UNITS := pgh_ldpc pgh_llr pgh_ladder pgh_match pgh_regs
+
+.PHONY: synth-cells $(addprefix synth-cells-,$(SYNTH_CELL_UNITS))
+
+synth-cells: $(addprefix synth-cells-,$(SYNTH_CELL_UNITS))
+	@$(PYTHON) syn/synth_report.py --blocks $(addprefix $(SYNTH_BUILD)/cells/,$(SYNTH_CELL_UNITS)) \
+	  | tee $(SYNTH_BUILD)/cells/report.txt
+
+$(addprefix synth-cells-,$(SYNTH_CELL_UNITS)): synth-cells-%:
+	@command -v $(YOSYS) > /dev/null || { echo "synth: $(YOSYS) not found"; exit 1; }
+	@mkdir -p $(SYNTH_BUILD)/cells
+	@echo "== synth-cells $*: yosys (log in $(SYNTH_BUILD)/cells/$*.yosys.log)"
+	@SYNTH_TOP=$* SYNTH_LIST=rtl/$*.f SYNTH_OUT=$(SYNTH_BUILD)/cells/$* STDCELL_LIB=$(SYNTH_STDCELL_LIB) \
+	  SRAM_LIBS="$(SYNTH_SRAM_LIBS)" $(YOSYS) -q -l $(SYNTH_BUILD)/cells/$*.yosys.log -c syn/synth_cells.tcl \
+	  > /dev/null || { tail -20 $(SYNTH_BUILD)/cells/$*.yosys.log; echo "synth-cells $*: yosys FAILED"; exit 1; }
+	@$(PYTHON) syn/synth_report.py --blocks $(SYNTH_BUILD)/cells/$*

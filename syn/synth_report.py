@@ -11,8 +11,8 @@ def module_key(name):
     return name.lstrip("\\")
 
 
-def load(prefix):
-    with open(prefix + ".stat.json") as handle:
+def load(prefix, suffix=".stat.json"):
+    with open(prefix + suffix) as handle:
         modules = {module_key(k): v for k, v in json.load(handle)["modules"].items()}
     return modules
 
@@ -82,9 +82,40 @@ def instance_types(modules, top):
     return types
 
 
+def blocks(prefix, count):
+    # Largest blocks directly below one unit, with loop copies added up
+    top = prefix.rstrip("/").split("/")[-1]
+    modules = load(prefix, ".cells.json")
+    memo = {}
+    groups = Counter()
+    flops = Counter()
+    for cell_type, number in modules[top]["num_cells_by_type"].items():
+        cell_type = module_key(cell_type)
+        if cell_type in modules:
+            match = re.match(r"\w+\$" + re.escape(top) + r"\.(.+)$", cell_type)
+            if not match:
+                sys.exit(f"synth_report: no instance path in {cell_type}")
+            path = re.sub(r"\[\d+\]", "[*]", match.group(1))
+            group = path.split(".")[0]
+            groups[group] += number * totals(modules, cell_type, memo)["cells"]
+            flops[group] += number * totals(modules, cell_type, memo)["flops"]
+        elif not cell_type.startswith("RM_IHPSG13_"):
+            groups["(own logic)"] += number
+            flops["(own logic)"] += number if re.match(r"sg13g2_s?df", cell_type) else 0
+    whole = totals(modules, top, memo)["cells"]
+    print(f"# {top}: {whole} cells with every module kept")
+    print(f"{'block':<36} {'cells':>9} {'flops':>7} {'share':>6}")
+    for group, cells in groups.most_common(count):
+        print(f"{group:<36} {cells:>9} {flops[group]:>7} {100.0 * cells / whole:>5.1f}%")
+
+
 def main():
+    if len(sys.argv) >= 3 and sys.argv[1] == "--blocks":
+        for prefix in sys.argv[2:]:
+            blocks(prefix, 5)
+        return
     if len(sys.argv) < 2:
-        sys.exit("usage: synth_report.py <run prefix>...")
+        sys.exit("usage: synth_report.py [--blocks] <run prefix>...")
     print(f"{'instance':<28} {'cells':>9} {'flops':>7} {'area um2':>12} {'TMR um2':>10} "
           f"{'worst ns':>9} {'fail':>6}  macros")
     for prefix in sys.argv[1:]:

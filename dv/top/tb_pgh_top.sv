@@ -973,6 +973,13 @@ module tb_pgh_top;
       test_name = names[t];
       path = {directory, "/", names[t], ".txt"};
       $display("[%0t] test %s", $time, names[t]);
+`ifdef PGH_GATE_LEVEL
+      // Refuse the tests that look inside a unit, which a netlist may have taken over
+      if (names[t] != "smoke" && names[t].substr(0, 9) != "throughput") begin
+        check(1'b0, $sformatf("%s cannot run on a gate-level build", names[t]));
+        continue;
+      end
+`endif
       if (names[t] == "reset") begin
         foreach (phases[k]) begin
           test_name = {"reset_", phases[k]};

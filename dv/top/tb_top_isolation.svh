@@ -112,7 +112,11 @@
     longint hold;
     if (rst_n) begin
       for (int b = 0; b < NumBuffers; b++) begin
+`ifndef PGH_GATE_LEVEL
         if (u_top.u_llr.release_mask[b]) begin
+`else
+        if (1'b0) begin
+`endif
           p = int'(buffer_owner[b]);
           if (measuring && ready_at[b] != 0) begin
             hold = cycle - reserved_at[b];

@@ -9,7 +9,11 @@
   logic [NumEngines-1:0] unload_half;
 
   for (genvar e = 0; e < NumEngines; e++) begin : gen_unload_half
+`ifndef PGH_GATE_LEVEL
     assign unload_half[e] = u_top.g_engine[e].u_ldpc.u_hard.state_q.unload_half;
+`else
+    assign unload_half[e] = 1'b0;
+`endif
   end
 
   // Flip two bits of one column of the first matching unload before it is read

@@ -359,7 +359,11 @@ always @(posedge clk) begin
       $display("[%0t] %s: partition %0d patrol codeword finished, status %0d step %0d", $time,
                test_name, u_top.patrol_result.partition, u_top.patrol_result.status,
                u_top.patrol_result.step);
+`ifndef PGH_GATE_LEVEL
     if (u_top.u_scrub.window_q == '1) begin
+`else
+    if (1'b0) begin
+`endif
       // The windows run from reset, give or take the cycle in which the count starts
       if (last_rollover != 0)
         check(cycle - last_rollover == ScrubWindowCycles, $sformatf(

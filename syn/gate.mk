@@ -1,0 +1,77 @@
+# Gate-level checks of the make synth netlists (outside CI)
+
+GATE_BUILD := $(SYNTH_BUILD)/gate
+IVERILOG ?= iverilog
+VVP ?= vvp
+GATE_CELL_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GATE_SRAM_MODELS := dv/sram/pgh_sram_models.sv
+GATE_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
+GATE_UNITS := pgh_ldpc $(SYNTH_UNITS_pgh_top)
+GATE_PARAMETERS_pgh_apb_split := NumWindows
+GATE_PARAMETERS_pgh_scrub := NumRams Scrubbed
+
+.PHONY: gate-reset gate-reset-units gate-reset-top gate-top $(addprefix gate-top-,$(GATE_UNITS))
+
+# Put each unit's netlist behind the ports of its RTL module
+GATE_WRAPPERS_pgh_top := $(foreach unit,$(SYNTH_UNITS_pgh_top) pgh_top,$(GATE_BUILD)/units/$(unit).v)
+
+$(GATE_BUILD)/units/pgh_ldpc.v: $(SYNTH_BUILD)/pgh_ldpc.v syn/gate_unit.py
+$(GATE_WRAPPERS_pgh_top): $(GATE_BUILD)/units/%.v: $(SYNTH_BUILD)/pgh_top.v syn/gate_unit.py
+
+$(GATE_BUILD)/units/pgh_ldpc.v $(GATE_WRAPPERS_pgh_top):
+	@mkdir -p $(@D)
+	@$(PYTHON) syn/gate_unit.py --unit $(basename $(@F)) --parameters "$(GATE_PARAMETERS_$(basename $(@F)))" \
+	  --output $@ $<
+
+# Start every flop and macro from X, hold every input low but the clock and the reset, and
+# fail on an unknown control output in the cycles after reset
+define GATE_RESET
+	@command -v $(IVERILOG) > /dev/null || { echo "gate-reset: $(IVERILOG) not found"; exit 1; }
+	@mkdir -p $(GATE_BUILD)/reset_$(1)
+	@$(PYTHON) syn/gate_reset.py --output $(GATE_BUILD)/reset_$(1)/tb_gate_reset.v --units "$(2)" $(3)
+	@echo "== gate-reset $(1): compiling with Icarus"
+	@$(IVERILOG) -g2012 -gno-specify -s tb_gate_reset -o $(GATE_BUILD)/reset_$(1)/tb_gate_reset.vvp \
+	  $(GATE_BUILD)/reset_$(1)/tb_gate_reset.v $(3) $(GATE_SRAM_MODELS) \
+	  $(GATE_CELL_MODELS)/sg13g2_stdcell.v $(GATE_CELL_MODELS)/sg13g2_udp.v \
+	  > $(GATE_BUILD)/reset_$(1)/compile.log 2>&1 \
+	  || { tail -20 $(GATE_BUILD)/reset_$(1)/compile.log; echo "gate-reset $(1): compile FAILED"; exit 1; }
+	@echo "== gate-reset $(1): running"
+	@set -o pipefail; $(VVP) -n $(GATE_BUILD)/reset_$(1)/tb_gate_reset.vvp 2>&1 \
+	  | tee $(GATE_BUILD)/reset_$(1)/sim.log
+	@$(call GATE_RESULT,$(GATE_BUILD)/reset_$(1)/sim.log) || { echo "gate-reset $(1): FAILED"; exit 1; }
+endef
+
+gate-reset: gate-reset-units gate-reset-top
+
+gate-reset-units: $(foreach unit,$(GATE_UNITS),$(GATE_BUILD)/units/$(unit).v)
+	$(call GATE_RESET,units,$(GATE_UNITS),$^)
+
+gate-reset-top: $(GATE_BUILD)/units/pgh_top.v $(GATE_BUILD)/units/pgh_ldpc.v
+	$(call GATE_RESET,top,pgh_top,$^)
+
+# Run the top-level testbench with one unit netlist in place of its RTL. Verilator does not
+# drive the delayed inputs of the timing checks in the cell models, so the copy of the
+# models takes the inputs themselves.
+GATE_TOP_TEST ?= smoke
+GATE_TOP_FLAGS = $(TOP_FLAGS) +define+PGH_SRAM_MACROS +define+PGH_GATE_LEVEL -Wno-SPECIFYIGN \
+  --vpi syn/verilator_waivers.vlt dv/top/tb_waivers.vlt
+
+gate-top: $(addprefix gate-top-,$(GATE_UNITS))
+
+$(GATE_BUILD)/sg13g2_stdcell_sim.v: $(GATE_CELL_MODELS)/sg13g2_stdcell.v
+	@mkdir -p $(GATE_BUILD)
+	sed 's/delayed_//g' $< > $@
+
+$(addprefix gate-top-,$(GATE_UNITS)): gate-top-%: $(GATE_BUILD)/units/%.v $(GATE_BUILD)/sg13g2_stdcell_sim.v \
+  $(TOP_VECTORS)/$(GATE_TOP_TEST).txt
+	@grep -qx 'rtl/$*.sv' rtl/pgh_top.f || { echo "gate-top: rtl/$*.sv is not in rtl/pgh_top.f"; exit 1; }
+	@mkdir -p $(GATE_BUILD)/top_$*
+	@grep -vx 'rtl/$*.sv' rtl/pgh_top.f > $(GATE_BUILD)/top_$*/pgh_top.f
+	$(call VERILATE,$(GATE_BUILD)/top_$*/obj,tb_pgh_top,$(GATE_TOP_FLAGS) \
+	  -f $(GATE_BUILD)/top_$*/pgh_top.f $(GATE_BUILD)/units/$*.v $(GATE_SRAM_MODELS) \
+	  $(GATE_BUILD)/sg13g2_stdcell_sim.v $(GATE_CELL_MODELS)/sg13g2_udp.v \
+	  $(TOP_MODELS) $(TOP_UPSET) dv/top/tb_pgh_top.sv)
+	@echo "== gate-top $*: $(GATE_TOP_TEST)"
+	@set -o pipefail; $(GATE_BUILD)/top_$*/obj/tb_pgh_top $(SIM_ARGS) +dir=$(TOP_VECTORS) \
+	  +tests=$(GATE_TOP_TEST) 2>&1 | tee $(GATE_BUILD)/top_$*/sim.log | grep -E 'passed|FAIL|watchdog'
+	@$(call GATE_RESULT,$(GATE_BUILD)/top_$*/sim.log) || { echo "gate-top $*: FAILED"; exit 1; }

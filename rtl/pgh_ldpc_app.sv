@@ -88,10 +88,11 @@ module pgh_ldpc_app
     );
   end
 
-  // Move the word control down the pipeline
+  // Move the word control down the pipeline. An idle cycle loads a zero control word,
+  // because the word beside a low valid may never have been written.
   always_comb begin
     stage_d[0].valid   = issue_valid_i && !flush_i;
-    stage_d[0].control = issue_i;
+    stage_d[0].control = issue_valid_i ? issue_i : '0;
     for (int unsigned stage = 1; stage < Stages; stage++) begin
       stage_d[stage].valid   = stage_q[stage-1].valid && !flush_i;
       stage_d[stage].control = stage_q[stage-1].control;

@@ -82,11 +82,13 @@ module pgh_ldpc_update
   logic [CorrectedWidth-1:0] corrected_q;
 
   // Move the word control down the pipeline. A stop keeps only the words already past
-  // the layer check, because those belong to the last layer of the decode.
+  // the layer check, because those belong to the last layer of the decode. An idle cycle
+  // loads a zero control word, because the word beside a low valid may never have been
+  // written.
   always_comb begin
     stage_d[0].valid = pop_valid_i && !flush_i && !abort_i;
-    stage_d[0].last = pop_last_i;
-    stage_d[0].control = pop_control_i;
+    stage_d[0].last = pop_valid_i && pop_last_i;
+    stage_d[0].control = pop_valid_i ? pop_control_i : '0;
     for (int unsigned stage = 1; stage < Stages; stage++) begin
       stage_d[stage].valid = stage_q[stage-1].valid && !abort_i && !(flush_i && stage < 3);
       stage_d[stage].last = stage_q[stage-1].last;

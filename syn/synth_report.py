@@ -43,7 +43,7 @@ def totals(modules, name, memo):
             if re.match(r"sg13g2_s?df", cell_type):
                 flops += count
     memo[name] = {"cells": cells, "flops": flops, "tmr_area": tmr_area, "macros": macros,
-                  "area": modules[name]["area"]}
+                  "area": modules[name].get("area", 0.0)}
     return memo[name]
 
 
@@ -82,27 +82,31 @@ def instance_types(modules, top):
     return types
 
 
-def blocks(prefix, count):
-    # Largest blocks directly below one unit, with loop copies added up
+def blocks(prefix, count, depth=2):
+    # Largest blocks below one unit, two levels deep, with loop copies added up
     top = prefix.rstrip("/").split("/")[-1]
     modules = load(prefix, ".cells.json")
-    memo = {}
     groups = Counter()
     flops = Counter()
-    for cell_type, number in modules[top]["num_cells_by_type"].items():
-        cell_type = module_key(cell_type)
-        if cell_type in modules:
-            match = re.match(r"\w+\$" + re.escape(top) + r"\.(.+)$", cell_type)
+    for name, module in modules.items():
+        if name == top:
+            group = "(own logic)"
+        else:
+            match = re.match(r"\w+\$" + re.escape(top) + r"\.(.+)$", name)
             if not match:
-                sys.exit(f"synth_report: no instance path in {cell_type}")
+                continue
             path = re.sub(r"\[\d+\]", "[*]", match.group(1))
-            group = path.split(".")[0]
-            groups[group] += number * totals(modules, cell_type, memo)["cells"]
-            flops[group] += number * totals(modules, cell_type, memo)["flops"]
-        elif not cell_type.startswith("RM_IHPSG13_"):
-            groups["(own logic)"] += number
-            flops["(own logic)"] += number if re.match(r"sg13g2_s?df", cell_type) else 0
-    whole = totals(modules, top, memo)["cells"]
+            group = ".".join(path.split(".")[:depth])
+        for cell_type, number in module["num_cells_by_type"].items():
+            cell_type = module_key(cell_type)
+            if cell_type in modules or cell_type.startswith("RM_IHPSG13_"):
+                continue
+            groups[group] += number
+            if re.match(r"sg13g2_s?df", cell_type):
+                flops[group] += number
+    whole = totals(modules, top, {})["cells"]
+    if sum(groups.values()) != whole:
+        sys.exit(f"synth_report: blocks of {top} add up to {sum(groups.values())}, not {whole}")
     print(f"# {top}: {whole} cells with every module kept")
     print(f"{'block':<36} {'cells':>9} {'flops':>7} {'share':>6}")
     for group, cells in groups.most_common(count):

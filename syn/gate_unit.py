@@ -95,7 +95,7 @@ def main():
     netlist_name = root
     if root == args.unit:
         netlist_name = args.unit + "_netlist"
-        modules[root] = modules[root].replace(f"module {root} (", f"module {netlist_name} (", 1)
+        modules[root] = re.sub(r"^module \S+?\s*\(", f"module {netlist_name}(", modules[root], count=1)
 
     # Write the wrapper, which takes the parameters that the RTL instance sets and ignores them
     ports = bus_ports(modules[root])

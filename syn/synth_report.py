@@ -11,8 +11,8 @@ def module_key(name):
     return name.lstrip("\\")
 
 
-def load(prefix):
-    with open(prefix + ".stat.json") as handle:
+def load(prefix, suffix=".stat.json"):
+    with open(prefix + suffix) as handle:
         modules = {module_key(k): v for k, v in json.load(handle)["modules"].items()}
     return modules
 
@@ -43,7 +43,7 @@ def totals(modules, name, memo):
             if re.match(r"sg13g2_s?df", cell_type):
                 flops += count
     memo[name] = {"cells": cells, "flops": flops, "tmr_area": tmr_area, "macros": macros,
-                  "area": modules[name]["area"]}
+                  "area": modules[name].get("area", 0.0)}
     return memo[name]
 
 
@@ -82,9 +82,44 @@ def instance_types(modules, top):
     return types
 
 
+def blocks(prefix, count, depth=2):
+    # Largest blocks below one unit, two levels deep, with loop copies added up
+    top = prefix.rstrip("/").split("/")[-1]
+    modules = load(prefix, ".cells.json")
+    groups = Counter()
+    flops = Counter()
+    for name, module in modules.items():
+        if name == top:
+            group = "(own logic)"
+        else:
+            match = re.match(r"\w+\$" + re.escape(top) + r"\.(.+)$", name)
+            if not match:
+                continue
+            path = re.sub(r"\[\d+\]", "[*]", match.group(1))
+            group = ".".join(path.split(".")[:depth])
+        for cell_type, number in module["num_cells_by_type"].items():
+            cell_type = module_key(cell_type)
+            if cell_type in modules or cell_type.startswith("RM_IHPSG13_"):
+                continue
+            groups[group] += number
+            if re.match(r"sg13g2_s?df", cell_type):
+                flops[group] += number
+    whole = totals(modules, top, {})["cells"]
+    if sum(groups.values()) != whole:
+        sys.exit(f"synth_report: blocks of {top} add up to {sum(groups.values())}, not {whole}")
+    print(f"# {top}: {whole} cells with every module kept")
+    print(f"{'block':<36} {'cells':>9} {'flops':>7} {'share':>6}")
+    for group, cells in groups.most_common(count):
+        print(f"{group:<36} {cells:>9} {flops[group]:>7} {100.0 * cells / whole:>5.1f}%")
+
+
 def main():
+    if len(sys.argv) >= 3 and sys.argv[1] == "--blocks":
+        for prefix in sys.argv[2:]:
+            blocks(prefix, 5)
+        return
     if len(sys.argv) < 2:
-        sys.exit("usage: synth_report.py <run prefix>...")
+        sys.exit("usage: synth_report.py [--blocks] <run prefix>...")
     print(f"{'instance':<28} {'cells':>9} {'flops':>7} {'area um2':>12} {'TMR um2':>10} "
           f"{'worst ns':>9} {'fail':>6}  macros")
     for prefix in sys.argv[1:]:

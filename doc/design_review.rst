@@ -369,3 +369,16 @@ the fix or the reason for none, and the run that shows it.
        an upset there is one more channel error for the decode.
      - Copy upsets in ``test-ladder``, ``test-regs``, ``test-chan``, ``test-bch`` and
        ``test-scrub``, ``test-upset``.
+   * - The partition shadow and active settings with their step LUTs, the control
+       FIFO entries, the load, sector and WLAST last flags, the engine input poison
+       flags, the scrub interrupt registers and the APB PREADY and PSLVERR flags sat
+       in plain flops outside every TMR source, so an upset could change the LLR
+       mapping of a step or what the next apply takes, move a context or buffer in a
+       queue, shift a sector or burst boundary, or let a refused write through.
+     - high
+     - Each is held in a ``pgh_tmr_reg`` (FIFO entries through the ``Voted``
+       parameter of ``pgh_fifo``) counted in its unit's source. The registers still
+       held once are listed with their reasons in the interface specification,
+       section Safety.
+     - Copy upsets in ``test-regs``, ``test-common`` and ``test-scrub``, and the
+       register list of ``test-upset``.

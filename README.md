@@ -68,8 +68,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in every budget window between the first and the last completion (lowest window; after start-up and overall in parentheses) | at least 47 in every window | 48.8 in window 0 and 61.5 in window 1 (52.4 and 48.8) | `make scrub-playback` |
 | Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 8,375 (partition 4) and 9,325 (partition 7) at most | `make scrub-playback` |
 | Refresh queue after partition 7's pass over its 24 codewords (damaged die, planted BCH errors, erased tails) | the model's queue | 3 of 3 entries in the model's order, with reasons 7, 2 and 3 merged from 2, 2 and 4 requests | `make scrub-playback` |
-| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 93.8% (partition 2, window 9, missed) | `make isolation` |
-| The same in the system model of the scheduler, seeds 1 to 3 | at least 95% | 94.2% | `python3 model/simulate_isolation.py` |
+| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 93.8% (partition 2, window 9, missed), 10 of 10 windows judged, partition 0 at 101.8% to 113.8% of its own share | `make isolation` |
+| The same in the system model of the scheduler, seeds 1 to 5 | at least 95% | 92.5% with the rules built (partition 5, seed 5, window 15). The best set of the rules tried (`--rules short_hold,charge_shared,credit_cap=6,round_bonus=32`, none built) gives 97.5% here and 92.4% after an idle spell | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,272 of 1,272, of which 27 have two possible pairs and the rest one) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
@@ -139,19 +139,18 @@ and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 93.8%, 94.1%, 93.9% and 93.9% to partitions 2, 3, 4 and 6, while partition 7 reaches 95.3% and the weight-1 partitions 1 and 5 take 114.0% and 102.9%. When an engine frees, a partition with credit often has no buffer ready, and the engine goes to a partition without credit. The system model gives 94.2% at best. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss. The scheduling rules have been redesigned three times, and the miss stays listed |
-| Other isolation scenarios | missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. The top-level runs also judge windows in which another partition drains or applies a new weight, which the scheduling chapter does not judge |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second structured attempt. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 93.8%, 94.1%, 93.9% and 93.9% to partitions 2, 3, 4 and 6, while partition 7 reaches 95.3% and the weight-1 partitions 1 and 5 take 114.0% and 102.9%. The system model splits each shortfall into partition 0's excess, grants without credit and credited grants (scheduling chapter, section Where the shares are lost). Partition 0's soft decodes move its own share by about 12% per window, and partitions of weight 2 hold credit without a ready buffer for 12,000 to 20,000 cycles of every window. Of the rules tried in the model (section Rules tried), the best set (a buffer taken at the final transfer, grants without credit charged in full where another backlogged partition may use the engine, a credit cap and a round bonus) reaches 95.9% or more in four scenarios and 92.4% after an idle spell, so none is built. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss |
+| Other isolation scenarios | missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. These figures come from the judging before the top-level runs kept to the windows that the scheduling chapter defines (every partition backlogged throughout the window or not at all), and `make isolation-scenarios` has not been run since |
 | Upset campaign | `make test-upset` runs the register flips and the single-bit errors of every array as part of `make test` (two processes, about 150 CPU-seconds each). The double-bit trials (`make test-upset-doubles`) are not part of `make test`. On the traffic they were written for, before the single-bit trials moved to a traffic of soft reads with four-entry rings, they passed with every RAM kind counted and judged by its rule (2,563 checks, 9.9 CPU-minutes). On the merged design and that new traffic, seed 1 passed its seven kinds (prefetch, APP, check summaries, input buffer, edge queue, finish words, ladder descriptor words), and seed 2 passed the BCH sector buffer and the edge signs but failed three kinds: the queue links and the hard-decision bank of engine 1 (half 0, bank 1) counted no error within the trial while the traffic slowed, and the traffic ran out before the code table trial. Seed 2 was stopped there, so the admission words, the merge planes and the codeword buffers were not judged on the merged design. The trials must pace the new traffic to last, and they cost more than the CI budget left for them. `make upset-full` was run on seeds 3 and 4 before the merge only, and stopped after 16 CPU-minutes each: 99 and 98 of 103 arrays counted their single-bit error (the highest codeword buffers missed), 11% and 6% of the register flips met a transition (seed 4 below the 10% rule, before the hunt drew other registers), and the 320 descriptors ran out during the first double-bit trial |
-| Highest codeword buffers in the upset traffic | no soft read wrote plane 1 of buffer 15 (word 45, seed 1) or of buffer 14 (word 1, seed 2) within 100,000 cycles of `make test-upset`, so their held single-bit errors were never read or counted, while plane 1 of buffers 0 to 13 counted within 40,000 cycles. Seed 1 gave the same for buffer 15 with reserves of 0 and 1 instead of 2. In `make upset-full` seeds 3 and 4, plane 1 of buffers 12, 14 and 15 and of 13, 14 and 15 missed, and then plane 0 of buffer 15 and of buffers 14 and 15 was not written for another 100,000 cycles, while plane 0 of both counted within 4,800 cycles at the start of `make test-upset`. The highest buffers therefore seem to be taken only when nearly all 16 are held, which this traffic (two requests per channel, decodes of about two iterations) rarely reaches. The specification does not say which free buffer is taken, so this is not shown to be a design fault. Traffic that keeps every buffer held, for example with fewer engines per partition, was not tried. The check of plane 1 prints a `KNOWN ISSUE buffer_plane1` line instead of failing |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
-| Plain control flops left | by reading the RTL, the active soft-step LUTs (`lut_q`) and the shadow settings (`shadow_q`) of `pgh_regs_partition` still sit in single flops and count toward no TMR source. An upset in `lut_q` changes the LLR mapping of one step until the next apply, and one in `shadow_q` changes what the next apply takes. The raw read bits of the channel ports are single flops by design (interface specification, section Safety) |
+| Plain control flops left | the partition settings (shadow and active, LUTs included), control FIFO entries, the load, sector and WLAST last flags, input poison flags, scrub interrupt registers and the APB PREADY and PSLVERR flags are triplicated and counted (`test-regs`, `test-common`, `test-scrub`). The registers still held once are listed with their reasons in the interface specification, section Safety. Two are not protected and have no such reason: the matcher's usage cost sums (`usage_cost_q`), where an upset leaves a partition's booking off until reset and skews its rank, and the output flop of `pgh_rst_sync`, where an upset resets the block for a cycle and triplication needs a TMR source at the top level. The one-port arrays' access check only looks for unknown values, so it can fire in Icarus but never under Verilator |
 | Synthesis after the added triplication | the synthesis figures above come from the design before the control registers of the ladder, register unit, channel ports, BCH decoders, scrub unit and completion unit were triplicated, which adds about 7,600 flip-flops (counted with Yosys `stat -width` per unit) and about 2,100 more in the completion unit (from the register widths). `make synth` has not been run again, so its timing and area are not measured for the current design. Each new register adds one majority level on its output |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
-| Invariants of the corner tests at the ports | `mix1` to `mix3` count the reads open at the channel ports against each partition's quota, which is a lower bound on the buffers it holds. Engine masks are not visible at the ports, so masked pairs rest on `test-match` and `make match-top`. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
+| Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |

@@ -341,71 +341,111 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      - Macros
      - Worst slack (ns)
    * - ``pgh_ldpc`` (one engine)
-     - 237,225
+     - 237,052
      - 36,780
      - 21.75
      - 12 1P 256x48, 36 1P 256x64, 3 1P 512x16, 82 2P 256x32, 9 2P 512x32, 73 2P 64x32
-     - 1.032
+     - 0.828
    * - ``pgh_top`` without the engines
-     - 554,975
-     - 81,290
-     - 19.56
+     - 595,116
+     - 90,599
+     - 20.31
      - 120 1P 256x48, 6 2P 256x16, 2 2P 256x32, 10 2P 512x32
-     - 0.157
-   * - ``u_ladder``
-     - 100,838
-     - 21,255
-     - 1.96
-     - 3 2P 256x16
-     - 1.738
-   * - ``u_regs``
-     - 72,255
-     - 17,695
-     - 1.43
-     -
-     - 2.154
-   * - ``u_chan``
-     - 34,924
-     - 6,534
-     - 2.34
-     - 24 1P 256x48
-     - 5.613
+     - 0.397
    * - ``u_llr``
-     - 123,101
+     - 123,833
      - 10,651
      - 8.66
      - 96 1P 256x48
-     - 5.507
-   * - ``g_bch[0].u_bch``
-     - 29,112
-     - 2,981
-     - 1.20
-     - 5 2P 512x32
-     - 5.132
+     - 4.829
+   * - ``u_ladder``
+     - 108,005
+     - 22,890
+     - 2.09
+     - 3 2P 256x16
+     - 1.838
    * - ``u_match``
-     - 78,268
+     - 77,558
      - 5,605
      - 0.99
      -
-     - 0.157
+     - 0.397
+   * - ``u_regs``
+     - 72,815
+     - 17,913
+     - 1.45
+     -
+     - 1.721
+   * - ``u_scrub``
+     - 44,203
+     - 6,702
+     - 0.69
+     -
+     - 1.481
+   * - ``u_chan``
+     - 40,584
+     - 7,828
+     - 2.44
+     - 24 1P 256x48
+     - 5.452
    * - ``u_cpl``
-     - 32,272
-     - 5,806
-     - 0.94
+     - 40,159
+     - 7,486
+     - 1.08
      - 3 2P 256x16, 2 2P 256x32
-     - 5.627
+     - 4.408
+   * - ``g_bch[0].u_bch``
+     - 35,915
+     - 4,613
+     - 1.33
+     - 5 2P 512x32
+     - 5.145
+   * - ``g_bch[1].u_bch``
+     - 35,494
+     - 4,613
+     - 1.33
+     - 5 2P 512x32
+     - 4.947
+   * - ``u_safe``
+     - 15,668
+     - 2,272
+     - 0.24
+     -
+     - 2.364
+   * - ``u_bch_arb``
+     - 693
+     - 24
+     - 0.01
+     -
+     - 12.812
+   * - ``u_apb_split``
+     - 140
+     - 0
+     - 0.00
+     -
+     - no endpoint
+   * - ``u_rst_sync``
+     - 3
+     - 2
+     - 0.00
+     -
+     - 15.193
 
-Both rows were measured by one run of ``make synth``. Cells and area are counted after
-Yosys, before the buffers of ``repair_design`` (1.9% of the area of ``pgh_ldpc``, 5.9%
-of the rest). Area includes the macros. The slack of a unit is the worst slack at its
-own endpoints. With four engines the design holds about 107 mm2 of cells and macros.
-``pgh_scrub`` and ``pgh_safe`` are not kept as their own modules, so their endpoints
-count only in the ``pgh_top`` row.
+Both rows were measured by one run of ``make synth`` on the design with the triplicated
+control registers. Cells and area are counted after Yosys, before the buffers of
+``repair_design``. Area includes the macros. The slack of a unit is the worst slack at
+its own endpoints, and ``u_apb_split`` has no flip-flop. With four engines the design
+holds about 107 mm2 of cells and macros, of which 80.3 mm2 are SRAM macros. The run took
+48 minutes of Yosys and 23 minutes of timing for ``pgh_top`` and 30 and 14 minutes for
+``pgh_ldpc``, on a machine shared with other jobs.
 
-Both netlists meet 64 MHz at the slow corner before placement. The worst path of the
-engine runs from a sign RAM macro (6.6 ns from clock to data at the slow corner)
-through the SECDED decoder to the ECC event output. The worst path of the rest of the
-top (0.157 ns) stays inside ``pgh_match``. Before the fixes below the rest of the top
+Both netlists meet 64 MHz at the slow corner before placement, with no failing
+endpoint, so no path had to be cut after the triplication. The worst path of the engine
+(0.828 ns) runs from a sign RAM macro (6.6 ns from clock to data at the slow corner)
+through the SECDED decoder to the ECC event output, where a third of the period is
+budgeted outside. The worst path of the rest of the top (0.397 ns) stays inside
+``pgh_match``, from one copy of the deficit register through the matcher's arithmetic
+to its own flip-flops. Before the fixes below the rest of the top
 missed by 8.938 ns with 21,532 failing endpoints, and after the first four of them by
 2.621 ns with 2,965 endpoints, all on the path from the active settings of ``pgh_regs``
 through the buffer quota check of ``pgh_llr`` into the ladder's queue issue.
@@ -429,6 +469,159 @@ The following paths were cut, worst first:
   it. ``make synth-pgh_ladder`` times the ladder on its own, with a third of the period
   at its ports, where three port-to-port paths from ``config_i`` to the ready outputs
   miss by up to 0.448 ns. In the top they start and end in registers and meet timing.
+
+Largest blocks
+~~~~~~~~~~~~~~
+
+``make synth-cells`` synthesizes each unit of more than 50,000 cells on its own, with
+every module kept and mapped without a delay target, and lists the five blocks with
+the most cells, two levels below the unit. The copies of a generate loop are added up
+(``[*]``). Kept modules are not optimized across their ports, so the totals differ a
+little from those of ``make synth``.
+
+.. list-table:: ``make synth-cells`` results, five largest blocks per unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Block
+     - Cells
+     - Flip-flops
+   * - ``pgh_ldpc``
+     - 232,901
+     - ``u_check`` (own logic)
+     - 86,190
+     - 12,672
+   * -
+     -
+     - ``u_update`` (own logic)
+     - 22,783
+     - 7,855
+   * -
+     -
+     - ``u_input.gen_half[*]``
+     - 21,496
+     - 336
+   * -
+     -
+     - ``u_app.gen_bank[*]``
+     - 20,742
+     - 168
+   * -
+     -
+     - ``u_queue.u_ram``
+     - 19,559
+     - 66
+   * - ``pgh_llr``
+     - 121,458
+     - ``g_buffer[*].g_plane[*]``
+     - 52,352
+     - 2,976
+   * -
+     -
+     - ``g_engine[*].u_load``
+     - 34,349
+     - 5,868
+   * -
+     -
+     - own logic
+     - 29,441
+     - 1,024
+   * -
+     -
+     - ``u_quota``
+     - 2,852
+     - 0
+   * -
+     -
+     - ``u_quota.u_state``
+     - 1,453
+     - 447
+   * - ``pgh_match``
+     - 93,802
+     - own logic
+     - 37,275
+     - 1,681
+   * -
+     -
+     - ``gen_value_channel[*].gen_value_engine[*]``
+     - 35,488
+     - 0
+   * -
+     -
+     - ``u_core.gen_grant[*]``
+     - 4,436
+     - 0
+   * -
+     -
+     - ``u_core.gen_accept[*]``
+     - 2,864
+     - 0
+   * -
+     -
+     - ``u_table``
+     - 2,187
+     - 0
+   * - ``pgh_ladder``
+     - 92,750
+     - ``gen_entry[*].u_entry``
+     - 42,752
+     - 14,592
+   * -
+     -
+     - own logic
+     - 11,186
+     - 0
+   * -
+     -
+     - ``u_queues.gen_queue[*]``
+     - 9,280
+     - 3,072
+   * -
+     -
+     - ``u_queues`` (own logic)
+     - 5,717
+     - 0
+   * -
+     -
+     - ``u_queues.u_link_ram``
+     - 4,732
+     - 1,644
+   * - ``pgh_regs``
+     - 65,063
+     - ``gen_partition[*].u_partition``
+     - 52,793
+     - 14,328
+   * -
+     -
+     - ``u_fetch.u_ram``
+     - 8,240
+     - 3,092
+   * -
+     -
+     - ``u_apply``
+     - 1,347
+     - 0
+   * -
+     -
+     - own logic
+     - 695
+     - 0
+   * -
+     -
+     - ``u_fetch.u_request``
+     - 318
+     - 108
+
+None of these blocks was changed. The engine blocks, the buffer RAM wrappers and read
+multiplexers of ``pgh_llr`` and the value arithmetic of ``pgh_match`` are datapath of
+the size their job needs. Two blocks hold state that a narrower register or a RAM
+could hold:
+
+* The ladder's context entries (below).
+* The partition registers of ``pgh_regs`` hold 14,328 flip-flops in eight partitions,
+  most of them settings (shadow and active copies, the voted part and the LLR tables).
+  They were not changed.
 
 The context state of the ladder (128 entries of 38 bits, three copies) takes 14,592
 flip-flops and 0.71 mm2 in its kept copies. The iteration count and the corrected count

@@ -831,3 +831,92 @@ requirements are checked by named tests instead of cover points.
      - ``test-upset``, not run for this section
    * - Reset in the middle of a soft sense
      - ``resetsoft``, passed in the coverage run
+
+Gate-level checks
+-----------------
+
+Two checks run on the netlists that ``make synth`` leaves in ``build/synth``. They run
+outside CI and do not synthesize, so you must run ``make synth`` first, and they fail
+when a netlist is missing. The netlist splits every port into bits, so
+``syn/gate_unit.py`` places each unit's netlist behind a module with the name and the
+ports of its RTL module. That module accepts the parameters that the RTL of the top
+sets and ignores them, because the netlist was built with those values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Command
+     - What it runs
+   * - ``make gate-reset-units``
+     - every unit of ``SYNTH_UNITS_pgh_top`` and the engine, side by side, from X in
+       Icarus Verilog
+   * - ``make gate-reset-top``
+     - ``pgh_top`` with the netlists of the four engines, from X in Icarus Verilog
+   * - ``make gate-top-<unit>``
+     - the top-level testbench on ``smoke``, with that unit's netlist in place of its
+       RTL (``GATE_TOP_TEST=throughput8`` runs that scenario instead)
+   * - ``make gate-reset``, ``make gate-top``
+     - both reset runs, and ``gate-top-<unit>`` for the engine and every unit
+
+Reset from X
+~~~~~~~~~~~~
+
+The reset check compiles the netlists with the SG13G2 cell models of the PDK
+(``-gno-specify``) and the macro models of ``dv/sram``. No flop or macro word has an
+initial value, so every one starts at X. ``syn/gate_reset.py`` writes the testbench.
+It holds every input low except the clock and ``rst_ni``, asserts reset for 8 cycles,
+and then samples every control output in the middle of each of the next 100 cycles.
+Any X or Z fails. The control outputs are found by name: every output that ends in
+valid, ready or last, the interrupt, PREADY and PSLVERR outputs, the APB window
+selects, the TMR mismatch outputs and the synchronized reset. The ladder's ``ready_o``
+is its verdict and not a handshake, so it is not checked. Note that a framing flag
+named first, a data output and an event output are not checked. Only the first BCH
+decoder is placed, because both come from the same RTL with the same parameters.
+
+Top-level test on netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gate-top-<unit>`` builds the top-level testbench with Verilator, leaves out the
+unit's RTL module and compiles its netlist with the cell models and the macro models
+instead. Verilator does not drive the delayed copies of the cell inputs that the
+timing checks of the cell models declare, so the build uses a copy of the cell models
+in which each delayed net is the input itself. The build defines ``PGH_GATE_LEVEL``,
+which removes the testbench's few references into the units and fails every test other
+than ``smoke`` and ``throughput<n>``. Verilator is a two-state simulator, so this test
+checks function and not X.
+
+A build of the whole top with every netlist was not tried. One build of the top-level
+testbench with the RTL takes about 7 GB and 20 CPU-minutes, and the netlists hold about
+1.5 million cells with four engines, so each unit is run on its own.
+
+Results
+~~~~~~~
+
+The last results are below. The netlists of the first row are those of the ``make
+synth`` run given in the memories chapter, taken before the fixes named in the row.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``make gate-reset-units``, before the fixes
+     - failed. Of the 67 control outputs (148 bits) of the units of ``pgh_top``, three
+       were unknown in every one of the 100 cycles: ``engine_load_last_o`` of
+       ``pgh_llr`` (all four bits), ``sector_last_o`` of ``pgh_bch`` and
+       ``axi_wlast_o`` of ``pgh_cpl``. Each comes straight from a FIFO word that is not
+       reset, and each is now held low without valid. ``tmr_mismatch_o`` of
+       ``pgh_ldpc`` was unknown in every cycle, because the stage registers of the APP
+       and update pipelines load the control word beside a low valid and their three
+       copies then compare X with X. Both now load a zero word on idle cycles
+   * - ``make gate-reset-units``, after the fixes, units of ``pgh_top`` only
+     - passed, 67 control outputs known in all 100 cycles (6,700 samples), on the
+       netlist of a new ``make synth-pgh_top`` run. The engine was not synthesized
+       again, so its fix has been checked by ``make test-ldpc`` only
+   * - ``make gate-reset-top``
+     - not finished. The Icarus compile of the top with four engines held 10.7 GB
+       after 12 minutes and was stopped, so that the other checks had memory
+   * - ``make gate-top-pgh_safe``
+     - passed, ``smoke`` with 56 checks in 221 CPU-seconds

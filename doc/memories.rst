@@ -439,16 +439,26 @@ holds about 107 mm2 of cells and macros, of which 80.3 mm2 are SRAM macros. The 
 48 minutes of Yosys and 23 minutes of timing for ``pgh_top`` and 30 and 14 minutes for
 ``pgh_ldpc``, on a machine shared with other jobs.
 
-Both netlists meet 64 MHz at the slow corner before placement, with no failing
-endpoint, so no path had to be cut after the triplication. The worst path of the engine
-(0.828 ns) runs from a sign RAM macro (6.6 ns from clock to data at the slow corner)
-through the SECDED decoder to the ECC event output, where a third of the period is
-budgeted outside. The worst path of the rest of the top (0.397 ns) stays inside
+Both netlists of that run meet 64 MHz at the slow corner before placement, with no
+failing endpoint. The worst path of the engine (0.828 ns) runs from a sign RAM macro
+(6.6 ns from clock to data at the slow corner) through the SECDED decoder to the ECC
+event output, where a third of the period is budgeted outside. The worst path of the rest of the top (0.397 ns) stays inside
 ``pgh_match``, from one copy of the deficit register through the matcher's arithmetic
-to its own flip-flops. Before the fixes below the rest of the top
-missed by 8.938 ns with 21,532 failing endpoints, and after the first four of them by
-2.621 ns with 2,965 endpoints, all on the path from the active settings of ``pgh_regs``
-through the buffer quota check of ``pgh_llr`` into the ladder's queue issue.
+to its own flip-flops.
+
+A second run of ``make synth-pgh_top``, after the last flags of three units were gated
+with valid, missed by 0.047 ns at 24 endpoints (total negative slack 1.003 ns), although
+the RTL of ``pgh_match`` did not change. ABC mapped ``u_match`` to 78,171 cells instead
+of 77,558, and the path from the slot control copies (``u_control``) through the cost of
+each committed load and the sum per partition to the booking copies (``u_booking``),
+which had 0.432 ns in the first run, became the worst. The path is marginal, and the
+result of ABC for a unit changes with the rest of the design. It is listed as a known
+issue. The other units of that run kept their slack within 0.9 ns of the first.
+
+Before the fixes below the rest of the top missed by 8.938 ns with 21,532 failing
+endpoints, and after the first four of them by 2.621 ns with 2,965 endpoints, all on
+the path from the active settings of ``pgh_regs`` through the buffer quota check of
+``pgh_llr`` into the ladder's queue issue.
 
 The following paths were cut, worst first:
 

@@ -888,7 +888,8 @@ checks function and not X.
 
 A build of the whole top with every netlist was not tried. One build of the top-level
 testbench with the RTL takes about 7 GB and 20 CPU-minutes, and the netlists hold about
-1.5 million cells with four engines, so each unit is run on its own.
+1.5 million cells with four engines, so each unit is run on its own. A unit that is not
+named in the results below has not been run.
 
 Results
 ~~~~~~~
@@ -920,3 +921,6 @@ synth`` run given in the memories chapter, taken before the fixes named in the r
        after 12 minutes and was stopped, so that the other checks had memory
    * - ``make gate-top-pgh_safe``
      - passed, ``smoke`` with 56 checks in 221 CPU-seconds
+   * - ``make gate-top-pgh_ldpc``
+     - not finished. Verilator held 15.6 GB after 40 minutes of verilating the engine
+       netlist and was stopped, because the machine ran short of memory

@@ -921,6 +921,14 @@ synth`` run given in the memories chapter, taken before the fixes named in the r
        after 12 minutes and was stopped, so that the other checks had memory
    * - ``make gate-top-pgh_safe``
      - passed, ``smoke`` with 56 checks in 221 CPU-seconds
+   * - ``make gate-top-pgh_bch_arb``
+     - passed, ``smoke`` with 56 checks in 174 CPU-seconds, on the netlist of the second
+       run
+   * - ``make gate-top-pgh_cpl``
+     - failed, ``smoke`` with 34 checks passed and 22 failed, on the netlist of the
+       second run. The completion records of partition 0 carry the tag of a
+       neighbouring record and every beat of their sectors differs. The cause has not
+       been found yet: the netlist, its wrapper and the testbench build are all open
    * - ``make gate-top-pgh_ldpc``
      - not finished. Verilator held 15.6 GB after 40 minutes of verilating the engine
        netlist and was stopped, because the machine ran short of memory

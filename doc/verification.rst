@@ -920,7 +920,8 @@ synth`` run given in the memories chapter, taken before the fixes named in the r
      - not finished. The Icarus compile of the top with four engines held 10.7 GB
        after 12 minutes and was stopped, so that the other checks had memory
    * - ``make gate-top-pgh_safe``
-     - passed, ``smoke`` with 56 checks in 221 CPU-seconds
+     - passed, ``smoke`` with 56 checks in 221 CPU-seconds, on the netlist of the first
+       run
    * - ``make gate-top-pgh_bch_arb``
      - passed, ``smoke`` with 56 checks in 174 CPU-seconds, on the netlist of the second
        run

@@ -61,6 +61,7 @@ SIM_ARGS = +verilator+seed+$(SIM_SEED) +verilator+rand+reset+$(SIM_INIT)
 include syn/lint.mk
 include syn/elab.mk
 include syn/synth.mk
+include syn/pnr.mk
 include $(sort $(wildcard dv/*/unit.mk))
 include dv/coverage.mk
 

@@ -1,0 +1,100 @@
+Layout
+======
+
+The design is laid out unit by unit with the stock OpenROAD flow (OpenROAD-flow-scripts in
+``$FLOW_HOME``) on IHP SG13G2. Every unit below ``pgh_top`` runs on its own, from the one
+flow configuration ``syn/pnr/config.mk`` and the one constraint file ``syn/pnr/pgh.sdc``,
+at 64 MHz (15.625 ns) and at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners.
+The whole top is not laid out, because the engines and the rest of the top come to about
+1.5 million cells (``make synth``), far more than one run can place and route. You need the flow in
+``$FLOW_HOME`` (``/opt/orfs/flow`` by default) and the PDK under ``$PDK_ROOT``.
+
+.. list-table:: Layout targets
+   :header-rows: 1
+
+   * - Target
+     - Does
+   * - ``make pnr-<unit>``
+     - Runs the flow for one unit to the final layout, writes its sign-off figures and
+       checks them
+   * - ``make pnr``
+     - Runs every unit in turn, then checks all of them and writes
+       ``build/pnr/report.txt``
+   * - ``make pnr-flow-<unit>``
+     - Runs the flow and writes the figures without checking them
+
+Each run works in ``build/pnr/<unit>``, with the flow's own ``logs``, ``reports`` and
+``results`` folders below it. Set ``PNR_CORES`` to the number of cores a run may use (3 by
+default). The flow reads the SRAM macros where the PDK keeps them, so nothing of the PDK
+is copied.
+
+Flow settings
+-------------
+
+Synthesis reads the sources of ``rtl/pgh_top.f`` through the slang front end with
+``PGH_SRAM_MACROS`` defined, so that every array of more than 4,096 bits becomes SRAM
+macros (see the chapter on memories). The flow maps with ABC after Yosys's own
+``synth -noabc``. The Liberty views of every macro are read at the slow, typical and fast
+corners, and their LEF and GDS views join the cells'. Timing repair keeps 0.1 ns of setup
+and 0.2 ns of hold margin.
+
+The power grid (``syn/pnr/pdn.tcl``) is the platform's grid of Metal1 rails, TopMetal1 and
+TopMetal2 stripes and a TopMetal ring, with one addition for the macros. A macro brings
+``VDD!``, ``VDDARRAY!`` and ``VSS!`` up as Metal4 columns. Metal5 stripes at a 15.12 um
+pitch run across every macro, connect to each column below them and to the TopMetal1
+stripes above them. ``VDD!`` and ``VDDARRAY!`` are both joined to ``VDD``.
+
+.. list-table:: Units and sizes
+   :header-rows: 1
+
+   * - Unit
+     - Size run
+     - Reason
+   * - ``pgh_ldpc``
+     - ``Lanes`` = 16 of 128
+     - One engine at full width is about 240,000 cells, which does not route in three
+       hours
+   * - ``pgh_scrub``
+     - 103 memories, as in ``pgh_top``
+     - The unit's own default is one memory
+   * - Every other unit
+     - As in ``pgh_top``
+     -
+
+Constraints
+-----------
+
+``syn/pnr/pgh.sdc`` gives one clock, ``clk`` on ``clk_i``, with 0.1 ns of uncertainty.
+Every other input and every output has its own minimum and maximum delay. The maximum
+takes a third of the period (5.208 ns) outside the unit, which leaves the unit a third at
+each boundary. The minimum input delay is 0.3 ns, the clock-to-output time of a
+neighbouring flop, and the minimum output delay is 0 ns. Inputs are driven by
+``sg13g2_buf_2`` and every output carries 10 fF.
+
+The reset input ``rst_ni`` is timed like any other input, so its release meets the
+recovery and removal checks of every flop. Until the resize stage has buffered it, the
+reset net drives every flop directly and its delay means nothing. A stage hook
+(``syn/pnr/stage.tcl``) therefore turns the recovery and removal checks off for the stages
+up to and including resizing, and on from detailed placement onward, so that clock tree
+synthesis and global routing repair the reset paths with the data paths.
+
+``pgh_rst_sync`` is the one exception. Its reset input comes from outside the block and
+is asserted at any time, and its two flops release it in step with the clock. Its paths
+from ``rst_ni`` are therefore false paths.
+
+Sign-off figures
+----------------
+
+After the final stage, ``syn/pnr/report.tcl`` loads the routed layout with its extracted
+parasitics and writes ``build/pnr/<unit>/pnr_report.txt``, one figure a line, and the
+worst paths of each corner to ``pnr_report.txt.paths``. ``syn/pnr/check.py`` reads the
+figures of each run and fails the run on any of the following:
+
+* a missing report, a missing figure or a line it cannot parse
+* a report of a stage before the final one, or without extracted parasitics
+* a net with pins and no wire
+* a violation left by the detailed router
+* a port or endpoint without a constraint
+* a negative worst or total setup or hold slack at either corner
+
+The run time is the sum of the elapsed times in the flow's logs.

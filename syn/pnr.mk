@@ -1,0 +1,31 @@
+# Layout of each unit with OpenROAD-flow-scripts (outside CI)
+
+FLOW_HOME ?= /opt/orfs/flow
+PDK_ROOT ?= /opt/pdk
+PNR_BUILD := $(BUILD)/pnr
+PNR_CORES ?= 3
+PNR_UNITS := pgh_rst_sync pgh_apb_split pgh_safe pgh_match pgh_scrub pgh_bch_arb pgh_regs \
+  pgh_ladder pgh_cpl pgh_chan pgh_bch pgh_llr pgh_ldpc
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(PNR_BUILD))/$* PNR_UNIT=$* \
+  NUM_CORES=$(PNR_CORES) PDK_ROOT=$(PDK_ROOT) FLOW_HOME=$(FLOW_HOME)
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-flow-,$(PNR_UNITS))
+pnr: $(addprefix pnr-flow-,$(PNR_UNITS))
+	@$(PYTHON) syn/pnr/check.py $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) | tee $(PNR_BUILD)/report.txt
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-flow-%
+	@$(PYTHON) syn/pnr/check.py $(PNR_BUILD)/$*
+
+# Run the flow to the final layout, then write the sign-off figures
+$(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow in $(FLOW_HOME)"; exit 1; }
+	@test -d $(PDK_ROOT)/ihp-sg13g2 || { echo "pnr: no IHP SG13G2 PDK under $(PDK_ROOT)"; exit 1; }
+	@mkdir -p $(PNR_BUILD)/$*
+	@echo "== pnr $*: flow on $(PNR_CORES) cores (log in $(PNR_BUILD)/$*/flow.log)"
+	@$(PNR_FLOW) finish > $(PNR_BUILD)/$*/flow.log 2>&1 \
+	  || { tail -30 $(PNR_BUILD)/$*/flow.log; echo "pnr $*: flow FAILED"; exit 1; }
+	@echo "== pnr $*: sign-off figures"
+	@$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=7_pnr_report \
+	  PNR_REPORT=$(abspath $(PNR_BUILD))/$*/pnr_report.txt run > $(PNR_BUILD)/$*/report.log 2>&1 \
+	  || { tail -30 $(PNR_BUILD)/$*/report.log; echo "pnr $*: report FAILED"; exit 1; }

@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Layout report check"""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("slow", "fast")
+COUNTS = ("cells", "macros", "core_area_um2", "unrouted_nets", "drc_violations", "unconstrained")
+SLACKS = ("setup_wns_ns", "setup_tns_ns", "hold_wns_ns", "hold_tns_ns")
+WORDS = ("unit", "parameters", "stage", "parasitics")
+NUMBER = re.compile(r"-?\d+(\.\d+)?$")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
+
+
+def read_report(path, misses):
+    figures = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if not words:
+            misses.append(f"{path}:{number}: empty line")
+            continue
+        key = words[0]
+        if key in WORDS:
+            figures[key] = " ".join(words[1:])
+        elif key in COUNTS or key == "utilization_percent":
+            if len(words) != 2 or not NUMBER.match(words[1]):
+                misses.append(f"{path}:{number}: unparsed line: {line}")
+                continue
+            figures[key] = float(words[1])
+        elif key in SLACKS:
+            if len(words) != 3 or words[1] not in CORNERS or not NUMBER.match(words[2]):
+                misses.append(f"{path}:{number}: unparsed line: {line}")
+                continue
+            figures[(key, words[1])] = float(words[2])
+        else:
+            misses.append(f"{path}:{number}: unparsed line: {line}")
+    return figures
+
+
+def run_seconds(run, misses):
+    logs = sorted(run.glob("logs/*/*/*/[1-6]_*.log"))
+    seconds = 0.0
+    for log in logs:
+        for line in log.read_text(errors="replace").splitlines():
+            match = ELAPSED.match(line)
+            if match:
+                hours, minutes, rest = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+    if not logs:
+        misses.append(f"{run}: no flow logs")
+    return seconds
+
+
+def check(run):
+    misses = []
+    report = run / "pnr_report.txt"
+    if not report.is_file():
+        return [f"{run}: no report {report.name}"], None
+    figures = read_report(report, misses)
+
+    # Every figure present
+    expected = list(WORDS) + list(COUNTS) + ["utilization_percent"]
+    expected += [(key, corner) for key in SLACKS for corner in CORNERS]
+    for key in expected:
+        if key not in figures:
+            misses.append(f"{report}: missing {' '.join(key) if isinstance(key, tuple) else key}")
+    if misses:
+        return misses, None
+
+    # Signed off after routing
+    if figures["stage"] != "6_final":
+        misses.append(f"{report}: stage {figures['stage']}, not 6_final")
+    if figures["parasitics"] != "extracted":
+        misses.append(f"{report}: parasitics {figures['parasitics']}, not extracted")
+    for key in ("unrouted_nets", "drc_violations", "unconstrained"):
+        if figures[key] != 0:
+            misses.append(f"{report}: {key} {figures[key]:.0f}")
+    for key in SLACKS:
+        for corner in CORNERS:
+            if figures[(key, corner)] < 0:
+                misses.append(f"{report}: {key} {corner} {figures[(key, corner)]:.3f}")
+    figures["seconds"] = run_seconds(run, misses)
+    return misses, figures
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("usage: check.py RUN_FOLDER...")
+        return 2
+    failed = 0
+    header = ("unit", "parameters", "cells", "macros", "core mm2", "util %", "setup slow", "tns",
+              "setup fast", "tns", "hold slow", "ths", "hold fast", "ths", "drc", "unrouted",
+              "minutes")
+    print(" | ".join(header))
+    for folder in sys.argv[1:]:
+        run = Path(folder)
+        misses, figures = check(run)
+        if figures:
+            row = [figures["unit"], figures["parameters"], f"{figures['cells']:.0f}",
+                   f"{figures['macros']:.0f}", f"{figures['core_area_um2'] / 1e6:.3f}",
+                   f"{figures['utilization_percent']:.1f}"]
+            for key in ("setup", "hold"):
+                for corner in CORNERS:
+                    row.append(f"{figures[(key + '_wns_ns', corner)]:.3f}")
+                    row.append(f"{figures[(key + '_tns_ns', corner)]:.3f}")
+            row += [f"{figures['drc_violations']:.0f}", f"{figures['unrouted_nets']:.0f}",
+                    f"{figures['seconds'] / 60:.0f}"]
+            print(" | ".join(row))
+        for miss in misses:
+            print(f"MISS {miss}")
+        if misses:
+            failed += 1
+    print(f"pnr: {len(sys.argv) - 1} units checked, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

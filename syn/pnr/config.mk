@@ -1,0 +1,47 @@
+# Layout settings of every unit
+
+export PLATFORM = ihp-sg13g2
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+PNR_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+# Sources and parameters
+export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(shell cat $(PNR_ROOT)/rtl/pgh_top.f))
+export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
+export VERILOG_DEFINES = -D PGH_SRAM_MACROS
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
+export SDC_FILE = $(PNR_ROOT)/syn/pnr/pgh.sdc
+
+# Unit parameters
+# pgh_ldpc runs with fewer lanes, because all 128 do not finish in the time of one run. The
+# scrub unit gets the count and the mask of scrubbed memories that pgh_top gives it.
+PNR_PARAMS_pgh_ldpc = Lanes 16
+PNR_PARAMS_pgh_scrub = NumRams 103 Scrubbed 103'h60020008002000800000000007
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Memory macros, read at every corner
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PNR_SRAM)/lef/RM_IHPSG13_*.lef))
+export ADDITIONAL_GDS = $(sort $(wildcard $(PNR_SRAM)/gds/RM_IHPSG13_*.gds))
+export ADDITIONAL_SLOW_LIBS = $(sort $(wildcard $(PNR_SRAM)/lib/RM_IHPSG13_*_slow_1p08V_125C.lib))
+export ADDITIONAL_TYP_LIBS = $(sort $(wildcard $(PNR_SRAM)/lib/RM_IHPSG13_*_typ_1p20V_25C.lib))
+export ADDITIONAL_FAST_LIBS = $(sort $(wildcard $(PNR_SRAM)/lib/RM_IHPSG13_*_fast_1p32V_m55C.lib))
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+export CORNERS = slow fast
+
+# Floorplan and power grid
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),40)
+export PLACE_DENSITY = $(or $(PNR_DENSITY),0.60)
+export PDN_TCL = $(PNR_ROOT)/syn/pnr/pdn.tcl
+
+# Stage hook that turns on the reset checks once the design is placed
+export PLATFORM_TCL = $(PNR_ROOT)/syn/pnr/stage.tcl
+
+# Timing repair
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.1
+export TNS_END_PERCENT = 100

@@ -1,0 +1,28 @@
+# Pronghorn-LDPC layout constraints
+
+set clk_period 15.625
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 0.1 [get_clocks clk]
+
+# Budget a third of the period outside each boundary
+# The minimum input delay stands for the clock-to-output time of a neighbour's flop, and the
+# minimum output delay for the hold time of the flop that captures the output.
+set boundary_max [expr {$clk_period / 3.0}]
+set input_min 0.3
+set output_min 0.0
+set inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]
+set_input_delay -max $boundary_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
+set_output_delay -max $boundary_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# Drive and load the ports like a neighbouring unit
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs
+set_load 0.01 [all_outputs]
+
+# Leave the raw reset of the reset synchronizer untimed
+# Its input is the asynchronous reset from outside the block, and the two flops release it in
+# step with the clock. Every other unit takes the synchronized reset and times it.
+if {[current_design] eq "pgh_rst_sync"} {
+  set_false_path -from [get_ports rst_ni]
+}

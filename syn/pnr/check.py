@@ -10,7 +10,6 @@ COUNTS = ("cells", "macros", "core_area_um2", "unrouted_nets", "drc_violations",
 SLACKS = ("setup_wns_ns", "setup_tns_ns", "hold_wns_ns", "hold_tns_ns")
 WORDS = ("unit", "parameters", "stage", "parasitics")
 NUMBER = re.compile(r"-?\d+(\.\d+)?$")
-ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 
 
 def read_report(path, misses):
@@ -39,17 +38,15 @@ def read_report(path, misses):
 
 
 def run_seconds(run, misses):
-    logs = sorted(run.glob("logs/*/*/*/[1-6]_*.log"))
-    seconds = 0.0
-    for log in logs:
-        for line in log.read_text(errors="replace").splitlines():
-            match = ELAPSED.match(line)
-            if match:
-                hours, minutes, rest = match.groups()
-                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
-    if not logs:
-        misses.append(f"{run}: no flow logs")
-    return seconds
+    path = run / "flow_seconds.txt"
+    if not path.is_file():
+        misses.append(f"{run}: no run time {path.name}")
+        return None
+    text = path.read_text().strip()
+    if not text.isdigit():
+        misses.append(f"{path}: unparsed line: {text}")
+        return None
+    return int(text)
 
 
 def check(run):
@@ -105,7 +102,7 @@ def main():
                     row.append(f"{figures[(key + '_wns_ns', corner)]:.3f}")
                     row.append(f"{figures[(key + '_tns_ns', corner)]:.3f}")
             row += [f"{figures['drc_violations']:.0f}", f"{figures['unrouted_nets']:.0f}",
-                    f"{figures['seconds'] / 60:.0f}"]
+                    "?" if figures["seconds"] is None else f"{figures['seconds'] / 60:.0f}"]
             print(" | ".join(row))
         for miss in misses:
             print(f"MISS {miss}")

@@ -34,8 +34,14 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 export CORNERS = slow fast
 
 # Floorplan and power grid
-export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),40)
-export PLACE_DENSITY = $(or $(PNR_DENSITY),0.60)
+ifneq ($(filter $(PNR_UNIT),pgh_rst_sync pgh_apb_split),)
+# Give the smallest units a fixed core, because the power ring needs 100 um or more
+export DIE_AREA = 0 0 160 160
+export CORE_AREA = 20 20 140 140
+else
+export CORE_UTILIZATION = 40
+endif
+export PLACE_DENSITY = 0.60
 export PDN_TCL = $(PNR_ROOT)/syn/pnr/pdn.tcl
 
 # Stage hook that turns on the reset checks once the design is placed

@@ -31,7 +31,7 @@ set macros 0
 set cell_area 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[lsearch -exact $physical_only $master] >= 0} {
+  if {[lsearch -exact $physical_only [$master getName]] >= 0} {
     continue
   }
   set area [expr {[ord::dbu_to_microns [$master getWidth]] * [ord::dbu_to_microns [$master getHeight]]}]

@@ -8,6 +8,7 @@ from pathlib import Path
 CORNERS = ("slow", "fast")
 COUNTS = ("cells", "macros", "core_area_um2", "unrouted_nets", "drc_violations", "unconstrained")
 SLACKS = ("setup_wns_ns", "setup_tns_ns", "hold_wns_ns", "hold_tns_ns")
+RESETS = ("recovery_wns_ns", "removal_wns_ns")
 WORDS = ("unit", "parameters", "stage", "parasitics")
 NUMBER = re.compile(r"-?\d+(\.\d+)?$")
 
@@ -32,6 +33,13 @@ def read_report(path, misses):
                 misses.append(f"{path}:{number}: unparsed line: {line}")
                 continue
             figures[(key, words[1])] = float(words[2])
+        elif key in RESETS:
+            # A unit without asynchronously reset flops has no such check
+            if len(words) != 3 or words[1] not in CORNERS or not (
+                    words[2] == "none" or NUMBER.match(words[2])):
+                misses.append(f"{path}:{number}: unparsed line: {line}")
+                continue
+            figures[(key, words[1])] = None if words[2] == "none" else float(words[2])
         else:
             misses.append(f"{path}:{number}: unparsed line: {line}")
     return figures
@@ -58,7 +66,7 @@ def check(run):
 
     # Every figure present
     expected = list(WORDS) + list(COUNTS) + ["utilization_percent"]
-    expected += [(key, corner) for key in SLACKS for corner in CORNERS]
+    expected += [(key, corner) for key in SLACKS + RESETS for corner in CORNERS]
     for key in expected:
         if key not in figures:
             misses.append(f"{report}: missing {' '.join(key) if isinstance(key, tuple) else key}")
@@ -73,9 +81,9 @@ def check(run):
     for key in ("unrouted_nets", "drc_violations", "unconstrained"):
         if figures[key] != 0:
             misses.append(f"{report}: {key} {figures[key]:.0f}")
-    for key in SLACKS:
+    for key in SLACKS + RESETS:
         for corner in CORNERS:
-            if figures[(key, corner)] < 0:
+            if figures[(key, corner)] is not None and figures[(key, corner)] < 0:
                 misses.append(f"{report}: {key} {corner} {figures[(key, corner)]:.3f}")
     figures["seconds"] = run_seconds(run, misses)
     return misses, figures
@@ -87,8 +95,8 @@ def main():
         return 2
     failed = 0
     header = ("unit", "parameters", "cells", "macros", "core mm2", "util %", "setup slow", "tns",
-              "setup fast", "tns", "hold slow", "ths", "hold fast", "ths", "drc", "unrouted",
-              "minutes")
+              "setup fast", "tns", "hold slow", "ths", "hold fast", "ths", "recovery slow",
+              "removal fast", "drc", "unrouted", "minutes")
     print(" | ".join(header))
     for folder in sys.argv[1:]:
         run = Path(folder)
@@ -101,6 +109,9 @@ def main():
                 for corner in CORNERS:
                     row.append(f"{figures[(key + '_wns_ns', corner)]:.3f}")
                     row.append(f"{figures[(key + '_tns_ns', corner)]:.3f}")
+            for key, corner in (("recovery_wns_ns", "slow"), ("removal_wns_ns", "fast")):
+                slack = figures[(key, corner)]
+                row.append("none" if slack is None else f"{slack:.3f}")
             row += [f"{figures['drc_violations']:.0f}", f"{figures['unrouted_nets']:.0f}",
                     "?" if figures["seconds"] is None else f"{figures['seconds'] / 60:.0f}"]
             print(" | ".join(row))

@@ -90,6 +90,19 @@ foreach corner $::env(CORNERS) {
   figure hold_wns_ns $corner [format %.3f [sta::worst_slack -corner $corner -min]]
   figure hold_tns_ns $corner [format %.3f [sta::total_negative_slack -corner $corner -min]]
 }
+
+# Worst reset recovery and removal slack, or none where no flop has an asynchronous reset
+foreach corner $::env(CORNERS) {
+  foreach {name delay} {recovery_wns_ns max removal_wns_ns min} {
+    set ends [find_timing_paths -path_group asynchronous -path_delay $delay -corner $corner \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      figure $name $corner none
+    } else {
+      figure $name $corner [format %.3f [sta::time_sta_ui [[lindex $ends 0] slack]]]
+    }
+  }
+}
 close $out
 
 # Write the worst paths for the designers

@@ -52,8 +52,9 @@ stripes above them. ``VDD!`` and ``VDDARRAY!`` are both joined to ``VDD``.
      - Reason
    * - ``pgh_ldpc``
      - ``Lanes`` = 16 of 128
-     - One engine at full width is about 240,000 cells, which does not route in three
-       hours
+     - One engine at full width is about 240,000 cells (``make synth``). At 16 lanes the
+       flow's synthesis still gives 143,638 cells, because most of the engine does not
+       scale with the lanes
    * - ``pgh_scrub``
      - 103 memories, as in ``pgh_top``
      - The unit's own default is one memory
@@ -98,3 +99,47 @@ figures of each run and fails the run on any of the following:
 * a negative worst or total setup or hold slack at either corner
 
 The run time is the sum of the elapsed times in the flow's logs.
+
+Results
+-------
+
+The table gives the figures of each unit that has been run, at 64 MHz. Slack is in ns,
+and the recovery and removal columns are the worst reset checks (none where the unit has
+no timed asynchronous reset). The run time is the wall time of the flow on three cores
+of a shared machine.
+
+.. list-table:: Layout results (``make pnr-<unit>``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Core (mm2)
+     - Utilization
+     - Setup slow / fast
+     - Hold slow / fast
+     - Recovery slow / removal fast
+     - DRC
+     - Routed
+     - Minutes
+   * - ``pgh_rst_sync``
+     - 9
+     - 0.014
+     - 1.3 %
+     - 9.651 / 10.036
+     - 0.554 / 0.176
+     - none / none
+     - 0
+     - yes
+     - 16
+   * - ``pgh_apb_split``
+     - 223
+     - 0.014
+     - 17.0 %
+     - 3.354 / 4.416
+     - 0.579 / 0.356
+     - none / none
+     - 0
+     - yes
+     - 23
+
+Every total negative slack above is 0, and no unit has a macro.

@@ -41,6 +41,11 @@ export CORE_AREA = 20 20 140 140
 else
 export CORE_UTILIZATION = 40
 endif
+
+# Keep the power ring clear of the pins
+# At the platform's margin of 17.5 um the ring's via stacks end 1 um from the die edge, and
+# their Metal3 pads violate spacing to the Metal3 pins there.
+export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.60
 export PDN_TCL = $(PNR_ROOT)/syn/pnr/pdn.tcl
 

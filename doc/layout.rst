@@ -141,5 +141,26 @@ of a shared machine.
      - 0
      - yes
      - 23
+   * - ``pgh_bch_arb``
+     - 881
+     - 0.022
+     - 57.5 %
+     - 4.314 / 4.791
+     - 0.423 / 0.213
+     - 8.999 / 0.272
+     - 0
+     - yes
+     - 38
 
-Every total negative slack above is 0, and no unit has a macro.
+Every total negative slack above is 0, and no unit has a macro. ``pgh_apb_split`` has no
+flops, so its paths run from port to port. The first run of ``pgh_bch_arb``, with the
+platform's core margin of 17.5 um, ended with six Metal3 spacing violations between its
+pins and the power ring and led to the 20 um margin.
+
+The remaining units have not been laid out to the end yet. ``pgh_safe`` (23,214 cells,
+0.701 mm2 core, 49.8 % utilization) was stopped in its first pass of detailed routing,
+three hours and twenty minutes after it started on a heavily loaded machine. After global routing, with parasitics estimated from placement, its worst slack
+was 0.573 ns setup at the slow corner and 0.195 ns hold at the fast corner, with the
+reset checks at 0.825 ns recovery and 0.280 ns removal. ``pgh_ldpc`` at 16 lanes
+synthesizes to 143,638 cells and 40 macros on a core of 11.7 mm2, which is far beyond
+one run of three hours.

@@ -158,9 +158,11 @@ platform's core margin of 17.5 um, ended with six Metal3 spacing violations betw
 pins and the power ring and led to the 20 um margin.
 
 The remaining units have not been laid out to the end yet. ``pgh_safe`` (23,214 cells,
-0.701 mm2 core, 49.8 % utilization) was stopped in its first pass of detailed routing,
-three hours and twenty minutes after it started on a heavily loaded machine. After global routing, with parasitics estimated from placement, its worst slack
+0.701 mm2 core, 49.8 % utilization) was stopped in the second iteration of detailed routing,
+with 16,459 violations still open, three hours and eighteen minutes after it started on a
+heavily loaded machine. It ran with the 17.5 um core margin. After global routing, with parasitics estimated from placement, its worst slack
 was 0.573 ns setup at the slow corner and 0.195 ns hold at the fast corner, with the
 reset checks at 0.825 ns recovery and 0.280 ns removal. ``pgh_ldpc`` at 16 lanes
 synthesizes to 143,638 cells and 40 macros on a core of 11.7 mm2, which is far beyond
-one run of three hours.
+one run of three hours. ``pgh_scrub`` with its 103 memories synthesizes to 93,428
+cells.

@@ -54,10 +54,10 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips and the single-bit errors of every array in `make test` (101 of 103 arrays count), the double-bit trials outside it and failing on its traffic, see the known issues |
-| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, 64 MHz met before placement |
+| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, 64 MHz missed by 0.047 ns in `pgh_match` before placement |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven |
 | Line and branch coverage of the RTL from the unit and top-level testbenches (`make coverage`) | built, outside CI |
-| Layout | not built yet |
+| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`) | built, three small units routed and clean, the rest not finished, see the known issues |
 
 ## Measured results
 
@@ -80,9 +80,10 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
-| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 1.032 ns | `make synth` |
-| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 0.157 ns (in `pgh_match`), no failing endpoint | `make synth` |
-| Cell and macro area of four engines and the rest of the top, before placement | none given | about 107 mm2 (engine 21.75 mm2, rest of the top 19.56 mm2), of which 80.3 mm2 are SRAM macros | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.828 ns, no failing endpoint (before the engine's pipelines loaded a zero control word on idle cycles, not run since) | `make synth` |
+| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | -0.047 ns at 24 endpoints in `pgh_match` (missed), 0.397 ns in the run before the last flags were held low without valid, with the same `pgh_match` RTL. Both runs came before the partition settings were triplicated | `make synth` |
+| Cell and macro area of four engines and the rest of the top, before placement | none given | about 107 mm2 (engine 21.75 mm2 with 237,052 cells, rest of the top 20.31 mm2 with 595,116 cells and 90,599 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
+| Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_rst_sync` 9 cells, setup 9.651 and 10.036 ns, hold 0.554 and 0.176 ns. `pgh_apb_split` 223 cells, setup 3.354 and 4.416 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.314 and 4.791 ns, hold 0.423 and 0.213 ns, recovery 8.999 ns, removal 0.272 ns. The other ten units not finished | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 20 minutes | missed on the measurement available: 22 minutes 15 seconds on 6 of the 8 cores (`taskset -c 2-7`, while the 2-core run below used the other two), lint, test, elab and mutants as make goals 1,328 s, 92 passed, 0 failed, 115 CPU-minutes (user and system). The longest top-level run is `isolation` (423 CPU-seconds). Measured on the commit before the last changes to README.md and the verification chapter | `bash .ci/run` |
 | `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 60 minutes | 55 minutes 22 seconds (lint, test, elab and mutants as make goals in one pass), 92 passed, 0 failed, 110 CPU-minutes (user and system), measured at the same time as the 6-core run above on the same commit | `bash .ci/run` |
@@ -111,14 +112,18 @@ initial state drawn from it, so each figure repeats exactly.
 | `make isolation-fixed` | the isolation run with every quota 4 and reserve 2, printed as a figure (not part of `make test`) |
 | `make test-upset` | the register flips and the single-bit errors of every RAM array, on two seeds (part of `make test`) |
 | `make upset-full` | the whole upset campaign with the double-bit trials, on eight seeds (not part of `make test`) |
-| `make test-upset-doubles`, `make upset-doubles-full` | the double-bit RAM trials alone, each RAM kind once over seeds 1 and 2, and every kind on each of seeds 3 to 6 (not part of `make test`) |
+| `make test-upset-doubles`, `make upset-doubles-full` | the double-bit RAM trials alone, each RAM kind once over seeds 1 and 2 (part of `make test`), and every kind on each of seeds 3 to 6 with 512 descriptors (not part of `make test`) |
 | `make test-tmr-netlist` | triplicated registers synthesized to gates, with every flop flipped (part of `make test`) |
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
-| `make formal` | SymbiYosys proofs (not part of `make test`) |
-| `make coverage` | line and branch coverage of the RTL over the unit testbenches and 16 top-level tests, failing below 90% (not part of `make test`) |
+| `make formal` | SymbiYosys proofs (part of CI, not of `make test`) |
+| `make coverage` | the simulations of `make test`, then `make coverage-report` (not part of `make test`) |
+| `make coverage-report` | merges the coverage files that the instrumented runs of `make test` left in `build/coverage/data` and fails below 90% of lines or branches, on a test-plan cover point never hit, on an exclusion without a reason, and on a missing or empty coverage file (part of CI) |
 | `make test-macros` | the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models (not part of `make test`) |
 | `make synth` | Yosys synthesis to SG13G2 cells and SRAM macros, and slow-corner timing at 64 MHz with OpenROAD (not part of `make test`) |
-| `bash .ci/run` | lint, test, elab and the mutants of every unit whose tests passed, as CI runs them |
+| `make synth-cells` | cells of each unit two levels deep (not part of `make test`) |
+| `make gate-reset-units`, `make gate-reset-top`, `make gate-top-<unit>` | gate-level checks on the netlists of `make synth`: control outputs known after reset from X in Icarus, and the top-level `smoke` test with one unit netlist in place (not part of `make test`) |
+| `make pnr`, `make pnr-<unit>` | the OpenROAD flow on IHP SG13G2, unit by unit, and the check of each run's reports (not part of `make test`) |
+| `bash .ci/run` | lint, test, elab, formal, the coverage report and the mutants of every unit whose tests passed, as CI runs them |
 
 You need Verilator 5.052 or newer, slang, Yosys with `read_slang`, Icarus Verilog, g++,
 ccache and Python 3 with NumPy, SciPy, galois and pytest. `.ci/run` installs ccache,
@@ -148,7 +153,8 @@ and the design review.
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
 | Plain control flops left | the partition settings (shadow and active, LUTs included), control FIFO entries, the load, sector and WLAST last flags, input poison flags, scrub interrupt registers and the APB PREADY and PSLVERR flags are triplicated and counted (`test-regs`, `test-common`, `test-scrub`). The registers still held once are listed with their reasons in the interface specification, section Safety. Two are not protected and have no such reason: the matcher's usage cost sums (`usage_cost_q`), where an upset leaves a partition's booking off until reset and skews its rank, and the output flop of `pgh_rst_sync`, where an upset resets the block for a cycle and triplication needs a TMR source at the top level. The one-port arrays' access check only looks for unknown values, so it can fire in Icarus but never under Verilator |
-| Synthesis after the added triplication | the synthesis figures above come from the design before the control registers of the ladder, register unit, channel ports, BCH decoders, scrub unit and completion unit were triplicated, which adds about 7,600 flip-flops (counted with Yosys `stat -width` per unit) and about 2,100 more in the completion unit (from the register widths). `make synth` has not been run again, so its timing and area are not measured for the current design. Each new register adds one majority level on its output |
+| Synthesis timing | the rest of the top misses 64 MHz by 0.047 ns at 24 endpoints in `pgh_match` (slot control, committed decode cost, sum per partition, saturating booking add). The same path had 0.432 ns in the run before, with the same RTL, because the mapping of the unit moved with the rest of the design. Registering the committed costs and adding them one cycle later would cut the path, and must be ported to the model with it, so it is not done. `make synth` ran before the partition settings and control queues were triplicated (about 11,350 flip-flops, one majority level on each voted output, likely on the register unit to buffer quota to ladder issue path), and the engine was not synthesized again after its idle-cycle change. A run of `make synth` takes about 75 minutes for the rest of the top and 45 for the engine on a loaded machine |
+| Gate-level checks | started from X in Icarus, the unit netlists of `pgh_top` leave reset with all 67 control outputs known (`make gate-reset-units`), after the last flags of the load, sector and AXI write streams were held low without valid. The engine's netlist was not checked again after its fix, and `make gate-reset-top` was stopped at 10.7 GB. With one unit netlist in the top-level testbench, `smoke` passes for `pgh_safe` and `pgh_bch_arb` and fails for `pgh_cpl` (34 passed, 22 failed, partition 0 records carrying a neighbouring tag and every sector beat different, cause not found). The engine build was stopped at 15.6 GB, and the other nine units were not run (`make gate-top-<unit>`) |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
@@ -157,5 +163,5 @@ and the design review.
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
 | Coverage | `make coverage` (not part of `make test` or CI) passes with all 35 simulations. Two branches are unreached and have no test: a BCH solver result of degree above eight, which fails the sector without a Chien search (`pgh_bch.sv` line 218), and the saturation of a partition's booking at `BookingMax` in the matcher (`pgh_match.sv` line 493). The 81 excluded points rest on reading the RTL, and each has its reason in `dv/coverage_exclusions.tsv`. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
 | CI time on two cores | the last 2-core `.ci/run` took 55 minutes 22 seconds, within the 60-minute limit by less than 5 minutes, and the 6-core run beside it took 22 minutes 15 seconds, over the 20-minute limit for 8 cores (an idle 8-core machine was not measured). The double-bit upset trials (about 12 CPU-minutes on two seeds) do not fit in the 2-core budget as they stand |
-| Layout | not run yet |
+| Layout | `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners. `pgh_safe` (23,214 cells after layout) was stopped in its second detailed routing iteration after 3 hours 18 minutes on a loaded machine, with positive slack at both corners after global routing. `pgh_ldpc` at 16 lanes still has 143,638 cells and 40 macros, so the part of the engine that does not scale with `Lanes` must be found before it fits a three-hour run. `pgh_scrub` (93,428 cells with its 103 memories) and `pgh_match` need reduced parameters, and `pgh_regs`, `pgh_ladder`, `pgh_cpl`, `pgh_chan`, `pgh_bch` and `pgh_llr` were not run. KLayout DRC and LVS were not run |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -79,7 +79,8 @@ def cover_name(fields):
 
     A cover property is a user point whose label is in the o field. A covergroup bin has
     type covergroup and the hierarchy group.coverpoint.bin, and its point is named
-    coverpoint.bin. Ignore and illegal bins carry a bin_type and are left out.
+    group.coverpoint.bin when the group carries the prefix, else coverpoint.bin. Ignore
+    and illegal bins carry a bin_type and are left out.
     """
     kind = fields.get("t", "")
     if kind == "user" or fields.get("page", "").startswith("v_user"):
@@ -91,7 +92,9 @@ def cover_name(fields):
         parts = fields.get("h", "").split(".", 2)
         if len(parts) < 3:
             return None
-        point, cover_bin = parts[1], parts[2]
+        group, point, cover_bin = parts
+        if group.startswith("cp_"):
+            return f"{group}.{point}.{cover_bin}"
         if point.startswith("cp_") or cover_bin.startswith("cp_"):
             return f"{point}.{cover_bin}"
     return None

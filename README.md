@@ -53,10 +53,11 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Safety unit (`pgh_safe`): a saturating counter per TMR source and per RAM, first uncorrectable error, safety interrupts | built, checked against a counter model in its testbench |
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
-| Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips and the single-bit errors of every array in `make test` (101 of 103 arrays count), the double-bit trials outside it and failing on its traffic, see the known issues |
+| Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (103 of 103 count) and the double-bit trials of every RAM kind in `make test` |
 | Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, 64 MHz missed by 0.047 ns in `pgh_match` before placement |
-| Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven |
-| Line and branch coverage of the RTL from the unit and top-level testbenches (`make coverage`) | built, outside CI |
+| Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven, in CI |
+| Line and branch coverage of the RTL, and the test plan's cover points, from the instrumented runs of `make test` (`make coverage-report`) | built, in CI |
+| Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
 | Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`) | built, three small units routed and clean, the rest not finished, see the known issues |
 
 ## Measured results
@@ -68,15 +69,18 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in every budget window between the first and the last completion (lowest window; after start-up and overall in parentheses) | at least 47 in every window | 48.8 in window 0 and 61.5 in window 1 (52.4 and 48.8) | `make scrub-playback` |
 | Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 8,375 (partition 4) and 9,325 (partition 7) at most | `make scrub-playback` |
 | Refresh queue after partition 7's pass over its 24 codewords (damaged die, planted BCH errors, erased tails) | the model's queue | 3 of 3 entries in the model's order, with reasons 7, 2 and 3 merged from 2, 2 and 4 requests | `make scrub-playback` |
-| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 93.8% (partition 2, window 9, missed), 10 of 10 windows judged, partition 0 at 101.8% to 113.8% of its own share | `make isolation` |
+| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 93.9% (partition 7, window 3, missed; partition 6 at 94.4%, the others at 95.3% or more), 10 of 10 windows judged, partition 0 at 102.5% of its own share at the lowest | `make isolation` |
 | The same in the system model of the scheduler, seeds 1 to 5 | at least 95% | 92.5% with the rules built (partition 5, seed 5, window 15). The best set of the rules tried (`--rules short_hold,charge_shared,credit_cap=6,round_bonus=32`, none built) gives 97.5% here and 92.4% after an idle spell | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,272 of 1,272, of which 27 have two possible pairs and the rest one) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
-| Line and branch coverage of the RTL, every unit testbench and 16 top-level tests, after the listed exclusions | at least 90% each | 100.0% and 99.8% (95.8% and 98.6% before the exclusions) | `make coverage` |
+| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 100.0% of 1,464 lines and 100.0% of 999 branches, all 89 bins of the 14 test-plan cover points hit, from the runs of the `.ci/run` below | `make coverage-report` |
+| Formal property sets | every task proven | 7 of 7 sets proven (k-induction, depths in the formal chapter) | `make formal` |
+| Top-level invariants inside the block | no violation | 0 violations in all 28 top-level runs of `make test` (906 reservations, 906 loads and 868 records checked in `isolation` alone) | `make test` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
-| Register flips that meet a transition of their register | at least 10% per run | 48% and 43% (seeds 1 and 2), copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
-| RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 101 of 103 (plane 1 of codeword buffers 14 and 15 missed, see the known issues) | `make test-upset` |
+| Register flips that meet a transition of their register | at least 10% per run | 49% and 51% (seeds 1 and 2) over 635 triplicated registers, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
+| RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 103 of 103 (51 and 52 over the two seeds) | `make test-upset` |
+| RAM kinds whose double-bit error is counted, raises `irq_o` and the first-error registers, and follows the rule of the RAM source table | every kind | 15 of 15 (7 and 8 over seeds 1 and 2) | `make test-upset-doubles` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
@@ -144,9 +148,9 @@ and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second structured attempt. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 93.8%, 94.1%, 93.9% and 93.9% to partitions 2, 3, 4 and 6, while partition 7 reaches 95.3% and the weight-1 partitions 1 and 5 take 114.0% and 102.9%. The system model splits each shortfall into partition 0's excess, grants without credit and credited grants (scheduling chapter, section Where the shares are lost). Partition 0's soft decodes move its own share by about 12% per window, and partitions of weight 2 hold credit without a ready buffer for 12,000 to 20,000 cycles of every window. Of the rules tried in the model (section Rules tried), the best set (a buffer taken at the final transfer, grants without credit charged in full where another backlogged partition may use the engine, a credit cap and a round bonus) reaches 95.9% or more in four scenarios and 92.4% after an idle spell, so none is built. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second structured attempt. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 93.9% and 94.4% to partitions 7 and 6 (window 3), while partitions 2, 3 and 4 reach 95.3% to 96.1% and the weight-1 partitions 1 and 5 take 102.5% and 109.1% at the lowest. The system model splits each shortfall into partition 0's excess, grants without credit and credited grants (scheduling chapter, section Where the shares are lost). Partition 0's soft decodes move its own share by about 12% per window, and partitions of weight 2 hold credit without a ready buffer for 12,000 to 20,000 cycles of every window. Of the rules tried in the model (section Rules tried), the best set (a buffer taken at the final transfer, grants without credit charged in full where another backlogged partition may use the engine, a credit cap and a round bonus) reaches 95.9% or more in four scenarios and 92.4% after an idle spell, so none is built. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss |
 | Other isolation scenarios | missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. These figures come from the judging before the top-level runs kept to the windows that the scheduling chapter defines (every partition backlogged throughout the window or not at all), and `make isolation-scenarios` has not been run since |
-| Upset campaign | `make test-upset` runs the register flips and the single-bit errors of every array as part of `make test` (two processes, about 150 CPU-seconds each). The double-bit trials (`make test-upset-doubles`) are not part of `make test`. On the traffic they were written for, before the single-bit trials moved to a traffic of soft reads with four-entry rings, they passed with every RAM kind counted and judged by its rule (2,563 checks, 9.9 CPU-minutes). On the merged design and that new traffic, seed 1 passed its seven kinds (prefetch, APP, check summaries, input buffer, edge queue, finish words, ladder descriptor words), and seed 2 passed the BCH sector buffer and the edge signs but failed three kinds: the queue links and the hard-decision bank of engine 1 (half 0, bank 1) counted no error within the trial while the traffic slowed, and the traffic ran out before the code table trial. Seed 2 was stopped there, so the admission words, the merge planes and the codeword buffers were not judged on the merged design. The trials must pace the new traffic to last, and they cost more than the CI budget left for them. `make upset-full` was run on seeds 3 and 4 before the merge only, and stopped after 16 CPU-minutes each: 99 and 98 of 103 arrays counted their single-bit error (the highest codeword buffers missed), 11% and 6% of the register flips met a transition (seed 4 below the 10% rule, before the hunt drew other registers), and the 320 descriptors ran out during the first double-bit trial |
+| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test` (289, 301, 429 and 688 CPU-seconds on a loaded machine). The upset traffic keeps each partition on one channel for four rounds, so that queue links are read and every codeword buffer is taken. `make upset-full` and `make upset-doubles-full` (512 descriptors per seed) have not been run on this traffic |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
@@ -161,7 +165,7 @@ and the design review.
 | Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
-| Coverage | `make coverage` (not part of `make test` or CI) passes with all 35 simulations. Two branches are unreached and have no test: a BCH solver result of degree above eight, which fails the sector without a Chien search (`pgh_bch.sv` line 218), and the saturation of a partition's booking at `BookingMax` in the matcher (`pgh_match.sv` line 493). The 81 excluded points rest on reading the RTL, and each has its reason in `dv/coverage_exclusions.tsv`. The run covers 16 of the 18 `test-top` tests and none of the long top-level runs, and the test plan names no cover points |
+| Coverage | the BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The 82 excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A passing chain that wraps the ring has no cover point, because the matcher's ports do not show grant passes, so it rests on directed cases of `test-match` and the count of `make match-top` |
 | CI time on two cores | the last 2-core `.ci/run` took 55 minutes 22 seconds, within the 60-minute limit by less than 5 minutes, and the 6-core run beside it took 22 minutes 15 seconds, over the 20-minute limit for 8 cores (an idle 8-core machine was not measured). The double-bit upset trials (about 12 CPU-minutes on two seeds) do not fit in the 2-core budget as they stand |
 | Layout | `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners. `pgh_safe` (23,214 cells after layout) was stopped in its second detailed routing iteration after 3 hours 18 minutes on a loaded machine, with positive slack at both corners after global routing. `pgh_ldpc` at 16 lanes still has 143,638 cells and 40 macros, so the part of the engine that does not scale with `Lanes` must be found before it fits a three-hour run. `pgh_scrub` (93,428 cells with its 103 memories) and `pgh_match` need reduced parameters, and `pgh_regs`, `pgh_ladder`, `pgh_cpl`, `pgh_chan`, `pgh_bch` and `pgh_llr` were not run. KLayout DRC and LVS were not run |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

@@ -232,7 +232,7 @@ module pgh_bch_output
 
   assign tmr_mismatch_o = control_mismatch || errors_mismatch || mask_mismatch || skid_mismatch ||
       last_mismatch;
-  // Hold last low without valid, because the FIFO words are not reset
+  // Show last only beside valid
   assign sector_last_o = sector_valid_o && pop_entry[AxiDataWidth];
   assign sector_data_o = pop_entry[AxiDataWidth-1:0];
   assign sector_context_o = control_q.header.context_id;

@@ -247,7 +247,7 @@ module pgh_cpl_writer
               last_push_ready == output_push_ready)
 
   assign axi_wdata_o = output_word[AxiDataWidth-1:0];
-  // Hold last low without valid, because the FIFO words are not reset
+  // Show last only beside valid
   assign axi_wlast_o = axi_wvalid_o && output_word[AxiDataWidth];
   assign axi_wstrb_o = '1;
 

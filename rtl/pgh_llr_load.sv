@@ -199,7 +199,7 @@ module pgh_llr_load
     end
   end
 
-  // Hold last low without valid, because the FIFO words are not reset
+  // Show last only beside valid
   assign load_first_o = pop_entry.first;
   assign load_last_o = load_valid_o && pop_entry.last;
   assign tmr_mismatch_o = control_mismatch || fifo_mismatch || flags_mismatch;

@@ -65,6 +65,24 @@ test`` must be added to ``TOP_CHECKS``. Every top-level run prints the CPU time 
 test beside its result line, and those times are what you need to size the run against
 the CI limits.
 
+Every top-level run of that make starts as soon as the build is done, so the order of
+its goals does not matter. The twenty short runs of ``test-top`` run at ``nice -n 10``
+(``TOP_SHORT_PRIORITY`` in ``dv/top/unit.mk``). On 8 cores the long runs beside them
+(``isolation``, the two upset campaigns and ``scrub-playback``) then share the cores with
+the jobs of the first make only, instead of with some thirty processes, and the short
+runs take what is left. On 2 cores the total CPU time decides, and the priority changes
+nothing. The gain on 8 cores was not measured.
+
+About a third of every top-level run goes to logic that is evaluated twice. The
+top-level build includes ``dv/top/tb_upset_public.vlt``, which opens the TMR copies and
+the RAM words for writing by the upset DPI helper, so Verilator evaluates all the logic
+behind those signals once more at the start of every time step (two per clock cycle) in
+every run, whether or not a flip was made. A ``perf record`` profile of the coverage
+build puts 35.8% of ``smoke``, 38.2% of ``throughput8`` and 35.4% of a 30-second sample
+of ``upset2`` in ``test-upset-doubles`` in that region (the ``_ico_`` functions). The
+DPI helper and its VPI calls take about 1%. The testbench processes are compiled into
+the same functions as the block and were not measured apart.
+
 The CPU time of one ``.ci/run`` is split as follows. It was taken from every recipe of a
 run of ``.ci/run`` on 6 cores, on the commit that made the mutants make goals, before
 the top-level checks had a make of their own. Other jobs loaded the machine, which can

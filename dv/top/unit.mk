@@ -52,12 +52,13 @@ $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/c
 	$(PYTHON) model/write_top_vectors.py $(if $(filter random%,$*),random --seed $(patsubst random%,%,$*) --count $(if $(filter random1,$*),64,32),$(if $(filter mix%,$*),mix --seed $(patsubst mix%,%,$*) --count 32,$*)) $@
 
 # Run tests side by side, one process each, then add up their result lines; the vector
-# folder defaults to $(TOP_VECTORS), further plusargs may name $$test, and the log folder
-# defaults to $(TOP_BUILD)/runs. Each test's CPU time is printed beside its result.
+# folder defaults to $(TOP_VECTORS), further plusargs may name $$test, the log folder
+# defaults to $(TOP_BUILD)/runs, and a fifth argument may prefix each run's command. Each
+# test's CPU time is printed beside its result.
 define TOP_RUN
 	@mkdir -p $(or $(4),$(TOP_BUILD)/runs)
 	@for test in $(1); do \
-	  ( TIMEFORMAT=%0U; { time { $(TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(or $(2),$(TOP_VECTORS)) \
+	  ( TIMEFORMAT=%0U; { time { $(5) $(TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(or $(2),$(TOP_VECTORS)) \
 	    +tests=$$test $(3) 2>&1 | tee $(or $(4),$(TOP_BUILD)/runs)/$$test.log | sed "s/^/[$$test] /"; }; } \
 	    2> $(or $(4),$(TOP_BUILD)/runs)/$$test.cpu ) & \
 	done; wait
@@ -72,8 +73,13 @@ define TOP_RUN
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 endef
 
+# Run the short tests at a lower priority. CI starts every top-level run at once, and the
+# long runs beside them (isolation, the upset campaigns, scrub playback) then keep a core
+# each, so that the last of them does not end long after the short ones.
+TOP_SHORT_PRIORITY := nice -n 10
+
 test-top: test-top-models build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_SCENARIOS)))
-	$(call TOP_RUN,$(TOP_TESTS))
+	$(call TOP_RUN,$(TOP_TESTS),,,,$(TOP_SHORT_PRIORITY))
 
 throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.txt
 	$(call TOP_RUN,throughput8 throughput1)

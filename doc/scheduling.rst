@@ -167,6 +167,12 @@ For every accepted pair the partition's bookings grow by the decode's maximum co
 engine records the load, and a load command is sent. The buffer leaves the ready set.
 Load commands of one slot leave in channel order.
 
+The costs of a slot's loads are summed per partition in the commit cycle, registered,
+and added to ``B`` in the next cycle, which is the sample cycle of the following slot.
+The register keeps the cost of each load and the sum per partition off the path into
+``B``. The rank sampled by the following slot and the ``RANK`` register count the
+registered sums, so no decision and no read sees the delay.
+
 .. list-table:: Iteration limit and booked cost of a load
    :header-rows: 1
    :widths: 25 35 40
@@ -200,15 +206,18 @@ Deficits and bookings
        the rules never reach.
    * - ``B``
      - unsigned, 18 bits
-     - Reset to 0. Grows at commit, shrinks at the usage report. Never below zero.
+     - Reset to 0. Grows in the cycle after a commit, shrinks in the cycle after a usage
+       report. Never below zero.
    * - rank
      - signed, 21 bits
-     - ``D - B``, read through the partition's ``RANK`` register
+     - ``D - B``, read through the partition's ``RANK`` register. Costs committed in the
+       previous cycle are counted in ``B``.
 
 An engine sends a usage report when a decode stops. It carries the partition, the
 iteration limit of the job and the engine cycles from decode start to decode end. The
-report takes the booked cost back out of ``B`` at once. Its cycles are charged to
-``D`` in the next cycle, first the sum over credited decodes,
+sums of the reports of one cycle are registered, and in the next cycle the booked cost
+is taken back out of ``B`` and the cycles are charged to ``D``, first the sum over
+credited decodes,
 ``D = max(D - cycles, -82,176)``, then the sum over uncredited ones,
 ``D = max(D - cycles, min(D, 0))``. Booking the full cost at the grant matters because
 a grant fills an engine's spare input half long before the decode starts, and a

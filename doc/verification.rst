@@ -998,7 +998,7 @@ second cannot be reached by any input, so it is excluded with its reason in
      - The solver ends with an error locator of degree above eight, so the sector fails
        without a Chien search. The two cases of ``test-bch`` with locator degrees 15
        and 9 take it
-   * - ``pgh_match.sv`` line 493, ``if``
+   * - ``pgh_match.sv`` line 240, ``if``
      - The booking of a partition saturates at ``BookingMax``. The booking sums the
        costs of at most three decodes per engine, at most 246,528 with four engines,
        below ``BookingMax`` (262,143)

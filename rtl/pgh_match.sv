@@ -140,6 +140,8 @@ module pgh_match
   logic [NumPartitions-1:0][SumWidth-1:0] usage_free_q;
   logic [NumPartitions-1:0][SumWidth-1:0] usage_cost_d;
   logic [NumPartitions-1:0][SumWidth-1:0] usage_cost_q;
+  logic [NumPartitions-1:0][BookingSumWidth-1:0] booked_d;
+  logic [NumPartitions-1:0][BookingSumWidth-1:0] booked_q;
   logic [NumPartitions-1:0][CounterWidth-1:0] engine_cycles_q;
   logic alive_q;
 
@@ -214,7 +216,8 @@ module pgh_match
   // Charge usage, and charge decodes granted without credit at most down to zero
   wide_t [NumPartitions-1:0] deficit_charged;
   wide_t [NumPartitions-1:0] deficit_used;
-  wide_t [NumPartitions-1:0] booking_used;
+  wide_t [NumPartitions-1:0] booking_sum;
+  wide_t [NumPartitions-1:0] booking_next;
   wide_t [NumPartitions-1:0] deficit_credited;
 
   always_comb begin
@@ -227,8 +230,15 @@ module pgh_match
       free_charged = deficit_charged[p] - wide_t'(usage_free_q[p]);
       free_limit = (deficit_charged[p] < 0) ? deficit_charged[p] : '0;
       deficit_used[p] = (free_charged < free_limit) ? free_limit : free_charged;
-      booking_used[p] = wide_t'(booking_q[p]) - wide_t'(usage_cost_q[p]);
-      if (booking_used[p] < 0) booking_used[p] = '0;
+
+      // Add the costs committed in the previous cycle and take back the reported ones
+      // The sample cycle follows the commit cycle, so the rank snapshot must be taken from
+      // this sum and not from booking_q, which lacks the last slot's loads.
+      booking_sum[p] = wide_t'(booking_q[p]) + wide_t'(booked_q[p]) - wide_t'(usage_cost_q[p]);
+      booking_next[p] = booking_sum[p];
+      if (booking_sum[p] < 0) booking_next[p] = '0;
+      if (booking_sum[p] > wide_t'(BookingMax)) booking_next[p] = wide_t'(BookingMax);
+      booking_d[p] = booking_t'(booking_next[p]);
 
       deficit_credited[p] = deficit_used[p] + wide_t'({config_i[p].weight, QuantumShift'(0)});
       if (deficit_credited[p] > wide_t'(DeficitMax)) deficit_credited[p] = wide_t'(DeficitMax);
@@ -261,8 +271,8 @@ module pgh_match
       if (sample && !backlog[p] && deficit_used[p] > 0) deficit_next = '0;
       if (sample && backlog[p] && replenish) deficit_next = deficit_credited[p];
       deficit_d[p] = deficit_t'(deficit_next);
-      rank_snapshot_d[p] = rank_t'(deficit_next - booking_used[p]);
-      estimate_snapshot_d[p] = rank_t'(deficit_next - (booking_used[p] >>> 1));
+      rank_snapshot_d[p] = rank_t'(deficit_next - booking_next[p]);
+      estimate_snapshot_d[p] = rank_t'(deficit_next - (booking_next[p] >>> 1));
     end
   end
 
@@ -467,15 +477,13 @@ module pgh_match
     end
   end
 
-  // Book the maximum cost of every committed load
-  // The costs are summed in a balanced tree, because a chain over the channels sat between the
-  // slot control and the booking state.
+  // Sum the maximum cost of every committed load per partition
+  // The sums are registered and reach the booking a cycle later, because the path from the
+  // slot control through the load costs and the booking add missed timing.
   localparam int unsigned BookingTerms = 2 ** $clog2(Channels);
-  logic [NumPartitions-1:0][BookingSumWidth-1:0] booked;
 
   always_comb begin
     for (int p = 0; p < NumPartitions; p++) begin
-      wide_t booking_next;
       logic [BookingTerms-1:0][BookingSumWidth-1:0] level;
       level = '0;
       for (int i = 0; i < Channels; i++) begin
@@ -488,10 +496,7 @@ module pgh_match
           level[k] = level[2*k] + level[2*k+1];
         end
       end
-      booked[p] = level[0];
-      booking_next = booking_used[p] + wide_t'(booked[p]);
-      if (booking_next > wide_t'(BookingMax)) booking_next = wide_t'(BookingMax);
-      booking_d[p] = booking_t'(booking_next);
+      booked_d[p] = level[0];
     end
   end
 
@@ -601,7 +606,7 @@ module pgh_match
   end
 
   // Triplicate the state that could starve a partition or misroute a load
-  logic [5:0] mismatch;
+  logic [6:0] mismatch;
 
   pgh_tmr_reg #(
       .Width($bits(table_q))
@@ -641,6 +646,16 @@ module pgh_match
       .d_i(booking_d),
       .q_o(booking_q),
       .mismatch_o(mismatch[3])
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(booked_q))
+  ) u_booked (
+      .clk_i,
+      .rst_ni,
+      .d_i(booked_d),
+      .q_o(booked_q),
+      .mismatch_o(mismatch[6])
   );
 
   pgh_tmr_reg #(
@@ -697,10 +712,10 @@ module pgh_match
     else alive_q <= 1'b1;
   end
 
-  // Report ranks
+  // Report ranks, counting the costs still on their way into the booking
   always_comb begin
     for (int p = 0; p < NumPartitions; p++) begin
-      rank_o[p] = rank_t'(wide_t'(deficit_q[p]) - wide_t'(booking_q[p]));
+      rank_o[p] = rank_t'(wide_t'(deficit_q[p]) - wide_t'(booking_q[p]) - wide_t'(booked_q[p]));
     end
   end
 
@@ -748,7 +763,8 @@ module pgh_match
                 wide_t'(deficit_q[p]) - wide_t'(usage_cycles_q[p]) > wide_t'(DeficitFloor))
     `PGH_ASSERT(IdleCreditDropped, sample && !backlog[p] |=> int'(deficit_q[p]) <= 0)
     `PGH_ASSERT(BookingNoUnderflow, usage_cost_q[p] <= SumWidth'(booking_q[p]))
-    `PGH_ASSERT(BookingNoOverflow, booking_used[p] + wide_t'(booked[p]) <= wide_t'(BookingMax))
+    `PGH_ASSERT(BookingNoOverflow, booking_sum[p] <= wide_t'(BookingMax))
+    `PGH_ASSERT(BookedAfterCommit, booked_q[p] != '0 |-> $past(core_done))
   end
 
 endmodule

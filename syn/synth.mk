@@ -23,12 +23,16 @@ SYNTH_BLACKBOX_pgh_top := pgh_ldpc
 SYNTH_UNITS_pgh_ladder :=
 SYNTH_LIST_pgh_ladder := rtl/pgh_ladder.f
 
-.PHONY: synth synth-pgh_ldpc synth-pgh_top synth-pgh_ladder
-.PHONY: sta-pgh_ldpc sta-pgh_top sta-pgh_ladder
+# The matcher alone, the same way
+SYNTH_UNITS_pgh_match :=
+SYNTH_LIST_pgh_match := rtl/pgh_match.f
+
+.PHONY: synth synth-pgh_ldpc synth-pgh_top synth-pgh_ladder synth-pgh_match
+.PHONY: sta-pgh_ldpc sta-pgh_top sta-pgh_ladder sta-pgh_match
 synth: synth-pgh_ldpc synth-pgh_top
 	@$(PYTHON) syn/synth_report.py $(SYNTH_BUILD)/pgh_ldpc $(SYNTH_BUILD)/pgh_top | tee $(SYNTH_BUILD)/report.txt
 
-synth-pgh_ldpc synth-pgh_top synth-pgh_ladder: synth-%:
+synth-pgh_ldpc synth-pgh_top synth-pgh_ladder synth-pgh_match: synth-%:
 	@command -v $(YOSYS) > /dev/null || { echo "synth: $(YOSYS) not found"; exit 1; }
 	@command -v $(OPENROAD) > /dev/null || { echo "synth: $(OPENROAD) not found"; exit 1; }
 	@test -f $(SYNTH_STDCELL_LIB) || { echo "synth: $(SYNTH_STDCELL_LIB) not found"; exit 1; }
@@ -44,7 +48,7 @@ synth-pgh_ldpc synth-pgh_top synth-pgh_ladder: synth-%:
 	@$(MAKE) --no-print-directory sta-$*
 
 # Time a netlist again without synthesizing it
-sta-pgh_ldpc sta-pgh_top sta-pgh_ladder: sta-%:
+sta-pgh_ldpc sta-pgh_top sta-pgh_ladder sta-pgh_match: sta-%:
 	@command -v $(OPENROAD) > /dev/null || { echo "synth: $(OPENROAD) not found"; exit 1; }
 	@test -f $(SYNTH_BUILD)/$*.v || { echo "synth: no netlist $(SYNTH_BUILD)/$*.v"; exit 1; }
 	@echo "== synth $*: buffering and timing at $(CLOCK_PERIOD_NS) ns, slow corner"

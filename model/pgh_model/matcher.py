@@ -362,6 +362,8 @@ class SlotMatcher:
         for c in commands:
             if not credited[c.partition]:
                 events.uncredited.append(c.partition)
+            # Book at once, because pgh_match adds its registered sums in the next slot's
+            # sample cycle and counts them in every rank before that
             self.booking[c.partition] += max_cost(c.limit)
             assert self.booking[c.partition] <= BOOKING_MAX
             assert len(self.jobs[c.engine]) < 2

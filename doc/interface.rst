@@ -702,7 +702,15 @@ engines, the scrub unit's budget window, refunds and refresh queue, the completi
 unit's lookup pointer, completion events, fill queue, burst and response queues and
 the record being written, the interrupt status and enable registers of the register
 unit and the scrub unit, and the ``PREADY`` and ``PSLVERR`` flags of every register
-window. The registers in the table below are held once, each for the reason given.
+window.
+
+The matcher's bookings are triplicated together with the two sums that enter them a
+cycle late, the booked cost of the loads committed in a slot and the cost of the usage
+reports of a cycle. These sums are rewritten every cycle, but an upset in one would be
+added into a booking, which is never recomputed, so a booking left too high would lower
+the partition's rank for good.
+
+The registers in the table below are held once, each for the reason given.
 
 .. list-table:: Registers held once
    :header-rows: 1
@@ -739,7 +747,8 @@ window. The registers in the table below are held once, each for the reason give
    * - Scrub pass and late flags
      - An upset can hide or add the miss of one RAM in one interval, or change a late
        flag until you clear it. The scrub itself and the data are not affected.
-   * - Matcher cycle sums, rank and value snapshots and the ready enable after reset
+   * - Matcher sums of the engine cycles of usage reports, rank and value snapshots and
+       the ready enable after reset
      - Each is rewritten every cycle or every slot. An upset changes the decisions of one
        slot or charges one report wrongly, which changes the engine shares until the
        partition's credit returns to zero when it goes idle. It never changes data.

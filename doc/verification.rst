@@ -190,7 +190,10 @@ Unit tests
        wrap is not a power of two, and slot-level runs of 8,000, 20,000 and 16,000
        slots (deficits, bookings, the round clock, credit loss, long decodes held to
        credit, uncredited decodes, weight changes, oldest buffer) with a reset in
-       mid-decision.
+       mid-decision. Through the 20,000 slots one copy of a voted register of the
+       matcher is inverted in every cycle, in turn over the nine registers and their
+       copies, and each inversion must give one mismatch cycle and no change in the
+       loads or ranks.
    * - ``test-chan``
      - Eight channels of hard and soft reads with gaps and backpressure, the merge
        rule, zero counts, error flags, short and long transfers, two reads outstanding,
@@ -998,7 +1001,7 @@ second cannot be reached by any input, so it is excluded with its reason in
      - The solver ends with an error locator of degree above eight, so the sector fails
        without a Chien search. The two cases of ``test-bch`` with locator degrees 15
        and 9 take it
-   * - ``pgh_match.sv`` line 240, ``if``
+   * - ``pgh_match.sv`` line 238, ``if``
      - The booking of a partition saturates at ``BookingMax``. The booking sums the
        costs of at most three decodes per engine, at most 246,528 with four engines,
        below ``BookingMax`` (262,143)

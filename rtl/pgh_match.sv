@@ -190,11 +190,9 @@ module pgh_match
     if (!rst_ni) begin
       usage_cycles_q <= '0;
       usage_free_q   <= '0;
-      usage_cost_q   <= '0;
     end else begin
       usage_cycles_q <= usage_cycles_d;
       usage_free_q   <= usage_free_d;
-      usage_cost_q   <= usage_cost_d;
     end
   end
 
@@ -606,7 +604,7 @@ module pgh_match
   end
 
   // Triplicate the state that could starve a partition or misroute a load
-  logic [6:0] mismatch;
+  logic [7:0] mismatch;
 
   pgh_tmr_reg #(
       .Width($bits(table_q))
@@ -656,6 +654,16 @@ module pgh_match
       .d_i(booked_d),
       .q_o(booked_q),
       .mismatch_o(mismatch[6])
+  );
+
+  pgh_tmr_reg #(
+      .Width($bits(usage_cost_q))
+  ) u_usage_cost (
+      .clk_i,
+      .rst_ni,
+      .d_i(usage_cost_d),
+      .q_o(usage_cost_q),
+      .mismatch_o(mismatch[7])
   );
 
   pgh_tmr_reg #(

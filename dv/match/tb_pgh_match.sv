@@ -234,10 +234,78 @@ module tb_pgh_match;
     start_countdown[load.engine] = int'($urandom_range(3, 2));
   endtask
 
-  // Count decisions and flag TMR mismatches
+  // Invert every bit of one copy of a voted register
+  localparam int NumVoted = 9;
+  localparam string VotedNames[NumVoted] = '{
+      "table",
+      "older",
+      "deficit",
+      "booking",
+      "booked",
+      "usage cost",
+      "control",
+      "decision",
+      "core state"
+  };
+
+  bit flipping;
+  bit flipped;
+  int flips;
+  int flip_cycles[NumVoted];
+
+  task automatic flip_copy(input int register_index, input int copy);
+    case (3 * register_index + copy)
+      0: dut.u_table.u_copy_a.copy_q = ~dut.u_table.u_copy_a.copy_q;
+      1: dut.u_table.u_copy_b.copy_q = ~dut.u_table.u_copy_b.copy_q;
+      2: dut.u_table.u_copy_c.copy_q = ~dut.u_table.u_copy_c.copy_q;
+      3: dut.u_older.u_copy_a.copy_q = ~dut.u_older.u_copy_a.copy_q;
+      4: dut.u_older.u_copy_b.copy_q = ~dut.u_older.u_copy_b.copy_q;
+      5: dut.u_older.u_copy_c.copy_q = ~dut.u_older.u_copy_c.copy_q;
+      6: dut.u_deficit.u_copy_a.copy_q = ~dut.u_deficit.u_copy_a.copy_q;
+      7: dut.u_deficit.u_copy_b.copy_q = ~dut.u_deficit.u_copy_b.copy_q;
+      8: dut.u_deficit.u_copy_c.copy_q = ~dut.u_deficit.u_copy_c.copy_q;
+      9: dut.u_booking.u_copy_a.copy_q = ~dut.u_booking.u_copy_a.copy_q;
+      10: dut.u_booking.u_copy_b.copy_q = ~dut.u_booking.u_copy_b.copy_q;
+      11: dut.u_booking.u_copy_c.copy_q = ~dut.u_booking.u_copy_c.copy_q;
+      12: dut.u_booked.u_copy_a.copy_q = ~dut.u_booked.u_copy_a.copy_q;
+      13: dut.u_booked.u_copy_b.copy_q = ~dut.u_booked.u_copy_b.copy_q;
+      14: dut.u_booked.u_copy_c.copy_q = ~dut.u_booked.u_copy_c.copy_q;
+      15: dut.u_usage_cost.u_copy_a.copy_q = ~dut.u_usage_cost.u_copy_a.copy_q;
+      16: dut.u_usage_cost.u_copy_b.copy_q = ~dut.u_usage_cost.u_copy_b.copy_q;
+      17: dut.u_usage_cost.u_copy_c.copy_q = ~dut.u_usage_cost.u_copy_c.copy_q;
+      18: dut.u_control.u_copy_a.copy_q = ~dut.u_control.u_copy_a.copy_q;
+      19: dut.u_control.u_copy_b.copy_q = ~dut.u_control.u_copy_b.copy_q;
+      20: dut.u_control.u_copy_c.copy_q = ~dut.u_control.u_copy_c.copy_q;
+      21: dut.u_decision.u_copy_a.copy_q = ~dut.u_decision.u_copy_a.copy_q;
+      22: dut.u_decision.u_copy_b.copy_q = ~dut.u_decision.u_copy_b.copy_q;
+      23: dut.u_decision.u_copy_c.copy_q = ~dut.u_decision.u_copy_c.copy_q;
+      24: dut.u_core.u_state.u_copy_a.copy_q = ~dut.u_core.u_state.u_copy_a.copy_q;
+      25: dut.u_core.u_state.u_copy_b.copy_q = ~dut.u_core.u_state.u_copy_b.copy_q;
+      26: dut.u_core.u_state.u_copy_c.copy_q = ~dut.u_core.u_state.u_copy_c.copy_q;
+      default: $fatal(1, "no voted register %0d copy %0d", register_index, copy);
+    endcase
+  endtask
+
+  // Invert one copy at every falling edge while flipping is set, in turn over the registers
+  // and their copies
+  always @(negedge clk) begin
+    if (flipping && rst_n) begin
+      flip_copy(flips % NumVoted, (flips / NumVoted) % 3);
+      flips++;
+      flipped = 1'b1;
+    end
+  end
+
+  // Count decisions, and expect a TMR mismatch in exactly the cycles with an inverted copy
   always @(posedge clk) begin
     if (rst_n && decision) decisions <= decisions + 1;
-    if (rst_n && tmr_mismatch) fail("TMR mismatch without an injected upset");
+    if (rst_n && tmr_mismatch && !flipped) fail("TMR mismatch without an injected upset");
+    if (rst_n && flipped && !tmr_mismatch) begin
+      fail($sformatf("inverted copy of the %s register not counted",
+                     VotedNames[(flips - 1) % NumVoted]));
+    end
+    if (rst_n && flipped) flip_cycles[(flips-1)%NumVoted]++;
+    flipped = 1'b0;
   end
 
   // Read one slot, applying any settings lines before it
@@ -510,6 +578,10 @@ module tb_pgh_match;
     settings = '0;
     pending_settings = '0;
     settings_pending = 1'b0;
+    flipping = 1'b0;
+    flipped = 1'b0;
+    flips = 0;
+    flip_cycles = '{default: 0};
     ready_valid = 1'b0;
     verdict = '0;
     in_flight = '0;
@@ -548,9 +620,22 @@ module tb_pgh_match;
       end
     end
 
-    // Run the asymmetric-mask file
+    // Run the asymmetric-mask file with one copy of a voted register inverted in every cycle,
+    // which must change no load and no rank
     if ($value$plusargs("asymmetric=%s", asymmetric_path)) begin
+      $display("inverting one copy of a voted register in every cycle");
+      flipping = 1'b1;
       run_file(asymmetric_path, 0, stopped);
+      flipping = 1'b0;
+      @(negedge clk);
+      for (int r = 0; r < NumVoted; r++) begin
+        if (flip_cycles[r] > 0) begin
+          passed++;
+        end else begin
+          fail($sformatf("no upset of the %s register was injected", VotedNames[r]));
+        end
+      end
+      $display("%0d upsets injected", flips);
     end
 
     // Run the deficit-rule file with its weight change

@@ -23,9 +23,10 @@ $(MATCH_BUILD)/core_small/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv
 	  -GChannels=3 -GEngines=2 $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv)
 	@ln -sf obj/tb_pgh_match_core $@
 
+# The slot testbench writes register copies as upsets would
 $(MATCH_BUILD)/slot/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match.sv
-	$(call VERILATE,$(MATCH_BUILD)/slot/obj,tb_pgh_match,$(MATCH_LINT_WAIVERS) $(MATCH_SOURCES) \
-	  dv/match/tb_pgh_match.sv)
+	$(call VERILATE,$(MATCH_BUILD)/slot/obj,tb_pgh_match,$(MATCH_LINT_WAIVERS) -Wno-MULTIDRIVEN \
+	  $(MATCH_SOURCES) dv/match/tb_pgh_match.sv)
 	@ln -sf obj/tb_pgh_match $@
 
 $(MATCH_VECTORS) &: model/write_match_vectors.py $(wildcard model/pgh_model/*.py)

@@ -1088,23 +1088,27 @@ The top-level points sit in the two modules bound into ``pgh_top``
    * - ``cp_ram_error``, bins ``single_bit`` and ``double_bit`` for narrow and wide one-port and two-port wrappers
      - A corrected and an uncorrectable error reported by each RAM wrapper shape of the RAM bench
      - ``test-common`` (``tb_pgh_ram``), 51 to 1,220 times each
+   * - ``cp_match_pass_wrap_unrequested``
+     - A grant passed across the wrap of the channel ring, from a channel to a lower one, over a channel that never requested its engine. An adjacent passing chain would stop at that channel
+     - ``test-match``, in 18 pass steps of the 53 directed core cases, 18,225 of the 100,000 random ones and 259 of the core of three channels and two engines
 
 The RTL holds one further cover property, ``WritePhaseWaits`` in ``pgh_ldpc_queue``.
 
-The unit counts above are from one run of ``test-bch``, ``test-scrub`` and
-``test-common`` built with ``--coverage-user``. The top-level points were not yet
-counted in a coverage run, so their column names the tests written to reach them, not
-measured hits. ``cp_buffer_take`` can reach every partition only in the long runs,
+The unit counts above are from one run of ``test-bch``, ``test-scrub``,
+``test-common`` and ``test-match`` built with ``--coverage-user``. The top-level points
+were not yet counted in a coverage run, so their column names the tests written to
+reach them, not measured hits. ``cp_buffer_take`` can reach every partition only in the long runs,
 which the coverage run must then include.
 
-Two points of the test plan have no cover point yet. A passing chain that wraps the
-channel ring and stops at a channel that never requested is decided inside
-``pgh_match_core``, whose ports show only requests and accepts, so a cover point needs
-the grant trace of the model. ``make match-top`` counts such slots with
-``dv/match_top/count_wraps.py`` (2 in its last run), and directed cases of
-``test-match`` hold more. A double-bit error in each RAM kind at the top level is
-reached only by the trials of ``make test-upset-doubles``, which judge each kind by its
-rule, so the cover point sits in the RAM bench of ``test-common``.
+A passing chain that wraps the channel ring is decided inside ``pgh_match_core``,
+whose ports show only requests and accepts. Its cover point therefore sits in
+``dv/match/pgh_match_pass_cover.sv``, which the core testbenches of ``test-match`` bind
+into the core and which reads the core's passes, receivers and requests. ``make
+match-top`` does not bind it, and counts such slots at the top level with
+``dv/match_top/count_wraps.py`` (2 in its last run). A double-bit error in each RAM
+kind at the top level is reached only by the trials of ``make test-upset-doubles``,
+which judge each kind by its rule, so the cover point sits in the RAM bench of
+``test-common``.
 
 Gate-level checks
 -----------------

@@ -12,15 +12,17 @@ MATCH_LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET
 
 UNIT_TESTS += test-match
 
-$(MATCH_BUILD)/core/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv
+# The core testbenches bind the pass cover points into the core
+$(MATCH_BUILD)/core/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv dv/match/pgh_match_pass_cover.sv
 	$(call VERILATE,$(MATCH_BUILD)/core/obj,tb_pgh_match_core,$(MATCH_LINT_WAIVERS) $(MATCH_SOURCES) \
-	  dv/match/tb_pgh_match_core.sv)
+	  dv/match/tb_pgh_match_core.sv dv/match/pgh_match_pass_cover.sv)
 	@ln -sf obj/tb_pgh_match_core $@
 
 # The same core at three channels and two engines, where the channel wrap is not a power of two
-$(MATCH_BUILD)/core_small/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv
+$(MATCH_BUILD)/core_small/tb: $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv dv/match/pgh_match_pass_cover.sv
 	$(call VERILATE,$(MATCH_BUILD)/core_small/obj,tb_pgh_match_core,$(MATCH_LINT_WAIVERS) \
-	  -GChannels=3 -GEngines=2 $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv)
+	  -GChannels=3 -GEngines=2 $(MATCH_SOURCES) dv/match/tb_pgh_match_core.sv \
+	  dv/match/pgh_match_pass_cover.sv)
 	@ln -sf obj/tb_pgh_match_core $@
 
 # The slot testbench writes register copies as upsets would

@@ -479,6 +479,15 @@ The following paths were cut, worst first:
   it. ``make synth-pgh_ladder`` times the ladder on its own, with a third of the period
   at its ports, where three port-to-port paths from ``config_i`` to the ready outputs
   miss by up to 0.448 ns. In the top they start and end in registers and meet timing.
+* The matcher's booking add. The costs committed in a slot are summed per partition
+  into a triplicated register and added to the bookings in the next cycle (see "Commit"
+  in the scheduling chapter). ``make synth-pgh_match`` times the matcher on its own in
+  the same way. Before the change its worst register-to-register slack was 0.015 ns,
+  from ``u_control`` to ``u_booking``. After it the booking copies keep 8.222 ns and
+  the new register 1.012 ns, and the worst register-to-register path (0.488 ns) runs
+  from the deficit copies to the rank snapshot. Paths from the input ports miss by up to
+  2.932 ns before and 2.661 ns after, from ``in_flight_i`` with a third of the period
+  taken outside. The top has not been synthesized again since the change.
 
 Largest blocks
 ~~~~~~~~~~~~~~

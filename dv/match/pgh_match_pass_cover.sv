@@ -41,8 +41,8 @@ bind pgh_match_core pgh_match_pass_cover #(
 ) u_pass_cover (
     .clk_i,
     .rst_ni,
-    .advance_i(state_q.busy && !done_o),
+    .advance_i (state_q.busy && !done_o),
     .request_i,
-    .passes_i(passes),
+    .passes_i  (passes),
     .receiver_i(receiver)
 );

@@ -300,11 +300,12 @@ module tb_pgh_match;
   always @(posedge clk) begin
     if (rst_n && decision) decisions <= decisions + 1;
     if (rst_n && tmr_mismatch && !flipped) fail("TMR mismatch without an injected upset");
-    if (rst_n && flipped && !tmr_mismatch) begin
-      fail($sformatf("inverted copy of the %s register not counted",
-                     VotedNames[(flips - 1) % NumVoted]));
+    if (rst_n && flipped) begin
+      int register_index;
+      register_index = (flips - 1) % NumVoted;
+      flip_cycles[register_index]++;
+      if (!tmr_mismatch) fail({"inverted copy not counted: ", VotedNames[register_index]});
     end
-    if (rst_n && flipped) flip_cycles[(flips-1)%NumVoted]++;
     flipped = 1'b0;
   end
 

@@ -49,8 +49,8 @@ also listed in the known issues of the README.
        half of every engine with long soft decodes, and the others fall below their
        share.
      - high
-     - A grant books the decode's maximum cost at once. The booking is removed and the
-       actual cycles are charged when the decode stops.
+     - A grant books the decode's maximum cost before the next slot samples its ranks.
+       The booking is removed and the actual cycles are charged when the decode stops.
      - ``test-match`` slot runs against the model, and ``make isolation``, which is
        part of ``make test`` and still misses the 95% target (see the README).
    * - A decode converges during its last allowed iteration but has fewer than 18

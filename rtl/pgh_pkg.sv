@@ -425,7 +425,8 @@ package pgh_pkg;
   localparam int unsigned TmrCpl = TmrBch + NumBch;
   localparam int unsigned TmrScrub = TmrCpl + 1;
   localparam int unsigned TmrSafe = TmrScrub + 1;
-  localparam int unsigned NumTmrSources = TmrSafe + 1;
+  localparam int unsigned TmrResetSync = TmrSafe + 1;
+  localparam int unsigned NumTmrSources = TmrResetSync + 1;
 
   // RAM wrapper instances of each unit
   localparam int unsigned NumRegsRams = 1;

@@ -3,21 +3,35 @@
 module pgh_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic rst_no
+    output logic rst_no,
+    output logic mismatch_o
 );
 
   `include "pgh_assert.svh"
 
+  logic [1:0] sync_d;
   logic [1:0] sync_q;
 
-  // Assert at once, release after two clock edges
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sync_q <= '0;
-    end else begin
-      sync_q <= {sync_q[0], 1'b1};
-    end
-  end
+  // Shift ones in from the voted first stage
+  assign sync_d = {sync_q[0], 1'b1};
+
+  // Assert at once, release after two clock edges. Both stages are triplicated and voted,
+  // because the voted output drives the asynchronous reset of the block. A flip of one copy
+  // changes one input of a 2-of-3 vote whose other two inputs hold steady and keep the output
+  // through their own product term, so the reset does not glitch. The vote between the stages
+  // takes one gate delay from the settling time of the first stage, which is small against the
+  // clock period. The three second stages take the same voted value and release together, so a
+  // first stage copy that settles late differs only while the block is still in reset.
+  pgh_tmr_reg #(
+      .Width     (2),
+      .ResetValue('0)
+  ) u_sync (
+      .clk_i,
+      .rst_ni,
+      .d_i(sync_d),
+      .q_o(sync_q),
+      .mismatch_o
+  );
 
   assign rst_no = sync_q[1];
 

@@ -236,9 +236,10 @@ module pgh_top
 
   // Synchronize reset release
   pgh_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rst_no    (rst_n),
+    .mismatch_o(tmr_events[TmrResetSync])
   );
 
   // Gate every ready output with the synchronized reset, so that no port accepts a transfer

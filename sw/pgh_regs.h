@@ -110,7 +110,8 @@
 #define PGH_TMR_CPL 12u
 #define PGH_TMR_SCRUB 13u
 #define PGH_TMR_SAFE 14u
-#define PGH_NUM_TMR_SOURCES 15u
+#define PGH_TMR_RESET_SYNC 15u
+#define PGH_NUM_TMR_SOURCES 16u
 
 /* RAM sources */
 #define PGH_RAM_PREFETCH 0u

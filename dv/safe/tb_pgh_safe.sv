@@ -9,7 +9,7 @@ module tb_pgh_safe;
   localparam logic [11:0] Base = 12'hC00;
 
   // Source layout as listed in the register map, built here from the unit list
-  localparam int unsigned ModelTmrSources = 15;
+  localparam int unsigned ModelTmrSources = 16;
   localparam int unsigned ModelRamSources = 59;
   localparam int unsigned ModelRamEvents = 103;
   localparam int unsigned ModelOwnSource = 14;

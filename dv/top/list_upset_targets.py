@@ -30,6 +30,7 @@ TMR_SOURCES = [
     (r"u_cpl", 12),
     (r"u_scrub", 13),
     (r"u_safe", 14),
+    (r"u_rst_sync", 15),
 ]
 
 # RAM sources by wrapper, the first index picks the source and later ones the bank

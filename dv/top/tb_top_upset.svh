@@ -22,7 +22,7 @@
   localparam logic [11:0] RegTmrCountBase = 12'hC40;
   localparam logic [11:0] RegCorrectedBase = 12'hD00;
   localparam logic [11:0] RegUncorrectableBase = 12'hE00;
-  localparam int TmrSources = 15;
+  localparam int TmrSources = 16;
   localparam int RamSources = 59;
   localparam logic [2:0] SafeTmr = 3'b001;
   localparam logic [2:0] SafeCorrected = 3'b010;

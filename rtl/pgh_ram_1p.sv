@@ -149,6 +149,7 @@ module pgh_ram_1p
   `PGH_ASSERT(RequestAfterInit, request_i |-> init_done_o)
   `PGH_ASSERT(OneReadAtATime, !(read_valid && scrub_result))
   `PGH_ASSERT(SweepNotBoth, !(sweep_read && sweep_write))
+  `PGH_ASSERT(OneAccessPerCycle, !(functional && (sweep_read || sweep_write)))
 
   if (Depth < 2 ** AddressWidth) begin : gen_address_range
     `PGH_ASSERT(AddressRange, request_i |-> address_i <= AddressWidth'(Depth - 1))

@@ -154,6 +154,8 @@ module pgh_ram_1r1w
   `PGH_ASSERT(ReadAfterInit, read_request_i |-> init_done_o)
   `PGH_ASSERT(WriteAfterInit, write_request_i |-> init_done_o)
   `PGH_ASSERT(OneReadAtATime, !(read_valid && scrub_result))
+  `PGH_ASSERT(OneReadPerCycle, !(functional_read && sweep_read))
+  `PGH_ASSERT(OneWritePerCycle, !(functional_write && sweep_write))
 
   if (!SameWordRead) begin : gen_no_same_word_read
     `PGH_ASSERT(NoSameWordRead,

@@ -315,9 +315,29 @@ module pgh_ram_array_1p #(
   `include "pgh_assert.svh"
 
   // Access rules
-  // An unknown write enable would both read and write the macro in one cycle
+  // The port takes one request and its direction, so a read and a write in one cycle cannot be
+  // asked for. Only an unknown direction would enable both of them in a macro, and only a
+  // four-state simulator sees it. Collisions of the functional and sweep accesses are checked
+  // where pgh_ram_1p shares the port.
   `PGH_ASSERT_KNOWN(RequestKnown, request_i)
   `PGH_ASSERT(OneAccessKnown, request_i |-> !$isunknown({write_i, address_i}))
+
+`ifndef SYNTHESIS
+  bit [Depth-1:0] written_q;
+
+  // Mark the words written since reset, as every wrapper clears its array after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (request_i && write_i) begin
+      written_q[address_i] <= 1'b1;
+    end
+  end
+
+  // A word read before its first write is random after power-up but zero in a two-state
+  // simulator, where SECDED takes it for clean data
+  `PGH_ASSERT(ReadWrittenWord, request_i && !write_i |-> written_q[address_i])
+`endif
 
   if (Depth < 2 ** AddressWidth) begin : gen_address_range
     `PGH_ASSERT(AddressInRange, request_i |-> 32'(address_i) < Depth)

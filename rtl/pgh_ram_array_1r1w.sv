@@ -385,6 +385,24 @@ module pgh_ram_array_1r1w #(
   `PGH_ASSERT_KNOWN(ReadRequestKnown, read_request_i)
   `PGH_ASSERT_KNOWN(WriteRequestKnown, write_request_i)
 
+`ifndef SYNTHESIS
+  bit [Depth-1:0] written_q;
+
+  // Mark the words written since reset, as every wrapper clears its array after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (write_request_i) begin
+      written_q[write_address_i] <= 1'b1;
+    end
+  end
+
+  // A word read before its first write is random after power-up but zero in a two-state
+  // simulator, where SECDED takes it for clean data. A write in the same cycle does not count,
+  // because the read returns the old word.
+  `PGH_ASSERT(ReadWrittenWord, read_request_i |-> written_q[read_address_i])
+`endif
+
   // Without the write hold a macro must never read the word it writes
   if (!SameWordRead) begin : gen_no_same_word_read
     `PGH_ASSERT(NoSameWordRead,

@@ -702,7 +702,9 @@ engines, the scrub unit's budget window, refunds and refresh queue, the completi
 unit's lookup pointer, completion events, fill queue, burst and response queues and
 the record being written, the interrupt status and enable registers of the register
 unit and the scrub unit, and the ``PREADY`` and ``PSLVERR`` flags of every register
-window. The registers in the table below are held once, each for the reason given.
+window. Both stages of the reset synchronizer are triplicated as well and counted as TMR
+source 15, because its output drives the asynchronous reset of every unit. The
+registers in the table below are held once, each for the reason given.
 
 .. list-table:: Registers held once
    :header-rows: 1
@@ -795,7 +797,7 @@ same cycle, the lowest bank of the lowest source is kept.
    * - 0xC10
      - ``SOURCES``
      - RO
-     - [7:0] TMR sources (15), [15:8] RAM sources (59)
+     - [7:0] TMR sources (16), [15:8] RAM sources (59)
    * - 0xC40 + 4s
      - ``TMR_COUNT[s]``
      - RC
@@ -852,6 +854,9 @@ flops, so an upset in a counter changes a count but no data.
    * - 14
      - Safety unit
      - ``u_safe``
+   * - 15
+     - Reset synchronizer
+     - ``u_rst_sync``
 
 .. list-table:: RAM sources and the effect of an uncorrectable error
    :header-rows: 1

@@ -93,6 +93,14 @@ You must not issue a request while ``init_done_o`` is low. Such a request is ign
 and fails an assertion. Because ``init_done_o`` is low during reset as well, no access
 is accepted while the wrapper is in reset.
 
+The storage arrays check in simulation that every read addresses a word written since
+reset. A word that the sweep missed reads as zero in a two-state simulator, which SECDED
+accepts as clean data, while the silicon returns whatever the word held at power-up. The
+one-port array takes one request with its direction, so it cannot be asked for a read
+and a write in one cycle. The wrappers check instead that your access and a sweep or
+scrub access never meet on the same port (``OneAccessPerCycle`` on ``pgh_ram_1p``,
+``OneReadPerCycle`` and ``OneWritePerCycle`` on ``pgh_ram_1r1w``).
+
 Patrol scrubber
 ---------------
 
@@ -200,7 +208,13 @@ Reset synchronizer and FIFO
 ---------------------------
 
 ``pgh_rst_sync`` asserts ``rst_no`` at once and releases it on the second rising clock
-edge after ``rst_ni`` rises.
+edge after ``rst_ni`` rises. Its two stages are held in a ``pgh_tmr_reg`` that takes the
+voted first stage into the second, because ``rst_no`` drives the asynchronous reset of
+every unit and an upset flop would otherwise reset the block for a cycle. A flip of one
+copy leaves the 2-of-3 vote steady, so ``rst_no`` does not glitch, and the mismatch
+leaves on ``mismatch_o``. The three second stages take the same voted value, so a first
+stage copy that settles late after a release near the clock edge differs only while
+``rst_no`` is still low, and no mismatch is counted for it.
 
 ``pgh_fifo`` is a flop FIFO of ``Depth`` entries with valid/ready on both sides and
 ``count_o``. The output is registered, so a pushed entry can be popped from the next
@@ -255,8 +269,10 @@ from a reference array, a queue and the register model in the testbench.
        pointer copies under traffic with one mismatch cycle each
      - 18 passed, 0 failed
    * - ``tb_pgh_rst_sync``
-     - Assertion and release at random clock phases, a pulse shorter than a cycle
-     - 3 passed, 0 failed
+     - Assertion and release at random clock phases, a pulse shorter than a cycle,
+       flips of every stage of every copy after release with one mismatch cycle each
+       and no reset, flips in reset and during release without an early release
+     - 6 passed, 0 failed
 
 With the cancellation removed from the scrubber, every collision case fails except the
 one on ``pgh_ram_1p`` in the cycle of the scrub read, where the port is busy and the

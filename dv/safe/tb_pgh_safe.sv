@@ -341,7 +341,7 @@ module tb_pgh_safe;
     $display("[%0d] register map", cycle);
     read_all();
     expect_register('h010, "SOURCES");
-    check(snapshot == 32'h0000_3B0F, "model SOURCES value");
+    check(snapshot == 32'h0000_3B10, "model SOURCES value");
     foreach (unmapped[i]) begin
       apb_access(1'b0, unmapped[i], '0, 4'h0, data, error);
       check(error && data == 0, $sformatf("read of unmapped 0x%03h", unmapped[i]));

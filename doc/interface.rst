@@ -703,8 +703,11 @@ unit's lookup pointer, completion events, fill queue, burst and response queues 
 the record being written, the interrupt status and enable registers of the register
 unit and the scrub unit, and the ``PREADY`` and ``PSLVERR`` flags of every register
 window. Both stages of the reset synchronizer are triplicated as well and counted as TMR
-source 15, because its output drives the asynchronous reset of every unit. The
-registers in the table below are held once, each for the reason given.
+source 15, because its output drives the asynchronous reset of every unit. In each BCH
+decoder the even beat of the input, which waits for the odd beat to be written with it
+into the sector buffer, is triplicated too, because the syndromes have already taken it
+and an upset there would reach the sector unseen by the decode. The registers in the
+table below are held once, each for the reason given.
 
 .. list-table:: Registers held once
    :header-rows: 1
@@ -718,15 +721,16 @@ registers in the table below are held once, each for the reason given.
        write stage
      - An upset changes the LLRs of one codeword, which the decode and the BCH code see
        as channel errors. A codeword that fails goes to the next ladder step.
-   * - Hard decisions and their memory error mark on the way to the BCH decoder
+   * - Hard decisions and their memory error mark on the way to the BCH decoder, up to
+       the beat that the syndromes and the sector buffer take together
      - An upset is one more bit error for the BCH decoder. A lost mark leaves the errors
        of an unreadable word to the BCH decoder as well.
-   * - Messages, APP values, signs, check summaries and layer parity in the engine
-       pipeline
+   * - Messages, APP values, signs, check summaries, layer parity and the shift amounts
+       of the shifters in the engine pipeline
      - An upset acts on one decode like channel noise. A parity bit upset to clean can end
        a decode on a word that is not a codeword, which the BCH decode of the sector then
        corrects or fails.
-   * - BCH syndromes, error locator state and Chien search terms
+   * - BCH syndromes, error locator state, Chien search terms and root flags
      - An upset gives one sector a wrong locator. A locator is used only when the Chien
        search finds as many roots as its degree, so the sector nearly always fails, and
        otherwise it is miscorrected as by an error pattern beyond eight bits.
@@ -734,8 +738,9 @@ registers in the table below are held once, each for the reason given.
      - These carry data after its last check. The sweep writes a word that SECDED
        corrects when it is next read, and an upset in the output queues corrupts one
        sector, as an upset on the AXI bus would.
-   * - Corrected counts of the engines, patrol counters, scrub pass and drop counts,
-       engine cycle counters and the safety counters
+   * - Corrected counts of the engines with their column counts and the channel signs
+       they compare with, patrol counters, scrub pass and drop counts, engine cycle
+       counters and the safety counters
      - An upset changes a count but no data. A corrected count can also set or clear the
        refresh flag of one read.
    * - Scrub pass and late flags
@@ -748,6 +753,9 @@ registers in the table below are held once, each for the reason given.
    * - Read data of the register windows
      - The data is held from its capture to the cycle in which the bus samples it, one
        cycle per read.
+   * - Read register of the flop arrays
+     - It holds a stored word with its check bits, so SECDED corrects an upset on the
+       way out and counts it for that RAM.
    * - Write hold, read row and forward flag of the SRAM macro tiling
      - Each is captured in one cycle and used in the next, as the macros' own input
        latches are. An upset in that cycle can drop or misplace one write or return one

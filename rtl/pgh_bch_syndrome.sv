@@ -169,22 +169,35 @@ module pgh_bch_syndrome
       .mismatch_o(job_header_mismatch)
   );
 
-  assign tmr_mismatch_o = control_mismatch || header_mismatch || job_header_mismatch;
-
   // Register the beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_data_q <= '0;
-      even_data_q  <= '0;
-    end else begin
-      if (accept) begin
-        stage_data_q <= in_data_i;
-      end
-      if (control_q.stage_valid && !control_q.stage_beat[0]) begin
-        even_data_q <= stage_data_q;
-      end
+    end else if (accept) begin
+      stage_data_q <= in_data_i;
     end
   end
+
+  // Hold the even beat in a voted register until the odd beat writes the pair. The syndromes
+  // have already taken this beat, so an upset here would reach the buffer unseen by the decode.
+  logic [UnloadWidth-1:0] even_data_d;
+  logic even_data_mismatch;
+
+  assign even_data_d = (control_q.stage_valid && !control_q.stage_beat[0]) ? stage_data_q :
+      even_data_q;
+
+  pgh_tmr_reg #(
+      .Width(UnloadWidth)
+  ) u_even_data (
+      .clk_i,
+      .rst_ni,
+      .d_i       (even_data_d),
+      .q_o       (even_data_q),
+      .mismatch_o(even_data_mismatch)
+  );
+
+  assign tmr_mismatch_o = control_mismatch || header_mismatch || job_header_mismatch ||
+      even_data_mismatch;
 
   // Write beat pairs, leaving out the parity beats
   assign write_request_o = control_q.stage_valid && control_q.stage_beat[0] &&

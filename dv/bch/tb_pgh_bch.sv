@@ -583,6 +583,28 @@ module tb_pgh_bch;
       passed++;
     end
 
+    // The syndromes have taken the even beat before it is written with its pair, so only the
+    // vote keeps an upset there out of the sector
+    $display("Phase 12: upset of one copy of the even beat before the buffer write");
+    mismatch_before = mismatch_cycles;
+    fork
+      send_case(error_case);
+      begin
+        repeat (40) @(negedge clk);
+        while (!dut.u_syndrome.write_request_o) @(negedge clk);
+        dut.u_syndrome.u_even_data.u_copy_b.copy_q = ~dut.u_syndrome.u_even_data.u_copy_b.copy_q;
+      end
+    join
+    wait_idle(5000);
+    if (mismatch_cycles - mismatch_before != 1) begin
+      $display("ERROR: upset of the even beat raised %0d mismatch cycles, expected 1",
+               mismatch_cycles - mismatch_before);
+      failed++;
+    end else begin
+      $display("  mismatch reported for one cycle");
+      passed++;
+    end
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin
       $fatal(1, "BCH decoder test failed");

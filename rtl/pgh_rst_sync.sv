@@ -15,13 +15,11 @@ module pgh_rst_sync (
   // Shift ones in from the voted first stage
   assign sync_d = {sync_q[0], 1'b1};
 
-  // Assert at once, release after two clock edges. Both stages are triplicated and voted,
-  // because the voted output drives the asynchronous reset of the block. A flip of one copy
-  // changes one input of a 2-of-3 vote whose other two inputs hold steady and keep the output
-  // through their own product term, so the reset does not glitch. The vote between the stages
-  // takes one gate delay from the settling time of the first stage, which is small against the
-  // clock period. The three second stages take the same voted value and release together, so a
-  // first stage copy that settles late differs only while the block is still in reset.
+  // Assert at once, release after two clock edges. Both stages are voted, because the output
+  // drives the asynchronous reset of the block. A flip of one copy leaves the other two inputs
+  // of the 2-of-3 vote steady, and their own product term holds the output, so the reset does
+  // not glitch. The vote costs the first stage one gate delay of settling time, which is small
+  // against the clock period. All second stages take the vote, so they release together.
   pgh_tmr_reg #(
       .Width     (2),
       .ResetValue('0)

@@ -208,8 +208,34 @@ cycle, and a full FIFO does not take a push in the cycle of a pop. ``push_ready_
 stays low during reset and in the first cycle after it. Assertions check the push
 payload for stability and the count against overflow and underflow. The pointers, the
 count and the active flag are held in a ``pgh_tmr_reg`` whose mismatch leaves on
-``tmr_mismatch_o``, because an upset pointer would lose or repeat an entry. The entries
-are plain flops.
+``tmr_mismatch_o``, because an upset pointer would lose or repeat an entry.
+
+The entries are plain flops unless a parameter votes them. A voted bit is held in a
+``pgh_tmr_reg`` per entry, rewritten every cycle, reset to zero and counted on
+``tmr_mismatch_o`` like the pointers. The voted and plain bits of an entry share the one
+pointer set, so a word that carries a control flag beside its data (the last flag of a
+load column, a sector word or an AXI write beat) needs one FIFO only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Width``
+     - 8
+     - Bits per entry
+   * - ``Depth``
+     - 4
+     - Entries, at least 1
+   * - ``Voted``
+     - 0
+     - Vote every bit of each entry
+   * - ``VotedBits``
+     - 0
+     - Vote the top ``VotedBits`` bits of each entry and keep the rest plain, at most
+       ``Width``. It is ignored when ``Voted`` is set.
 
 Lint and elaboration
 --------------------
@@ -252,8 +278,10 @@ from a reference array, a queue and the register model in the testbench.
    * - ``tb_pgh_fifo``
      - Depths 1, 4 and 5 against a queue with random backpressure, reset in
        mid-traffic with a push waiting in the first cycle after it, random upsets of
-       pointer copies under traffic with one mismatch cycle each
-     - 18 passed, 0 failed
+       pointer copies under traffic with one mismatch cycle each. Three voted FIFOs
+       (33 x 5 with every bit voted, 33 x 5 with the top 3 bits voted, 17 x 2 with the
+       top bit voted) take upsets of their voted entry copies as well
+     - 42 passed, 0 failed
    * - ``tb_pgh_rst_sync``
      - Assertion and release at random clock phases, a pulse shorter than a cycle
      - 3 passed, 0 failed

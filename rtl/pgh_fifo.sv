@@ -3,7 +3,8 @@
 module pgh_fifo #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 4,
-    parameter bit Voted = 1'b0
+    parameter bit Voted = 1'b0,
+    parameter int unsigned VotedBits = 0
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -23,9 +24,14 @@ module pgh_fifo #(
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam logic [PointerWidth-1:0] LastEntry = PointerWidth'(Depth - 1);
   localparam logic [CountWidth-1:0] Full = CountWidth'(Depth);
+  localparam int unsigned VotedWidth = Voted ? Width : VotedBits;
+  localparam int unsigned PlainWidth = Width - VotedWidth;
 
   if (Depth < 1) begin : gen_bad_depth
     $error("pgh_fifo: Depth must be at least 1");
+  end
+  if (VotedBits > Width) begin : gen_bad_voted_bits
+    $error("pgh_fifo: VotedBits must not exceed Width");
   end
 
   typedef struct packed {
@@ -35,7 +41,6 @@ module pgh_fifo #(
     logic [CountWidth-1:0] count;
   } pointers_t;
 
-  logic [Width-1:0] entries_q[Depth];
   pointers_t pointers_d;
   pointers_t pointers_q;
   logic push;
@@ -49,18 +54,32 @@ module pgh_fifo #(
   assign push = push_valid_i && push_ready_o;
   assign pop = pop_valid_o && pop_ready_i;
 
-  // Hold the entries, voted where they carry control state
-  if (Voted) begin : gen_voted
+  // Hold the low bits of each entry once
+  if (PlainWidth > 0) begin : gen_plain
+    logic [PlainWidth-1:0] entries_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        entries_q[pointers_q.tail] <= push_data_i[PlainWidth-1:0];
+      end
+    end
+
+    assign pop_data_o[PlainWidth-1:0] = entries_q[pointers_q.head];
+  end
+
+  // Vote the top bits, which carry control state
+  if (VotedWidth > 0) begin : gen_voted
+    logic [VotedWidth-1:0] entries_q[Depth];
     logic [Depth-1:0] mismatch;
 
     for (genvar entry = 0; entry < Depth; entry++) begin : gen_entry
-      logic [Width-1:0] entry_d;
+      logic [VotedWidth-1:0] entry_d;
 
-      assign entry_d = (push && pointers_q.tail == PointerWidth'(entry)) ? push_data_i :
-          entries_q[entry];
+      assign entry_d = (push && pointers_q.tail == PointerWidth'(entry)) ?
+          push_data_i[Width-1-:VotedWidth] : entries_q[entry];
 
       pgh_tmr_reg #(
-          .Width(Width)
+          .Width(VotedWidth)
       ) u_entry (
           .clk_i,
           .rst_ni,
@@ -71,13 +90,8 @@ module pgh_fifo #(
     end
 
     assign entry_mismatch = |mismatch;
-  end else begin : gen_plain
-    always_ff @(posedge clk_i) begin
-      if (push) begin
-        entries_q[pointers_q.tail] <= push_data_i;
-      end
-    end
-
+    assign pop_data_o[Width-1-:VotedWidth] = entries_q[pointers_q.head];
+  end else begin : gen_unvoted
     assign entry_mismatch = 1'b0;
   end
 
@@ -111,7 +125,6 @@ module pgh_fifo #(
 
   assign tmr_mismatch_o = pointer_mismatch || entry_mismatch;
 
-  assign pop_data_o = entries_q[pointers_q.head];
   assign count_o = pointers_q.count;
 
   // Handshake and occupancy rules

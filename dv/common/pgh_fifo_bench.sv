@@ -5,6 +5,7 @@ module pgh_fifo_bench #(
     parameter int unsigned Width = 16,
     parameter int unsigned Depth = 4,
     parameter bit Voted = 1'b0,
+    parameter int unsigned VotedBits = 0,
     parameter int unsigned Seed = 1
 ) (
     input  logic clk_i,
@@ -14,6 +15,7 @@ module pgh_fifo_bench #(
 );
 
   localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned VotedWidth = Voted ? Width : VotedBits;
 
   typedef logic [Width-1:0] data_t;
 
@@ -43,7 +45,8 @@ module pgh_fifo_bench #(
   pgh_fifo #(
       .Width(Width),
       .Depth(Depth),
-      .Voted(Voted)
+      .Voted(Voted),
+      .VotedBits(VotedBits)
   ) u_dut (
       .clk_i,
       .rst_ni      (rst_n),
@@ -143,7 +146,7 @@ module pgh_fifo_bench #(
   end
 
   // Invert one bit of one entry copy, from the entry's own scope
-  if (Voted) begin : gen_entry_upsets
+  if (VotedWidth > 0) begin : gen_entry_upsets
     for (genvar entry = 0; entry < Depth; entry++) begin : gen_entry
       always @(entry_upset) begin
         if (upset_entry == entry) begin
@@ -188,9 +191,9 @@ module pgh_fifo_bench #(
     for (int n = 0; n < cycles; n++) begin
       if ($urandom_range(3) == 0) begin
         upset_copy = $urandom_range(2);
-        if (Voted && $urandom_range(1) == 1) begin
+        if (VotedWidth > 0 && $urandom_range(1) == 1) begin
           upset_entry = $urandom_range(Depth - 1);
-          upset_bit = $urandom_range(Width - 1);
+          upset_bit = $urandom_range(VotedWidth - 1);
         end else begin
           upset_bit = $urandom_range(pointer_bits - 1);
         end
@@ -199,7 +202,7 @@ module pgh_fifo_bench #(
     end
     check(mismatch_cycles - mismatch_before == upsets, $sformatf(
           "%0d mismatch cycles for %0d upsets", mismatch_cycles - mismatch_before, upsets));
-    check(!Voted || entry_upsets > 100, $sformatf("only %0d entry upsets", entry_upsets));
+    check(VotedWidth == 0 || entry_upsets > 100, $sformatf("only %0d entry upsets", entry_upsets));
     $display("[%s] copy upsets: %0d in %0d cycles, %0d of them in entries", Name, upsets, cycles,
              entry_upsets);
   endtask
@@ -251,7 +254,7 @@ module pgh_fifo_bench #(
 
     // Pointer upsets under traffic leave the order intact
     traffic_upsets(2000);
-    finish_test(Voted ? "pointer and entry upsets voted out and reported once each" :
+    finish_test(VotedWidth > 0 ? "pointer and entry upsets voted out and reported once each" :
                         "pointer upsets voted out and reported once each");
 
     // Drain

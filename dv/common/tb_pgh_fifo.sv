@@ -2,7 +2,7 @@
 
 module tb_pgh_fifo;
 
-  localparam int unsigned Benches = 4;
+  localparam int unsigned Benches = 6;
   localparam int unsigned WatchdogCycles = 200_000;
 
   logic clk;
@@ -66,6 +66,32 @@ module tb_pgh_fifo;
       .failed_o(failed[3])
   );
 
+  pgh_fifo_bench #(
+      .Name     ("fifo 33x5, top 3 voted"),
+      .Width    (33),
+      .Depth    (5),
+      .VotedBits(3),
+      .Seed     (11)
+  ) u_top_voted (
+      .clk_i   (clk),
+      .done_o  (done[4]),
+      .passed_o(passed[4]),
+      .failed_o(failed[4])
+  );
+
+  pgh_fifo_bench #(
+      .Name     ("fifo 17x2, top 1 voted"),
+      .Width    (17),
+      .Depth    (2),
+      .VotedBits(1),
+      .Seed     (13)
+  ) u_last_voted (
+      .clk_i   (clk),
+      .done_o  (done[5]),
+      .passed_o(passed[5]),
+      .failed_o(failed[5])
+  );
+
   // Stop a hung run
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -73,7 +99,9 @@ module tb_pgh_fifo;
   end
 
   initial begin
+    // Sum a cycle after the last bench ends, because its last count lands with its done flag
     wait (&done);
+    @(posedge clk);
     total_passed = 0;
     total_failed = 0;
     for (int b = 0; b < Benches; b++) begin

@@ -376,8 +376,9 @@ the fix or the reason for none, and the run that shows it.
        mapping of a step or what the next apply takes, move a context or buffer in a
        queue, shift a sector or burst boundary, or let a refused write through.
      - high
-     - Each is held in a ``pgh_tmr_reg`` (FIFO entries through the ``Voted``
-       parameter of ``pgh_fifo``) counted in its unit's source. The registers still
+     - Each is held in a ``pgh_tmr_reg`` (FIFO entries and last flags through the
+       ``Voted`` and ``VotedBits`` parameters of ``pgh_fifo``) counted in its unit's
+       source. The registers still
        held once are listed with their reasons in the interface specification,
        section Safety.
      - Copy upsets in ``test-regs``, ``test-common`` and ``test-scrub``, and the

@@ -180,9 +180,10 @@ Unit tests
        cycles per sector, buffer ECC errors, reset in mid-sector, input beats marked
        with a memory error (status memory error and no sector, whatever the decode
        would give), and four engine streams through the arbiter with some codewords
-       marked. One copy of the search control, of both error lists and of the
-       correction mask is inverted while a sector with eight errors is decoded, and
-       each inversion must give one mismatch cycle and the expected sector.
+       marked. One copy of the search control, of both error lists, of the
+       correction mask and of both voted last flags of the output queue is inverted
+       while a sector with eight errors is decoded, and each inversion must give one
+       mismatch cycle and the expected sector.
    * - ``test-match``
      - 100,000 random request matrices and 53 directed ones through the matcher core,
        compared bit for bit with the model and judged against SciPy, 5,000 random

@@ -190,48 +190,26 @@ module pgh_bch_output
   // Apply the corrections on the way into the skid buffer
   assign push_entry = {control_q.inflight_last, read_data_i ^ mask_q};
 
-  // Queue the data, and vote the last flag in a queue of its own that moves in step,
-  // because an upset flag would end or extend the sector
-  logic last_push_ready;
-  logic last_valid;
-  logic [$clog2(FifoDepth+1)-1:0] last_count;
-  logic last_mismatch;
-
+  // Queue the data with the last flag voted, because an upset flag would end or extend the
+  // sector
   pgh_fifo #(
-      .Width(AxiDataWidth),
-      .Depth(FifoDepth)
+      .Width    (AxiDataWidth + 1),
+      .Depth    (FifoDepth),
+      .VotedBits(1)
   ) u_skid (
       .clk_i,
       .rst_ni,
       .push_valid_i  (read_valid_i),
       .push_ready_o  (fifo_push_ready),
-      .push_data_i   (push_entry[AxiDataWidth-1:0]),
+      .push_data_i   (push_entry),
       .pop_valid_o   (sector_valid_o),
       .pop_ready_i   (sector_ready_i),
-      .pop_data_o    (pop_entry[AxiDataWidth-1:0]),
+      .pop_data_o    (pop_entry),
       .count_o       (fifo_count),
       .tmr_mismatch_o(skid_mismatch)
   );
 
-  pgh_fifo #(
-      .Width(1),
-      .Depth(FifoDepth),
-      .Voted(1'b1)
-  ) u_skid_last (
-      .clk_i,
-      .rst_ni,
-      .push_valid_i  (read_valid_i),
-      .push_ready_o  (last_push_ready),
-      .push_data_i   (push_entry[AxiDataWidth]),
-      .pop_valid_o   (last_valid),
-      .pop_ready_i   (sector_ready_i),
-      .pop_data_o    (pop_entry[AxiDataWidth]),
-      .count_o       (last_count),
-      .tmr_mismatch_o(last_mismatch)
-  );
-
-  assign tmr_mismatch_o = control_mismatch || errors_mismatch || mask_mismatch || skid_mismatch ||
-      last_mismatch;
+  assign tmr_mismatch_o = control_mismatch || errors_mismatch || mask_mismatch || skid_mismatch;
   // Show last only beside valid
   assign sector_last_o = sector_valid_o && pop_entry[AxiDataWidth];
   assign sector_data_o = pop_entry[AxiDataWidth-1:0];
@@ -264,8 +242,5 @@ module pgh_bch_output
   `PGH_ASSERT(SectorOnlyWhileStreaming, sector_valid_o |-> control_q.state == OutputStream)
   `PGH_ASSERT(FailedSectorSilent,
               control_q.state == OutputStream |-> control_q.status inside {BchCorrected, BchRaw})
-
-  `PGH_ASSERT(LastInStep, last_count == fifo_count && last_valid == sector_valid_o &&
-              last_push_ready == fifo_push_ready)
 
 endmodule

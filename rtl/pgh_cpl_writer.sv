@@ -203,48 +203,23 @@ module pgh_cpl_writer
       .mismatch_o(beat_mismatch)
   );
 
-  // Register W so that no AXI output depends on a source combinationally. WLAST is voted in
-  // a queue of its own that moves in step with the data.
-  logic last_push_ready;
-  logic last_valid;
-  logic [OutputCountWidth-1:0] last_count;
-  logic last_mismatch;
-
+  // Register W so that no AXI output depends on a source combinationally. WLAST is voted.
   pgh_fifo #(
-      .Width(AxiDataWidth),
-      .Depth(2)
+      .Width    (AxiDataWidth + 1),
+      .Depth    (2),
+      .VotedBits(1)
   ) u_output (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_valid_i  (output_push),
       .push_ready_o  (output_push_ready),
-      .push_data_i   (beat_data_i[order_head.source]),
+      .push_data_i   ({beat_last, beat_data_i[order_head.source]}),
       .pop_valid_o   (axi_wvalid_o),
       .pop_ready_i   (axi_wready_i),
-      .pop_data_o    (output_word[AxiDataWidth-1:0]),
+      .pop_data_o    (output_word),
       .count_o       (output_count),
       .tmr_mismatch_o(output_mismatch)
   );
-
-  pgh_fifo #(
-      .Width(1),
-      .Depth(2),
-      .Voted(1'b1)
-  ) u_output_last (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_valid_i  (output_push),
-      .push_ready_o  (last_push_ready),
-      .push_data_i   (beat_last),
-      .pop_valid_o   (last_valid),
-      .pop_ready_i   (axi_wready_i),
-      .pop_data_o    (output_word[AxiDataWidth]),
-      .count_o       (last_count),
-      .tmr_mismatch_o(last_mismatch)
-  );
-
-  `PGH_ASSERT(LastInStep, last_count == output_count && last_valid == axi_wvalid_o &&
-              last_push_ready == output_push_ready)
 
   assign axi_wdata_o = output_word[AxiDataWidth-1:0];
   // Show last only beside valid
@@ -259,7 +234,7 @@ module pgh_cpl_writer
   assign idle_o = !address_q.valid && (order_count == '0) && (response_count == '0) &&
       (output_count == '0);
   assign tmr_mismatch_o = address_mismatch || beat_mismatch || order_mismatch || response_mismatch ||
-      output_mismatch || last_mismatch;
+      output_mismatch;
 
   // AXI rules
   `PGH_ASSERT_STABLE(AddressStable, axi_awvalid_o, axi_awready_i,

@@ -149,47 +149,25 @@ module pgh_llr_load
   assign push_entry.plane1 = plane1_q;
   assign push_entry.plane0 = plane0_q;
 
-  // Queue the planes, and vote the framing flags in a queue of their own that moves in step,
-  // because an upset last flag would release a buffer early
-  localparam int unsigned PlaneBits = 2 * Lanes;
-  localparam int unsigned FlagBits = $bits(entry_t) - PlaneBits;
-
-  logic flags_push_ready;
-  logic flags_valid;
-  logic [FifoCountWidth-1:0] flags_count;
-  logic flags_mismatch;
+  // Queue the planes with the framing flags voted, because an upset last flag would release a
+  // buffer early
+  localparam int unsigned FlagBits = $bits(entry_t) - 2 * Lanes;
 
   pgh_fifo #(
-      .Width(PlaneBits),
-      .Depth(FifoDepth)
+      .Width    ($bits(entry_t)),
+      .Depth    (FifoDepth),
+      .VotedBits(FlagBits)
   ) u_fifo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .push_valid_i  (push),
       .push_ready_o  (push_ready),
-      .push_data_i   (push_entry[PlaneBits-1:0]),
+      .push_data_i   (push_entry),
       .pop_valid_o   (load_valid_o),
       .pop_ready_i   (load_ready_i),
-      .pop_data_o    (pop_entry[PlaneBits-1:0]),
+      .pop_data_o    (pop_entry),
       .count_o       (fifo_count),
       .tmr_mismatch_o(fifo_mismatch)
-  );
-
-  pgh_fifo #(
-      .Width(FlagBits),
-      .Depth(FifoDepth),
-      .Voted(1'b1)
-  ) u_flags (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_valid_i  (push),
-      .push_ready_o  (flags_push_ready),
-      .push_data_i   (push_entry[PlaneBits+:FlagBits]),
-      .pop_valid_o   (flags_valid),
-      .pop_ready_i   (load_ready_i),
-      .pop_data_o    (pop_entry[PlaneBits+:FlagBits]),
-      .count_o       (flags_count),
-      .tmr_mismatch_o(flags_mismatch)
   );
 
   // Map each lane through the LUT
@@ -202,7 +180,7 @@ module pgh_llr_load
   // Show last only beside valid
   assign load_first_o = pop_entry.first;
   assign load_last_o = load_valid_o && pop_entry.last;
-  assign tmr_mismatch_o = control_mismatch || fifo_mismatch || flags_mismatch;
+  assign tmr_mismatch_o = control_mismatch || fifo_mismatch;
   assign load_error_o = pop_entry.error;
   assign load_job_o = control_q.job;
   assign release_o = pop && pop_entry.last;
@@ -216,8 +194,6 @@ module pgh_llr_load
   // Stream rules
   `PGH_ASSERT(StartIdle_A, start_i |-> !control_q.active)
   `PGH_ASSERT(PushRoom_A, push |-> push_ready)
-  `PGH_ASSERT(FlagsInStep, flags_count == fifo_count && flags_valid == load_valid_o &&
-              flags_push_ready == push_ready)
   `PGH_ASSERT(ReadReturned_A, control_q.read_valid |-> read_valid_i[control_q.buffer])
   `PGH_ASSERT(StreamWhileActive_A, load_valid_o |-> control_q.active)
   `PGH_ASSERT(ColumnInRange_A, issue |-> control_q.column < column_t'(NumColumns))

@@ -558,7 +558,7 @@ module tb_pgh_bch;
     join
     wait_idle(5000);
 
-    $display("Phase 11: upset of one copy of the error lists and the word mask");
+    $display("Phase 11: upset of one copy of the error lists, the word mask and the last flags");
     mismatch_before = mismatch_cycles;
     fork
       send_case(error_case);
@@ -571,15 +571,21 @@ module tb_pgh_bch;
         dut.u_output.u_errors.u_copy_b.copy_q = ~dut.u_output.u_errors.u_copy_b.copy_q;
         @(negedge clk);
         dut.u_output.u_mask.u_copy_b.copy_q = ~dut.u_output.u_mask.u_copy_b.copy_q;
+        @(negedge clk);
+        dut.u_output.u_skid.gen_voted.gen_entry[0].u_entry.u_copy_b.copy_q =
+            ~dut.u_output.u_skid.gen_voted.gen_entry[0].u_entry.u_copy_b.copy_q;
+        @(negedge clk);
+        dut.u_output.u_skid.gen_voted.gen_entry[1].u_entry.u_copy_c.copy_q =
+            ~dut.u_output.u_skid.gen_voted.gen_entry[1].u_entry.u_copy_c.copy_q;
       end
     join
     wait_idle(5000);
-    if (mismatch_cycles - mismatch_before != 3) begin
-      $display("ERROR: three upsets raised %0d mismatch cycles, expected 3",
+    if (mismatch_cycles - mismatch_before != 5) begin
+      $display("ERROR: five upsets raised %0d mismatch cycles, expected 5",
                mismatch_cycles - mismatch_before);
       failed++;
     end else begin
-      $display("  mismatch reported for three cycles");
+      $display("  mismatch reported for five cycles");
       passed++;
     end
 

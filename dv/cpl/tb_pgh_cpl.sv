@@ -15,7 +15,7 @@ module tb_pgh_cpl;
   localparam logic [31:0] ErrorSectorSpace = 32'h3000_0000;
   localparam logic [31:0] ErrorRingSpace = 32'h4000_0000;
   localparam int unsigned NumLookups = NumBch + 1 + NumPartitions;
-  localparam int unsigned NumTmrRegisters = 5 + NumBch + 1 + NumPartitions;
+  localparam int unsigned NumTmrRegisters = 7 + NumBch + 1 + NumPartitions;
   localparam int unsigned FinishStatusLow = $bits(pgh_cpl_pkg::slot_finish_entry_t) -
       $bits(cpl_status_e);
   localparam int unsigned ScrubPassBound = 131_072;
@@ -1860,51 +1860,61 @@ module tb_pgh_cpl;
         dut.u_writer.u_beat.u_copy_b.copy_q = ~dut.u_writer.u_beat.u_copy_b.copy_q;
       end
       5: begin
+        name = "u_writer.u_output entry 0";
+        dut.u_writer.u_output.gen_voted.gen_entry[0].u_entry.u_copy_b.copy_q =
+            ~dut.u_writer.u_output.gen_voted.gen_entry[0].u_entry.u_copy_b.copy_q;
+      end
+      6: begin
+        name = "u_writer.u_output entry 1";
+        dut.u_writer.u_output.gen_voted.gen_entry[1].u_entry.u_copy_b.copy_q =
+            ~dut.u_writer.u_output.gen_voted.gen_entry[1].u_entry.u_copy_b.copy_q;
+      end
+      7: begin
         name = "gen_source[0].u_source.u_state";
         dut.gen_source[0].u_source.u_state.u_copy_b.copy_q =
             ~dut.gen_source[0].u_source.u_state.u_copy_b.copy_q;
       end
-      6: begin
+      8: begin
         name = "gen_source[1].u_source.u_state";
         dut.gen_source[1].u_source.u_state.u_copy_b.copy_q =
             ~dut.gen_source[1].u_source.u_state.u_copy_b.copy_q;
       end
-      7: begin
+      9: begin
         name = "gen_source[2].u_source.u_state";
         dut.gen_source[2].u_source.u_state.u_copy_b.copy_q =
             ~dut.gen_source[2].u_source.u_state.u_copy_b.copy_q;
       end
-      8: begin
+      10: begin
         name = "gen_retire[0].u_retire.u_state";
         dut.gen_retire[0].u_retire.u_state.u_copy_b.copy_q =
             ~dut.gen_retire[0].u_retire.u_state.u_copy_b.copy_q;
       end
-      9: begin
+      11: begin
         name = "gen_retire[1].u_retire.u_state";
         dut.gen_retire[1].u_retire.u_state.u_copy_b.copy_q =
             ~dut.gen_retire[1].u_retire.u_state.u_copy_b.copy_q;
       end
-      10: begin
+      12: begin
         name = "gen_retire[2].u_retire.u_state";
         dut.gen_retire[2].u_retire.u_state.u_copy_b.copy_q =
             ~dut.gen_retire[2].u_retire.u_state.u_copy_b.copy_q;
       end
-      11: begin
+      13: begin
         name = "gen_retire[3].u_retire.u_state";
         dut.gen_retire[3].u_retire.u_state.u_copy_b.copy_q =
             ~dut.gen_retire[3].u_retire.u_state.u_copy_b.copy_q;
       end
-      12: begin
+      14: begin
         name = "gen_retire[4].u_retire.u_state";
         dut.gen_retire[4].u_retire.u_state.u_copy_b.copy_q =
             ~dut.gen_retire[4].u_retire.u_state.u_copy_b.copy_q;
       end
-      13: begin
+      15: begin
         name = "gen_retire[5].u_retire.u_state";
         dut.gen_retire[5].u_retire.u_state.u_copy_b.copy_q =
             ~dut.gen_retire[5].u_retire.u_state.u_copy_b.copy_q;
       end
-      14: begin
+      16: begin
         name = "gen_retire[6].u_retire.u_state";
         dut.gen_retire[6].u_retire.u_state.u_copy_b.copy_q =
             ~dut.gen_retire[6].u_retire.u_state.u_copy_b.copy_q;

@@ -29,10 +29,7 @@ module pgh_llr_load_props
     input logic [PointerWidth-1:0] tail,
     input logic [CountWidth-1:0] count,
     input logic fifo_active,
-    input logic [PointerWidth-1:0] flags_head,
-    input logic [PointerWidth-1:0] flags_tail,
-    input logic [CountWidth-1:0] flags_count,
-    input logic flags_active
+    input logic load_last_o
 );
 
   localparam column_t EndColumn = column_t'(NumColumns);
@@ -116,9 +113,7 @@ module pgh_llr_load_props
       Room : assert (int'(in_flight) + int'(count) <= FifoDepth);
       CountRange : assert (int'(count) <= FifoDepth);
       TailFollowsHead : assert (tail == head + PointerWidth'(count));
-      FlagsInStep :
-      assert (flags_head == head && flags_tail == tail && flags_count == count &&
-              flags_active == fifo_active);
+      LastFromHead : assert (load_last_o == (count != '0 && entry_last[head]));
       LastOnce : assert (lasts <= 3'd1);
       if (data_valid && data_last) begin
         NothingAfterData : assert (!read_valid);
@@ -167,17 +162,14 @@ bind pgh_llr_load pgh_llr_load_props #(
     .data_valid(control_q.data_valid),
     .data_last(control_q.data_last),
     .entry_last({
-      u_flags.entries_q[3][FlagBits-2],
-      u_flags.entries_q[2][FlagBits-2],
-      u_flags.entries_q[1][FlagBits-2],
-      u_flags.entries_q[0][FlagBits-2]
+      u_fifo.gen_voted.entries_q[3][FlagBits-2],
+      u_fifo.gen_voted.entries_q[2][FlagBits-2],
+      u_fifo.gen_voted.entries_q[1][FlagBits-2],
+      u_fifo.gen_voted.entries_q[0][FlagBits-2]
     }),
     .head(u_fifo.pointers_q.head),
     .tail(u_fifo.pointers_q.tail),
     .count(u_fifo.pointers_q.count),
     .fifo_active(u_fifo.pointers_q.active),
-    .flags_head(u_flags.pointers_q.head),
-    .flags_tail(u_flags.pointers_q.tail),
-    .flags_count(u_flags.pointers_q.count),
-    .flags_active(u_flags.pointers_q.active)
+    .load_last_o(load_last_o)
 );

@@ -70,7 +70,7 @@ $(addprefix gate-top-,$(GATE_UNITS)): gate-top-%: $(GATE_BUILD)/units/%.v $(GATE
 	$(call VERILATE,$(GATE_BUILD)/top_$*/obj,tb_pgh_top,$(GATE_TOP_FLAGS) \
 	  -f $(GATE_BUILD)/top_$*/pgh_top.f $(GATE_BUILD)/units/$*.v $(GATE_SRAM_MODELS) \
 	  $(GATE_BUILD)/sg13g2_stdcell_sim.v $(GATE_CELL_MODELS)/sg13g2_udp.v \
-	  $(TOP_MODELS) $(TOP_UPSET) dv/top/tb_pgh_top.sv)
+	  $(TOP_MODELS) $(TOP_UPSET) $(TOP_CHECKERS) dv/top/tb_pgh_top.sv)
 	@echo "== gate-top $*: $(GATE_TOP_TEST)"
 	@set -o pipefail; $(GATE_BUILD)/top_$*/obj/tb_pgh_top $(SIM_ARGS) +dir=$(TOP_VECTORS) \
 	  +tests=$(GATE_TOP_TEST) 2>&1 | tee $(GATE_BUILD)/top_$*/sim.log | grep -E 'passed|FAIL|watchdog'

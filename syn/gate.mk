@@ -10,7 +10,7 @@ GATE_UNITS := pgh_ldpc $(SYNTH_UNITS_pgh_top)
 GATE_PARAMETERS_pgh_apb_split := NumWindows
 GATE_PARAMETERS_pgh_scrub := NumRams Scrubbed
 
-.PHONY: gate-reset gate-reset-units gate-reset-top gate-top $(addprefix gate-top-,$(GATE_UNITS))
+.PHONY: gate-reset gate-reset-units gate-reset-top gate-flops gate-top $(addprefix gate-top-,$(GATE_UNITS))
 
 # Put each unit's netlist behind the ports of its RTL module
 GATE_WRAPPERS_pgh_top := $(foreach unit,$(SYNTH_UNITS_pgh_top) pgh_top,$(GATE_BUILD)/units/$(unit).v)
@@ -51,25 +51,39 @@ gate-reset-top: $(GATE_BUILD)/units/pgh_top.v $(GATE_BUILD)/units/pgh_ldpc.v
 
 # Run the top-level testbench with one unit netlist in place of its RTL. Verilator does not
 # drive the delayed inputs of the timing checks in the cell models, so the copy of the
-# models takes the inputs themselves.
+# models takes the inputs themselves. It also mis-evaluates their sequential UDPs, so the
+# copy instantiates the flops and latches of syn/gate_flops.sv in their place.
 GATE_TOP_TEST ?= smoke
 GATE_TOP_FLAGS = $(TOP_FLAGS) +define+PGH_SRAM_MACROS +define+PGH_GATE_LEVEL -Wno-SPECIFYIGN \
   --vpi syn/verilator_waivers.vlt dv/top/tb_waivers.vlt
 
 gate-top: $(addprefix gate-top-,$(GATE_UNITS))
 
-$(GATE_BUILD)/sg13g2_stdcell_sim.v: $(GATE_CELL_MODELS)/sg13g2_stdcell.v
+$(GATE_BUILD)/sg13g2_stdcell_sim.v: $(GATE_CELL_MODELS)/sg13g2_stdcell.v syn/gate.mk
 	@mkdir -p $(GATE_BUILD)
-	sed 's/delayed_//g' $< > $@
+	sed -e 's/delayed_//g' -e 's/^\(\s*\)ihp_\(dff_r\|dff_sr_1\|latch\|latch_r\) (/\1pgh_gate_\2 u_state (/' $< > $@
+	@grep -q '^\s*ihp_\(dff\|latch\)' $@ && { rm -f $@; echo "gate-top: a storage UDP is left in $@"; exit 1; } || true
 
-$(addprefix gate-top-,$(GATE_UNITS)): gate-top-%: $(GATE_BUILD)/units/%.v $(GATE_BUILD)/sg13g2_stdcell_sim.v \
+# Check the flop models on chains of cells before any top-level build trusts them
+$(GATE_BUILD)/flops/passed: $(GATE_BUILD)/sg13g2_stdcell_sim.v syn/gate_flops.sv dv/gate/tb_gate_flops.sv
+	@rm -f $@
+	$(call VERILATE,$(GATE_BUILD)/flops/obj,tb_gate_flops,-Wno-SPECIFYIGN -Wno-DECLFILENAME \
+	  $(GATE_BUILD)/sg13g2_stdcell_sim.v syn/gate_flops.sv $(GATE_CELL_MODELS)/sg13g2_udp.v \
+	  dv/gate/tb_gate_flops.sv)
+	@set -o pipefail; $(GATE_BUILD)/flops/obj/tb_gate_flops $(SIM_ARGS) 2>&1 | tee $(GATE_BUILD)/flops/sim.log
+	@$(call GATE_RESULT,$(GATE_BUILD)/flops/sim.log) || { echo "gate-flops: FAILED"; exit 1; }
+	@touch $@
+
+gate-flops: $(GATE_BUILD)/flops/passed
+
+$(addprefix gate-top-,$(GATE_UNITS)): gate-top-%: $(GATE_BUILD)/units/%.v $(GATE_BUILD)/flops/passed \
   $(TOP_VECTORS)/$(GATE_TOP_TEST).txt
 	@grep -qx 'rtl/$*.sv' rtl/pgh_top.f || { echo "gate-top: rtl/$*.sv is not in rtl/pgh_top.f"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/top_$*
 	@grep -vx 'rtl/$*.sv' rtl/pgh_top.f > $(GATE_BUILD)/top_$*/pgh_top.f
 	$(call VERILATE,$(GATE_BUILD)/top_$*/obj,tb_pgh_top,$(GATE_TOP_FLAGS) \
 	  -f $(GATE_BUILD)/top_$*/pgh_top.f $(GATE_BUILD)/units/$*.v $(GATE_SRAM_MODELS) \
-	  $(GATE_BUILD)/sg13g2_stdcell_sim.v $(GATE_CELL_MODELS)/sg13g2_udp.v \
+	  $(GATE_BUILD)/sg13g2_stdcell_sim.v syn/gate_flops.sv $(GATE_CELL_MODELS)/sg13g2_udp.v \
 	  $(TOP_MODELS) $(TOP_UPSET) $(TOP_CHECKERS) dv/top/tb_pgh_top.sv)
 	@echo "== gate-top $*: $(GATE_TOP_TEST)"
 	@set -o pipefail; $(GATE_BUILD)/top_$*/obj/tb_pgh_top $(SIM_ARGS) +dir=$(TOP_VECTORS) \

@@ -13,8 +13,8 @@ module tb_gate_flops;
   logic [Lanes-1:0] data;
   logic [Stages:0][Lanes-1:0] plain;
   logic [Stages:0][Lanes-1:0] inverted;
-  logic [Stages:0][Lanes-1:0] plain_expected;
-  logic [Stages:0][Lanes-1:0] inverted_expected;
+  logic [Stages-1:0][Lanes-1:0] plain_expected;
+  logic [Stages-1:0][Lanes-1:0] inverted_expected;
   logic [Stages-1:0][Lanes-1:0] inverted_d;
   logic [Stages-1:0][Lanes-1:0] unused_q_n;
   int passed = 0;
@@ -54,18 +54,13 @@ module tb_gate_flops;
   // Model the chains with plain registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plain_expected[Stages:1] <= '0;
-      inverted_expected[Stages:1] <= '0;
+      plain_expected <= '0;
+      inverted_expected <= '0;
     end else begin
-      for (int stage = 0; stage < Stages; stage++) begin
-        plain_expected[stage+1] <= plain_expected[stage];
-        inverted_expected[stage+1] <= ~inverted_expected[stage];
-      end
+      plain_expected <= {plain_expected[Stages-2:0], data};
+      inverted_expected <= ~{inverted_expected[Stages-2:0], data};
     end
   end
-
-  assign plain_expected[0] = data;
-  assign inverted_expected[0] = data;
 
   initial begin
     data = '0;
@@ -74,13 +69,13 @@ module tb_gate_flops;
     $display("gate flops: %0d stages of %0d lanes for %0d cycles", Stages, Lanes, Cycles);
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
-      if (plain == plain_expected && inverted == inverted_expected) begin
+      if (plain[Stages:1] === plain_expected && inverted[Stages:1] === inverted_expected) begin
         passed++;
       end else begin
         failed++;
         if (failed <= 10) begin
-          $display("FAIL cycle %0d: plain %h, expected %h, inverted %h, expected %h", cycle, plain,
-                   plain_expected, inverted, inverted_expected);
+          $display("FAIL cycle %0d: plain %h, expected %h, inverted %h, expected %h", cycle,
+                   plain[Stages:1], plain_expected, inverted[Stages:1], inverted_expected);
         end
       end
       data = Lanes'($urandom);

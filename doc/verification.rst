@@ -1124,6 +1124,9 @@ sets and ignores them, because the netlist was built with those values.
        Icarus Verilog
    * - ``make gate-reset-top``
      - ``pgh_top`` with the netlists of the four engines, from X in Icarus Verilog
+   * - ``make gate-flops``
+     - chains of SG13G2 flop cells in Verilator against plain registers, 500 cycles
+       (every ``gate-top-<unit>`` runs it first)
    * - ``make gate-top-<unit>``
      - the top-level testbench on ``smoke``, with that unit's netlist in place of its
        RTL (``GATE_TOP_TEST=throughput8`` runs that scenario instead)
@@ -1152,7 +1155,19 @@ Top-level test on netlists
 unit's RTL module and compiles its netlist with the cell models and the macro models
 instead. Verilator does not drive the delayed copies of the cell inputs that the
 timing checks of the cell models declare, so the build uses a copy of the cell models
-in which each delayed net is the input itself. The build defines ``PGH_GATE_LEVEL``,
+in which each delayed net is the input itself.
+
+Verilator 5.052 also evaluates the sequential UDPs of the cell models wrongly. A flop
+that must rise at a clock edge stays low when its data input falls at that same edge,
+which is what happens behind any flop that held a one for a single cycle. A chain of
+``sg13g2_dfrbpq_1`` cells loses such a pulse at every stage, and ``make gate-flops``
+with the PDK's UDPs fails 499 of its 500 cycles. The copy of the cell models therefore
+instantiates the plain flops and latches of ``syn/gate_flops.sv`` in place of the
+storage UDPs, and ``make gate-flops`` must pass before a top-level build starts. Icarus
+Verilog runs the reset check with the PDK's UDPs unchanged, because it evaluates them
+correctly (the same chain passes there).
+
+The build defines ``PGH_GATE_LEVEL``,
 which removes the testbench's few references into the units and fails every test other
 than ``smoke`` and ``throughput<n>``. Verilator is a two-state simulator, so this test
 checks function and not X.
@@ -1165,8 +1180,8 @@ named in the results below has not been run.
 Results
 ~~~~~~~
 
-The last results are below. The netlists of the first row are those of the ``make
-synth`` run given in the memories chapter, taken before the fixes named in the row.
+The last results are below. The netlists are those of the ``make synth-pgh_top`` and
+``make synth-pgh_ldpc`` runs on the commit of the fixes named in the first row.
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -1175,32 +1190,37 @@ synth`` run given in the memories chapter, taken before the fixes named in the r
    * - Run
      - Result
    * - ``make gate-reset-units``, before the fixes
-     - failed. Of the 67 control outputs (148 bits) of the units of ``pgh_top``, three
-       were unknown in every one of the 100 cycles: ``engine_load_last_o`` of
-       ``pgh_llr`` (all four bits), ``sector_last_o`` of ``pgh_bch`` and
-       ``axi_wlast_o`` of ``pgh_cpl``. Each comes straight from a FIFO word that is not
-       reset, and each is now held low without valid. ``tmr_mismatch_o`` of
-       ``pgh_ldpc`` was unknown in every cycle, because the stage registers of the APP
-       and update pipelines load the control word beside a low valid and their three
-       copies then compare X with X. Both now load a zero word on idle cycles
-   * - ``make gate-reset-units``, after the fixes, units of ``pgh_top`` only
-     - passed, 67 control outputs known in all 100 cycles (6,700 samples), on the
-       netlist of a new ``make synth-pgh_top`` run. The engine was not synthesized
-       again, so its fix has been checked by ``make test-ldpc`` only
+     - failed on earlier netlists. Of the 67 control outputs (148 bits) of the units of
+       ``pgh_top``, three were unknown in every one of the 100 cycles:
+       ``engine_load_last_o`` of ``pgh_llr`` (all four bits), ``sector_last_o`` of
+       ``pgh_bch`` and ``axi_wlast_o`` of ``pgh_cpl``. Each comes straight from a FIFO
+       word that is not reset, and each is now held low without valid.
+       ``tmr_mismatch_o`` of ``pgh_ldpc`` was unknown in every cycle, because the stage
+       registers of the APP and update pipelines load the control word beside a low
+       valid and their three copies then compare X with X. Both now load a zero word on
+       idle cycles
+   * - ``make gate-reset-units``
+     - passed. All 13 netlists (the engine and the 12 units of ``pgh_top``) leave reset
+       with their 73 control outputs (154 bits) known in all 100 cycles (7,300
+       samples), ``tmr_mismatch_o`` of the engine included. The Icarus compile peaked
+       at 9.4 GB, and the run took 466 CPU-seconds
+   * - ``make gate-flops``
+     - passed, 500 of 500 cycles with the flops of ``syn/gate_flops.sv``. The same
+       testbench, built by hand on a copy of the models that keeps the PDK's UDPs,
+       fails 499 of 500 cycles in Verilator and passes in Icarus
    * - ``make gate-reset-top``
-     - not finished. The Icarus compile of the top with four engines held 10.7 GB
-       after 12 minutes and was stopped, so that the other checks had memory
-   * - ``make gate-top-pgh_safe``
-     - passed, ``smoke`` with 56 checks in 221 CPU-seconds, on the netlist of the first
-       run
-   * - ``make gate-top-pgh_bch_arb``
-     - passed, ``smoke`` with 56 checks in 174 CPU-seconds, on the netlist of the second
-       run
-   * - ``make gate-top-pgh_cpl``
-     - failed, ``smoke`` with 34 checks passed and 22 failed, on the netlist of the
-       second run. The completion records of partition 0 carry the tag of a
-       neighbouring record and every beat of their sectors differs. The cause has not
-       been found yet: the netlist, its wrapper and the testbench build are all open
+     - not run on these netlists. An earlier Icarus compile of the top with four
+       engines held 10.7 GB after 12 minutes and was stopped, so that the other checks
+       had memory
+   * - ``make gate-top-<unit>``
+     - not run with the corrected flop models. The build of ``gate-top-pgh_cpl`` was
+       stopped while verilating after 17 minutes, because the three cores shared by the
+       checks gave it about a fifth of a core. The earlier results of this target
+       (``smoke`` passed for ``pgh_safe`` and ``pgh_bch_arb`` and failed for
+       ``pgh_cpl`` with 34 checks passed and 22 failed) were taken with the PDK's UDPs
+       and do not count. The failure of ``pgh_cpl`` is put down to the lost pulses,
+       because the completion unit passes one-cycle grants and replies from flop to
+       flop, but ``smoke`` has not been run on its netlist since
    * - ``make gate-top-pgh_ldpc``
-     - not finished. Verilator held 15.6 GB after 40 minutes of verilating the engine
+     - not run. An earlier build held 15.6 GB after 40 minutes of verilating the engine
        netlist and was stopped, because the machine ran short of memory

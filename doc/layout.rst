@@ -152,17 +152,31 @@ of a shared machine.
      - yes
      - 38
 
-Every total negative slack above is 0, and no unit has a macro. ``pgh_apb_split`` has no
+Every total negative slack above is 0, and no unit has a macro. The ``pgh_rst_sync`` row was
+measured before its two stages were triplicated and has not been run since. ``pgh_apb_split`` has no
 flops, so its paths run from port to port. The first run of ``pgh_bch_arb``, with the
 platform's core margin of 17.5 um, ended with six Metal3 spacing violations between its
 pins and the power ring and led to the 20 um margin.
 
-The remaining units have not been laid out to the end yet. ``pgh_safe`` (23,214 cells,
-0.701 mm2 core, 49.8 % utilization) was stopped in the second iteration of detailed routing,
-with 16,459 violations still open, three hours and eighteen minutes after it started on a
-heavily loaded machine. It ran with the 17.5 um core margin. After global routing, with parasitics estimated from placement, its worst slack
-was 0.573 ns setup at the slow corner and 0.195 ns hold at the fast corner, with the
-reset checks at 0.825 ns recovery and 0.280 ns removal. ``pgh_ldpc`` at 16 lanes
-synthesizes to 143,638 cells and 40 macros on a core of 11.7 mm2, which is far beyond
-one run of three hours. ``pgh_scrub`` with its 103 memories synthesizes to 93,428
-cells.
+The remaining units have not been laid out to the end. ``pgh_safe`` has been run twice.
+The first run, with the 17.5 um core margin on a heavily loaded machine, was stopped in
+the second iteration of detailed routing after three hours and eighteen minutes, with
+16,459 violations open. The second run, with the 20 um margin on three otherwise idle
+cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core
+(49.9 % utilization). Global routing left no overflow, with Metal2 and Metal3 at 30 % of
+their tracks and Metal4 and Metal5 below 3 %, and its worst slack over both corners was
+0.174 ns setup and 0.207 ns hold. Detailed routing then left 20,979 violations after its
+first pass and 11,530 and 11,121 after the next two iterations of about 20 minutes each,
+nearly all Metal2 spacing (5,659) and Metal2 shorts (5,042). The run was stopped after
+1 hour 46 minutes, because at that rate it could not finish within three hours. The
+violations sit on Metal2 while global routing saw room on every layer, which points at
+pin access in dense groups of cells rather than at congestion, but the cause has not
+been found.
+
+``pgh_ldpc`` at 16 lanes synthesized in the flow to 143,638 cells and 40 macros on a core
+of 11.7 mm2, which is far beyond one run of three hours. Yosys with every module kept
+(the script of ``make synth-cells`` with ``Lanes`` set to 16) counts 68,583 cells, of
+which 19,540 cells and 6,144 flops are the two hard-decision buffers, because the arrays
+narrowed with the lanes fall below the 4,096-bit macro threshold and are built of flops.
+``pgh_scrub`` with its 103 memories synthesizes to 93,428 cells. No further unit has been
+run.

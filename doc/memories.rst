@@ -341,77 +341,77 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      - Macros
      - Worst slack (ns)
    * - ``pgh_ldpc`` (one engine)
-     - 237,052
-     - 36,780
-     - 21.75
+     - 238,781
+     - 37,238
+     - 21.79
      - 12 1P 256x48, 36 1P 256x64, 3 1P 512x16, 82 2P 256x32, 9 2P 512x32, 73 2P 64x32
-     - 0.828
+     - 0.825
    * - ``pgh_top`` without the engines
-     - 595,116
-     - 90,599
-     - 20.31
+     - 648,834
+     - 100,144
+     - 21.11
      - 120 1P 256x48, 6 2P 256x16, 2 2P 256x32, 10 2P 512x32
-     - 0.397
+     - 0.132
    * - ``u_llr``
-     - 123,833
-     - 10,651
-     - 8.66
+     - 124,966
+     - 10,843
+     - 8.67
      - 96 1P 256x48
-     - 4.829
+     - 4.806
+   * - ``u_regs``
+     - 121,747
+     - 26,389
+     - 2.17
+     -
+     - 1.812
    * - ``u_ladder``
-     - 108,005
-     - 22,890
-     - 2.09
+     - 108,999
+     - 23,178
+     - 2.12
      - 3 2P 256x16
-     - 1.838
+     - 1.743
    * - ``u_match``
-     - 77,558
+     - 77,907
      - 5,605
      - 0.99
      -
-     - 0.397
-   * - ``u_regs``
-     - 72,815
-     - 17,913
-     - 1.45
-     -
-     - 1.721
+     - 0.132
    * - ``u_scrub``
-     - 44,203
-     - 6,702
+     - 44,043
+     - 6,718
      - 0.69
      -
-     - 1.481
+     - 0.659
+   * - ``u_cpl``
+     - 42,062
+     - 8,017
+     - 1.12
+     - 3 2P 256x16, 2 2P 256x32
+     - 4.912
    * - ``u_chan``
      - 40,584
      - 7,828
      - 2.44
      - 24 1P 256x48
      - 5.452
-   * - ``u_cpl``
-     - 40,159
-     - 7,486
-     - 1.08
-     - 3 2P 256x16, 2 2P 256x32
-     - 4.408
    * - ``g_bch[0].u_bch``
-     - 35,915
-     - 4,613
+     - 36,138
+     - 4,632
      - 1.33
      - 5 2P 512x32
-     - 5.145
+     - 5.191
    * - ``g_bch[1].u_bch``
-     - 35,494
-     - 4,613
+     - 35,750
+     - 4,632
      - 1.33
      - 5 2P 512x32
-     - 4.947
+     - 4.938
    * - ``u_safe``
-     - 15,668
-     - 2,272
+     - 15,756
+     - 2,276
      - 0.24
      -
-     - 2.364
+     - 2.173
    * - ``u_bch_arb``
      - 693
      - 24
@@ -431,29 +431,26 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      -
      - 15.193
 
-Both rows were measured by one run of ``make synth`` on the design with the triplicated
-control registers. Cells and area are counted after Yosys, before the buffers of
-``repair_design``. Area includes the macros. The slack of a unit is the worst slack at
-its own endpoints, and ``u_apb_split`` has no flip-flop. With four engines the design
-holds about 107 mm2 of cells and macros, of which 80.3 mm2 are SRAM macros. The run took
-48 minutes of Yosys and 23 minutes of timing for ``pgh_top`` and 30 and 14 minutes for
-``pgh_ldpc``, on a machine shared with other jobs.
+Both rows come from one run of ``make synth`` on the design with the partition settings,
+step LUTs and control queues triplicated, before the matcher's booking change and the
+voted reset synchronizer described below. Cells and area are counted after Yosys,
+before the buffers of ``repair_design``. Area includes the macros. The slack of a unit
+is the worst slack at its own endpoints, and ``u_apb_split`` has no flip-flop. With four
+engines the design holds about 107 mm2 of cells and macros, of which 80.3 mm2 are SRAM
+macros. The run took 58 minutes of Yosys and 21 minutes of timing for ``pgh_top`` and
+30 minutes in all for ``pgh_ldpc``, on a machine shared with other jobs.
 
-Both netlists of that run meet 64 MHz at the slow corner before placement, with no
-failing endpoint. The worst path of the engine (0.828 ns) runs from a sign RAM macro
-(6.6 ns from clock to data at the slow corner) through the SECDED decoder to the ECC
-event output, where a third of the period is budgeted outside. The worst path of the rest of the top (0.397 ns) stays inside
-``pgh_match``, from one copy of the deficit register through the matcher's arithmetic
-to its own flip-flops.
-
-A second run of ``make synth-pgh_top``, after the last flags of three units were gated
-with valid, missed by 0.047 ns at 24 endpoints (total negative slack 1.003 ns), although
-the RTL of ``pgh_match`` did not change. ABC mapped ``u_match`` to 78,171 cells instead
-of 77,558, and the path from the slot control copies (``u_control``) through the cost of
-each committed load and the sum per partition to the booking copies (``u_booking``),
-which had 0.432 ns in the first run, became the worst. The path is marginal, and the
-result of ABC for a unit changes with the rest of the design. It is listed as a known
-issue. The other units of that run kept their slack within 0.9 ns of the first.
+Both netlists meet 64 MHz at the slow corner before placement, with no failing endpoint.
+The worst path of the engine (0.825 ns) runs from a sign RAM macro (6.6 ns from clock to
+data at the slow corner) through the SECDED decoder to the ECC event output, where a
+third of the period is budgeted outside. The worst path of the rest of the top
+(0.132 ns) runs inside ``pgh_match`` from the slot control copies (``u_control``)
+through the cost of each committed load and the sum per partition to the booking copies
+(``u_booking``). An earlier run on the same matcher RTL missed there by 0.047 ns at 24
+endpoints, because ABC maps the unit a little differently with the rest of the design.
+The matcher's booking change below removes this path. Triplicating the partition
+settings raised ``u_regs`` from 72,815 to 121,747 cells and from 17,913 to 26,389
+flip-flops, without a failing path.
 
 Before the fixes below the rest of the top missed by 8.938 ns with 21,532 failing
 endpoints, and after the first four of them by 2.621 ns with 2,965 endpoints, all on

@@ -300,8 +300,9 @@ the fix or the reason for none, and the run that shows it.
        ``mix3`` at ``SIM_SEED=3``).
      - high
      - The retire stage of a partition counts as busy while its head record is ready.
-     - ``test-top`` test ``mix3`` (quiesce under traffic) with ``SIM_SEED=3``, run by
-       hand. ``make test`` runs seed 1, where the record never waited at the quiesce.
+     - ``test-top`` test ``quiescefull`` (quiesce while a finished record waits at a
+       full ring, ``STATUS.idle`` must stay clear), and ``mix3`` with ``SIM_SEED=3``, run
+       by hand.
    * - A double error left in a check summary or edge sign word by the previous
        codeword stopped the next decode with status memory error, although the first
        iteration masks those words and never uses them.

@@ -312,6 +312,121 @@ check that no partition has more reads open than its buffer quota.
        codeword starts to unload. Exactly that codeword must complete with status
        memory error and no sector, its engine's ``ECC_UNCORRECTABLE`` count must be 1,
        and every other record must match the model.
+   * - ``recorderror``
+     - The ``random2`` vectors with the write of record 1 of the partition with the most
+       descriptors answered with ``SLVERR`` once. The partition must enter its error
+       state with its bit of ``IRQ_STATUS`` set and ``irq_o`` high (only that bit
+       enabled), every other partition must complete, and for 20,000 cycles the
+       partition must write no record and keep ``CPL_PRODUCER`` at 1. After a write of
+       0x5 to ``PART_CONTROL`` the same record must be written again at index 1, once,
+       and every record must match the model. ``IRQ_STATUS[21]`` must be set by the
+       applies of the bring-up, and the record bit of every partition that wrote one.
+       It passed with 294 checks (693 CPU-seconds on a build at ``-O0``).
+   * - ``fetcherror``
+     - The same vectors with the descriptor fetch of index 2 of that partition answered
+       with ``SLVERR``. Error state and interrupts as above, ``RING_CONSUMER`` must stay
+       at 2 and at most two records may be written in the error state. After the clear
+       (repeated while a fetch is outstanding) every descriptor must complete once, in
+       order, equal to the model. Its first run had not finished, so it runs only in
+       ``make test-top-errors`` and not yet in ``make test``.
+   * - ``quiescefull``
+     - The ``ringfull`` vectors. Partition 1 fills its ring of four records, and once
+       every read of it has ended and the sector of its fifth descriptor is in memory,
+       ``CONTROL.quiesce`` is set. ``STATUS.idle`` must stay clear for 500 polls while
+       that record waits, and must be set once the records are consumed and written.
+       Clearing quiesce then finishes the run against the model. It passed with 169
+       checks (276 CPU-seconds on a build at ``-O0``).
+
+Requirements and their tests
+----------------------------
+
+The table lists what the interface specification and the customer's requirements ask a
+test to check, and where it is checked. It was drawn up from the specification, the test
+plan and the testbenches, without the RTL. The last column gives what no test checks
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Requirement
+     - Checked by
+     - Not checked
+   * - Bring-up, clearing sweep without transfers, table load
+     - every ``test-top`` test
+     -
+   * - Descriptor fetch format and ring order, ``RING_CONSUMER``
+     - AXI memory model in every top-level run, ``test-regs``
+     -
+   * - Malformed descriptor completes in order with status descriptor error
+     - ``random1`` to ``random3`` (channel 9, unaligned destination), ``test-ladder``
+       (codeword index 8 to 15)
+     - codeword index 8 to 15 at the top level
+   * - Sector bursts, strobes, 256-byte boundary, record after every response of its
+       sector
+     - AXI memory model in every top-level run
+     -
+   * - Record fields and phase for every status
+     - every top-level run against the model, ``test-cpl``
+     - step and refresh flag of a bus error record
+   * - Ladder steps, erased threshold, raw step, refresh flag
+     - ``mix1`` to ``mix3``, ``nine``, ``erased``, ``erasedretry``, ``dead``,
+       ``test-ladder``, ``model-test``
+     -
+   * - Channel errors and the transfer after them
+     - ``erased`` (hard reads), ``test-chan``
+     - a failed centre or low transfer of a soft sense at the top level
+   * - Two requests per channel, next request after the first beat of the final transfer
+     - ``test-chan``
+     - not at the top level, where the channel model holds its ready low instead
+   * - Bus error on a sector write
+     - ``random1`` to ``random3``, ``test-cpl``
+     -
+   * - Error on a descriptor fetch or a record write, clear while enabled
+     - ``test-regs``, ``test-cpl``, ``fetcherror``, ``recorderror``,
+       ``test-upset-doubles`` (prefetch RAM)
+     -
+   * - Full completion ring stops only its partition
+     - ``ringfull``, ``test-cpl``
+     -
+   * - Register access, ``PSLVERR``, reset values, shadow settings, apply and enable
+       rules
+     - ``test-regs``, ``test-scrub``, ``test-safe``, ``mix1`` to ``mix3`` (apply under
+       traffic)
+     - clearing ``enable`` under traffic at the top level
+   * - Interrupts and ``irq_o``
+     - ``test-regs``, ``test-safe``, ``test-scrub``, ``test-upset``,
+       ``test-upset-doubles``, ``recorderror``, ``fetcherror``
+     - ``SCRUB_IRQ_STATUS`` at ``irq_o``, which section Interrupts does not name
+   * - Quotas, reserves, engine masks, valid matchings
+     - ``test-llr``, ``test-match``, ``make formal``, invariant checker, ``quota``,
+       ``isolation``
+     -
+   * - Code table reload, ``PSLVERR`` while an engine holds a codeword
+     - ``tablereload``, ``test-regs``, ``test-upset-doubles``
+     -
+   * - SECDED and TMR events, counters, first error
+     - ``test-upset``, ``test-upset-doubles``, ``test-safe``, unit upset cases
+     -
+   * - Patrol walk, budget, result counters, refresh queue, SRAM scrub passes
+     - ``test-scrub``, ``scrub-playback``
+     - refresh requests of host reads at the top level
+   * - Reset: quiet ports, reset in each AXI phase and soft-sense point, access in the
+       first cycle after
+     - ``quiet_in_reset`` in every run, ``reset``, ``resetsoft``, ``test-regs``
+     -
+   * - Quiesce, reset of the block alone, resume, idle held by a waiting record
+     - ``quiesce``, ``mix1`` to ``mix3``, ``quiescefull``
+     -
+   * - One completion per descriptor, in order
+     - invariant checker and record checks of every top-level run
+     -
+   * - ``ENGINE_CYCLES``
+     - ``isolation`` (shares), ``stallsoft`` (growth)
+     - no comparison with a model value
+   * - Throughput, isolation and matching targets
+     - ``throughput``, ``isolation``, ``test-match``, ``match-top``
+     -
 
 Invariants inside the block
 ---------------------------
@@ -363,7 +478,8 @@ result line, so a violation fails the test.
        of its partition that the ladder admitted and that has no record yet. Its tag and
        destination must match, except for a record with status memory error whose tag
        and destination are zero (an unreadable admission slot), and it must sit in the
-       next slot of the completion ring.
+       next slot of the completion ring. A record whose write response is an error
+       stays open, because the block writes it again after the clear.
 
 At the end of every run in which each descriptor completed, the testbench also checks
 that no admitted descriptor lacks its record and that no buffer is still held. The

@@ -466,8 +466,12 @@ def build(scenario, code, out):
         dword2 = d.block | (d.page << 16)
         lines.append(f"descriptor {d.partition} {index} {d.destination:08x} {dword1:08x} "
                      f"{dword2:08x} {int(d.bus_error)}")
-        lines.append(f"expect {int(status)} {record['step']} {record['iterations']} "
-                     f"{record['ldpc']} {record['bch']} {refresh}")
+        # Iterations and corrected counts are reported for status OK only
+        reported = (record["iterations"], record["ldpc"], record["bch"])
+        if status == Status.BUS_ERROR:
+            reported = (0, 0, 0)
+        lines.append(f"expect {int(status)} {record['step']} {reported[0]} {reported[1]} "
+                     f"{reported[2]} {refresh}")
         writes = status in (Status.OK, Status.ERASED, Status.UNCORRECTABLE)
         lines.append("sector " + (" ".join(sector_words(sector)) if writes else "none"))
         if status == Status.OK:

@@ -175,6 +175,15 @@ module pgh_axi_memory
     read_error_ranges.push_back(item);
   endfunction
 
+  // Drop the error range added last, so that its next transfer passes
+  function automatic void pass_last_write_error();
+    void'(write_error_ranges.pop_back());
+  endfunction
+
+  function automatic void pass_last_read_error();
+    void'(read_error_ranges.pop_back());
+  endfunction
+
   function automatic int writes_open();
     return write_bursts.size() + responses.size();
   endfunction

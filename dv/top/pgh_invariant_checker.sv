@@ -31,7 +31,10 @@ module pgh_invariant_checker
     input logic                                  axi_wvalid_i,
     input logic                                  axi_wready_i,
     input logic              [ AxiDataWidth-1:0] axi_wdata_i,
-    input logic                                  axi_wlast_i
+    input logic                                  axi_wlast_i,
+    input logic                                  axi_bvalid_i,
+    input logic                                  axi_bready_i,
+    input logic              [              1:0] axi_bresp_i
 );
 
   localparam int RecordBytes = 16;
@@ -49,6 +52,11 @@ module pgh_invariant_checker
     logic [TagWidth-1:0] tag;
     address_t destination;
   } open_descriptor_t;
+
+  typedef struct {
+    int partition;
+    open_descriptor_t record;
+  } write_owner_t;
 
   // Violations so far, read by the testbench
   int violations = 0;
@@ -73,6 +81,7 @@ module pgh_invariant_checker
   int aw_owner_q[$];
   address_t aw_address_q[$];
   logic [AxiDataWidth-1:0] w_first_q[$];
+  write_owner_t response_owner_q[$];
   logic w_in_burst_q;
   logic [AxiDataWidth-1:0] w_data_q;
   logic record_fault_q;
@@ -291,8 +300,8 @@ module pgh_invariant_checker
 
   // Check one record against the oldest open descriptor of its partition
   function automatic bit record_ok(input int p, input address_t address,
-                                   input logic [AxiDataWidth-1:0] data);
-    open_descriptor_t expected;
+                                   input logic [AxiDataWidth-1:0] data,
+                                   output open_descriptor_t expected);
     address_t slot;
     logic [TagWidth-1:0] tag = data[15:0];
     int status = int'(data[19:16]);
@@ -334,6 +343,7 @@ module pgh_invariant_checker
       aw_owner_q.delete();
       aw_address_q.delete();
       w_first_q.delete();
+      response_owner_q.delete();
       w_in_burst_q   <= 1'b0;
       record_fault_q <= 1'b0;
       record_wrap_q  <= 1'b0;
@@ -361,12 +371,23 @@ module pgh_invariant_checker
         automatic int p = aw_owner_q.pop_front();
         automatic address_t address = aw_address_q.pop_front();
         automatic logic [AxiDataWidth-1:0] data = w_first_q.pop_front();
+        automatic open_descriptor_t taken = '{tag: '0, destination: '0};
         if (p != NoPartition) begin
           records_checked++;
-          if (!record_ok(p, address, data)) fault = 1'b1;
+          if (!record_ok(p, address, data, taken)) fault = 1'b1;
           if (records_q[p] != 0 && records_q[p] % (1 << completion_ring_i[p].size_log2) == 0)
             wrap = 1'b1;
           records_q[p]++;
+        end
+        response_owner_q.push_back('{partition: p, record: taken});
+      end
+
+      // Reopen a record whose write failed, because the block writes it again after the clear
+      if (axi_bvalid_i && axi_bready_i && response_owner_q.size() != 0) begin
+        automatic write_owner_t owner = response_owner_q.pop_front();
+        if (owner.partition != NoPartition && axi_bresp_i != 2'b00) begin
+          admitted_q[owner.partition].push_front(owner.record);
+          records_q[owner.partition]--;
         end
       end
       record_fault_q <= fault;
@@ -441,5 +462,8 @@ bind pgh_top pgh_invariant_checker u_invariant_checker (
     .axi_wvalid_i       (axi_wvalid_o),
     .axi_wready_i       (axi_wready_i),
     .axi_wdata_i        (axi_wdata_o),
-    .axi_wlast_i        (axi_wlast_o)
+    .axi_wlast_i        (axi_wlast_o),
+    .axi_bvalid_i       (axi_bvalid_i),
+    .axi_bready_i       (axi_bready_o),
+    .axi_bresp_i        (axi_bresp_i)
 );

@@ -584,6 +584,12 @@ module tb_pgh_top;
           item.ldpc,
           item.bch
           ));
+    end else begin
+      check_known(int'(dword[0][29:24]) == item.iterations && int'(dword[1][14:0]) == item.ldpc
+                  && int'(dword[1][19:16]) == item.bch && dword[1][31:20] == '0 && !dword[1][15],
+                  "bus_error_counts", $sformatf(
+                  "partition %0d record %0d bus error with iterations %0d and counts %h", p,
+                  index, dword[0][29:24], dword[1]));
     end
 
     // Compare the sector, or check that none was written
@@ -853,6 +859,8 @@ module tb_pgh_top;
 
   `include "tb_top_memerr.svh"
 
+  `include "tb_top_errors.svh"
+
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
     bit ok;
@@ -1010,6 +1018,12 @@ module tb_pgh_top;
         run_memerr(directory);
       end else if (names[t] == "tablereload") begin
         run_test({directory, "/random2.txt"}, "tablereload", "");
+      end else if (names[t] == "recorderror") begin
+        run_record_error({directory, "/random2.txt"});
+      end else if (names[t] == "fetcherror") begin
+        run_fetch_error({directory, "/random2.txt"});
+      end else if (names[t] == "quiescefull") begin
+        run_quiesce_full({directory, "/ringfull.txt"});
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
       end else if (names[t].substr(0, 4) == "upset") begin

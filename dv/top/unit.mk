@@ -15,9 +15,17 @@ TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall rin
 TOP_CORNER_TESTS := nine erasedretry resetsoft stallsoft mix1 mix2 mix3 memerr
 TOP_TESTS += $(TOP_CORNER_TESTS)
 TOP_SCENARIOS += nine erasedretry softreset mix1 mix2 mix3
+
+# Partition error states and quiesce at a full completion ring, on the random2 and ringfull
+# vectors. fetcherror joins TOP_TESTS once it has passed a run. A failed check of an issue
+# named in TOP_KNOWN_ISSUES prints a KNOWN ISSUE line instead of failing. Remove a name
+# once its fix is in.
+TOP_ERROR_TESTS := recorderror fetcherror quiescefull
+TOP_TESTS += recorderror quiescefull
+TOP_KNOWN_ISSUES :=
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
-.PHONY: build-top test-top test-top-models throughput
+.PHONY: build-top test-top test-top-models test-top-errors throughput
 
 SIM_OPT_tb_pgh_bfm := -O0
 SIM_OPT_INITIAL_tb_pgh_top := -O0
@@ -73,7 +81,11 @@ define TOP_RUN
 endef
 
 test-top: test-top-models build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_SCENARIOS)))
-	$(call TOP_RUN,$(TOP_TESTS))
+	$(call TOP_RUN,$(TOP_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
+
+# The error and full-ring tests alone, outside make test
+test-top-errors: build-top $(TOP_VECTORS)/random2.txt $(TOP_VECTORS)/ringfull.txt
+	$(call TOP_RUN,$(TOP_ERROR_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
 
 throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.txt
 	$(call TOP_RUN,throughput8 throughput1)

@@ -327,8 +327,8 @@ check that no partition has more reads open than its buffer quota.
        with ``SLVERR``. Error state and interrupts as above, ``RING_CONSUMER`` must stay
        at 2 and at most two records may be written in the error state. After the clear
        (repeated while a fetch is outstanding) every descriptor must complete once, in
-       order, equal to the model. Its first run had not finished, so it runs only in
-       ``make test-top-errors`` and not yet in ``make test``.
+       order, equal to the model. It passed with 292 checks (1,063 CPU-seconds on a
+       build at ``-O0``), and the partition wrote no record in its error state.
    * - ``quiescefull``
      - The ``ringfull`` vectors. Partition 1 fills its ring of four records, and once
        every read of it has ended and the sector of its fifth descriptor is in memory,

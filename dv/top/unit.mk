@@ -17,11 +17,10 @@ TOP_TESTS += $(TOP_CORNER_TESTS)
 TOP_SCENARIOS += nine erasedretry softreset mix1 mix2 mix3
 
 # Partition error states and quiesce at a full completion ring, on the random2 and ringfull
-# vectors. fetcherror joins TOP_TESTS once it has passed a run. A failed check of an issue
-# named in TOP_KNOWN_ISSUES prints a KNOWN ISSUE line instead of failing. Remove a name
-# once its fix is in.
+# vectors. A failed check of an issue named in TOP_KNOWN_ISSUES prints a KNOWN ISSUE line
+# instead of failing. Remove a name once its fix is in.
 TOP_ERROR_TESTS := recorderror fetcherror quiescefull
-TOP_TESTS += recorderror quiescefull
+TOP_TESTS += $(TOP_ERROR_TESTS)
 TOP_KNOWN_ISSUES :=
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 

@@ -54,11 +54,11 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (103 of 103 count) and the double-bit trials of every RAM kind in `make test` |
-| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, 64 MHz missed by 0.047 ns in `pgh_match` before placement |
+| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists meet 64 MHz before placement (engine 0.825 ns, rest of the top 0.132 ns) |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven, in CI |
 | Line and branch coverage of the RTL, and the test plan's cover points, from the instrumented runs of `make test` (`make coverage-report`) | built, in CI |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
-| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`) | built, three small units routed and clean, the rest not finished, see the known issues |
+| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`) | built, three small units routed and clean, the rest missed or not run, see the known issues |
 
 ## Measured results
 
@@ -84,9 +84,10 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
-| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.828 ns, no failing endpoint (before the engine's pipelines loaded a zero control word on idle cycles, not run since) | `make synth` |
-| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | -0.047 ns at 24 endpoints in `pgh_match` (missed), 0.397 ns in the run before the last flags were held low without valid, with the same `pgh_match` RTL. Both runs came before the partition settings were triplicated | `make synth` |
-| Cell and macro area of four engines and the rest of the top, before placement | none given | about 107 mm2 (engine 21.75 mm2 with 237,052 cells, rest of the top 20.31 mm2 with 595,116 cells and 90,599 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.825 ns, no failing endpoint | `make synth` |
+| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 0.132 ns in `pgh_match` (slot control to booking), no failing endpoint, before the booking change below. An earlier run of the same matcher RTL missed by 0.047 ns there | `make synth` |
+| The matcher alone, a third of the period at its ports, worst path between registers | at least 0 ns | 0.488 ns after the committed costs were registered (0.015 ns before, slot control to booking). Paths from `in_flight_i` miss by 2.661 ns with a third of the period taken outside the unit, and met timing in the top run above | `make synth-pgh_match` |
+| Cell and macro area of four engines and the rest of the top, before placement | none given | about 108 mm2 (engine 21.79 mm2 with 238,781 cells, rest of the top 21.11 mm2 with 648,834 cells and 100,144 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_rst_sync` 9 cells, setup 9.651 and 10.036 ns, hold 0.554 and 0.176 ns. `pgh_apb_split` 223 cells, setup 3.354 and 4.416 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.314 and 4.791 ns, hold 0.423 and 0.213 ns, recovery 8.999 ns, removal 0.272 ns. The other ten units not finished | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | not measured on the current commit. The last complete run (`taskset -c 2-7`, beside synthesis, layout and other builds at a load of 20 to 50) passed lint, test, elab, every top-level run and every mutant, and failed `make formal` on a property file that was then fixed; its coverage data then passed `make coverage-report`. A run on the idle machine was lost when the disk filled with other builds. The longest top-level runs there took 1,067 CPU-seconds (`isolation`), 688 and 429 (`test-upset-doubles`) and 464 (`scrub-playback`) | `bash .ci/run` |
@@ -106,7 +107,8 @@ initial state drawn from it, so each figure repeats exactly.
 | `make test` | model tests (pytest), every unit testbench and the top-level tests below that say so |
 | `make elab` | Yosys elaboration of every file list, and the TMR preservation check |
 | `make mutants` | the committed mutant table against each unit's test |
-| `make test-top` | the top-level scenarios, corner cases and mixed traffic (part of `make test`) |
+| `make test-top` | the top-level scenarios, corner cases, mixed traffic and error cases (part of `make test`) |
+| `make test-top-errors` | the failed record write, failed descriptor fetch and quiesce at a full ring alone (also part of `make test-top`) |
 | `make throughput` | the throughput target (part of `make test`) |
 | `make scrub-playback` | patrol at the largest budget beside full playback, with SRAM scrubbing on, which prints its throughput per budget window (part of `make test`) |
 | `make scrub-playback-target` | the same run, failing while a budget window misses 47 bits per cycle (not part of `make test`) |
@@ -125,7 +127,8 @@ initial state drawn from it, so each figure repeats exactly.
 | `make test-macros` | the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models (not part of `make test`) |
 | `make synth` | Yosys synthesis to SG13G2 cells and SRAM macros, and slow-corner timing at 64 MHz with OpenROAD (not part of `make test`) |
 | `make synth-cells` | cells of each unit two levels deep (not part of `make test`) |
-| `make gate-reset-units`, `make gate-reset-top`, `make gate-top-<unit>` | gate-level checks on the netlists of `make synth`: control outputs known after reset from X in Icarus, and the top-level `smoke` test with one unit netlist in place (not part of `make test`) |
+| `make synth-pgh_match`, `make synth-pgh_ladder` | one unit alone with a third of the period at its ports (not part of `make test`) |
+| `make gate-reset-units`, `make gate-reset-top`, `make gate-top-<unit>`, `make gate-flops` | gate-level checks on the netlists of `make synth`: control outputs known after reset from X in Icarus, the top-level `smoke` test with one unit netlist in place, and the flop models that it uses checked in Verilator (not part of `make test`) |
 | `make pnr`, `make pnr-<unit>` | the OpenROAD flow on IHP SG13G2, unit by unit, and the check of each run's reports (not part of `make test`) |
 | `bash .ci/run` | lint, test, elab, formal, the coverage report and the mutants of every unit whose tests passed, as CI runs them |
 
@@ -156,16 +159,18 @@ and the design review.
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
-| Plain control flops left | the partition settings (shadow and active, LUTs included), control FIFO entries, the load, sector and WLAST last flags, input poison flags, scrub interrupt registers and the APB PREADY and PSLVERR flags are triplicated and counted (`test-regs`, `test-common`, `test-scrub`). The registers still held once are listed with their reasons in the interface specification, section Safety. Two are not protected and have no such reason: the matcher's usage cost sums (`usage_cost_q`), where an upset leaves a partition's booking off until reset and skews its rank, and the output flop of `pgh_rst_sync`, where an upset resets the block for a cycle and triplication needs a TMR source at the top level. The one-port arrays' access check only looks for unknown values, so it can fire in Icarus but never under Verilator |
-| Synthesis timing | the rest of the top misses 64 MHz by 0.047 ns at 24 endpoints in `pgh_match` (slot control, committed decode cost, sum per partition, saturating booking add). The same path had 0.432 ns in the run before, with the same RTL, because the mapping of the unit moved with the rest of the design. Registering the committed costs and adding them one cycle later would cut the path, and must be ported to the model with it, so it is not done. `make synth` ran before the partition settings and control queues were triplicated (about 11,350 flip-flops, one majority level on each voted output, likely on the register unit to buffer quota to ladder issue path), and the engine was not synthesized again after its idle-cycle change. A run of `make synth` takes about 75 minutes for the rest of the top and 45 for the engine on a loaded machine |
-| Gate-level checks | started from X in Icarus, the unit netlists of `pgh_top` leave reset with all 67 control outputs known (`make gate-reset-units`), after the last flags of the load, sector and AXI write streams were held low without valid. The engine's netlist was not checked again after its fix, and `make gate-reset-top` was stopped at 10.7 GB. With one unit netlist in the top-level testbench, `smoke` passes for `pgh_safe` and `pgh_bch_arb` and fails for `pgh_cpl` (34 passed, 22 failed, partition 0 records carrying a neighbouring tag and every sector beat different, cause not found). The engine build was stopped at 15.6 GB, and the other nine units were not run (`make gate-top-<unit>`) |
+| Plain control flops left | the partition settings (shadow and active, LUTs included), control FIFO entries, the load, sector and WLAST last flags (voted top bits of their FIFOs), input poison flags, scrub interrupt registers, the APB PREADY and PSLVERR flags, both stages of the reset synchronizer (TMR source 15), the even input beat of each BCH decoder and the matcher's usage cost and committed cost sums are triplicated and counted (`test-regs`, `test-common`, `test-scrub`, `test-bch`, `test-match`). Every register still held once is listed with its reason in the interface specification, section Safety, checked against a flop list of the elaborated top level. The reset synchronizer's flops are in the upset campaign's list, from which its runs draw at random, so a run may not flip them. Their flips are checked in `test-common` |
+| Synthesis timing | `make synth` ran on the design with its settings triplicated, before the matcher's committed costs were registered, the reset synchronizer was voted and the flag queues were merged into their data FIFOs. Both netlists met 64 MHz, the rest of the top by only 0.132 ns on the matcher's booking path, which had missed by 0.047 ns in an earlier run of the same RTL. The booking change removes that path (0.488 ns worst between registers in `make synth-pgh_match`), but the top has not been synthesized again since. The settings triplication raised `pgh_regs` from 72,815 to 121,747 cells. Whether the step LUTs could be held in a SECDED RAM instead was not examined. `make synth-cells` was not run on this design. A run of `make synth` takes about 80 minutes for the rest of the top and 30 for the engine |
+| Gate-level checks | started from X in Icarus, all 13 unit netlists of the last `make synth` (engine included) leave reset with their 73 control outputs known (`make gate-reset-units`). Verilator 5.052 simulates the SG13G2 flop cells wrongly (a flop whose D input falls at the clock edge keeps its old value, so a one-cycle pulse is lost at every flop), while Icarus is right. `gate-top-<unit>` therefore uses plain flop models, checked first by `make gate-flops`. The earlier `gate-top` results came from the faulty models and are withdrawn, the `pgh_cpl` failure with them: the `pgh_cpl` netlist matched its RTL at every output for 165,794 cycles of the unit testbench with the plain models (a comparison run by hand, not committed). No `gate-top-<unit>` has been run with the plain models, because each needs a top-level build of about an hour on a shared machine, and `make gate-reset-top` was not run (memory) |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
-| Coverage | the BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The 82 excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A passing chain that wraps the ring has no cover point, because the matcher's ports do not show grant passes, so it rests on directed cases of `test-match` and the count of `make match-top` |
-| CI time | neither the 8-core nor the 2-core time of `.ci/run` was measured on the current commit. Coverage instrumentation made the top-level build about 12% larger and its runs about 15% slower, `make formal` adds about 7 CPU-minutes and the double-bit trials about 19, on top of the 110 CPU-minutes measured before, so the 2-core run is expected near 80 to 90 minutes, inside the 100-minute limit by a small margin |
-| Layout | `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners. `pgh_safe` (23,214 cells after layout) was stopped in its second detailed routing iteration after 3 hours 18 minutes on a loaded machine, with positive slack at both corners after global routing. `pgh_ldpc` at 16 lanes still has 143,638 cells and 40 macros, so the part of the engine that does not scale with `Lanes` must be found before it fits a three-hour run. `pgh_scrub` (93,428 cells with its 103 memories) and `pgh_match` need reduced parameters, and `pgh_regs`, `pgh_ladder`, `pgh_cpl`, `pgh_chan`, `pgh_bch` and `pgh_llr` were not run. KLayout DRC and LVS were not run |
+| Coverage | the BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The 82 excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
+| CI time | missed. `bash .ci/run` under `taskset -c 0,1` in a fresh clone with an empty HOME took 126.8 minutes on the commit before this change (the other six cores busy with layout and builds), over the 100-minute target and the 120-minute limit of CI. The top-level runs take about 123 CPU-minutes of it and the top-level build about 30. A profile puts 35 to 38% of every top-level run in Verilator's input-combinational region, which exists because the upset hooks open the TMR copies and RAM words for writing. The three error cases added to `make test-top` add about 10 more CPU-minutes. The 8-core figure is in the measured results |
+| Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. The cause was not found. `pgh_ldpc` at 16 lanes has 68,583 cells by Yosys with every module kept (143,638 in the flow), of which 19,540 are the hard-decision buffers built of flops, because the narrowed arrays fall below the macro threshold. `pgh_scrub`, `pgh_match`, `pgh_regs`, `pgh_ladder`, `pgh_cpl`, `pgh_chan`, `pgh_bch` and `pgh_llr` were not run. KLayout DRC and LVS were not run |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
+| Specification questions | the interface specification says in section Interrupts that `irq_o` comes from `IRQ_STATUS` and `SAFE_IRQ_STATUS`, and names neither for `SCRUB_IRQ_STATUS`, though `SCRUB_IRQ_ENABLE` exists. Section AXI4 manager says a fetch error stops fetching and retiring, while section Safety and the double-bit trial expect contexts admitted before the error to retire. The `fetcherror` case of `make test-top` accepts either behaviour until the text is settled |
+| Requirements without a top-level test | listed in the verification chapter, section Requirements and their tests: codeword indices 8 to 15, a failed centre or low transfer of a soft sense, the two-request rule per channel, clearing `enable` under traffic, refresh requests from host reads, `ENGINE_CYCLES` against a model value, and the step and refresh flag of a bus-error record. Each is checked in a unit test or not at all, as the table says |

@@ -160,7 +160,7 @@ and the design review.
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
 | Plain control flops left | the partition settings (shadow and active, LUTs included), control FIFO entries, the load, sector and WLAST last flags (voted top bits of their FIFOs), input poison flags, scrub interrupt registers, the APB PREADY and PSLVERR flags, both stages of the reset synchronizer (TMR source 15), the even input beat of each BCH decoder and the matcher's usage cost and committed cost sums are triplicated and counted (`test-regs`, `test-common`, `test-scrub`, `test-bch`, `test-match`). Every register still held once is listed with its reason in the interface specification, section Safety, checked against a flop list of the elaborated top level. The reset synchronizer's flops are in the upset campaign's list, from which its runs draw at random, so a run may not flip them. Their flips are checked in `test-common` |
-| Synthesis timing | `make synth` ran on the design with its settings triplicated, before the matcher's committed costs were registered, the reset synchronizer was voted and the flag queues were merged into their data FIFOs. Both netlists met 64 MHz, the rest of the top by only 0.132 ns on the matcher's booking path, which had missed by 0.047 ns in an earlier run of the same RTL. The booking change removes that path (0.488 ns worst between registers in `make synth-pgh_match`), but the top has not been synthesized again since. The settings triplication raised `pgh_regs` from 72,815 to 121,747 cells. Whether the step LUTs could be held in a SECDED RAM instead was not examined. `make synth-cells` was not run on this design. A run of `make synth` takes about 80 minutes for the rest of the top and 30 for the engine |
+| Synthesis timing | `make synth` ran on the design with its settings triplicated, before the matcher's committed costs were registered, the reset synchronizer was voted and the flag queues were merged into their data FIFOs. Both netlists met 64 MHz, the rest of the top by only 0.132 ns on the matcher's booking path, which had missed by 0.047 ns in an earlier run of the same RTL. The booking change removes that path (0.488 ns worst between registers in `make synth-pgh_match`), but the top has not been synthesized again since. The settings triplication raised `pgh_regs` from 72,815 to 121,747 cells. `make synth-cells-pgh_regs` puts 91,974 of its 104,243 cells and 22,800 flip-flops in the eight partition register blocks, which hold the triplicated shadow and active settings and step LUTs. Whether the LUTs could be held in a SECDED RAM instead was not examined, and the other units of `make synth-cells` were not run again. A run of `make synth` takes about 80 minutes for the rest of the top and 30 for the engine |
 | Gate-level checks | started from X in Icarus, all 13 unit netlists of the last `make synth` (engine included) leave reset with their 73 control outputs known (`make gate-reset-units`). Verilator 5.052 simulates the SG13G2 flop cells wrongly (a flop whose D input falls at the clock edge keeps its old value, so a one-cycle pulse is lost at every flop), while Icarus is right. `gate-top-<unit>` therefore uses plain flop models, checked first by `make gate-flops`. The earlier `gate-top` results came from the faulty models and are withdrawn, the `pgh_cpl` failure with them: the `pgh_cpl` netlist matched its RTL at every output for 165,794 cycles of the unit testbench with the plain models (a comparison run by hand, not committed). No `gate-top-<unit>` has been run with the plain models, because each needs a top-level build of about an hour on a shared machine, and `make gate-reset-top` was not run (memory) |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |

@@ -169,7 +169,7 @@ and the design review.
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
 | Coverage | the BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The 82 excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
-| CI time | missed. `bash .ci/run` under `taskset -c 0,1` in a fresh clone with an empty HOME took 126.8 minutes on the commit before this change (the other six cores busy with layout and builds), over the 100-minute target and the 120-minute limit of CI. The top-level runs take about 123 CPU-minutes of it and the top-level build about 30. A profile puts 35 to 38% of every top-level run in Verilator's input-combinational region, which exists because the upset hooks open the TMR copies and RAM words for writing. The three error cases added to `make test-top` add about 10 more CPU-minutes. The 8-core figure is in the measured results |
+| CI time | missed. `bash .ci/run` under `taskset -c 0,1` in a fresh clone with an empty HOME took 126.8 minutes on the commit before this change (the other six cores busy with layout and builds), over the 100-minute target and the 120-minute limit of CI. The top-level runs take about 123 CPU-minutes of it and the top-level build about 30. A profile puts 35 to 38% of every top-level run in Verilator's input-combinational region, which exists because the upset hooks open the TMR copies and RAM words for writing. Flipping them instead through testbench modules bound into the copies and arrays, with the signals open for reading only, was written but not finished: the generated C++ file that holds the input-combinational functions had not compiled after an hour at `-O1` on a loaded core, so the change was neither measured nor kept. The short runs of `make test-top` now run at a lower priority, so that the long runs finish earlier on 8 cores, a gain that was not measured. The three error cases added to `make test-top` add about 7 CPU-minutes. The 8-core figure is in the measured results |
 | Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. The cause was not found. `pgh_ldpc` at 16 lanes has 68,583 cells by Yosys with every module kept (143,638 in the flow), of which 19,540 are the hard-decision buffers built of flops, because the narrowed arrays fall below the macro threshold. `pgh_scrub`, `pgh_match`, `pgh_regs`, `pgh_ladder`, `pgh_cpl`, `pgh_chan`, `pgh_bch` and `pgh_llr` were not run. KLayout DRC and LVS were not run |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
 | Specification questions | the interface specification says in section Interrupts that `irq_o` comes from `IRQ_STATUS` and `SAFE_IRQ_STATUS`, and names neither for `SCRUB_IRQ_STATUS`, though `SCRUB_IRQ_ENABLE` exists. Section AXI4 manager says a fetch error stops fetching and retiring, while section Safety and the double-bit trial expect contexts admitted before the error to retire. The `fetcherror` case of `make test-top` accepts either behaviour until the text is settled |

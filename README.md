@@ -56,7 +56,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (103 of 103 count) and the double-bit trials of every RAM kind in `make test` |
 | Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists meet 64 MHz before placement (engine 0.825 ns, rest of the top 0.132 ns) |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven, in CI |
-| Line and branch coverage of the RTL, and the test plan's cover points, from the instrumented runs of `make test` (`make coverage-report`) | built, in CI |
+| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 100.0% of 1,470 lines and 100.0% of 998 branches, all 90 bins of the 15 test-plan cover points hit, from the runs of the `.ci/run` below | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
 | Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`) | built, three small units routed and clean, the rest missed or not run, see the known issues |
 
@@ -64,8 +64,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 62.7 (57.7) | `make throughput` |
-| The same, one partition | at least 47 | 63.7 (58.6) | `make throughput` |
+| Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 64.0 (58.5) | `make throughput` |
+| The same, one partition | at least 47 | 63.6 (58.5) | `make throughput` |
 | The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in every budget window between the first and the last completion (lowest window; after start-up and overall in parentheses) | at least 47 in every window | 48.8 in window 0 and 61.5 in window 1 (52.4 and 48.8) | `make scrub-playback` |
 | Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 8,375 (partition 4) and 9,325 (partition 7) at most | `make scrub-playback` |
 | Refresh queue after partition 7's pass over its 24 codewords (damaged die, planted BCH errors, erased tails) | the model's queue | 3 of 3 entries in the model's order, with reasons 7, 2 and 3 merged from 2, 2 and 4 requests | `make scrub-playback` |
@@ -76,9 +76,9 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 100.0% of 1,464 lines and 100.0% of 999 branches, all 89 bins of the 14 test-plan cover points hit, from the runs of the `.ci/run` below | `make coverage-report` |
 | Formal property sets | every task proven | 7 of 7 sets proven (k-induction, depths in the formal chapter) | `make formal` |
-| Top-level invariants inside the block | no violation | 0 violations in all 28 top-level runs of `make test` (906 reservations, 906 loads and 868 records checked in `isolation` alone) | `make test` |
+| Top-level invariants inside the block | no violation | 0 violations in all 31 top-level runs of `make test` (906 reservations, 906 loads and 868 records checked in `isolation` alone) | `make test` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
-| Register flips that meet a transition of their register | at least 10% per run | 49% and 51% (seeds 1 and 2) over 635 triplicated registers, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
+| Register flips that meet a transition of their register | at least 10% per run | 57% and 49% (seeds 1 and 2) over 633 triplicated registers, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
 | RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 103 of 103 (51 and 52 over the two seeds) | `make test-upset` |
 | RAM kinds whose double-bit error is counted, raises `irq_o` and the first-error registers, and follows the rule of the RAM source table | every kind | 15 of 15 (7 and 8 over seeds 1 and 2) | `make test-upset-doubles` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
@@ -90,8 +90,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Cell and macro area of four engines and the rest of the top, before placement | none given | about 108 mm2 (engine 21.79 mm2 with 238,781 cells, rest of the top 21.11 mm2 with 648,834 cells and 100,144 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_rst_sync` 9 cells, setup 9.651 and 10.036 ns, hold 0.554 and 0.176 ns. `pgh_apb_split` 223 cells, setup 3.354 and 4.416 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.314 and 4.791 ns, hold 0.423 and 0.213 ns, recovery 8.999 ns, removal 0.272 ns. The other ten units not finished | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
-| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | not measured on the current commit. The last complete run (`taskset -c 2-7`, beside synthesis, layout and other builds at a load of 20 to 50) passed lint, test, elab, every top-level run and every mutant, and failed `make formal` on a property file that was then fixed; its coverage data then passed `make coverage-report`. A run on the idle machine was lost when the disk filled with other builds. The longest top-level runs there took 1,067 CPU-seconds (`isolation`), 688 and 429 (`test-upset-doubles`) and 464 (`scrub-playback`) | `bash .ci/run` |
-| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 100 minutes | not measured on the current commit (a run was stopped after 60 minutes on the loaded machine). The last measurement, before coverage, formal and the double-bit trials joined CI, was 55 minutes 22 seconds and 110 CPU-minutes | `bash .ci/run` |
+| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | 29.5 minutes (1,772 s) on the idle machine. Every check passed but the coverage report, which failed on one exclusion whose line had moved. The exclusion was moved to its line, and the report then passed on that run's coverage data | `bash .ci/run` |
+| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 100 minutes | 126.8 minutes (7,606 s, missed), every check passed, on the commit before this change while the other six cores ran layout and builds | `bash .ci/run` |
 
 The throughput runs use pages at the operating point's bit error rate, where the
 model's mean iteration count is 3.78. They count 16,384 data bits per sector completed

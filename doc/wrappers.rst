@@ -212,7 +212,8 @@ edge after ``rst_ni`` rises. Its two stages are held in a ``pgh_tmr_reg`` that t
 voted first stage into the second, because ``rst_no`` drives the asynchronous reset of
 every unit and an upset flop would otherwise reset the block for a cycle. A flip of one
 copy leaves the 2-of-3 vote steady, so ``rst_no`` does not glitch, and the mismatch
-leaves on ``mismatch_o``. The three second stages take the same voted value, so a first
+leaves on ``mismatch_o``. This holds for the vote as written in ``pgh_tmr_reg``, a sum of
+three products. No gate-level check shows that the synthesized voter keeps it. The three second stages take the same voted value, so a first
 stage copy that settles late after a release near the clock edge differs only while
 ``rst_no`` is still low, and no mismatch is counted for it.
 

@@ -18,7 +18,8 @@ module pgh_rst_sync (
   // Assert at once, release after two clock edges. Both stages are voted, because the output
   // drives the asynchronous reset of the block. A flip of one copy leaves the other two inputs
   // of the 2-of-3 vote steady, and their own product term holds the output, so the reset does
-  // not glitch. The vote costs the first stage one gate delay of settling time, which is small
+  // not glitch. This holds for the sum of products written here, and no check shows that the
+  // mapped voter keeps it. The vote costs the first stage one gate delay of settling time, which is small
   // against the clock period. All second stages take the vote, so they release together.
   pgh_tmr_reg #(
       .Width     (2),

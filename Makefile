@@ -74,8 +74,8 @@ test: model-test $(UNIT_TESTS)
 
 # Name every check that CI runs, one a line. CI runs coverage-report after all of them.
 # The longest chains come first, because make -j starts jobs in the order of its goals.
-# TOP_CHECKS are the runs of the top-level build, which CI gives a make of its own, so
-# that they start as soon as that build is done. Add every new top-level run there.
+# TOP_CHECKS are the runs of the two top-level builds, which CI gives a make of its own,
+# so that they start as soon as their build is done. Add every new top-level run there.
 TOP_CHECKS := test-top test-upset test-upset-doubles isolation throughput scrub-playback
 CHECKS_FIRST := $(TOP_CHECKS) test-cpl formal lint-pgh_top
 ALL_CHECKS = $(LINT_CHECKS) model-test $(UNIT_TESTS) $(ELAB_CHECKS) formal

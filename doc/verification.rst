@@ -58,7 +58,8 @@ running after eight times the limit in wall time is stopped and fails too.
 
 The top-level testbench is the longest chain. The Verilator run of each of its two
 builds is one process, and the C++ compile and the simulations of that build wait for
-it. The checks that use these builds are listed in ``TOP_CHECKS`` in the Makefile, and
+it. Each Verilator run takes about 9 GB, so the two take turns on a lock file
+(``flock``), the build with the upset hooks first because its runs are the longest. The checks that use these builds are listed in ``TOP_CHECKS`` in the Makefile, and
 ``.ci/run`` gives them a second make of their own beside the first. In one make they
 waited for job slots held by unit builds and mutants, up to 12 minutes after the build
 was done. A new top-level run in ``make

@@ -62,6 +62,10 @@ build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
 build-top-hooks: $(TOP_HOOK_BUILD)/obj/tb_pgh_top
 
+# Run one top-level Verilator at a time, because each takes about 9 GB
+$(TOP_BUILD)/obj/tb_pgh_top $(TOP_HOOK_BUILD)/obj/tb_pgh_top: VERILATOR := flock $(TOP_BUILD)/verilate.lock \
+  $(VERILATOR)
+
 $(TOP_BUILD)/obj/tb_pgh_top: $(TOP_SOURCES)
 	$(call VERILATE,$(TOP_BUILD)/obj,tb_pgh_top,$(TOP_VERILATOR_ARGS))
 
@@ -105,7 +109,7 @@ endef
 # each, so that the last of them does not end long after the short ones.
 TOP_SHORT_PRIORITY := nice -n 10
 
-test-top: test-top-models build-top build-top-hooks $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_SCENARIOS)))
+test-top: test-top-models build-top-hooks build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_SCENARIOS)))
 	$(call TOP_RUN,$(TOP_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES),,$(TOP_SHORT_PRIORITY))
 
 # The error and full-ring tests alone, outside make test

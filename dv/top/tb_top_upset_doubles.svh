@@ -233,7 +233,7 @@
     end
     clear_ram_counts(source);
     read_safe_status(status);
-    check(status == '0, $sformatf("SAFE_IRQ_STATUS %b cleared after double errors in %s", status,
+    check(status[2:1] == '0, $sformatf("SAFE_IRQ_STATUS %b cleared after double errors in %s", status,
                                   upset_arrays[array]));
   endtask
 

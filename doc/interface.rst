@@ -82,7 +82,7 @@ Top-level ports
    * - ``irq_o``
      - out
      - 1
-     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+     - Level interrupt (section Interrupts)
 
 The AXI4 ports carry the usual signal names with an ``axi_`` prefix: address 32 bits,
 data 128 bits, ID 4 bits, ``AxLEN`` 8 bits, ``AxSIZE``, ``AxBURST``, ``WSTRB``,
@@ -299,7 +299,11 @@ LDPC decoder stopped on a codeword and the BCH decoder found at most eight error
 
 Steps 1 to ``retry_count`` are used, and step 8 only when ``soft_enable`` is set.
 Before any decode, a step-0 read whose number of zero bits is at or below
-``erased_threshold`` completes as erased. A channel error or memory error completes
+``erased_threshold`` completes as erased. Only the step-0 read is checked for an
+erased page. An erased page whose step-0 read has more zero bits than
+``erased_threshold`` climbs the ladder like a programmed page, and when every decode
+fails it completes as uncorrectable at step 9 with its raw read, which is mostly
+0xFF. A channel error or memory error completes
 the read at once with that status. A finished read posts a refresh request when
 ``refresh_step`` is not zero and the step is at or above it, when
 ``refresh_corrected`` is not zero and the LDPC corrected count is at or above it, or
@@ -386,13 +390,22 @@ AXI4 manager
 Because every write uses one ID, write responses return in order. A non-OKAY
 response on a sector write completes the descriptor with status bus error. A
 non-OKAY response on a descriptor fetch or a completion record write puts the
-partition into its error state: it stops fetching and retiring, sets
-``PART_STATUS.error`` and raises the partition's error interrupt. Other partitions
-go on.
+partition into its error state. The block then sets ``PART_STATUS.error`` and the
+partition's bit of ``IRQ_STATUS[15:8]``, and it stops fetching descriptors and
+admitting host and patrol reads for that partition. Other partitions go on.
 
-A failed completion record write does not advance ``CPL_PRODUCER``. When you clear
-the error (``PART_CONTROL`` bit 2), the block writes the same record again at the
-same index and then goes on retiring in ring order.
+After a failed descriptor fetch, ``RING_CONSUMER`` stays at the failed descriptor, and
+the data of the failed fetch and of every later fetch of the partition that was still
+outstanding is dropped. Retirement goes on. Contexts admitted before the error are
+read, decoded, written and retired in order as usual, so records of the partition can
+still be written in its error state. Descriptors that were fetched before the
+failed one but not yet admitted wait in the prefetch queue. After the clear they are
+admitted first, and fetching starts again at ``RING_CONSUMER``.
+
+A failed completion record write also stops retirement for the partition and does not
+advance ``CPL_PRODUCER``. When you clear the error (``PART_CONTROL`` bit 2), the block
+writes the same record again at the same index and then goes on retiring in ring
+order.
 
 The clear also takes effect while the partition is enabled or has contexts in flight,
 so writing 0x5 to an enabled partition clears the error and keeps it enabled. The clear is ignored while a descriptor fetch of the partition is
@@ -677,10 +690,30 @@ before. The apply itself completes at once and ``PART_STATUS`` does not show the
 Interrupts
 ~~~~~~~~~~
 
-``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` or of
-``SAFE_IRQ_STATUS & SAFE_IRQ_ENABLE`` is set. Status bits are set by their event and
-cleared by writing 1. An event in the same cycle as the clearing write leaves the bit
-set.
+The block has three pairs of interrupt registers. ``irq_o`` is high while any status
+bit is set whose enable bit is set as well, in any of the three pairs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Status
+     - Enable
+     - Events
+   * - ``IRQ_STATUS``
+     - ``IRQ_ENABLE``
+     - Records, partition errors, table fault, apply finished
+   * - ``SCRUB_IRQ_STATUS``
+     - ``SCRUB_IRQ_ENABLE``
+     - Refresh request queued or dropped, RAM scrub late
+   * - ``SAFE_IRQ_STATUS``
+     - ``SAFE_IRQ_ENABLE``
+     - TMR mismatch, ECC corrected, ECC uncorrectable
+
+Status bits are set by their event and cleared by writing 1. An event in the same
+cycle as the clearing write leaves the bit set. Enable bits only mask ``irq_o``, so a
+status bit is set whether or not it is enabled. All enable bits are clear after
+reset.
 
 Safety
 ~~~~~~
@@ -971,7 +1004,8 @@ failed fetch. The failed descriptor and the descriptors fetched after it are dro
 without a completion record, and ``RING_CONSUMER`` keeps its value, because you may
 already have rewritten the ring entries it has passed. Once ``PART_STATUS`` shows no
 context in flight, every descriptor below ``RING_CONSUMER`` that has no completion
-record was dropped. Publish these descriptors again after you clear the error. Other
+record was dropped. Publish these descriptors again after you clear the error.
+Contexts admitted before the error are retired as after a failed fetch, and other
 partitions go on.
 
 A mismatch of a TMR source changes no output, because the vote hides it.
@@ -1248,6 +1282,10 @@ The cases below are the ones where two requests can meet on one address or resou
    * - Doorbell of a disabled or failed partition
      - The index is recorded. Nothing is fetched until the partition is enabled and
        not in its error state.
+   * - Record write error of a partition in the cycle of the write that clears its
+       error
+     - The partition stays in its error state and its retirement stays stopped, so
+       you clear the error again.
 
 Reset and quiesce
 -----------------
@@ -1255,10 +1293,18 @@ Reset and quiesce
 Reset clears all control state, every ring index, the active and shadow settings
 and ``table_loaded``. No port accepts a transfer while the logic behind it is in
 reset, and during the RAM clearing sweep after reset the block issues no channel
-request and no AXI transfer. The ready outputs ``apb_pready_o``, ``axi_bready_o``,
-``axi_rready_o`` and ``chan_data_ready_o`` are low while ``rst_ni`` is low and until
-the second rising clock edge after ``rst_ni`` rises, when the synchronized reset is
-released.
+request and no AXI transfer. While ``rst_ni`` is low and until the second rising
+clock edge after ``rst_ni`` rises, when the synchronized reset is released, the
+following outputs are low:
+
+* every valid and ready output of the AXI and channel ports (``axi_awvalid_o``,
+  ``axi_wvalid_o``, ``axi_bready_o``, ``axi_arvalid_o``, ``axi_rready_o``,
+  ``chan_req_valid_o`` and ``chan_data_ready_o``),
+* ``apb_pready_o``,
+* ``irq_o``.
+
+An APB transfer that starts in that time waits with ``apb_pready_o`` low and completes
+normally once the logic has left reset.
 
 An asynchronous reset cannot finish an AXI burst or a channel transfer. You must
 therefore reset the AXI interconnect and the channel sequencers together with the
@@ -1271,30 +1317,6 @@ descriptors afterwards. A finished record that waits for space in a full complet
 ring counts as an outstanding write, so ``STATUS.idle`` stays clear until you consume
 records and the record is written.
 
-Proposed rules
-~~~~~~~~~~~~~~
-
-The rules below fill gaps in the text above. The top-level testbench checks them,
-but they have not yet been confirmed for the design.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Rule
-     - Checked by
-   * - While ``rst_ni`` is low, and in the first clock cycle after it rises, every
-       valid and ready output of the AXI and channel ports is low, ``apb_pready_o`` is
-       low and ``irq_o`` is low. An APB transfer that starts in that time waits with
-       ``apb_pready_o`` low and completes normally once the logic has left reset.
-     - Assertion ``quiet_in_reset`` in every top-level test, ``test-top`` tests
-       ``reset`` and ``resetsoft``
-   * - Only the step-0 read is checked for an erased page. An erased page whose step-0
-       read has more zero bits than ``erased_threshold`` climbs the ladder like a
-       programmed page, and when every decode fails it completes as uncorrectable at
-       step 9 with its raw read, which is mostly 0xFF.
-     - ``test-top`` test ``erasedretry``
-   * - Clearing ``CONTROL.quiesce`` resumes admission, descriptor fetches and channel
-       requests where they stopped. Contexts that were parked waiting for a read are
-       issued then, so without a reset no descriptor is lost.
-     - ``test-top`` tests ``mix1`` to ``mix3``
+Clearing ``CONTROL.quiesce`` resumes admission, descriptor fetches and channel
+requests where they stopped. Contexts that were parked waiting for a read are issued
+then, so without a reset no descriptor is lost.

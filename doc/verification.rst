@@ -419,7 +419,7 @@ yet.
    * - Interrupts and ``irq_o``
      - ``test-regs``, ``test-safe``, ``test-scrub``, ``test-upset``,
        ``test-upset-doubles``, ``recorderror``, ``fetcherror``
-     - ``SCRUB_IRQ_STATUS`` at ``irq_o``, which section Interrupts does not name
+     - ``SCRUB_IRQ_STATUS`` at the top-level ``irq_o``
    * - Quotas, reserves, engine masks, valid matchings
      - ``test-llr``, ``test-match``, ``make formal``, invariant checker, ``quota``,
        ``isolation``

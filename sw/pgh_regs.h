@@ -309,6 +309,7 @@ typedef struct {
 #define PGH_SCRUB_IRQ_REFRESH (1u << 0)
 #define PGH_SCRUB_IRQ_DROPPED (1u << 1)
 #define PGH_SCRUB_IRQ_LATE (1u << 2)
+#define PGH_SCRUB_IRQ_ALL 0x7u
 
 /* REFRESH_COUNT, REFRESH_HEAD0 and REFRESH_HEAD1 */
 #define PGH_REFRESH_COUNT_MASK 0x1Fu

@@ -163,7 +163,7 @@ and the design review.
 | Synthesis timing | `make synth` ran on the design with its settings triplicated, before the matcher's committed costs were registered, the reset synchronizer was voted and the flag queues were merged into their data FIFOs. Both netlists met 64 MHz, the rest of the top by only 0.132 ns on the matcher's booking path, which had missed by 0.047 ns in an earlier run of the same RTL. The booking change removes that path (0.488 ns worst between registers in `make synth-pgh_match`), but the top has not been synthesized again since. The settings triplication raised `pgh_regs` from 72,815 to 121,747 cells. `make synth-cells-pgh_regs` puts 91,974 of its 104,243 cells and 22,800 flip-flops in the eight partition register blocks, which hold the triplicated shadow and active settings and step LUTs. Whether the LUTs could be held in a SECDED RAM instead was not examined, and the other units of `make synth-cells` were not run again. A run of `make synth` takes about 80 minutes for the rest of the top and 30 for the engine |
 | Gate-level checks | started from X in Icarus, all 13 unit netlists of the last `make synth` (engine included) leave reset with their 73 control outputs known (`make gate-reset-units`). Verilator 5.052 simulates the SG13G2 flop cells wrongly (a flop whose D input falls at the clock edge keeps its old value, so a one-cycle pulse is lost at every flop), while Icarus is right. `gate-top-<unit>` therefore uses plain flop models, checked first by `make gate-flops`. The earlier `gate-top` results came from the faulty models and are withdrawn, the `pgh_cpl` failure with them: the `pgh_cpl` netlist matched its RTL at every output for 165,794 cycles of the unit testbench with the plain models (a comparison run by hand, not committed). No `gate-top-<unit>` has been run with the plain models, because each needs a top-level build of about an hour on a shared machine, and `make gate-reset-top` was not run (memory) |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
-| Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. The port rule for reset and the resume after quiesce are proposed rules in the interface specification |
+| Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
@@ -172,5 +172,4 @@ and the design review.
 | CI time | missed. `bash .ci/run` under `taskset -c 0,1` in a fresh clone with an empty HOME took 126.8 minutes on the commit before this change (the other six cores busy with layout and builds), over the 100-minute target and the 120-minute limit of CI. The top-level runs take about 123 CPU-minutes of it and the top-level build about 30. A profile puts 35 to 38% of every top-level run in Verilator's input-combinational region, which exists because the upset hooks open the TMR copies and RAM words for writing. Flipping them instead through testbench modules bound into the copies and arrays, with the signals open for reading only, was written but not finished: the generated C++ file that holds the input-combinational functions had not compiled after an hour at `-O1` on a loaded core, so the change was neither measured nor kept. The short runs of `make test-top` now run at a lower priority, so that the long runs finish earlier on 8 cores, a gain that was not measured. The three error cases added to `make test-top` add about 7 CPU-minutes. The 8-core figure is in the measured results |
 | Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. The cause was not found. `pgh_ldpc` at 16 lanes has 68,583 cells by Yosys with every module kept (143,638 in the flow), of which 19,540 are the hard-decision buffers built of flops, because the narrowed arrays fall below the macro threshold. `pgh_scrub`, `pgh_match`, `pgh_regs`, `pgh_ladder`, `pgh_cpl`, `pgh_chan`, `pgh_bch` and `pgh_llr` were not run. KLayout DRC and LVS were not run |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
-| Specification questions | the interface specification says in section Interrupts that `irq_o` comes from `IRQ_STATUS` and `SAFE_IRQ_STATUS`, and names neither for `SCRUB_IRQ_STATUS`, though `SCRUB_IRQ_ENABLE` exists. Section AXI4 manager says a fetch error stops fetching and retiring, while section Safety and the double-bit trial expect contexts admitted before the error to retire. The `fetcherror` case of `make test-top` accepts either behaviour until the text is settled |
 | Requirements without a top-level test | listed in the verification chapter, section Requirements and their tests: codeword indices 8 to 15, a failed centre or low transfer of a soft sense, the two-request rule per channel, clearing `enable` under traffic, refresh requests from host reads, `ENGINE_CYCLES` against a model value, and the step and refresh flag of a bus-error record. Each is checked in a unit test or not at all, as the table says |

@@ -408,9 +408,13 @@ writes the same record again at the same index and then goes on retiring in ring
 order.
 
 The clear also takes effect while the partition is enabled or has contexts in flight,
-so writing 0x5 to an enabled partition clears the error and keeps it enabled. The clear is ignored while a descriptor fetch of the partition is
-still outstanding. No fetch is issued in the error state, so the outstanding ones end
-within the bus latency. Read ``PART_STATUS.error`` to check that the clear took effect.
+so writing 0x5 to an enabled partition clears the error and keeps it enabled. The clear
+is ignored while a descriptor fetch of the partition is still outstanding. The block
+picks no fetch of the partition in the error state, so the outstanding ones end within
+the bus latency. A fetch picked up to the cycle of the error response may still be
+presented on the AR channel afterwards, because an address once valid cannot be
+withdrawn, and its data is dropped. Read ``PART_STATUS.error`` to check that the clear
+took effect.
 
 Registers
 ---------

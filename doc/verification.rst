@@ -250,7 +250,8 @@ Unit tests
        pass and result counters, the refresh queue (merging, a pop meeting a request for the
        head's block, a full queue that drops), scrub step pacing, pass counts and the
        late check, clearing writes in the cycle of a drop and of the end of a late
-       interval, access errors, interrupts, and the apply check on the budget. One copy
+       interval, access errors, interrupts (``irq_o`` from each enabled status bit
+       alone), and the apply check on the budget. One copy
        of the window count, the refunds, the refresh queue and the interrupt registers
        is inverted during the stream, in five cycles that must give five mismatch
        cycles and leave every result as the model gives it.

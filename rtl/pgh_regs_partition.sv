@@ -391,7 +391,9 @@ module pgh_regs_partition
   assign completion_ring_o.base = {ring_q.cpl_base, CplBaseShift'(0)};
   assign completion_ring_o.size_log2 = ring_q.cpl_size;
   assign completion_ring_o.consumer = ring_q.cpl_consumer;
-  assign completion_resume_o = clear_error;
+  // Hold the resume when a record error arrives with the clear, because the error state stays
+  // and the retirement must stay stopped with it
+  assign completion_resume_o = clear_error && !completion_error_i;
   assign error_event_o = fetch_error || completion_error_i || read_failed;
   assign apply_done_o = apply_commit_i || apply_refuse_i;
 

@@ -184,6 +184,7 @@ module tb_pgh_regs;
   // APB master, drives on the falling edge
   logic inject_on_write = 1'b0;
   logic [NumPartitions-1:0] inject_written = '0;
+  logic [NumPartitions-1:0] inject_error = '0;
 
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [31:0] read_data,
@@ -200,9 +201,13 @@ module tb_pgh_regs;
     do @(negedge clk); while (!apb_pready);
     read_data = apb_prdata;
     error = apb_pslverr;
-    if (inject_on_write) completion_written = inject_written;
+    if (inject_on_write) begin
+      completion_written = inject_written;
+      completion_error = inject_error;
+    end
     @(negedge clk);
     completion_written = '0;
+    if (inject_on_write) completion_error = '0;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;
@@ -1084,6 +1089,26 @@ module tb_pgh_regs;
     apb_write(part(2, 'h20), 32'h5);
     expect_read(part(2, 'h24), 32'h11, "completion error cleared with its context in flight");
     check(resume_count[2] == 1, "resume after a completion error");
+
+    // A record error in the cycle of the clearing write keeps the error and the stop
+    @(negedge clk);
+    completion_error[2] = 1'b1;
+    @(negedge clk);
+    completion_error[2] = 1'b0;
+    expect_read(part(2, 'h24), 32'h19, "second completion error enters the error state");
+    inject_written  = '0;
+    inject_error    = 8'h04;
+    inject_on_write = 1'b1;
+    apb_write(part(2, 'h20), 32'h5);
+    inject_on_write = 1'b0;
+    inject_error    = '0;
+    expect_read(part(2, 'h24), 32'h19, "error kept for a record error in the clearing cycle");
+    check(resume_count[2] == 1, $sformatf(
+          "no resume for a clear that meets a record error (%0d resumes)", resume_count[2]));
+    apb_write(part(2, 'h20), 32'h5);
+    expect_read(part(2, 'h24), 32'h11, "second clear accepted");
+    check(resume_count[2] == 2, $sformatf("resume on the second clear (%0d resumes)",
+                                          resume_count[2]));
     in_flight[2] = 1'b0;
     apb_write(12'h00C, 32'h3F_FFFF);
     for (int p = 0; p < NumPartitions; p++) apb_write(part(p, 'h20), 32'h0);
@@ -1105,6 +1130,7 @@ module tb_pgh_regs;
     wait_cycles(100);
     check(fetch_count[0] == fetches_before, "no fetch while quiescing");
     apb_write(12'h004, 32'h0);
+    check(!quiesce && admit_enable[0], "admission resumes once quiesce is cleared");
     wait_delivered(0, 5000);
     check(same_list(0), "fetching resumes after quiesce");
     apb_write(part(0, 'h20), 32'h0);

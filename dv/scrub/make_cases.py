@@ -284,6 +284,14 @@ def refresh_section(out, rng, start):
     cycle = check_head(cycle + 3)
     cycle = out.read(cycle, REFRESH_DROPPED, queue.dropped)
     cycle = out.read(cycle, SCRUB_IRQ_STATUS, irq, IRQ_QUEUED | IRQ_DROPPED)
+
+    # Raise irq_o from each enabled status bit alone, then mask it again
+    out.at(cycle, "irq 0")
+    for enable in (IRQ_QUEUED, IRQ_DROPPED, IRQ_LATE, IRQ_QUEUED | IRQ_DROPPED | IRQ_LATE):
+        cycle = out.write(cycle, SCRUB_IRQ_ENABLE, enable)
+        out.at(cycle, f"irq {int(irq & enable != 0)}")
+    cycle = out.write(cycle, SCRUB_IRQ_ENABLE, 0)
+    out.at(cycle, "irq 0")
     while queue.entries:
         cycle = check_head(cycle)
         cycle = out.write(cycle, REFRESH_POP, 0)

@@ -1148,6 +1148,29 @@ module tb_pgh_cpl;
     finish_test("completion record write error", errors_before);
   endtask
 
+  // A cleared fetch error pulses resume while the partition retires normally
+  task automatic test_resume_while_retiring();
+    int errors_before;
+    int pulses;
+    int records_before;
+    errors_before = errors;
+    $display("resume pulses on partitions that are not stopped");
+    set_defaults();
+    patrol_percent = 0;
+    pulses = 0;
+    records_before = retired_total;
+    for (int slice = 0; slice < 60; slice++) begin
+      run_cycles($urandom_range(10, 60));
+      resume_pending[$urandom_range(NumPartitions - 1)] = 1'b1;
+      pulses++;
+    end
+    partition_active = '0;
+    drain(40000, "resume while retiring");
+    $display("  %0d resume pulses, %0d records", pulses, retired_total - records_before);
+    if (retired_total - records_before < 20) fail("too few records beside the resume pulses");
+    finish_test("resume pulses while retiring", errors_before);
+  endtask
+
   // Reset in one AXI phase, then an access in the first cycle after reset
   task automatic test_reset(int phase, string name);
     int errors_before;
@@ -1999,6 +2022,7 @@ module tb_pgh_cpl;
     test_full_ring();
     test_stall();
     test_record_error();
+    test_resume_while_retiring();
     test_reset(0, "reset after AW accepted");
     test_reset(1, "reset in mid-W");
     test_reset(2, "reset while waiting for B");

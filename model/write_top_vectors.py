@@ -69,6 +69,14 @@ def buffer_supply(weights, masks, hold=SUPPLY_HOLD_CYCLES, decode_cycles=SUPPLY_
 BCH_CASES_PATH = ROOT / "dv/tests/cases/bch_nine.txt"
 NINE_DIES = [(0, 0), (2, 1), (5, 1), (6, 3)]
 
+# Bus error of a read that finishes at the soft step and asks for a refresh
+BUS_ERROR_SOFT_DIE = (5, 1)
+
+# Soft senses with a failed centre transfer (no last on beat 1,184) and a failed low
+# transfer (last on beat 600), on the damaged dies of the default population
+SOFT_FAULT_DIES = [(5, 1), (6, 3)]
+SOFT_FAULTS = [(FAULT_LONG, 0), (FAULT_SHORT, 1)]
+
 # Retry offsets that reach a worn die's threshold (offset -10) only at a chosen step
 SHALLOW_RETRIES = [6, 4, 2, 0, 31, 30, 29]
 WORN_OFFSET = 22
@@ -148,6 +156,7 @@ class Descriptor:
     tag: int = 0
     erased: bool = False
     fault: int = FAULT_NONE
+    fault_transfer: int = -1
     bus_error: bool = False
     flips: list = field(default_factory=list)
     settings_from: int = -1
@@ -226,7 +235,7 @@ def run_ladder(code, stored, descriptor, partition, die_map, trace=None, steps=N
                descriptor.codeword)
     if malformed(descriptor):
         return dict(status=Status.DESCRIPTOR_ERROR, step=0), None
-    if descriptor.fault != FAULT_NONE:
+    if descriptor.fault != FAULT_NONE and descriptor.fault_transfer < 0:
         return dict(status=Status.CHANNEL_ERROR, step=0), None
 
     step = ladder.STEP_HARD
@@ -234,6 +243,9 @@ def run_ladder(code, stored, descriptor, partition, die_map, trace=None, steps=N
         offset = ladder.read_offset(step, s)
         lut = np.array(partition.lut[step], dtype=np.int16)
         if ladder.read_kind(step) == ladder.ReadKind.SOFT:
+            # A failed transfer of the soft sense ends the read at this step
+            if descriptor.fault != FAULT_NONE:
+                return dict(status=Status.CHANNEL_ERROR, step=step), None
             center, low, high = die.soft_sense(stored, offset, *address, die_map=die_map)
             llr = lut[2 * (low == high).astype(np.int64) + center]
         else:
@@ -411,6 +423,7 @@ def build(scenario, code, out):
 
     summary = {}
     iterations = []
+    engine_cycles = {}
     for number, d in enumerate(scenario.descriptors):
         p = partitions[d.partition]
         index = counts[d.partition]
@@ -440,11 +453,20 @@ def build(scenario, code, out):
                 stored = codeword
                 lines.append("page " + " ".join(str(v) for v in address))
                 lines.append(" ".join(hex_words(stored, CIRCULANT)))
-            if d.fault != FAULT_NONE:
+            if d.fault != FAULT_NONE and d.fault_transfer < 0:
                 lines.append("fault " + " ".join(str(v) for v in address) + f" {d.fault}")
+            elif d.fault != FAULT_NONE:
+                lines.append("softfault " + " ".join(str(v) for v in address)
+                             + f" {d.fault} {d.fault_transfer}")
 
         trace = [] if d.flips or (d.erased and scenario.name == "erasedretry") else None
-        record, sector = run_ladder(code, stored, d, p, scenario.die_map, trace)
+        steps = []
+        record, sector = run_ladder(code, stored, d, p, scenario.die_map, trace, steps)
+        if d.fault_transfer >= 0 and record["step"] != ladder.STEP_SOFT:
+            raise ValueError(f"descriptor {number} never reaches the soft sense of its fault")
+        low, high = engine_cycles.get(d.partition, (0, 0))
+        engine_cycles[d.partition] = (low + sum(words for *_, words, _ in steps),
+                                      high + sum(cost for *_, cost in steps))
         if trace is not None:
             report_residuals(scenario.name, number, d, trace, clean, record)
         record.setdefault("iterations", 0)
@@ -480,12 +502,23 @@ def build(scenario, code, out):
         summary[key] = summary.get(key, 0) + 1
         reasons = scrub.refresh_reasons(record["status"], record["step"], record["ldpc"],
                                         p.settings.refresh_step, p.settings.refresh_corrected)
-        if reasons and status != Status.BUS_ERROR:
+        if reasons:
             key = (d.partition, d.channel, d.die, d.block)
             scenario.refresh[key] = scenario.refresh.get(key, 0) | reasons
         if (number + 1) % PROGRESS_DESCRIPTORS == 0:
             print(f"{scenario.name}: {number + 1} of {len(scenario.descriptors)} descriptors",
                   flush=True)
+    # Engine cycles of every partition's decodes, between the table words they read and
+    # the booked cost of decodes stopped where they stop
+    for partition, (low, high) in sorted(engine_cycles.items()):
+        lines.append(f"engine {partition} {low} {high}")
+
+    # Blocks that host reads ask to refresh, in no particular order
+    if not scenario.patrols:
+        for (partition, channel, die_number, block), reasons in sorted(scenario.refresh.items()):
+            lines.append(f"hostrefresh {partition} {channel} {die_number} {block} {reasons}")
+        if scenario.refresh:
+            print(f"{scenario.name}: {len(scenario.refresh)} blocks to refresh", flush=True)
     patrol_lines = patrol_section(scenario, code, rng, used, partitions, lines)
     lines.append("end")
     lines += patrol_lines
@@ -574,11 +607,18 @@ def random_traffic(seed, count=64):
     used = set()
     descriptors = []
     for number in range(count):
-        d = Descriptor(int(rng.integers(8)), *random_address(rng, used))
+        if number % 31 == 20:
+            # Soft sense of a damaged die with the step threshold of partition 3
+            d = Descriptor(3, *random_address(rng, used, *BUS_ERROR_SOFT_DIE))
+            d.bus_error = True
+        else:
+            d = Descriptor(int(rng.integers(8)), *random_address(rng, used))
         if number % 23 == 7:
             d.channel = 9
         if number % 29 == 11:
             d.destination = 0x0100_0000 + 0x1000 * number + 8
+        if number % 19 == 14:
+            d.codeword = 8 + number % 8
         if number % 31 == 5:
             d.bus_error = True
         descriptors.append(d)
@@ -623,6 +663,15 @@ def erased_and_errors(seed):
             d.fault = kinds[(number // 2) % 3]
         descriptors.append(d)
     descriptors += [Descriptor(4, *random_address(rng, used, 2, 0)) for _ in range(4)]
+
+    # Fail the centre and then the low transfer of a soft sense on each damaged die, each
+    # followed by a good soft sense on the same channel
+    for (channel, die_number), (kind, transfer) in zip(SOFT_FAULT_DIES, SOFT_FAULTS):
+        d = Descriptor(4, *random_address(rng, used, channel, die_number))
+        d.fault = kind
+        d.fault_transfer = transfer
+        descriptors.append(d)
+        descriptors.append(Descriptor(4, *random_address(rng, used, channel, die_number)))
     return Scenario("erased", seed, partitions, descriptors)
 
 

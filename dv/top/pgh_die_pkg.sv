@@ -25,12 +25,14 @@ package pgh_die_pkg;
   logic [31:0] seed = DefaultSeed;
   codeword_t page_image[logic [31:0]];
   int fault_kind[logic [31:0]];
+  int fault_transfer[logic [31:0]];
   int die_drift[NumChannels][NumDies];
   int die_spread[NumChannels][NumDies];
 
   // Channel model settings and state the tests see
   int gap_percent[NumChannels] = '{default: 10};
   int channel_outstanding[NumChannels];
+  bit request_ready_high = 1'b0;
 
   function automatic logic [31:0] fmix32(input logic [31:0] value);
     logic [31:0] h;
@@ -81,6 +83,7 @@ package pgh_die_pkg;
   function automatic void clear_pages();
     page_image.delete();
     fault_kind.delete();
+    fault_transfer.delete();
   endfunction
 
   // Read a codeword at up to three thresholds

@@ -52,6 +52,7 @@ module pgh_nand_channel
     int thresholds[3];
     int count;
     int fault;
+    int fault_at;
     codeword_t reads[3];
     transfer_t item;
 
@@ -62,11 +63,15 @@ module pgh_nand_channel
     count = (request.kind == ReadSoft) ? 3 : 1;
     sense(Channel, request.address, thresholds, count, reads);
 
-    // Take a one-shot fault for this address
+    // Take a one-shot fault for this address, one that names a transfer on a soft sense only
     fault = FaultNone;
-    if (fault_kind.exists(word)) begin
+    fault_at = 0;
+    if (fault_kind.exists(word) && (!fault_transfer.exists(word) || request.kind == ReadSoft))
+    begin
       fault = fault_kind[word];
+      if (fault_transfer.exists(word)) fault_at = fault_transfer[word];
       fault_kind.delete(word);
+      fault_transfer.delete(word);
       faults_sent++;
     end
 
@@ -74,9 +79,9 @@ module pgh_nand_channel
       item.bits = reads[t];
       item.beats = BeatsPerCodeword;
       item.error_beat = -1;
-      if (t == 0 && fault == FaultFlag) item.error_beat = FlagBeat;
-      if (t == 0 && fault == FaultShort) item.beats = ShortBeats;
-      if (t == 0 && fault == FaultLong) item.beats = LongBeats;
+      if (t == fault_at && fault == FaultFlag) item.error_beat = FlagBeat;
+      if (t == fault_at && fault == FaultShort) item.beats = ShortBeats;
+      if (t == fault_at && fault == FaultLong) item.beats = LongBeats;
       if (sense_free < cycle) sense_free = cycle;
       sense_free += longint'(SenseCycles);
       item.due = sense_free;
@@ -138,7 +143,8 @@ module pgh_nand_channel
         end
       end
 
-      req_ready_o <= (outstanding < MaxOutstandingReads);
+      // Held high, the ready leaves the limit of two requests to the block
+      req_ready_o <= request_ready_high || (outstanding < MaxOutstandingReads);
     end
     channel_outstanding[Channel] = outstanding;
   end

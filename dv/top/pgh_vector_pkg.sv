@@ -33,6 +33,14 @@ package pgh_vector_pkg;
 
   typedef struct {
     int partition;
+    int channel;
+    int die;
+    int block;
+    int reasons;
+  } refresh_t;
+
+  typedef struct {
+    int partition;
     int after;
     bit refused;
     logic [31:0] words[NumPartitionWords];
@@ -45,6 +53,10 @@ package pgh_vector_pkg;
   expected_t descriptors[$];
   read_case_t read_cases[$];
   change_t settings_changes[$];
+  refresh_t host_refresh[$];
+  bit engine_given[NumPartitions];
+  longint engine_least[NumPartitions];
+  longint engine_most[NumPartitions];
   int format_errors;
 
   function automatic void format_error(input string text);
@@ -88,11 +100,14 @@ package pgh_vector_pkg;
     expected_t item;
     read_case_t read_item;
     change_t change;
+    refresh_t refresh;
     string marker;
 
     descriptors.delete();
     read_cases.delete();
     settings_changes.delete();
+    host_refresh.delete();
+    foreach (engine_given[p]) engine_given[p] = 1'b0;
     clear_pages();
     set_default_dies();
     format_errors = 0;
@@ -136,6 +151,25 @@ package pgh_vector_pkg;
           address = scan_address(fd, channel);
           void'($fscanf(fd, "%d", value[0]));
           fault_kind[address_word(channel, address)] = value[0];
+        end
+        "softfault": begin
+          address = scan_address(fd, channel);
+          if ($fscanf(fd, "%d %d", value[0], value[1]) != 2) format_error("bad softfault line");
+          fault_kind[address_word(channel, address)] = value[0];
+          fault_transfer[address_word(channel, address)] = value[1];
+        end
+        "engine": begin
+          if ($fscanf(fd, "%d", value[0]) != 1 || value[0] < 0 || value[0] >= NumPartitions)
+            format_error("bad engine line");
+          else if ($fscanf(fd, "%d %d", engine_least[value[0]], engine_most[value[0]]) != 2)
+            format_error("bad engine line");
+          else engine_given[value[0]] = 1'b1;
+        end
+        "hostrefresh": begin
+          if ($fscanf(fd, "%d %d %d %d %d", refresh.partition, refresh.channel, refresh.die,
+                      refresh.block, refresh.reasons) != 5)
+            format_error("bad hostrefresh line");
+          host_refresh.push_back(refresh);
         end
         "descriptor": begin
           if ($fscanf(

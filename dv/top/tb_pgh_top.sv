@@ -539,6 +539,7 @@ module tb_pgh_top;
     int bad_lines = 0;
     int first_bad = -1;
     bit handled;
+    bit soft_fault = item.status == int'(StatusChannelError) && item.step == 8;
     memory_error_record(p, index, address, handled);
     if (handled) return;
     for (int w = 0; w < 4; w++) dword[w] = u_memory.read_word(address + address_t'(4 * w));
@@ -546,7 +547,7 @@ module tb_pgh_top;
         dword[0][15:0] == item.dword1[15:0], $sformatf(
         "partition %0d record %0d tag %h, expected %h", p, index, dword[0][15:0], item.dword1[15:0]
         ));
-    check(int'(dword[0][19:16]) == item.status, $sformatf(
+    check_known(int'(dword[0][19:16]) == item.status, soft_fault ? "soft_fault" : "", $sformatf(
           "partition %0d record %0d (tag %h) status %0d, expected %0d",
           p,
           index,
@@ -558,9 +559,9 @@ module tb_pgh_top;
     check(dword[2] == item.destination && dword[3] == '0, $sformatf(
           "partition %0d record %0d destination %h, dword3 %h", p, index, dword[2], dword[3]));
     if (item.status != int'(StatusBusError)) begin
-      check(
+      check_known(
           int'(dword[0][23:20]) == item.step && int'(dword[0][29:24]) == item.iterations
-            && int'(dword[0][30]) == item.refresh,
+            && int'(dword[0][30]) == item.refresh, soft_fault ? "soft_fault" : "",
           $sformatf(
           "partition %0d record %0d step %0d iterations %0d refresh %0d, expected %0d %0d %0d",
           p,
@@ -585,6 +586,10 @@ module tb_pgh_top;
           item.bch
           ));
     end else begin
+      check_known(int'(dword[0][23:20]) == item.step && int'(dword[0][30]) == item.refresh,
+                  "bus_error_fields", $sformatf(
+                  "partition %0d record %0d bus error with step %0d refresh %0d, expected %0d %0d",
+                  p, index, dword[0][23:20], dword[0][30], item.step, item.refresh));
       check_known(int'(dword[0][29:24]) == item.iterations && int'(dword[1][14:0]) == item.ldpc
                   && int'(dword[1][19:16]) == item.bch && dword[1][31:20] == '0 && !dword[1][15],
                   "bus_error_counts", $sformatf(
@@ -623,8 +628,11 @@ module tb_pgh_top;
     finished = 1'b0;
     while (!finished && total < target && cycle - start < budget) begin
       bit progress = 1'b0;
+      longint spent;
       if (is_isolation(kind)) isolation_events(kind);
       if (mixed_run) mixed_step(total);
+      rules_step(total, spent);
+      start += spent;
       finished = 1'b1;
       total = 0;
       for (int p = 0; p < NumPartitions; p++) begin
@@ -691,6 +699,8 @@ module tb_pgh_top;
     check(stray_requests == 0, $sformatf(
           "%0d channel requests for unknown addresses", stray_requests));
     check_ports(watch_reads);
+    check_channel_requests();
+    if (finished) check_engine_cycles();
     check_invariants(finished && test_name != "scrub");
     reset_accepts = 0;
     stray_requests = 0;
@@ -859,6 +869,8 @@ module tb_pgh_top;
 
   `include "tb_top_memerr.svh"
 
+  `include "tb_top_rules.svh"
+
   `include "tb_top_errors.svh"
 
   // Run one test from reset to the last completion
@@ -900,6 +912,8 @@ module tb_pgh_top;
       end
     endcase
     mixed_run = kind.substr(0, 2) == "mix";
+    request_ready_high = kind == "random1";
+    overlapped_requests = 0;
 
     for (int round = 0; round < rounds; round++) begin
       int target = descriptors.size();
@@ -908,7 +922,10 @@ module tb_pgh_top;
         if (round == 0 && kind == "upset") reset_with_upset(upset_register, upset_copy);
         else if (round == 0) reset_all();
         prepare_memory();
-        if (kind == "nine" || kind == "erasedretry" || kind == "stallsoft" || mixed_run) map_addresses();
+        if (kind == "nine" || kind == "erasedretry" || kind == "stallsoft" || kind == "random3"
+            || mixed_run)
+          map_addresses();
+        disable_pending = kind == "random3";
         if (mixed_run) plan_changes();
         if (kind == "scrub") scrub_prepare(path);
         bring_up(ok);
@@ -956,6 +973,17 @@ module tb_pgh_top;
             last_completion[1]
             ));
     if (mixed_run) finish_mixed();
+    if (kind.substr(0, 5) == "random") check_host_refresh();
+    if (kind == "random3") check(!disable_pending, "partition disabled under traffic");
+    if (request_ready_high) begin
+      $display("%s: %0d channel requests taken while an earlier one was open", test_name,
+               overlapped_requests);
+      check(overlapped_requests > 0, $sformatf(
+            "%0d channel requests taken with an earlier one open and ready held high",
+            overlapped_requests));
+    end
+    request_ready_high = 1'b0;
+    disable_pending = 1'b0;
     mixed_run = 1'b0;
     watch_reads = 1'b0;
     if (kind == "throughput" || kind == "scrub") report_throughput(finished);

@@ -128,8 +128,9 @@
     write_reg(RegIrqEnable, 32'd0);
   endtask
 
-  // A descriptor fetch of one partition fails. The partition stops fetching, keeps
-  // RING_CONSUMER at the failed descriptor and fetches it again after the clear.
+  // A descriptor fetch of one partition fails. The partition stops fetching and admitting,
+  // keeps RING_CONSUMER at the failed descriptor and retires the contexts it admitted
+  // before the error. After the clear it fetches the failed descriptor again.
   task automatic run_fetch_error(input string path);
     logic [31:0] value;
     bit ok;
@@ -137,6 +138,9 @@
     bit failed_state = 1'b0;
     int p;
     int retired_at_error;
+    int fetches_at_error = 0;
+    int last_read = -1;
+    int late_reads = 0;
     longint start;
     if (!load(path)) begin
       check(1'b0, $sformatf("vector file %s", path));
@@ -145,6 +149,8 @@
     traffic(80, 10);
     reset_all();
     prepare_memory();
+    map_addresses();
+    descriptor_read.delete();
     p = busiest_partition();
     u_memory.fail_reads(ring_base(p) + address_t'(DescriptorBytes * FailedFetch), DescriptorBytes);
     bring_up(ok);
@@ -160,6 +166,7 @@
     while (!(failed_state && others_done(p)) && cycle - start < longint'(slack_cycles)) begin
       collect(test_name, longint'(ErrorSliceCycles), descriptors.size(), finished);
       read_reg(part_reg(p, RegPartStatus), value);
+      if (value[PartError] && !failed_state) fetches_at_error = fetches[p];
       failed_state |= value[PartError];
     end
     check_known(failed_state, "fetch_error", $sformatf(
@@ -170,13 +177,33 @@
                 "partition %0d RING_CONSUMER %0d at the failed fetch of %0d", p, value[15:0],
                 FailedFetch));
 
-    // Hold the error, in which the partition must fetch nothing
+    // Hold the error, in which the admitted contexts retire and nothing is fetched
     retired_at_error = retired[p];
     collect(test_name, longint'(ErrorHoldCycles), descriptors.size(), finished);
+    start = cycle;
+    do begin
+      collect(test_name, longint'(ErrorSliceCycles), descriptors.size(), finished);
+      read_reg(part_reg(p, RegPartStatus), value);
+    end while (value[PartInFlight] && cycle - start < longint'(slack_cycles));
     read_reg(part_reg(p, RegRingConsumer), value);
-    check_known(value[15:0] == 16'(FailedFetch) && retired[p] <= FailedFetch, "fetch_error",
-                $sformatf("partition %0d RING_CONSUMER %0d and %0d records in its error state", p,
-                          value[15:0], retired[p]));
+    check_known(value[15:0] == 16'(FailedFetch) && fetches[p] == fetches_at_error, "fetch_error",
+                $sformatf("partition %0d RING_CONSUMER %0d and %0d fetches in its error state", p,
+                          value[15:0], fetches[p] - fetches_at_error));
+    for (int k = 0; k < order[p].size(); k++) begin
+      if (!descriptor_read.exists(order[p][k])) continue;
+      if (k >= FailedFetch) late_reads++;
+      else last_read = k;
+    end
+    check_known(late_reads == 0, "fetch_error", $sformatf(
+                "partition %0d read %0d descriptors at or past the failed fetch", p, late_reads));
+    read_reg(part_reg(p, RegPartStatus), value);
+    check_known(!value[PartInFlight] && value[PartError], "fetch_error", $sformatf(
+                "partition %0d status %h: admitted contexts finished in its error state", p,
+                value));
+    check_known(retired[p] > last_read && retired[p] <= FailedFetch
+                && record_writes[p] == retired[p], "fetch_error", $sformatf(
+                "partition %0d retired %0d records in its error state, last read descriptor %0d",
+                p, retired[p], last_read));
     $display("[%0t] %s: partition %0d wrote %0d records before its error was seen and %0d in all",
              $time, test_name, p, retired_at_error, retired[p]);
 

@@ -1,0 +1,225 @@
+// Channel request rule, engine cycles, host refresh requests and enable under traffic
+
+  localparam logic [11:0] RegScrubIrqEnable = 12'h804;
+  localparam int ScrubIrqQueued = 0;
+  localparam int ScrubIrqDropped = 1;
+  localparam int IrqSettleCycles = 4;
+  localparam int DisableSettlePolls = 40_000;
+  localparam int DisableHoldCycles = 20_000;
+
+  // Requests open on each channel, oldest first, with the transfers each still owes
+  int transfers_owed[NumChannels][$];
+  bit final_started[NumChannels][$];
+  bit transfer_open[NumChannels];
+  int request_faults = 0;
+  int overlapped_requests = 0;
+
+  // Descriptor fetches and channel reads of each partition, and the descriptors read
+  int fetches[NumPartitions];
+  int partition_reads[NumPartitions];
+  bit descriptor_read[int];
+
+  always @(posedge clk) begin
+    if (!model_rst_n) begin
+      foreach (transfers_owed[c]) begin
+        transfers_owed[c].delete();
+        final_started[c].delete();
+        transfer_open[c] = 1'b0;
+      end
+    end else if (rst_n) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        // Check a new request against the beats of earlier cycles
+        if (chan_req_valid[c] && chan_req_ready[c]) begin
+          automatic bit early = transfers_owed[c].size() >= MaxOutstandingReads;
+          for (int k = 0; k < final_started[c].size(); k++) early |= !final_started[c][k];
+          if (transfers_owed[c].size() > 0) overlapped_requests++;
+          if (early) begin
+            request_faults++;
+            if (request_faults <= 5)
+              $display("[%0t] channel %0d request with %0d open, final transfer started %p",
+                       $time, c, transfers_owed[c].size(), final_started[c]);
+          end
+          transfers_owed[c].push_back(chan_req[c].kind == ReadSoft ? 3 : 1);
+          final_started[c].push_back(1'b0);
+          if (address_partition.exists(address_word(c, chan_req[c].address))) begin
+            partition_reads[address_partition[address_word(c, chan_req[c].address)]]++;
+            descriptor_read[address_descriptor[address_word(c, chan_req[c].address)]] = 1'b1;
+          end
+        end
+
+        // Follow the transfers of the oldest request
+        if (chan_data_valid[c] && chan_data_ready[c] && transfers_owed[c].size() > 0) begin
+          if (!transfer_open[c] && transfers_owed[c][0] == 1) final_started[c][0] = 1'b1;
+          transfer_open[c] = !chan_data_last[c];
+          if (chan_data_last[c]) begin
+            transfers_owed[c][0]--;
+            if (transfers_owed[c][0] == 0) begin
+              void'(transfers_owed[c].pop_front());
+              void'(final_started[c].pop_front());
+            end
+          end
+        end
+      end
+      if (axi_arvalid && axi_arready && int'(axi_arid) < NumPartitions) fetches[axi_arid]++;
+    end
+  end
+
+  task automatic check_channel_requests();
+    check_known(request_faults == 0, "channel_requests", $sformatf(
+          "%0d channel requests before the final transfer of an earlier one began, or beyond two",
+          request_faults));
+    request_faults = 0;
+  endtask
+
+  // Test names whose run decodes every descriptor of the vectors once from a single reset
+  function automatic bit decodes_once(input string name);
+    string names[] = '{"smoke", "random1", "random2", "random3", "quota", "dead", "erased",
+                       "stall", "stallsoft", "ringfull", "nine", "erasedretry", "mix1", "mix2",
+                       "mix3", "recorderror", "fetcherror", "quiescefull", "throughput8",
+                       "throughput1"};
+    foreach (names[k]) if (names[k] == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Compare ENGINE_CYCLES with the range the model gives for the partition's decodes
+  task automatic check_engine_cycles();
+    logic [31:0] value;
+    if (!decodes_once(test_name)) return;
+    for (int p = 0; p < NumPartitions; p++) begin
+      if (!partition_used[p]) continue;
+      read_reg(RegEngineCycles + 12'(4 * p), value);
+      check(engine_given[p], $sformatf("vector file gives the engine cycles of partition %0d", p));
+      check_known(longint'(value) >= engine_least[p] && longint'(value) <= engine_most[p],
+                  "engine_cycles", $sformatf(
+                  "partition %0d ENGINE_CYCLES %0d, model %0d to %0d", p, value,
+                  engine_least[p], engine_most[p]));
+    end
+  endtask
+
+  // Take every refresh request of the host reads off the queue, then raise irq_o with it
+  task automatic check_host_refresh();
+    logic [31:0] value;
+    logic [31:0] head;
+    logic [31:0] block;
+    refresh_t expected[$] = host_refresh;
+    int count;
+    read_reg(RegScrubIrqStatus, value);
+    check_known(value[ScrubIrqQueued] == (expected.size() > 0) && !value[ScrubIrqDropped],
+                "host_refresh", $sformatf(
+                "SCRUB_IRQ_STATUS %h with %0d blocks to refresh", value, expected.size()));
+    read_reg(RegRefreshCount, value);
+    count = int'(value[4:0]);
+    check_known(count == expected.size(), "host_refresh", $sformatf(
+                "REFRESH_COUNT %0d, model %0d", count, expected.size()));
+    for (int n = 0; n < count; n++) begin
+      int found = -1;
+      read_reg(RegRefreshHead0, head);
+      read_reg(RegRefreshHead1, block);
+      foreach (expected[k])
+        if (found < 0 && head[2:0] == 3'(expected[k].partition) && head[6:4] == 3'(expected[k].channel)
+            && head[10:8] == 3'(expected[k].die) && block[11:0] == 12'(expected[k].block))
+          found = k;
+      check_known(head[31] && found >= 0, "host_refresh", $sformatf(
+                  "refresh request %h block %0d is one of the model's", head, block[11:0]));
+      if (found >= 0) begin
+        check_known(int'(head[18:16]) == expected[found].reasons, "host_refresh", $sformatf(
+                    "refresh request of partition %0d block %0d reasons %b, model %b",
+                    head[2:0], block[11:0], head[18:16], 3'(expected[found].reasons)));
+        expected.delete(found);
+      end
+      write_reg(RegRefreshPop, 32'd0);
+    end
+    foreach (expected[k])
+      check_known(1'b0, "host_refresh", $sformatf(
+                  "no refresh request of partition %0d channel %0d die %0d block %0d",
+                  expected[k].partition, expected[k].channel, expected[k].die,
+                  expected[k].block));
+    read_reg(RegRefreshDropped, value);
+    check_known(value[15:0] == '0, "host_refresh", $sformatf("REFRESH_DROPPED %0d", value[15:0]));
+
+    // The queued bit raises irq_o only while its enable bit is set
+    read_reg(RegScrubIrqStatus, value);
+    if (!value[ScrubIrqQueued]) return;
+    repeat (IrqSettleCycles) @(posedge clk);
+    check_known(irq == 1'b0, "scrub_irq", "irq_o low with SCRUB_IRQ_ENABLE clear");
+    write_reg(RegScrubIrqEnable, 32'(1 << ScrubIrqQueued));
+    repeat (IrqSettleCycles) @(posedge clk);
+    check_known(irq == 1'b1, "scrub_irq", "irq_o high for SCRUB_IRQ_STATUS[0] with its enable");
+    write_reg(RegScrubIrqEnable, 32'(1 << ScrubIrqDropped));
+    repeat (IrqSettleCycles) @(posedge clk);
+    check_known(irq == 1'b0, "scrub_irq", "irq_o low with only another scrub enable bit set");
+    write_reg(RegScrubIrqEnable, 32'(1 << ScrubIrqQueued));
+    write_reg(RegScrubIrqStatus, 32'(1 << ScrubIrqQueued));
+    repeat (IrqSettleCycles) @(posedge clk);
+    read_reg(RegScrubIrqStatus, value);
+    check_known(!value[ScrubIrqQueued] && irq == 1'b0, "scrub_irq", $sformatf(
+                "SCRUB_IRQ_STATUS %h and irq_o %0d after the queued bit is cleared", value, irq));
+    write_reg(RegScrubIrqEnable, 32'd0);
+  endtask
+
+  // Clear enable of the busiest partition once a quarter of the descriptors completed
+  bit disable_pending = 1'b0;
+
+  task automatic rules_step(input int total, output longint spent);
+    longint start = cycle;
+    spent = 0;
+    if (disable_pending && total >= descriptors.size() / 4) begin
+      disable_pending = 1'b0;
+      disable_under_traffic(busiest_partition());
+      spent = cycle - start;
+    end
+  endtask
+
+  // Admission and fetching stop, admitted contexts finish, other partitions go on
+  task automatic disable_under_traffic(input int p);
+    logic [31:0] value;
+    logic [31:0] consumer;
+    int records;
+    int others;
+    int reads;
+    int fetched;
+    bit others_finished = 1'b1;
+    bit ok;
+    $display("[%0t] %s: partition %0d disabled with %0d of %0d records written", $time,
+             test_name, p, record_writes[p], order[p].size());
+    write_reg(part_reg(p, RegPartControl), 32'h0);
+    read_reg(part_reg(p, RegPartStatus), value);
+    check(!value[PartEnabled], $sformatf("partition %0d disabled, status %h", p, value));
+
+    // Let admitted contexts finish
+    poll(part_reg(p, RegPartStatus), 32'(1 << PartInFlight), 32'h0, DisableSettlePolls, ok);
+    read_reg(part_reg(p, RegPartStatus), value);
+    check_known(ok, "disable_traffic", $sformatf(
+                "partition %0d has no context in flight after disable, status %h", p, value));
+    read_reg(part_reg(p, RegRingConsumer), consumer);
+    records = record_writes[p];
+    reads = partition_reads[p];
+    fetched = fetches[p];
+    others = 0;
+    foreach (record_writes[q]) if (q != p) others += record_writes[q];
+
+    // Hold, in which nothing of the partition moves
+    repeat (DisableHoldCycles) @(posedge clk);
+    read_reg(part_reg(p, RegRingConsumer), value);
+    check_known(value == consumer && fetches[p] == fetched, "disable_traffic", $sformatf(
+                "partition %0d fetched nothing while disabled (RING_CONSUMER %0d to %0d, %0d fetches)",
+                p, consumer[15:0], value[15:0], fetches[p] - fetched));
+    check_known(partition_reads[p] == reads && record_writes[p] == records, "disable_traffic",
+                $sformatf("partition %0d admitted nothing while disabled (%0d reads, %0d records)",
+                          p, partition_reads[p] - reads, record_writes[p] - records));
+    check(records < order[p].size() && records <= int'(consumer[15:0]), $sformatf(
+          "partition %0d stopped with %0d of %0d records and %0d fetched", p, records,
+          order[p].size(), consumer[15:0]));
+    foreach (record_writes[q]) begin
+      if (q == p || !partition_used[q]) continue;
+      others -= record_writes[q];
+      if (record_writes[q] < order[q].size()) others_finished = 1'b0;
+    end
+    check(others < 0 || others_finished, $sformatf(
+          "other partitions wrote %0d records while partition %0d was disabled", -others, p));
+
+    // Enable again, and the run finishes as usual
+    write_reg(part_reg(p, RegPartControl), 32'h1);
+    read_reg(part_reg(p, RegPartStatus), value);
+    check(value[PartEnabled], $sformatf("partition %0d enabled again, status %h", p, value));
+  endtask

@@ -284,12 +284,42 @@ and ring index is compared with the model, and every run checks the port rule fo
 reset (assertion ``quiet_in_reset``). The tests that watch the channel ports also
 check that no partition has more reads open than its buffer quota.
 
+Every run checks the channel request rule as well. A request may be taken only while
+fewer than two requests are open on its channel and the final transfer of each open
+one has delivered its first beat in an earlier cycle. Every run that decodes each
+descriptor of its vectors once from a single reset compares ``ENGINE_CYCLES`` of every
+partition with the range that the model gives. The range runs from the table words
+that the partition's decodes read to the booked cost of decodes stopped where the
+model stops them.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82
 
    * - Test
      - What it checks
+   * - ``random1`` to ``random3``
+     - Random traffic over eight partitions with malformed descriptors (channel 9,
+       unaligned destination, codeword index 8 to 15) and bus errors. One bus error
+       falls on a read that finishes at the soft step and crosses the step threshold of
+       its partition, so the step and refresh flag of its record are checked. At the
+       end the refresh queue is drained and compared with the model's blocks and
+       reasons as a set, because the order depends on timing, and ``REFRESH_DROPPED``
+       must be 0. ``SCRUB_IRQ_STATUS[0]`` must then raise ``irq_o`` while its enable bit
+       is set, and not while it is clear or only another scrub enable bit is set.
+       ``random1`` holds the channel model's ready high, so only the block keeps to two
+       requests per channel, and at least one request must be taken while an earlier
+       one is open. ``random3`` clears ``enable`` of its busiest partition once a
+       quarter of the descriptors have completed. After 30,000 cycles that partition
+       must have no context in flight, and for 20,000 cycles more it must fetch, read
+       and retire nothing while the others go on. It is then enabled again and
+       finishes.
+   * - ``erased``
+     - Erased pages and channel errors of hard reads (error flag, short and long
+       transfers), and two soft senses on damaged dies, one with no last on beat 1,184
+       of its centre transfer and one whose low transfer ends at beat 600. Both must
+       complete as channel errors at step 8 without a sector, and a soft sense on the
+       same channel after each must decode as the model does.
    * - ``nine``
      - Pages whose LDPC codeword carries exactly nine BCH errors
        (``dv/tests/cases/bch_nine.txt``, found with ``write_top_vectors.py bch-search``)
@@ -346,11 +376,14 @@ check that no partition has more reads open than its buffer quota.
        It passed with 294 checks (693 CPU-seconds on a build at ``-O0``).
    * - ``fetcherror``
      - The same vectors with the descriptor fetch of index 2 of that partition answered
-       with ``SLVERR``. Error state and interrupts as above, ``RING_CONSUMER`` must stay
-       at 2 and at most two records may be written in the error state. After the clear
-       (repeated while a fetch is outstanding) every descriptor must complete once, in
-       order, equal to the model. It passed with 292 checks (1,063 CPU-seconds on a
-       build at ``-O0``), and the partition wrote no record in its error state.
+       with ``SLVERR``. Error state and interrupts as above. In the error state the
+       partition must issue no descriptor fetch, ``RING_CONSUMER`` must stay at 2 and no
+       descriptor from index 2 on may be read. After 20,000 cycles in the error state
+       the partition must have no context in flight, and every descriptor whose read was
+       seen must have its record, so the contexts admitted before the error decode,
+       write and retire while the error is held. After the clear (repeated while a fetch
+       is outstanding) every descriptor must complete once, in order, equal to the
+       model.
    * - ``quiescefull``
      - The ``ringfull`` vectors. Partition 1 fills its ring of four records, and once
        every read of it has ended and the sector of its fifth descriptor is in memory,
@@ -381,32 +414,35 @@ yet.
      - AXI memory model in every top-level run, ``test-regs``
      -
    * - Malformed descriptor completes in order with status descriptor error
-     - ``random1`` to ``random3`` (channel 9, unaligned destination), ``test-ladder``
-       (codeword index 8 to 15)
-     - codeword index 8 to 15 at the top level
+     - ``random1`` to ``random3`` (channel 9, unaligned destination, codeword index 8
+       to 15), ``test-ladder``
+     -
    * - Sector bursts, strobes, 256-byte boundary, record after every response of its
        sector
      - AXI memory model in every top-level run
      -
    * - Record fields and phase for every status
-     - every top-level run against the model, ``test-cpl``
-     - step and refresh flag of a bus error record
+     - every top-level run against the model (bus error records of ``random1`` to
+       ``random3`` at the soft step with the refresh flag), ``test-cpl``
+     -
    * - Ladder steps, erased threshold, raw step, refresh flag
      - ``mix1`` to ``mix3``, ``nine``, ``erased``, ``erasedretry``, ``dead``,
        ``test-ladder``, ``model-test``
      -
    * - Channel errors and the transfer after them
-     - ``erased`` (hard reads), ``test-chan``
-     - a failed centre or low transfer of a soft sense at the top level
+     - ``erased`` (hard reads, a failed centre and a failed low transfer of a soft
+       sense), ``test-chan``
+     -
    * - Two requests per channel, next request after the first beat of the final transfer
-     - ``test-chan``
-     - not at the top level, where the channel model holds its ready low instead
+     - request check in every top-level run, ``random1`` (channel model's ready held
+       high), ``test-chan``
+     -
    * - Bus error on a sector write
      - ``random1`` to ``random3``, ``test-cpl``
      -
    * - Error on a descriptor fetch or a record write, clear while enabled
-     - ``test-regs``, ``test-cpl``, ``fetcherror``, ``recorderror``,
-       ``test-upset-doubles`` (prefetch RAM)
+     - ``test-regs``, ``test-cpl``, ``fetcherror`` (admitted contexts retire in the
+       error state), ``recorderror``, ``test-upset-doubles`` (prefetch RAM)
      -
    * - Full completion ring stops only its partition
      - ``ringfull``, ``test-cpl``
@@ -414,12 +450,13 @@ yet.
    * - Register access, ``PSLVERR``, reset values, shadow settings, apply and enable
        rules
      - ``test-regs``, ``test-scrub``, ``test-safe``, ``mix1`` to ``mix3`` (apply under
-       traffic)
-     - clearing ``enable`` under traffic at the top level
+       traffic), ``random3`` (``enable`` cleared under traffic)
+     -
    * - Interrupts and ``irq_o``
      - ``test-regs``, ``test-safe``, ``test-scrub``, ``test-upset``,
-       ``test-upset-doubles``, ``recorderror``, ``fetcherror``
-     - ``SCRUB_IRQ_STATUS`` at the top-level ``irq_o``
+       ``test-upset-doubles``, ``recorderror``, ``fetcherror``, ``random1`` to
+       ``random3`` (``SCRUB_IRQ_STATUS`` at ``irq_o``)
+     -
    * - Quotas, reserves, engine masks, valid matchings
      - ``test-llr``, ``test-match``, ``make formal``, invariant checker, ``quota``,
        ``isolation``
@@ -431,8 +468,9 @@ yet.
      - ``test-upset``, ``test-upset-doubles``, ``test-safe``, unit upset cases
      -
    * - Patrol walk, budget, result counters, refresh queue, SRAM scrub passes
-     - ``test-scrub``, ``scrub-playback``
-     - refresh requests of host reads at the top level
+     - ``test-scrub``, ``scrub-playback``, ``random1`` to ``random3`` (refresh requests
+       of host reads)
+     -
    * - Reset: quiet ports, reset in each AXI phase and soft-sense point, access in the
        first cycle after
      - ``quiet_in_reset`` in every run, ``reset``, ``resetsoft``, ``test-regs``
@@ -444,8 +482,9 @@ yet.
      - invariant checker and record checks of every top-level run
      -
    * - ``ENGINE_CYCLES``
-     - ``isolation`` (shares), ``stallsoft`` (growth)
-     - no comparison with a model value
+     - ``isolation`` (shares), ``stallsoft`` (growth), every ``test-top`` run from one
+       reset against the model's range
+     -
    * - Throughput, isolation and matching targets
      - ``throughput``, ``isolation``, ``test-match``, ``match-top``
      -

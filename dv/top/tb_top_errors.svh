@@ -9,6 +9,7 @@
   localparam int RecordReadyPolls = 10_000;
   localparam int QuiesceQuietPolls = 500;
   localparam int QuiesceIdlePolls = 20_000;
+  localparam int FetchPickCycles = 16;
 
   // Partition with the most descriptors, which the failure is put on
   function automatic int busiest_partition();
@@ -166,7 +167,11 @@
     while (!(failed_state && others_done(p)) && cycle - start < longint'(slack_cycles)) begin
       collect(test_name, longint'(ErrorSliceCycles), descriptors.size(), finished);
       read_reg(part_reg(p, RegPartStatus), value);
-      if (value[PartError] && !failed_state) fetches_at_error = fetches[p];
+      // Allow for a fetch picked in the cycle of the error response
+      if (value[PartError] && !failed_state) begin
+        repeat (FetchPickCycles) @(posedge clk);
+        fetches_at_error = fetches[p];
+      end
       failed_state |= value[PartError];
     end
     check_known(failed_state, "fetch_error", $sformatf(

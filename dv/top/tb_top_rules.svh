@@ -14,8 +14,9 @@
   int request_faults = 0;
   int overlapped_requests = 0;
 
-  // Descriptor fetches and channel reads of each partition, and the descriptors read
+  // Descriptor fetches presented and channel reads of each partition, and the descriptors read
   int fetches[NumPartitions];
+  bit fetch_waiting = 1'b0;
   int partition_reads[NumPartitions];
   bit descriptor_read[int];
 
@@ -60,7 +61,9 @@
           end
         end
       end
-      if (axi_arvalid && axi_arready && int'(axi_arid) < NumPartitions) fetches[axi_arid]++;
+      // Count an address when it is first presented, not when it is taken
+      if (axi_arvalid && !fetch_waiting && int'(axi_arid) < NumPartitions) fetches[axi_arid]++;
+      fetch_waiting = axi_arvalid && !axi_arready;
     end
   end
 

@@ -314,7 +314,10 @@ model stops them.
        quarter of the descriptors have completed. After 30,000 cycles that partition
        must have no context in flight, and for 20,000 cycles more it must fetch, read
        and retire nothing while the others go on. It is then enabled again and
-       finishes.
+       finishes. On a build of the design before its fetch error change, ``random1``
+       passed with 529 checks (221 CPU-seconds, 54 requests taken while an earlier one
+       was open) and ``random2`` with 300 checks (202 CPU-seconds). ``random3`` had not
+       finished.
    * - ``erased``
      - Erased pages and channel errors of hard reads (error flag, short and long
        transfers), and two soft senses on damaged dies, one with no last on beat 1,184

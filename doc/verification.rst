@@ -323,7 +323,8 @@ model stops them.
        transfers), and two soft senses on damaged dies, one with no last on beat 1,184
        of its centre transfer and one whose low transfer ends at beat 600. Both must
        complete as channel errors at step 8 without a sector, and a soft sense on the
-       same channel after each must decode as the model does.
+       same channel after each must decode as the model does. It passed with 216 checks
+       (295 CPU-seconds) on a build of the design before its fetch error change.
    * - ``nine``
      - Pages whose LDPC codeword carries exactly nine BCH errors
        (``dv/tests/cases/bch_nine.txt``, found with ``write_top_vectors.py bch-search``)
@@ -387,7 +388,9 @@ model stops them.
        seen must have its record, so the contexts admitted before the error decode,
        write and retire while the error is held. After the clear (repeated while a fetch
        is outstanding) every descriptor must complete once, in order, equal to the
-       model.
+       model. It passed with 313 checks (283 CPU-seconds) on a build of the design before
+       its fetch error change, where both admitted descriptors had retired before the
+       error state was seen, so the retirement in the error state was not exercised.
    * - ``quiescefull``
      - The ``ringfull`` vectors. Partition 1 fills its ring of four records, and once
        every read of it has ended and the sector of its fifth descriptor is in memory,

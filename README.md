@@ -172,4 +172,4 @@ and the design review.
 | CI time | missed. `bash .ci/run` under `taskset -c 0,1` in a fresh clone with an empty HOME took 126.8 minutes on the commit before this change (the other six cores busy with layout and builds), over the 100-minute target and the 120-minute limit of CI. The top-level runs take about 123 CPU-minutes of it and the top-level build about 30. A profile puts 35 to 38% of every top-level run in Verilator's input-combinational region, which exists because the upset hooks open the TMR copies and RAM words for writing. Flipping them instead through testbench modules bound into the copies and arrays, with the signals open for reading only, was written but not finished: the generated C++ file that holds the input-combinational functions had not compiled after an hour at `-O1` on a loaded core, so the change was neither measured nor kept. The short runs of `make test-top` now run at a lower priority, so that the long runs finish earlier on 8 cores, a gain that was not measured. The three error cases added to `make test-top` add about 7 CPU-minutes. The 8-core figure is in the measured results |
 | Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. The cause was not found. `pgh_ldpc` at 16 lanes has 68,583 cells by Yosys with every module kept (143,638 in the flow), of which 19,540 are the hard-decision buffers built of flops, because the narrowed arrays fall below the macro threshold. `pgh_scrub`, `pgh_match`, `pgh_regs`, `pgh_ladder`, `pgh_cpl`, `pgh_chan`, `pgh_bch` and `pgh_llr` were not run. KLayout DRC and LVS were not run |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
-| Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` within the model's range). On a build of the design before its fetch error change, `random1` and `random2` passed (221 and 202 CPU-seconds), while `random3`, `erased` and `fetcherror` had not finished when this was written, and `make test-top` was not run in full with them |
+| Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` within the model's range). On a build of the design before its fetch error change, `random1`, `random2`, `erased` and `fetcherror` passed (221, 202, 295 and 283 CPU-seconds), while `random3` had not finished when this was written, and `make test-top` was not run in full with them |

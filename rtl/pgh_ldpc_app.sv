@@ -70,7 +70,8 @@ module pgh_ldpc_app
     pgh_ram_1r1w #(
         .Width       (Lanes * AppWidth),
         .Depth       (BankDepth),
-        .SameWordRead(1'b0)
+        .SameWordRead(1'b0),
+        .WidthScale  (Circulant / Lanes)
     ) u_ram (
         .clk_i,
         .rst_ni,

@@ -105,7 +105,8 @@ module pgh_ldpc_check
   pgh_ram_1r1w #(
       .Width       ($bits(summary_part_t)),
       .Depth       (SummaryDepth),
-      .SameWordRead(1'b0)
+      .SameWordRead(1'b0),
+      .WidthScale  (Circulant / Lanes)
   ) u_summary (
       .clk_i,
       .rst_ni,
@@ -126,7 +127,8 @@ module pgh_ldpc_check
   pgh_ram_1r1w #(
       .Width       (Slots * Lanes),
       .Depth       (TableWords),
-      .SameWordRead(1'b0)
+      .SameWordRead(1'b0),
+      .WidthScale  (Circulant / Lanes)
   ) u_sign (
       .clk_i,
       .rst_ni,

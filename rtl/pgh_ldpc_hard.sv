@@ -159,8 +159,9 @@ module pgh_ldpc_hard
           state_q.read_column[0] == 1'(bank);
 
       pgh_ram_1p #(
-          .Width(Lanes),
-          .Depth(HardDepth)
+          .Width     (Lanes),
+          .Depth     (HardDepth),
+          .WidthScale(Circulant / Lanes)
       ) u_ram (
           .clk_i,
           .rst_ni,

@@ -128,8 +128,9 @@ module pgh_ldpc_input
       assign ram_read[half][bank] = read_i[bank] && state_q.decode_half == 1'(half);
 
       pgh_ram_1p #(
-          .Width(Lanes * LlrWidth),
-          .Depth(BankDepth)
+          .Width     (Lanes * LlrWidth),
+          .Depth     (BankDepth),
+          .WidthScale(Circulant / Lanes)
       ) u_ram (
           .clk_i,
           .rst_ni,

@@ -80,7 +80,8 @@ module pgh_ldpc_queue
       .Width       ($bits(entry_t)),
       .Depth       (QueueDepth),
       .SegmentWidth(WideSegmentWidth),
-      .SameWordRead(1'b0)
+      .SameWordRead(1'b0),
+      .WidthScale  (Circulant / Lanes)
   ) u_ram (
       .clk_i,
       .rst_ni,

@@ -7,7 +7,8 @@ module pgh_ram_1r1w
     parameter int unsigned Depth = 64,
     parameter int unsigned SegmentWidth = 64,
     parameter bit Scrub = 1'b0,
-    parameter bit SameWordRead = 1'b1
+    parameter bit SameWordRead = 1'b1,
+    parameter int unsigned WidthScale = 1
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -116,7 +117,8 @@ module pgh_ram_1r1w
   pgh_ram_array_1r1w #(
       .Width       (StoredWidth),
       .Depth       (Depth),
-      .SameWordRead(SameWordRead || Scrub)
+      .SameWordRead(SameWordRead || Scrub),
+      .WidthScale  (WidthScale)
   ) u_array (
       .clk_i,
       .rst_ni,

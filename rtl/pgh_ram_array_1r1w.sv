@@ -4,6 +4,7 @@ module pgh_ram_array_1r1w #(
     parameter int unsigned Width = 72,
     parameter int unsigned Depth = 64,
     parameter bit SameWordRead = 1'b1,
+    parameter int unsigned WidthScale = 1,
     localparam int unsigned AddressWidth = $clog2(Depth)
 ) (
     input  logic                    clk_i,
@@ -42,8 +43,14 @@ module pgh_ram_array_1r1w #(
     return best;
   endfunction
 
+  // Decide as the array would at WidthScale times its width, so that a narrowed build keeps
+  // the macros of the full one instead of turning them into flops.
+  function automatic bit full_width_macros();
+    return Width * Depth * WidthScale > 4096;
+  endfunction
+
 `ifdef PGH_SRAM_MACROS
-  localparam bit UseMacros = Width * Depth > 4096;
+  localparam bit UseMacros = full_width_macros();
 `else
   localparam bit UseMacros = 1'b0;
 `endif

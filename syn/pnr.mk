@@ -6,6 +6,7 @@ PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 3
 PNR_UNITS := pgh_rst_sync pgh_apb_split pgh_safe pgh_match pgh_scrub pgh_bch_arb pgh_regs \
   pgh_ladder pgh_cpl pgh_chan pgh_bch pgh_llr pgh_ldpc
+PNR_RESULTS = $(PNR_BUILD)/$*/results/ihp-sg13g2/$*/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(PNR_BUILD))/$* PNR_UNIT=$* \
   NUM_CORES=$(PNR_CORES) PDK_ROOT=$(PDK_ROOT) FLOW_HOME=$(FLOW_HOME)
@@ -31,3 +32,7 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	@$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=7_pnr_report \
 	  PNR_REPORT=$(abspath $(PNR_BUILD))/$*/pnr_report.txt run > $(PNR_BUILD)/$*/report.log 2>&1 \
 	  || { tail -30 $(PNR_BUILD)/$*/report.log; echo "pnr $*: report FAILED"; exit 1; }
+	@echo "== pnr $*: TMR copies in the synthesized and the final netlist"
+	@$(PYTHON) syn/synth_tmr.py $(PNR_RESULTS)/1_1_yosys_canonicalize.rtlil $(PNR_RESULTS)/1_2_yosys.v \
+	  $(PNR_RESULTS)/6_final.v > $(PNR_BUILD)/$*/tmr.txt; \
+	  status=$$?; cat $(PNR_BUILD)/$*/tmr.txt; exit $$status

@@ -45,6 +45,9 @@ synth-pgh_ldpc synth-pgh_top synth-pgh_ladder synth-pgh_match: synth-%:
 	  STDCELL_LIB=$(SYNTH_STDCELL_LIB) SRAM_LIBS="$(SYNTH_SRAM_LIBS)" CLOCK_PERIOD_NS=$(CLOCK_PERIOD_NS) \
 	  TMPDIR=$${TMPDIR:-/tmp} $(YOSYS) -q -l $(SYNTH_BUILD)/$*.yosys.log -c syn/synth.tcl > /dev/null \
 	  || { tail -20 $(SYNTH_BUILD)/$*.yosys.log; echo "synth $*: yosys FAILED"; exit 1; }
+	@echo "== synth $*: TMR copies in the netlist"
+	@$(PYTHON) syn/synth_tmr.py $(SYNTH_BUILD)/$*.tmr.rtlil $(SYNTH_BUILD)/$*.v > $(SYNTH_BUILD)/$*.tmr.txt; \
+	  status=$$?; cat $(SYNTH_BUILD)/$*.tmr.txt; exit $$status
 	@$(MAKE) --no-print-directory sta-$*
 
 # Time a netlist again without synthesizing it

@@ -21,6 +21,11 @@ if {$blackbox ne ""} {
 yosys read_slang {*}$slang_args
 yosys hierarchy -check -top $top
 
+# Write the triplicated registers as elaborated, for the count of their copies in the netlist
+yosys select pgh_tmr_reg*
+yosys write_rtlil -selected $out.tmr.rtlil
+yosys select -clear
+
 # Keep the units below the top apart for the per-unit report
 yosys setattr -mod -unset keep_hierarchy pgh_tmr_reg*
 foreach unit $::env(SYNTH_UNITS) {

@@ -57,6 +57,31 @@ def run_seconds(run, misses):
     return int(text)
 
 
+def tmr_bits(run, misses):
+    # Both netlists of the run keep three flops for every bit of every triplicated register
+    path = run / "tmr.txt"
+    if not path.is_file():
+        misses.append(f"{run}: no TMR check {path.name}")
+        return None
+    results = []
+    for line in path.read_text().splitlines():
+        match = re.match(r"tmr (\S+): (\d+) registers, (\d+) bits, (\d+) of (\d+) copy flops, (\w+)$",
+                         line)
+        if match:
+            results.append(match)
+        elif not line.startswith("MISS "):
+            misses.append(f"{path}: unparsed line: {line}")
+    if len(results) != 2:
+        misses.append(f"{path}: {len(results)} netlists checked, not 2")
+        return None
+    for match in results:
+        if match.group(6) != "kept":
+            misses.append(f"{path}: {match.group(1)} {match.group(4)} of {match.group(5)} copy flops")
+    if results[0].group(3) != results[1].group(3):
+        misses.append(f"{path}: the netlists count different registers")
+    return int(results[1].group(3))
+
+
 def check(run):
     misses = []
     report = run / "pnr_report.txt"
@@ -86,6 +111,7 @@ def check(run):
             if figures[(key, corner)] is not None and figures[(key, corner)] < 0:
                 misses.append(f"{report}: {key} {corner} {figures[(key, corner)]:.3f}")
     figures["seconds"] = run_seconds(run, misses)
+    figures["tmr_bits"] = tmr_bits(run, misses)
     return misses, figures
 
 
@@ -96,7 +122,7 @@ def main():
     failed = 0
     header = ("unit", "parameters", "cells", "macros", "core mm2", "util %", "setup slow", "tns",
               "setup fast", "tns", "hold slow", "ths", "hold fast", "ths", "recovery slow",
-              "removal fast", "drc", "unrouted", "minutes")
+              "removal fast", "drc", "unrouted", "tmr bits", "minutes")
     print(" | ".join(header))
     for folder in sys.argv[1:]:
         run = Path(folder)
@@ -113,6 +139,7 @@ def main():
                 slack = figures[(key, corner)]
                 row.append("none" if slack is None else f"{slack:.3f}")
             row += [f"{figures['drc_violations']:.0f}", f"{figures['unrouted_nets']:.0f}",
+                    "?" if figures["tmr_bits"] is None else str(figures["tmr_bits"]),
                     "?" if figures["seconds"] is None else f"{figures['seconds'] / 60:.0f}"]
             print(" | ".join(row))
         for miss in misses:

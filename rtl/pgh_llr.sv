@@ -139,7 +139,8 @@ module pgh_llr
           .Width       (Lanes),
           .Depth       (NumColumns),
           .SegmentWidth(64),
-          .Scrub       (1'b0)
+          .Scrub       (1'b0),
+          .WidthScale  (Circulant / Lanes)
       ) u_ram (
           .clk_i              (clk_i),
           .rst_ni             (rst_ni),

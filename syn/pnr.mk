@@ -24,10 +24,8 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	@test -d $(PDK_ROOT)/ihp-sg13g2 || { echo "pnr: no IHP SG13G2 PDK under $(PDK_ROOT)"; exit 1; }
 	@mkdir -p $(PNR_BUILD)/$*
 	@echo "== pnr $*: flow on $(PNR_CORES) cores (log in $(PNR_BUILD)/$*/flow.log)"
-	@start=$$(date +%s); $(PNR_FLOW) finish > $(PNR_BUILD)/$*/flow.log 2>&1 \
-	  || { tail -30 $(PNR_BUILD)/$*/flow.log; echo "pnr $*: flow FAILED"; exit 1; }; \
-	  if grep -q '^Running detail_route.tcl' $(PNR_BUILD)/$*/flow.log; then \
-	    echo $$(( $$(date +%s) - start )) > $(PNR_BUILD)/$*/flow_seconds.txt; fi
+	@$(PNR_FLOW) finish > $(PNR_BUILD)/$*/flow.log 2>&1 \
+	  || { tail -30 $(PNR_BUILD)/$*/flow.log; echo "pnr $*: flow FAILED"; exit 1; }
 	@echo "== pnr $*: sign-off figures"
 	@$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=7_pnr_report \
 	  PNR_REPORT=$(abspath $(PNR_BUILD))/$*/pnr_report.txt run > $(PNR_BUILD)/$*/report.log 2>&1 \

@@ -6,7 +6,8 @@ module pgh_ram_1p
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
     parameter int unsigned SegmentWidth = 64,
-    parameter bit Scrub = 1'b0
+    parameter bit Scrub = 1'b0,
+    parameter int unsigned WidthScale = 1
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,

@@ -45,16 +45,23 @@ def read_report(path, misses):
     return figures
 
 
-def run_seconds(run, misses):
-    path = run / "flow_seconds.txt"
-    if not path.is_file():
-        misses.append(f"{run}: no run time {path.name}")
-        return None
-    text = path.read_text().strip()
-    if not text.isdigit():
-        misses.append(f"{path}: unparsed line: {text}")
-        return None
-    return int(text)
+def run_seconds(run, misses, unit):
+    # Sum the elapsed times of the flow's stage logs, so that a resumed run counts every stage
+    logs = run / "logs" / "ihp-sg13g2" / unit / "base"
+    paths = sorted(path for path in logs.glob("[1-6]_*.log") if not path.name.endswith(".tmp.log"))
+    names = {path.name for path in paths}
+    for stage in ("1_2_yosys.log", "5_2_route.log", "6_report.log"):
+        if stage not in names:
+            misses.append(f"{logs}: no stage log {stage}")
+    seconds = 0.0
+    for path in paths:
+        times = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.",
+                           path.read_text(errors="replace"), re.MULTILINE)
+        if not times:
+            misses.append(f"{path}: no elapsed time")
+        for hours, minutes, secs in times:
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+    return seconds if paths else None
 
 
 def tmr_bits(run, misses):
@@ -110,7 +117,7 @@ def check(run):
         for corner in CORNERS:
             if figures[(key, corner)] is not None and figures[(key, corner)] < 0:
                 misses.append(f"{report}: {key} {corner} {figures[(key, corner)]:.3f}")
-    figures["seconds"] = run_seconds(run, misses)
+    figures["seconds"] = run_seconds(run, misses, figures["unit"])
     figures["tmr_bits"] = tmr_bits(run, misses)
     return misses, figures
 

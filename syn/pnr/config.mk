@@ -15,10 +15,13 @@ export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/pgh.sdc
 
 # Unit parameters
-# pgh_ldpc runs with fewer lanes, because all 128 do not finish in the time of one run. The
-# scrub unit gets the count and the mask of scrubbed memories that pgh_top gives it.
-PNR_PARAMS_pgh_ldpc = Lanes 16
-PNR_PARAMS_pgh_scrub = NumRams 103 Scrubbed 103'h60020008002000800000000007
+# Units of more than 40,000 cells run at a reduced size, so that one run ends in about two
+# hours on three cores. The engine and the LLR buffer run with fewer lanes and keep the macros
+# of their full width. The scrub unit runs with the first 26 of the 103 memories of pgh_top
+# and the top's mask for them.
+PNR_PARAMS_pgh_ldpc = Lanes 8
+PNR_PARAMS_pgh_llr = Lanes 16
+PNR_PARAMS_pgh_scrub = NumRams 26 Scrubbed 26'h0000007
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -48,6 +51,9 @@ endif
 export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.60
 export PDN_TCL = $(PNR_ROOT)/syn/pnr/pdn.tcl
+
+# Global routing that leaves room on Metal2 for pin access
+export FASTROUTE_TCL = $(PNR_ROOT)/syn/pnr/fastroute.tcl
 
 # Stage hook that turns on the reset checks once the design is placed
 export PLATFORM_TCL = $(PNR_ROOT)/syn/pnr/stage.tcl

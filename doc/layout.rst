@@ -44,23 +44,55 @@ TopMetal2 stripes and a TopMetal ring, with one addition for the macros. A macro
 pitch run across every macro, connect to each column below them and to the TopMetal1
 stripes above them. ``VDD!`` and ``VDDARRAY!`` are both joined to ``VDD``.
 
+Global routing (``syn/pnr/fastroute.tcl``) holds back half of the Metal2 tracks and 5 % of
+the other layers, where the platform holds back 5 % of every layer. Every pin of a
+standard cell is on Metal1 and is reached by a Via1 that lands on Metal2, and the global
+router does not count those landings. With the platform's setting it put a third of all
+wiring on Metal2 and almost none on Metal4 and Metal5, and the detailed router could not
+clear the Metal2 spacing and short violations that followed (see the results).
+
 .. list-table:: Units and sizes
    :header-rows: 1
 
    * - Unit
-     - Size run
-     - Reason
+     - Size run (``syn/pnr/config.mk``)
+     - Cells in the flow's synthesis
    * - ``pgh_ldpc``
+     - ``Lanes`` = 8 of 128
+     - 31,173 and 29 macros (238,781 at 128 lanes by ``make synth``)
+   * - ``pgh_llr``
      - ``Lanes`` = 16 of 128
-     - One engine at full width is about 240,000 cells (``make synth``). At 16 lanes the
-       flow's synthesis still gives 143,638 cells, because most of the engine does not
-       scale with the lanes
+     - 32,708 and 32 macros (225,896 at 128 lanes)
+   * - ``pgh_match``
+     - ``Channels`` = 2 of 8, ``Engines`` = 2 of 4
+     - 40,727 (149,020 at 8 channels and 4 engines, 75,850 at 4 and 2)
    * - ``pgh_scrub``
-     - 103 memories, as in ``pgh_top``
-     - The unit's own default is one memory
+     - ``NumRams`` = 8, ``Scrubbed`` = ``8'h07`` (the first 8 of the 103 memories of
+       ``pgh_top`` and the top's mask for them)
+     - 42,656 (43,641 at 26 memories, 93,428 at 103). Most of the unit does not scale
+       with the memories
+   * - ``pgh_ladder``
+     - not run
+     - 78,746. The context count comes from the package and has no parameter yet
+   * - ``pgh_regs``
+     - not run
+     - 121,747 by ``make synth``. The partition count comes from the package and has no
+       parameter yet
+   * - ``pgh_chan``, ``pgh_bch``, ``pgh_cpl``
+     - As in ``pgh_top``
+     - 32,254, 32,862 and 26,793
    * - Every other unit
      - As in ``pgh_top``
-     -
+     - under 1,000, except ``pgh_safe`` (18,625)
+
+A memory whose width follows the lanes would fall below the 4,096-bit macro threshold in a
+narrowed unit and be built of flip-flops. ``pgh_ldpc`` and ``pgh_llr`` therefore pass
+``WidthScale`` = 128 / ``Lanes`` to each such RAM, and the array chooses macros as it
+would at that many times its width. At ``Lanes`` = 128 the factor is 1, so the product
+build does not change. Without it, the engine at 16 lanes counted 68,583 cells by Yosys
+with every module kept (the script of ``make synth-cells`` with ``Lanes`` set to 16 by
+hand), of which 19,540 were the hard-decision buffers. At 8 lanes the same script gave
+92,641 cells, 38,267 of them in the input buffer, and 38,101 with the factor.
 
 Constraints
 -----------
@@ -97,8 +129,27 @@ figures of each run and fails the run on any of the following:
 * a violation left by the detailed router
 * a port or endpoint without a constraint
 * a negative worst or total setup or hold slack at either corner
+* a missing or failed TMR check (below)
 
-The run time is the sum of the elapsed times in the flow's logs.
+The run time is the sum of the elapsed times in the logs of the flow's stages, so that a
+run resumed after a stop counts every stage once. ``make pnr`` prints one line a unit with
+its parameters, cells, macros, core area, utilization, setup and hold slack at each corner,
+reset recovery and removal slack, DRC count, unrouted nets, TMR bits and minutes, and
+writes the table to ``build/pnr/report.txt``.
+
+TMR copies
+----------
+
+Every triplicated register (``pgh_tmr_reg``) must reach the layout as three sets of
+flip-flops. Each copy is a module of its own with ``keep_hierarchy``, so the flow's flat
+synthesis keeps it apart, and OpenROAD names its flip-flops ``<register>/u_copy_a/...``
+when it reads the netlist. After each run, ``syn/synth_tmr.py`` takes the registers and
+their widths from the elaborated design (``1_1_yosys_canonicalize.rtlil``). It then counts
+the flip-flops of each copy in the synthesized netlist (``1_2_yosys.v``) and in the final
+one (``6_final.v``), and writes ``build/pnr/<unit>/tmr.txt``. A copy with more or fewer
+flip-flops than its register has bits, or a copy of an unknown register, fails the run.
+``make synth`` runs the same count on its netlists, against the registers that
+``syn/synth.tcl`` writes before synthesis (``build/synth/<top>.tmr.rtlil``).
 
 Results
 -------
@@ -152,31 +203,41 @@ of a shared machine.
      - yes
      - 38
 
-Every total negative slack above is 0, and no unit has a macro. The ``pgh_rst_sync`` row was
-measured before its two stages were triplicated and has not been run since. ``pgh_apb_split`` has no
-flops, so its paths run from port to port. The first run of ``pgh_bch_arb``, with the
-platform's core margin of 17.5 um, ended with six Metal3 spacing violations between its
-pins and the power ring and led to the 20 um margin.
+Every total negative slack above is 0, and no unit has a macro. These three rows were
+measured before the Metal2 setting of global routing and the TMR check, and the
+``pgh_rst_sync`` row before its two stages were triplicated, so ``make pnr`` needs them
+run again. ``pgh_apb_split`` has no flops, so its paths run from port to port. The first
+run of ``pgh_bch_arb``, with the platform's core margin of 17.5 um, ended with six Metal3
+spacing violations between its pins and the power ring and led to the 20 um margin.
 
-The remaining units have not been laid out to the end. ``pgh_safe`` has been run twice.
-The first run, with the 17.5 um core margin on a heavily loaded machine, was stopped in
-the second iteration of detailed routing after three hours and eighteen minutes, with
-16,459 violations open. The second run, with the 20 um margin on three otherwise idle
-cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core
-(49.9 % utilization). Global routing left no overflow, with Metal2 and Metal3 at 30 % of
-their tracks and Metal4 and Metal5 below 3 %, and its worst slack over both corners was
-0.174 ns setup and 0.207 ns hold. Detailed routing then left 20,979 violations after its
-first pass and 11,530 and 11,121 after the next two iterations of about 20 minutes each,
-nearly all Metal2 spacing (5,659) and Metal2 shorts (5,042). The run was stopped after
-1 hour 46 minutes, because at that rate it could not finish within three hours. The
-violations sit on Metal2 while global routing saw room on every layer, which points at
-pin access in dense groups of cells rather than at congestion, but the cause has not
-been found.
+Routing of ``pgh_safe``
+~~~~~~~~~~~~~~~~~~~~~~~
 
-``pgh_ldpc`` at 16 lanes synthesized in the flow to 143,638 cells and 40 macros on a core
-of 11.7 mm2, which is far beyond one run of three hours. Yosys with every module kept
-(the script of ``make synth-cells`` with ``Lanes`` set to 16) counts 68,583 cells, of
-which 19,540 cells and 6,144 flops are the two hard-decision buffers, because the arrays
-narrowed with the lanes fall below the 4,096-bit macro threshold and are built of flops.
-``pgh_scrub`` with its 103 memories synthesizes to 93,428 cells. No further unit has been
-run.
+With the platform's global routing setting, detailed routing of ``pgh_safe`` did not
+converge. One run stopped after three iterations with 11,121 violations, nearly all Metal2
+spacing (5,659) and Metal2 shorts (5,042), while global routing reported no overflow. The
+candidates were checked in this order:
+
+* Pins. The unit has 2,061 ports on a die of 881.88 um, and the pin placer had 3,922 slots
+  at its minimum distance of two tracks. It placed 915 pins on Metal3 on the west edge,
+  which fills that edge, 726 and 361 on Metal2 on the north and south edges and 59 on the
+  east edge. A full edge is a local problem at the ring, not one of 11,000 violations on
+  Metal2, and the unit's pin count stays as it is.
+* Placement density. With a target of 0.60 and 39 % of the core in cells, 90 % of the
+  20 um bins held at most 72 % cells after detailed placement and the densest reached
+  100 %. The gcd design of the flow, run with this unit's core utilization (40 %),
+  placement density (0.60), core margin and timing margins, routes with no violation.
+* Power grid. ``syn/pnr/pdn.tcl`` is the platform's grid with the macro straps added, and
+  ``pgh_safe`` has no macro, so its grid is the stock one.
+* Global routing. Global routing put 31.8 % of the Metal2 tracks and 30.1 % of Metal3 to
+  use, but only 2.9 % of Metal4 and 2.1 % of Metal5. It counted 133,615 vias to pin
+  nodes, and each cell pin needs a Via1 with its Metal2 landing, which the 5 % reserve of
+  the platform does not cover.
+
+The evidence points at the last one. A repeat of the run with the platform's setting had
+9,272 violations at 60 % of the first detailed routing iteration when it was stopped.
+Holding back half of Metal2 (``syn/pnr/fastroute.tcl``) moved global routing on the same
+placement (equal cell count and wire length) from 80,686 to 61,169 Metal2 and from 7,336
+to 26,478 Metal4 track segments, with no overflow. Whether detailed routing then converges
+has not been measured yet: the run with this setting had not finished detailed routing, so
+``pgh_safe`` has no row in the table.

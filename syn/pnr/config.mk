@@ -17,11 +17,12 @@ export SDC_FILE = $(PNR_ROOT)/syn/pnr/pgh.sdc
 # Unit parameters
 # Units of more than 40,000 cells run at a reduced size, so that one run ends in about two
 # hours on three cores. The engine and the LLR buffer run with fewer lanes and keep the macros
-# of their full width. The scrub unit runs with the first 26 of the 103 memories of pgh_top
-# and the top's mask for them.
+# of their full width, and the matcher with fewer channels and engines. The scrub unit runs
+# with the first 8 of the 103 memories of pgh_top and the top's mask for them.
 PNR_PARAMS_pgh_ldpc = Lanes 8
 PNR_PARAMS_pgh_llr = Lanes 16
-PNR_PARAMS_pgh_scrub = NumRams 26 Scrubbed 26'h0000007
+PNR_PARAMS_pgh_match = Channels 2 Engines 2
+PNR_PARAMS_pgh_scrub = NumRams 8 Scrubbed 8'h07
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang

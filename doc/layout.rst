@@ -56,34 +56,42 @@ clear the Metal2 spacing and short violations that followed (see the results).
 
    * - Unit
      - Size run (``syn/pnr/config.mk``)
-     - Cells in the flow's synthesis
+     - Cells (``make pnr-synth-<unit>``)
    * - ``pgh_ldpc``
      - ``Lanes`` = 8 of 128
-     - 31,173 and 29 macros (238,781 at 128 lanes by ``make synth``)
+     - 51,420 and 29 macros (238,781 at 128 lanes by ``make synth``)
    * - ``pgh_llr``
      - ``Lanes`` = 16 of 128
-     - 32,708 and 32 macros (225,896 at 128 lanes)
+     - 50,557 and 32 macros (243,745 at 128 lanes)
    * - ``pgh_match``
      - ``Channels`` = 2 of 8, ``Engines`` = 2 of 4
-     - 40,727 (149,020 at 8 channels and 4 engines, 75,850 at 4 and 2)
+     - 57,283 (168,393 at 8 channels and 4 engines, 92,761 at 4 and 2)
    * - ``pgh_scrub``
      - ``NumRams`` = 8, ``Scrubbed`` = ``8'h07`` (the first 8 of the 103 memories of
        ``pgh_top`` and the top's mask for them)
-     - 42,656 (43,641 at 26 memories, 93,428 at 103). Most of the unit does not scale
-       with the memories
+     - 56,195 (57,180 at 26 memories). Most of the unit does not scale with the memories
    * - ``pgh_ladder``
      - not run
-     - 78,746. The context count comes from the package and has no parameter yet
+     - 162,586. The context count comes from the package and has no parameter yet
    * - ``pgh_regs``
      - not run
      - 121,747 by ``make synth``. The partition count comes from the package and has no
        parameter yet
    * - ``pgh_chan``, ``pgh_bch``, ``pgh_cpl``
      - As in ``pgh_top``
-     - 32,254, 32,862 and 26,793
+     - 51,259, 45,635 and 55,858
+   * - ``pgh_safe``
+     - As in ``pgh_top``
+     - 19,103
    * - Every other unit
      - As in ``pgh_top``
-     - under 1,000, except ``pgh_safe`` (18,625)
+     - under 1,000
+
+The cell counts are those of the flow's synthesis with the TMR copies and voters, which
+stay separate modules (see below) and make up much of the smaller units. Every unit but
+``pgh_safe`` and the three small ones is therefore above 40,000 cells even when reduced,
+and ``pgh_ldpc`` cannot go below 8 lanes, because the check-node summary is split into 8
+parts of whole lanes.
 
 A memory whose width follows the lanes would fall below the 4,096-bit macro threshold in a
 narrowed unit and be built of flip-flops. ``pgh_ldpc`` and ``pgh_llr`` therefore pass

@@ -12,6 +12,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   NUM_CORES=$(PNR_CORES) PDK_ROOT=$(PDK_ROOT) FLOW_HOME=$(FLOW_HOME)
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-flow-,$(PNR_UNITS))
+.PHONY: $(addprefix pnr-synth-,$(PNR_UNITS))
 pnr: $(addprefix pnr-flow-,$(PNR_UNITS))
 	@$(PYTHON) syn/pnr/check.py $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) | tee $(PNR_BUILD)/report.txt
 
@@ -34,3 +35,12 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	@$(PYTHON) syn/synth_tmr.py $(PNR_RESULTS)/1_1_yosys_canonicalize.rtlil $(PNR_RESULTS)/1_2_yosys.v \
 	  $(PNR_RESULTS)/6_final.v > $(PNR_BUILD)/$*/tmr.txt; \
 	  status=$$?; cat $(PNR_BUILD)/$*/tmr.txt; exit $$status
+
+# Run the flow's synthesis alone and print the unit's cell count
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	@mkdir -p $(PNR_BUILD)/$*
+	@echo "== pnr $*: synthesis (log in $(PNR_BUILD)/$*/synth.log)"
+	@$(PNR_FLOW) synth > $(PNR_BUILD)/$*/synth.log 2>&1 \
+	  || { tail -30 $(PNR_BUILD)/$*/synth.log; echo "pnr $*: synthesis FAILED"; exit 1; }
+	@grep ' cells$$' $(PNR_BUILD)/$*/reports/ihp-sg13g2/$*/base/synth_stat.txt | tail -1 | grep . \
+	  || { echo "pnr $*: no cell count"; exit 1; }

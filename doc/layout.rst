@@ -22,6 +22,8 @@ The whole top is not laid out, because the engines and the rest of the top come 
        ``build/pnr/report.txt``
    * - ``make pnr-flow-<unit>``
      - Runs the flow and writes the figures without checking them
+   * - ``make pnr-synth-<unit>``
+     - Runs the flow's synthesis alone and prints the unit's cell count
 
 Each run works in ``build/pnr/<unit>``, with the flow's own ``logs``, ``reports`` and
 ``results`` folders below it. Set ``PNR_CORES`` to the number of cores a run may use (3 by

@@ -15,8 +15,8 @@ export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/pgh.sdc
 
 # Unit parameters
-# Units of more than 40,000 cells run at a reduced size, so that one run ends in about two
-# hours on three cores. The engine and the LLR buffer run with fewer lanes and keep the macros
+# The largest units run at a reduced size, so that one run ends in a few hours on three
+# cores. The engine and the LLR buffer run with fewer lanes and keep the macros
 # of their full width, and the matcher with fewer channels and engines. The scrub unit runs
 # with the first 8 of the 103 memories of pgh_top and the top's mask for them.
 PNR_PARAMS_pgh_ldpc = Lanes 8

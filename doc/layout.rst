@@ -248,6 +248,8 @@ The evidence points at the last one. A repeat of the run with the platform's set
 9,272 violations at 60 % of the first detailed routing iteration when it was stopped.
 Holding back half of Metal2 (``syn/pnr/fastroute.tcl``) moved global routing on the same
 placement (equal cell count and wire length) from 80,686 to 61,169 Metal2 and from 7,336
-to 26,478 Metal4 track segments, with no overflow. Whether detailed routing then converges
-has not been measured yet: the run with this setting had not finished detailed routing, so
-``pgh_safe`` has no row in the table.
+to 26,478 Metal4 track segments, with no overflow. At 60 % of the first detailed routing
+iteration this run (``make pnr-pgh_safe``) had 4,795 violations, about half as many as with
+the platform's setting. Whether detailed routing converges has not been measured, because
+the run had not finished, so ``pgh_safe`` has no row in the table. If it does not, the
+next settings to try are a larger Metal2 reserve and cell padding in detailed placement.

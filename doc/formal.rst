@@ -3,7 +3,7 @@ Formal verification
 
 The formal proofs check, at small sizes, the rules that random simulation reaches least
 often: every grant of the matcher is a requested pair, a decision ends in a fixed number of
-cycles, a partition never holds more buffers than its quota, and every codeword buffer is
+cycles, a partition never has more reads issued than its quota, and every codeword buffer is
 released exactly once. They run in SymbiYosys with the Yosys ``read_slang`` front end, and
 with the Yices solver except for the quota and reserve sets, which use Bitwuzla.
 
@@ -125,16 +125,21 @@ later is reached, to exercise chains of passes.
 Buffer quotas
 -------------
 
-The quota sets assume the apply rules of the interface specification: a partition's quota
-and reserve change only while it holds no buffer, its reserve never exceeds its quota, and
-the reserves add up to at most 16. ``release_i`` names only buffers in use. The
+The quota counts claimed reads from their issue and the reserves count bound buffers
+(engine scheduling chapter, section Buffer quotas). The quota sets assume the apply rules of
+the interface specification: a partition's quota and reserve change only while it has no
+claimed read, its reserve never exceeds its quota, and the reserves add up to at most 16.
+``release_i`` names only buffers in use, and a dropped claim (``cancel_valid_i``) belongs to
+a partition that keeps an unbound claim besides any buffer it binds in the same cycle. The
 ``quota`` set checks, for one partition per task, that its held count equals the number of
-buffers it owns, that it never exceeds its quota and that it is offered a buffer only below
-its quota. The task of partition 0 also checks the free count and that a reserved buffer is
-free and not released in the same cycle, and the other tasks take the free count as proven.
+buffers it owns, that it never holds more buffers than claims, that its claims never exceed
+its quota, that it may claim only below its quota and below 16 minus the other reserves, and
+that it may bind only for an unbound claim. The task of partition 0 also checks the free
+count and that a bound buffer is free and not released in the same cycle, and the other tasks
+take the free count as proven.
 
-The reserve sets check that an enabled partition below its reserve can always reserve,
-and that the free buffers cover every outstanding reserve. Both are stated for the reserve
+The reserve sets check that a partition below its reserve with an unbound claim can always
+bind, and that the free buffers cover every outstanding reserve. Both are stated for the reserve
 in force in the buffer pool, which follows the configured reserve as the interface
 specification describes (section Buffer quotas and reserves): a lowered reserve at once, a
 raised one only when the free buffers cover what every partition lacks of its new reserve.
@@ -142,7 +147,8 @@ The release counts are cut points (Yosys ``cutpoint``), so they are free values,
 the sets assume three facts about them: the releases per partition add up to all
 releases, because every buffer has one owner; a partition never releases more buffers
 than it owns; and the free count and the releases add up to at most 16, because only
-buffers in use are released and the free count is proven in ``quota``. The cut adds
+buffers in use are released and the free count is proven in ``quota``. They also take as
+proven that no partition holds more buffers than claims. The cut adds
 behaviour and keeps the solver away from the population counts of the free list.
 ``ReservesCovered`` carries the induction, and it is checked against the unit's own total
 of what the reserves in force still lack (``OwedSum``). ``ReserveHonoured`` is checked for
@@ -154,7 +160,7 @@ others apply theirs. In that counterexample partition 1 (reserve 0) reserved one
 then the other partitions, which held none, applied reserves that added up to 16, and a
 partition with reserve 1 that held nothing was refused with 15 buffers free.
 ``reserve-quiescent`` checks the same properties when settings change only while no
-partition holds a buffer.
+partition has a claimed read.
 
 No solver decided an induction step that compares the whole sums over eight partitions in
 two cycles. A 35-minute Yices run, a ten-minute run of ABC's PDR and a ten-minute Bitwuzla
@@ -177,10 +183,13 @@ at depth 1. ``reserve_honoured`` assumes ``ReservesCovered``, which both sets pr
 checks ``ReserveHonoured`` in every state. The sums of the property module take the width
 and order of the unit's own totals, so Yosys merges the sums over all eight partitions with
 those totals. The cover task ``reserve_cover`` reaches, under the same assumptions, a
-buffer taken by a partition below its reserve while the free buffers equal what is owed
-(``CoverOwedTaken``), as well as the five covers of ``quota_cover``.
+buffer bound by a partition below its reserve while the free buffers equal what is owed
+(``CoverOwedTaken``), as well as the seven covers of ``quota_cover``, among them a
+transfer that waits for a buffer (``CoverBindWaits``) and a dropped claim
+(``CoverClaimDropped``).
 
-Each of three faults, planted in a copy of ``pgh_llr_quota``, failed the reserve tasks.
+Each of three faults, planted in a copy of ``pgh_llr_quota`` before the short hold, failed
+the reserve tasks.
 Without the hold-back of partitions at or above their reserve during a raise,
 ``PartCovered`` failed in every step task. With a raise taken when the free buffers fall
 one short, or with a grant allowed when the free buffers only equal the other partitions'
@@ -200,8 +209,8 @@ loaders. It assumes that the ladder releases by verdict, and loads, only buffers
 that have no load command, as the unit's own assertions require. It checks that no buffer
 is released twice in one cycle or by both paths, that each commanded buffer is held by
 exactly one active loader until its release, that an engine releases only a commanded
-buffer, that no release names a free buffer, and that a reserved buffer is free and not
-released in the same cycle. The buffer RAMs are replaced by ``dv/formal/pgh_ram_1p_stub.sv``,
+buffer, that no release names a free buffer, and that a bound buffer is free and not
+released in the same cycle. Claims are free inputs here, since they change no buffer. The buffer RAMs are replaced by ``dv/formal/pgh_ram_1p_stub.sv``,
 which returns reads one cycle later with no data and no errors, so the LLR contents and the
 ECC paths are not checked here.
 
@@ -217,7 +226,8 @@ Limits
 * That every buffer is released eventually is a liveness property and is not proven. The
   proofs show that a commanded buffer always has a loader that will release it when the
   engine takes the last column, and that a held buffer without a command waits for the
-  ladder's verdict.
+  ladder's verdict. That a transfer waiting for a buffer binds one eventually is not
+  proven either. The engine scheduling chapter argues it (section Choice).
 * The reserve sets take facts proven by other tasks as assumptions. Their lemma tasks
   belong to each set, but the facts about the release counts rest on the free count and
   held counts proven in ``quota``, so a reserve set holds only together with ``quota``.

@@ -355,6 +355,37 @@ transfer fails still receives all three transfers before it completes. Data of a
 failed transfer is never written into any buffer, and the next transfer is received
 normally. The block accepts no data beat for which it has no request outstanding.
 
+Buffer binding
+~~~~~~~~~~~~~~
+
+A read takes its codeword buffer only when its data starts. It counts in its
+partition's quota from the cycle the ladder issues it (section Buffer quotas and
+reserves), and its channel port binds a buffer for it when the sequencer presents the
+first beat of its first transfer. A hard read binds at the first beat of its only
+transfer. A soft read binds at the first beat of its center transfer, because the
+center transfer is written into plane 0 of the buffer as it arrives. Its low transfer
+goes into the port's merge plane and its high transfer is merged into plane 1, so a
+soft read holds its buffer through all three transfers and the two senses between
+them.
+
+While no buffer may be bound for the read's partition, the port holds
+``chan_data_ready_o`` low and the first beat waits. The later requests of the channel
+wait behind it. The first beat is accepted two cycles after it is presented at the
+earliest. When transfers wait on several channels, the buffers are bound
+one per cycle, in round-robin order of channel among the channels whose partition may
+bind.
+
+A read binds before any of its beats is checked, so a read that fails on the channel
+holds its buffer until its failure verdict releases it. A read whose descriptor word
+cannot be read at issue never reaches a channel, and its place in the quota is
+returned two cycles after the issue. Neither ``PART_CONTROL.enable`` nor
+``CONTROL.quiesce`` stops a bind, so every issued read binds, transfers and finishes.
+A waiting transfer counts as an outstanding channel transfer for ``STATUS.idle``, and
+it ends only when a buffer is released at the end of an engine load or by a verdict.
+After a code table fault no load ends, so reload the table before you wait for
+``STATUS.idle``, and reset the channel sequencers with the block if you reset it
+without a reload.
+
 Codeword layout
 ~~~~~~~~~~~~~~~
 
@@ -615,6 +646,17 @@ The reserves must add up to 16 or less. If they do not, the weights ask for more
 their share. Reapply the settings of every partition when you change a weight, and
 lower the reserves that shrink before you raise the others, because every apply is
 checked against the reserves already active.
+
+The quota counts reads and the reserve counts buffers. A read counts in the quota of
+its partition from its issue until its buffer is released, whether or not it has bound
+the buffer yet. A buffer counts against the reserves from its binding (section Buffer
+binding) until its release. A partition ``p`` issues a read only while its issued reads
+number less than its quota and less than ``16`` minus the reserves of all other
+partitions, because a read that could never bind would block its channel. A partition
+with reserve 0 beside other reserves that add up to 16 therefore issues no read.
+Clearing ``PART_CONTROL.enable`` stops admission only, so the contexts already admitted
+still issue their reads. The exact rules are in the engine scheduling chapter (section
+Buffer quotas).
 
 A partition can hold more buffers than its reserve, up to its quota, so the buffer
 pool takes a new reserve in two ways. A lowered reserve takes effect at once. A raised

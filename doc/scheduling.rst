@@ -236,34 +236,45 @@ partition, and it wraps at 32 bits.
 Buffer quotas
 -------------
 
-Each partition ``p`` has a quota (the most buffers it may hold) and a reserve (buffers
-kept free for it while it holds fewer). ``held[p]`` counts the buffers reserved by
-``p`` and not yet released. Partition ``p`` can reserve a buffer when all of the
-following hold.
+Each partition ``p`` has a quota (the most reads it may have issued) and a reserve
+(buffers kept free for it while it holds fewer). ``claimed[p]`` counts the reads
+issued by ``p`` whose buffers are not yet released, and ``held[p]`` the buffers bound
+by ``p`` and not yet released, so ``held[p] <= claimed[p]``. Partition ``p`` can issue
+a read when both of the following hold.
 
-* ``p`` is enabled.
-* ``held[p] < quota[p]``.
+* ``claimed[p] < quota[p]``.
+* ``claimed[p]`` plus the sum of ``reserve[q]`` over every other partition ``q`` is
+  less than 16.
+
+A read binds its buffer at the first beat of its first transfer (interface
+specification, section Buffer binding). Partition ``p`` can bind a buffer when all of
+the following hold.
+
+* ``held[p] < claimed[p]``.
 * The number of free buffers is greater than the sum, over every other partition
   ``q``, of ``max(reserve[q] - held[q], 0)``.
 * No raised reserve is waiting, or ``held[p]`` is below both its reserve and its new
   reserve.
 
-At most one buffer is reserved per cycle. A buffer is released exactly once, either at
-the end of its engine load (when the engine accepts the last column) or by a release
-verdict from the ladder. A release of a free buffer, a second release and a release by
-both paths are assertion failures. ``reserve`` is the reserve in force. A raised reserve
-comes into force only when the free buffers cover what every partition lacks of its new
-reserve (interface specification, section Buffer quotas and reserves). The free buffers
-therefore always cover every outstanding reserve, so a partition below its reserve is
-refused only by its own quota.
+Neither rule looks at the partition's ``enable``, which stops admission only. At most
+one read is issued and one buffer bound per cycle. A read whose descriptor word is
+lost at issue returns its claim without binding. A buffer is released exactly once,
+either at the end of its engine load (when the engine accepts the last column) or by a
+release verdict from the ladder, and the release ends both its claim and its binding.
+A release of a free buffer, a second release and a release by both paths are assertion
+failures. ``reserve`` is the reserve in force. A raised reserve comes into force only
+when the free buffers cover what every partition lacks of its new reserve (interface
+specification, section Buffer quotas and reserves). The free buffers therefore always
+cover every outstanding reserve, so a partition below its reserve with a read waiting
+binds at once.
 
 Buffer supply
 -------------
 
 A partition can only use engine cycles for which it has a buffer ready, so its
-buffers must arrive at least as fast as its share of the engines consumes them. A
-buffer is held from the read issue, when it is reserved, until the end of its engine
-load. A partition owed ``e`` engines whose decodes take ``C`` engine cycles each
+buffers must arrive at least as fast as its share of the engines consumes them. A read
+counts in the quota from its issue until the end of its engine load, and its buffer is
+held for the same time less the sense, from the first beat of its transfer. A partition owed ``e`` engines whose decodes take ``C`` engine cycles each
 finishes a decode every ``C / e`` cycles, so it holds ``e * H / C`` buffers on average,
 where ``H`` is the hold time. A hard decode at the operating point takes
 ``C`` = 1,200 engine cycles (3.8 iterations of 304 cycles plus fill). The rule by which
@@ -289,7 +300,7 @@ specification (section Buffer quotas and reserves).
    * - Engine load
      - 148
      - ``pgh_llr``
-   * - Hold ``H`` used for sizing
+   * - Hold ``H`` used for sizing, from the issue
      - 3,600
      -
 
@@ -301,14 +312,15 @@ the hold of partitions that are served at their share.
 A channel port takes a new command only when none of its requests is still sensing,
 which is from the first beat of the final transfer of the read it is receiving. The
 sequencer senses one page at a time, so a command taken earlier would start its sense
-no sooner and would only hold its buffer idle for up to one more sense time. The next
-sense still runs while the current page is transferred, so the channel keeps its
-rate. The hold before this rule was not measured at the top level.
+no sooner and would only hold a place in the quota idle for up to one more sense time.
+The next sense still runs while the current page is transferred, so the channel keeps
+its rate. The figures of the table were measured before the buffer was bound at the
+first beat, when it was held from the issue.
 
-Keeping all four engines busy with hard decodes takes ``4 * H / C`` = 12 buffers of
-the 16. The rest covers rounding each reserve up, the extra buffer of every quota, and
-partitions whose reads wait on a soft sense, which holds its buffer for three senses
-and three transfers.
+Keeping all four engines busy with hard decodes takes ``4 * H / C`` = 12 reads in
+flight, of which about 7 hold a buffer at a time. The rest covers rounding each
+reserve up, the extra read of every quota, and soft reads, which bind their buffer at
+the center transfer and hold it for two more senses and three transfers.
 
 Isolation measurement
 ---------------------
@@ -635,16 +647,23 @@ those built. The model keeps every rule of the table so that the figures above c
 repeated. Of the best set, the short hold changes the buffer unit and the channel
 ports, and the other three change the matcher only.
 
-A buffer taken at the final transfer always frees, which the short hold relies on.
-While a transfer waits, its channel is blocked, but every held buffer is in a transfer,
-waiting for its verdict, ready or loading. None of these waits for another buffer. A
-ready buffer is granted in bounded time, because engines free and a partition with a
-ready buffer is backlogged, so it gains credit every round. The waiting transfer
-belongs to a read counted in its partition's quota, so the partition holds at most
-``quota - 1`` buffers. When it holds fewer than its reserve, the free buffers cover it
-(section Buffer quotas). Otherwise it holds its own buffers, and these free as they
-decode. The model runs the case in which every buffer is held while a transfer wants
-one (``test_short_hold_keeps_quotas_and_pool`` in ``model/tests/test_schedule.py``).
+A buffer bound at the first beat always frees, which the short hold relies on. While a
+transfer waits for a buffer its channel is blocked, but every bound buffer belongs to a
+read that is transferring, waiting for its verdict, ready or loading. None of these
+waits for another buffer. A soft read binds at its center transfer, and its low and
+high transfers follow on the same channel without another bind. A ready buffer is
+granted in bounded time, because engines free and a partition with a ready buffer is
+backlogged, so it gains credit every round. Every bound buffer is therefore released
+in bounded time. The waiting read is one of its partition's claims, so by the claim
+bound the partition holds fewer than 16 minus the other reserves. Once the other
+partitions' buffers above their reserves have drained, the free buffers exceed what
+they still lack, and the waiting transfer may bind. Waiting transfers bind in
+round-robin order of channel, so it binds within eight binds of that point. Neither
+``enable`` nor quiesce stops a bind. The argument needs loads to end, so after a code
+table fault the transfers wait until the table is reloaded. The model runs the case in
+which every buffer is held while a transfer wants one
+(``test_short_hold_keeps_quotas_and_pool`` in ``model/tests/test_schedule.py``), and the
+buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,

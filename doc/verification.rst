@@ -470,21 +470,27 @@ result line, so a violation fails the test.
 
    * - Assertion
      - Rule
-   * - ``ReserveFreeBuffer``
-     - A reservation (``reserve_valid``) names a buffer that is free, that is, never
-       reserved since reset or released since its last reservation.
-   * - ``ReserveWithinQuota``, ``QuotaHeldAtBoundary``
-     - A partition reserves only while it holds fewer buffers than the quota of its
-       active settings, and it never holds more. The count is the checker's own, from
-       reservations and releases, not the buffer unit's ``held_o``.
+   * - ``ClaimWithinQuota``, ``QuotaHeldAtBoundary``
+     - A partition claims a read at issue (``claim_valid``) only while it has fewer
+       claims than the quota of its active settings, it never has more, and it never
+       holds more buffers than claims. The counts are the checker's own, from claims,
+       dropped claims, binds and releases, not the buffer unit's ``claimed_o`` and
+       ``held_o``.
+   * - ``CancelUnboundClaim``
+     - A dropped claim (``cancel_valid``) belongs to a partition that has a claim
+       without a buffer.
+   * - ``BindFreeBuffer``, ``BindClaimedRead``
+     - A bind (``bind_valid``) names a buffer that is free, that is, never bound since
+       reset or released since its last bind, for a partition that has a claim without
+       a buffer.
    * - ``VerdictOnReservedBuffer``
      - A decode verdict on the ready port names a buffer that its partition has
-       reserved and that is neither ready nor loading.
+       bound and that is neither ready nor loading.
    * - ``ReleaseOnce``
-     - A release verdict (``release_valid``) names a buffer that is reserved and has no
+     - A release verdict (``release_valid``) names a buffer that is bound and has no
        decode verdict, so a buffer is never released twice, never by both paths and
-       never without a reservation. The other release is the engine's acceptance of the
-       last column of the buffer's load.
+       never without a bind. The other release is the engine's acceptance of the
+       last column of the buffer's load. Either release ends the claim of the read.
    * - ``LoadRequested``
      - A load command names a buffer with a decode verdict and no earlier load, and its
        job carries the partition, context and step of that verdict.
@@ -504,25 +510,29 @@ result line, so a violation fails the test.
        stays open, because the block writes it again after the clear.
 
 At the end of every run in which each descriptor completed, the testbench also checks
-that no admitted descriptor lacks its record and that no buffer is still held. The
+that no admitted descriptor lacks its record and that no read is still claimed, bound
+or not. The
 buffer check is left out of ``scrub-playback``, because patrol reads keep their
 buffers busy after the last host record. Descriptors and buffers are forgotten at
 every reset of the block, since a reset drops parked contexts. The checker does not
 check that an engine's ``input_free_o`` was high when it was granted, because the
 matcher samples it at the start of a slot and the command leaves up to 12 cycles later.
 
-The checker has run in ``smoke``, ``quota``, ``mix1``, ``dead``, ``erased``,
+Before the buffer was bound at the first beat, when the checker followed one
+reservation per read, it ran in ``smoke``, ``quota``, ``mix1``, ``dead``, ``erased``,
 ``memerr``, ``nine``, ``quiesce``, ``random1``, ``ringfull``, ``stallsoft`` and
 ``throughput8``, each of which passed with no violation and with nothing left open at
 its end (``throughput8`` checked 192 reservations, loads and records, and gave 62.7
 bits per cycle after start-up as before). The other ``test-top`` tests, ``throughput1``
-and the long runs have not yet run with it.
+and the long runs have not yet run with it. The claim and bind rules have not yet run
+in a top-level test.
 
-Each rule was shown to fire in a scratch testbench, not part of the repository, that
-drives the checker alone through two legal reads (descriptor, reservation, decode
+Each rule of the reservation checker was shown to fire in a scratch testbench, not
+part of the repository, that drives the checker alone through two legal reads (descriptor, reservation, decode
 verdict, load command, load start and end, record) and then repeats them with one
 fault each. The legal reads gave no violation. The table gives the fault and the
-assertions that fired.
+assertions that fired, under their names of that time. The claim and bind assertions
+have not been shown to fire in this way.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -1191,7 +1201,7 @@ The top-level points sit in the two modules bound into ``pgh_top``
      - A completion record with each status was written on the AXI port
      - ``random1`` (OK, uncorrectable, descriptor error, bus error), ``erased`` (erased, channel error), ``memerr`` (memory error)
    * - ``cp_buffer_take``, bins ``at_quota`` and ``below_reserve`` for partitions 0 to 7
-     - A partition took the buffer that brought it to its quota, and took a buffer while it held fewer than its reserve
+     - A partition claimed the read that brought it to its quota, and bound a buffer while it held fewer than its reserve
      - ``isolation``, ``test-upset`` and ``scrub-playback`` use all eight partitions. The ``test-top`` tests use at most six
    * - ``cp_completion_ring_full``
      - A partition's completion ring held as many unconsumed records as its size

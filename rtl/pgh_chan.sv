@@ -16,6 +16,10 @@ module pgh_chan
     input  logic          [NumChannels-1:0][ChannelBeatWidth-1:0] chan_data_i,
     input  logic          [NumChannels-1:0]                       chan_data_last_i,
     input  logic          [NumChannels-1:0]                       chan_data_error_i,
+    input  logic          [NumPartitions-1:0]                     can_bind_i,
+    output logic                                                  bind_valid_o,
+    output partition_t                                            bind_partition_o,
+    input  buffer_t                                               bind_buffer_i,
     output logic          [NumChannels-1:0]                       write_valid_o,
     output buffer_write_t [NumChannels-1:0]                       write_o,
     output logic                                                  done_valid_o,
@@ -38,7 +42,17 @@ module pgh_chan
     logic [ZeroCountWidth-1:0] zero_count;
   } done_control_t;
 
+  typedef struct packed {
+    logic     valid;
+    channel_t channel;
+    channel_t pointer;
+  } bind_control_t;
+
   logic [NumChannels-1:0] port_done_valid, port_done_pop, port_idle;
+  logic [NumChannels-1:0] bind_request, bind_allowed, bind_grant;
+  partition_t [NumChannels-1:0] bind_partition;
+  bind_control_t bind_d, bind_q;
+  logic bind_mismatch, bind_found;
   logic [NumChannels-1:0] port_mismatch;
   read_done_t [NumChannels-1:0] port_done;
 
@@ -61,6 +75,10 @@ module pgh_chan
         .data_i             (chan_data_i[channel]),
         .data_last_i        (chan_data_last_i[channel]),
         .data_error_i       (chan_data_error_i[channel]),
+        .bind_request_o     (bind_request[channel]),
+        .bind_partition_o   (bind_partition[channel]),
+        .bind_grant_i       (bind_grant[channel]),
+        .bind_buffer_i      (bind_buffer_i),
         .write_valid_o      (write_valid_o[channel]),
         .write_o            (write_o[channel]),
         .done_valid_o       (port_done_valid[channel]),
@@ -72,7 +90,48 @@ module pgh_chan
     );
   end
 
-  // Pick the next channel round-robin
+  // Pick a waiting transfer whose partition may bind, round-robin
+  // The pick is registered to keep the reserve sums of the buffer unit off the arbiter. A pick
+  // whose port or partition no longer allows it a cycle later is dropped.
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      bind_allowed[channel] = bind_request[channel] && can_bind_i[bind_partition[channel]];
+    end
+    bind_valid_o = bind_q.valid && bind_allowed[bind_q.channel];
+    bind_partition_o = bind_partition[bind_q.channel];
+    bind_grant = '0;
+    bind_grant[bind_q.channel] = bind_valid_o;
+  end
+
+  always_comb begin
+    bind_d = bind_q;
+    bind_found = 1'b0;
+    bind_d.valid = 1'b0;
+    for (int offset = 0; offset < NumChannels; offset++) begin
+      channel_t channel;
+      channel = channel_t'(bind_q.pointer + channel_t'(offset));
+      if (!bind_found && bind_allowed[channel] && !bind_grant[channel]) begin
+        bind_found = 1'b1;
+        bind_d.valid = 1'b1;
+        bind_d.channel = channel;
+      end
+    end
+    if (bind_valid_o) begin
+      bind_d.pointer = channel_t'(bind_q.channel + channel_t'(1));
+    end
+  end
+
+  pgh_tmr_reg #(
+      .Width($bits(bind_control_t))
+  ) u_bind (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (bind_d),
+      .q_o       (bind_q),
+      .mismatch_o(bind_mismatch)
+  );
+
+  // Pick the next completion round-robin
   always_comb begin
     found = 1'b0;
     pick  = done_q.pointer;
@@ -123,10 +182,13 @@ module pgh_chan
 
   // Status and safety events
   assign idle_o = (&port_idle) && !done_q.valid;
-  assign tmr_mismatch_o = (|port_mismatch) || done_mismatch;
+  assign tmr_mismatch_o = (|port_mismatch) || done_mismatch || bind_mismatch;
 
   `PGH_ASSERT_STABLE(DoneStable_A, done_valid_o, done_ready_i, done_o)
   `PGH_ASSERT(SinglePop_A, $onehot0(port_done_pop))
+  `PGH_ASSERT(BindAllowed_A, bind_valid_o |-> can_bind_i[bind_partition_o])
+  `PGH_ASSERT(BindRequested_A, bind_valid_o |-> bind_request[bind_q.channel])
+  `PGH_ASSERT_KNOWN(BindValidKnown_A, bind_valid_o)
   `PGH_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
 
 endmodule

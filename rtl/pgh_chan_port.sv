@@ -16,6 +16,10 @@ module pgh_chan_port
     input  logic          [ChannelBeatWidth-1:0] data_i,
     input  logic                                 data_last_i,
     input  logic                                 data_error_i,
+    output logic                                 bind_request_o,
+    output partition_t                           bind_partition_o,
+    input  logic                                 bind_grant_i,
+    input  buffer_t                              bind_buffer_i,
     output logic                                 write_valid_o,
     output buffer_write_t                        write_o,
     output logic                                 done_valid_o,
@@ -45,6 +49,7 @@ module pgh_chan_port
   typedef struct packed {
     context_t     context_id;
     step_t        step;
+    partition_t   partition;
     buffer_t      buffer;
     read_kind_e   kind;
     read_status_e status;
@@ -58,6 +63,7 @@ module pgh_chan_port
     logic [CountWidth-1:0] finished;
     logic                  request_valid;
     logic                  streaming;
+    logic                  bound;
     transfer_e             transfer;
     logic [BeatWidth-1:0]  beat;
     logic                  drop;
@@ -127,9 +133,9 @@ module pgh_chan_port
         TransferCenter;
     lane_beat = control_q.beat[LaneBeatWidth-1:0];
 
-    // Take the next command only once no request is left sensing. Its buffer is reserved
-    // when the command is accepted, and the sequencer cannot start the next sense before
-    // the current one ends, so an earlier command would only hold the buffer idle.
+    // Take the next command only once no request is left sensing. Its read counts in the
+    // partition quota from its issue, and the sequencer cannot start the next sense before
+    // the current one ends, so an earlier command would only hold a quota place idle.
     sensing = control_q.request_valid ||
         (control_q.requested != control_q.finished + CountWidth'(control_q.streaming));
 
@@ -138,7 +144,7 @@ module pgh_chan_port
         !sensing;
     accept_command = command_valid_i && command_ready_o;
     request_fire = control_q.request_valid && req_ready_i;
-    data_ready_o = control_q.running && receiving;
+    data_ready_o = control_q.running && receiving && control_q.bound;
     accept_beat = data_valid_i && data_ready_o;
 
     // Classify the beat
@@ -198,6 +204,14 @@ module pgh_chan_port
       end
     end
 
+    // Bind the buffer before the first beat of the read
+    // The first transfer of a soft read already goes into the buffer, so every read binds at
+    // the first beat of its first transfer.
+    if (bind_grant_i) begin
+      control_d.bound = 1'b1;
+      control_d.slot[receive_slot].buffer = bind_buffer_i;
+    end
+
     // Note the first beat of the final transfer
     if (accept_beat && control_q.transfer == final_transfer) begin
       control_d.streaming = 1'b1;
@@ -206,6 +220,7 @@ module pgh_chan_port
     // Close the read on its final last
     if (finish) begin
       control_d.streaming = 1'b0;
+      control_d.bound = 1'b0;
       control_d.transfer = TransferCenter;
       control_d.channel_error = 1'b0;
       control_d.memory_error = 1'b0;
@@ -230,7 +245,7 @@ module pgh_chan_port
       held_d.request = command_i.request;
       control_d.slot[tail_slot].context_id = command_i.context_id;
       control_d.slot[tail_slot].step = command_i.step;
-      control_d.slot[tail_slot].buffer = command_i.buffer;
+      control_d.slot[tail_slot].partition = command_i.partition;
       control_d.slot[tail_slot].kind = command_i.request.kind;
       control_d.slot[tail_slot].status = ReadOk;
     end
@@ -315,6 +330,11 @@ module pgh_chan_port
   assign write_o.plane = control_q.column_transfer == TransferHigh;
   assign write_o.data = write_o.plane ? ~(column_data_q ^ low_q) : column_data_q;
 
+  // Ask for a buffer while the first beat of a read waits
+  assign bind_request_o = control_q.running && (control_q.requested > control_q.finished) &&
+      !control_q.bound && data_valid_i;
+  assign bind_partition_o = control_q.slot[control_q.head ^ control_q.finished[0]].partition;
+
   // Request and completion outputs
   assign req_valid_o = control_q.request_valid;
   assign req_o = held_q.request;
@@ -344,6 +364,9 @@ module pgh_chan_port
   `PGH_ASSERT_STABLE(RequestStable_A, req_valid_o, req_ready_i, req_o)
   `PGH_ASSERT_STABLE(CommandStable_A, command_valid_i, command_ready_o, command_i)
   `PGH_ASSERT(DataOwed_A, data_ready_o |-> receiving)
+  `PGH_ASSERT(BindRequested_A, bind_grant_i |-> bind_request_o)
+  `PGH_ASSERT(BoundWhileReceiving_A, control_q.bound |-> receiving)
+  `PGH_ASSERT(BeatBound_A, accept_beat |-> control_q.bound)
 
   // Buffer and merge plane writes
   `PGH_ASSERT(ColumnInRange_A, write_valid_o |-> write_o.column < column_t'(NumColumns))

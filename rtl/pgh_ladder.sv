@@ -29,11 +29,12 @@ module pgh_ladder
     output cost_t                                 patrol_refund_cost_o,
     output logic                                  patrol_result_valid_o,
     output patrol_result_t                        patrol_result_o,
-    // buffer reservation and release
-    input  logic              [NumPartitions-1:0] can_reserve_i,
-    output logic                                  reserve_valid_o,
-    output partition_t                            reserve_partition_o,
-    input  buffer_t                               reserve_buffer_i,
+    // read claims and buffer release
+    input  logic              [NumPartitions-1:0] can_claim_i,
+    output logic                                  claim_valid_o,
+    output partition_t                            claim_partition_o,
+    output logic                                  cancel_valid_o,
+    output partition_t                            cancel_partition_o,
     output logic                                  release_valid_o,
     output buffer_t                               release_buffer_o,
     // read commands
@@ -139,7 +140,6 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   logic error_valid;
   logic error_ready;
   context_t error_context;
-  buffer_t error_buffer;
   logic stranded_valid;
   context_t stranded_context;
   localparam int unsigned StrandedChoiceWidth = ContextWidth + 2;
@@ -161,7 +161,6 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   context_entry_t write_entry;
   logic issue_valid;
   context_t issue_context;
-  buffer_t issue_buffer;
   logic strand_valid;
   queue_t strand_queue;
 
@@ -303,10 +302,11 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .start_i             (start),
       .entry_i             (entry_q),
       .init_done_o         (link_init_done),
-      .can_reserve_i       (can_reserve_i),
-      .reserve_valid_o     (reserve_valid_o),
-      .reserve_partition_o (reserve_partition_o),
-      .reserve_buffer_i    (reserve_buffer_i),
+      .can_claim_i         (can_claim_i),
+      .claim_valid_o       (claim_valid_o),
+      .claim_partition_o   (claim_partition_o),
+      .cancel_valid_o      (cancel_valid_o),
+      .cancel_partition_o  (cancel_partition_o),
       .command_valid_o     (command_valid_o),
       .command_ready_i     (command_ready_i),
       .command_o           (command_o),
@@ -322,13 +322,11 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .descriptor_data_i   (descriptor_data),
       .issue_valid_o       (issue_valid),
       .issue_context_o     (issue_context),
-      .issue_buffer_o      (issue_buffer),
       .strand_valid_o      (strand_valid),
       .strand_queue_o      (strand_queue),
       .error_valid_o       (error_valid),
       .error_ready_i       (error_ready),
       .error_context_o     (error_context),
-      .error_buffer_o      (error_buffer),
       .busy_o              (queues_busy),
       .link_event_o        (ram_event_o[1]),
       .tmr_mismatch_o      (queues_mismatch)
@@ -342,7 +340,6 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .error_valid_i             (error_valid),
       .error_ready_o             (error_ready),
       .error_context_i           (error_context),
-      .error_buffer_i            (error_buffer),
       .stranded_valid_i          (stranded_valid),
       .stranded_context_i        (stranded_context),
       .read_done_valid_i         (done_valid),
@@ -490,10 +487,7 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
         entry_d[i].state = ContextStranded;
       end
       if (write_valid && write_context == context_t'(i)) entry_d[i] = write_entry;
-      if (issue_valid && issue_context == context_t'(i)) begin
-        entry_d[i].state  = ContextReading;
-        entry_d[i].buffer = issue_buffer;
-      end
+      if (issue_valid && issue_context == context_t'(i)) entry_d[i].state = ContextReading;
       if (retire_valid_i && retire_context_i == context_t'(i)) entry_d[i].state = ContextFree;
     end
   end
@@ -544,11 +538,12 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   `PGH_ASSERT(BookOnlyGranted, booked |-> patrol_grant_i[booking_partition])
   `PGH_ASSERT(TakenStepLeftParking,
               patrol_take_valid_o |-> !patrol_request_o[patrol_take_partition_o])
-  `PGH_ASSERT_KNOWN(ReserveKnown, reserve_valid_o)
+  `PGH_ASSERT_KNOWN(ClaimKnown, claim_valid_o)
+  `PGH_ASSERT_KNOWN(CancelKnown, cancel_valid_o)
   `PGH_ASSERT_KNOWN(FinishKnown, finish_valid_o)
 
 `ifndef SYNTHESIS
-  // Track buffers between reservation and verdict
+  // Track buffers between read completion and verdict
   logic [NumBuffers-1:0] buffer_held_q;
   logic [NumBuffers-1:0] buffer_handed;
 
@@ -563,11 +558,12 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       buffer_held_q <= '0;
     end else begin
       buffer_held_q <= (buffer_held_q & ~buffer_handed) |
-          ((reserve_valid_o ? NumBuffers'(1) : '0) << reserve_buffer_i);
+          ((read_done_valid_i && read_done_ready_o ? NumBuffers'(1) : '0) << read_done_i.buffer);
     end
   end
 
-  `PGH_ASSERT(BufferReservedOnce, reserve_valid_o |-> !buffer_held_q[reserve_buffer_i])
+  `PGH_ASSERT(BufferCompletedOnce,
+              (read_done_valid_i && read_done_ready_o) |-> !buffer_held_q[read_done_i.buffer])
   `PGH_ASSERT(BufferHandedOnce, (buffer_handed & ~buffer_held_q) == '0)
   `PGH_ASSERT(
       OneHandoverPerCycle,

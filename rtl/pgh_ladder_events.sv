@@ -12,7 +12,6 @@ module pgh_ladder_events
     input  logic                                  error_valid_i,
     output logic                                  error_ready_o,
     input  context_t                              error_context_i,
-    input  buffer_t                               error_buffer_i,
     input  logic                                  stranded_valid_i,
     input  context_t                              stranded_context_i,
     input  logic                                  read_done_valid_i,
@@ -284,16 +283,16 @@ module pgh_ladder_events
     need_append = 1'b0;
     finishes_read = 1'b0;
     action_ready = '0;
-    action_release = entry.buffer;
+    action_release = read_done_i.buffer;
     action_finish = '0;
     action_finish.context_id = target;
     action_finish.step = entry.step;
 
     if (source == SourceWidth'(SourceError)) begin
       // Lost descriptor word
+      // The read never reached a channel, so it holds no buffer, and the issue stage has
+      // already dropped its claim.
       state_ok = (entry.state == ContextReading);
-      need_release = 1'b1;
-      action_release = error_buffer_i;
       need_finish = 1'b1;
       action_finish.status = StatusMemoryError;
     end else if (source == SourceWidth'(SourceStranded)) begin
@@ -301,9 +300,7 @@ module pgh_ladder_events
       state_ok = (entry.state == ContextStranded);
       need_append = 1'b1;
     end else if (source == SourceWidth'(SourceReadDone)) begin
-      state_ok = (entry.state == ContextReading) && (entry.step == read_done_i.step) &&
-          (entry.buffer == read_done_i.buffer);
-      action_release = read_done_i.buffer;
+      state_ok = (entry.state == ContextReading) && (entry.step == read_done_i.step);
       if (read_done_i.status == ReadChannelError) begin
         need_release = 1'b1;
         need_finish = 1'b1;

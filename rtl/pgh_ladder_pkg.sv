@@ -26,7 +26,6 @@ package pgh_ladder_pkg;
   typedef struct packed {
     context_state_e state;
     step_t step;
-    buffer_t buffer;
     partition_t partition;
     channel_t channel;
     iteration_t iterations;

@@ -11,11 +11,12 @@ module pgh_ladder_queues
     input  logic                                  start_i,
     input  context_entry_t    [  NumContexts-1:0] entry_i,
     output logic                                  init_done_o,
-    // buffer reservation
-    input  logic              [NumPartitions-1:0] can_reserve_i,
-    output logic                                  reserve_valid_o,
-    output partition_t                            reserve_partition_o,
-    input  buffer_t                               reserve_buffer_i,
+    // read claims
+    input  logic              [NumPartitions-1:0] can_claim_i,
+    output logic                                  claim_valid_o,
+    output partition_t                            claim_partition_o,
+    output logic                                  cancel_valid_o,
+    output partition_t                            cancel_partition_o,
     // read commands
     output logic              [  NumChannels-1:0] command_valid_o,
     input  logic              [  NumChannels-1:0] command_ready_i,
@@ -35,14 +36,12 @@ module pgh_ladder_queues
     // context updates
     output logic                                  issue_valid_o,
     output context_t                              issue_context_o,
-    output buffer_t                               issue_buffer_o,
     output logic                                  strand_valid_o,
     output queue_t                                strand_queue_o,
     // reads that lost their descriptor
     output logic                                  error_valid_o,
     input  logic                                  error_ready_i,
     output context_t                              error_context_o,
-    output buffer_t                               error_buffer_o,
     output logic                                  busy_o,
     output ram_event_t                            link_event_o,
     output logic                                  tmr_mismatch_o
@@ -56,7 +55,6 @@ module pgh_ladder_queues
     partition_t partition;
     context_t context_id;
     step_t step;
-    buffer_t buffer;
     read_kind_e kind;
     offset_t offset;
     logic link_needed;
@@ -65,12 +63,13 @@ module pgh_ladder_queues
   typedef struct packed {
     logic stage_valid;
     logic error_valid;
+    logic cancel_valid;
     logic [NumChannels-1:0] command_valid;
   } flags_t;
 
   typedef struct packed {
-    context_t context_id;
-    buffer_t  buffer;
+    context_t   context_id;
+    partition_t partition;
   } lost_read_t;
 
   queue_state_t [NumQueues-1:0] queue_d, queue_q;
@@ -118,14 +117,14 @@ module pgh_ladder_queues
   logic link_error;
   logic stage_error;
 
-  // Find queue heads that can issue now. Only a head ever gets a buffer, so a patrol read
-  // waiting behind its queue, or for scrub budget before it was queued, holds none.
+  // Find queue heads that can issue now. Only a head ever claims a read, so a patrol read
+  // waiting behind its queue, or for scrub budget before it was queued, counts in no quota.
   for (genvar c = 0; c < NumChannels; c++) begin : gen_channel
     assign channel_open[c] = command_ready_i[c] && !flags_q.command_valid[c];
 
     for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition
       assign eligible[c][p] = queue_q[c*NumPartitions+p].valid &&
-          !queue_q[c*NumPartitions+p].pending && can_reserve_i[p] && channel_open[c];
+          !queue_q[c*NumPartitions+p].pending && can_claim_i[p] && channel_open[c];
     end
 
     // Show the arbiters only the issued read in the cycle of an issue, so that they move
@@ -172,7 +171,7 @@ module pgh_ladder_queues
   );
 
   // Register the choice and issue it in the following cycle
-  // The choice is registered to keep the buffer quota check of the loader off the issue. A
+  // The choice is registered to keep the quota check of the buffer unit off the issue. A
   // choice whose queue, channel or quota no longer allows it by then is dropped, and the
   // arbiters move on only when a read is issued.
   assign pick_d = {choice_valid, choice_channel, channel_choice[choice_channel]};
@@ -192,16 +191,15 @@ module pgh_ladder_queues
   assign pick_queue = queue_of(pick_channel, pick_partition);
   assign pick_context = queue_q[pick_queue].head;
 
-  // Reserve a buffer and read the head descriptor
-  assign reserve_valid_o = pop;
-  assign reserve_partition_o = pick_partition;
+  // Claim the read and fetch the head descriptor
+  assign claim_valid_o = pop;
+  assign claim_partition_o = pick_partition;
   assign descriptor_read_o = pop;
   assign descriptor_address_o = pick_context;
   assign link_read = pop && (queue_q[pick_queue].head != queue_q[pick_queue].tail);
 
   assign issue_valid_o = pop;
   assign issue_context_o = pick_context;
-  assign issue_buffer_o = reserve_buffer_i;
 
   always_comb begin
     step_t step;
@@ -213,7 +211,6 @@ module pgh_ladder_queues
       stage_d.partition = pick_partition;
       stage_d.context_id = pick_context;
       stage_d.step = step;
-      stage_d.buffer = reserve_buffer_i;
       stage_d.kind = kind_of(step);
       stage_d.offset = offset_of(
         step,
@@ -242,6 +239,7 @@ module pgh_ladder_queues
     end
 
     if (error_ready_i) flags_d.error_valid = 1'b0;
+    flags_d.cancel_valid = stage_error;
 
     flags_d.stage_valid = pop;
     if (flags_q.stage_valid && !stage_error) begin
@@ -249,7 +247,6 @@ module pgh_ladder_queues
       command_d[stage_q.channel].context_id = stage_q.context_id;
       command_d[stage_q.channel].step = stage_q.step;
       command_d[stage_q.channel].partition = stage_q.partition;
-      command_d[stage_q.channel].buffer = stage_q.buffer;
       command_d[stage_q.channel].request.address = descriptor_data_i;
       command_d[stage_q.channel].request.kind = stage_q.kind;
       command_d[stage_q.channel].request.offset = stage_q.offset;
@@ -257,7 +254,7 @@ module pgh_ladder_queues
     if (stage_error) begin
       flags_d.error_valid = 1'b1;
       lost_read_d.context_id = stage_q.context_id;
-      lost_read_d.buffer = stage_q.buffer;
+      lost_read_d.partition = stage_q.partition;
     end
   end
 
@@ -381,8 +378,10 @@ module pgh_ladder_queues
   assign command_o = command_q;
   assign error_valid_o = flags_q.error_valid;
   assign error_context_o = lost_read_q.context_id;
-  assign error_buffer_o = lost_read_q.buffer;
-  assign busy_o = flags_q.stage_valid || flags_q.error_valid || (|flags_q.command_valid);
+  assign cancel_valid_o = flags_q.cancel_valid;
+  assign cancel_partition_o = lost_read_q.partition;
+  assign busy_o = flags_q.stage_valid || flags_q.error_valid || flags_q.cancel_valid ||
+      (|flags_q.command_valid);
   assign link_uncorrectable = link_event_o.uncorrectable;
   assign tmr_mismatch_o = (|queue_mismatch) || flags_mismatch || link_mismatch || pick_mismatch ||
       (|partition_arbiter_mismatch) || channel_arbiter_mismatch || stage_mismatch ||
@@ -394,7 +393,8 @@ module pgh_ladder_queues
       entry_i[pick_context].channel == pick_channel &&
       entry_i[pick_context].partition == pick_partition;
   `PGH_ASSERT(PopsQueuedHead, pop |-> head_matches)
-  `PGH_ASSERT(ReserveOnlyWhenAllowed, reserve_valid_o |-> can_reserve_i[reserve_partition_o])
+  `PGH_ASSERT(ClaimOnlyWhenAllowed, claim_valid_o |-> can_claim_i[claim_partition_o])
+  `PGH_ASSERT(CancelWithLostRead, cancel_valid_o |-> flags_q.error_valid)
   `PGH_ASSERT(DescriptorReturns, flags_q.stage_valid |-> descriptor_valid_i)
   `PGH_ASSERT(LinkReturns, (flags_q.stage_valid && stage_q.link_needed) |-> link_valid)
   `PGH_ASSERT(AppendNotBlocked, append_block_o |-> !append_valid_i)

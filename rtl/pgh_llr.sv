@@ -8,10 +8,15 @@ module pgh_llr
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
     input  partition_config_t [NumPartitions-1:0]                     config_i,
-    output logic              [NumPartitions-1:0]                     can_reserve_o,
-    input  logic                                                      reserve_valid_i,
-    input  partition_t                                                reserve_partition_i,
-    output buffer_t                                                   reserve_buffer_o,
+    output logic              [NumPartitions-1:0]                     can_claim_o,
+    input  logic                                                      claim_valid_i,
+    input  partition_t                                                claim_partition_i,
+    input  logic                                                      cancel_valid_i,
+    input  partition_t                                                cancel_partition_i,
+    output logic              [NumPartitions-1:0]                     can_bind_o,
+    input  logic                                                      bind_valid_i,
+    input  partition_t                                                bind_partition_i,
+    output buffer_t                                                   bind_buffer_o,
     input  logic              [  NumChannels-1:0]                     write_valid_i,
     input  buffer_write_t     [  NumChannels-1:0]                     write_i,
     input  logic                                                      release_valid_i,
@@ -26,6 +31,7 @@ module pgh_llr
     output decode_job_t       [   NumEngines-1:0]                     engine_load_job_o,
     output logic              [   NumEngines-1:0][Lanes*LlrWidth-1:0] engine_load_llr_o,
     output logic              [   NumEngines-1:0]                     engine_load_error_o,
+    output logic              [NumPartitions-1:0][    QuotaWidth-1:0] claimed_o,
     output logic              [NumPartitions-1:0][    QuotaWidth-1:0] held_o,
     output logic              [    BufferWidth:0]                     free_count_o,
     output ram_event_t [NumLlrRams-1:0] ram_event_o,
@@ -63,7 +69,6 @@ module pgh_llr
   column_t [NumEngines-1:0] loader_column;
 
   logic [NumBuffers-1:0] release_mask, free, loading;
-  logic [NumPartitions-1:0] partition_enable;
   logic [NumPartitions-1:0][QuotaWidth-1:0] quota, reserve;
   logic ready;
 
@@ -225,10 +230,9 @@ module pgh_llr
     end
   end
 
-  // Reserve buffers under the partition quotas
+  // Claim reads and bind buffers under the partition quotas
   always_comb begin
     for (int partition = 0; partition < NumPartitions; partition++) begin
-      partition_enable[partition] = config_i[partition].enable;
       quota[partition] = config_i[partition].quota;
       reserve[partition] = config_i[partition].reserve;
     end
@@ -238,15 +242,20 @@ module pgh_llr
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .enable_i           (ready),
-      .partition_enable_i (partition_enable),
       .quota_i            (quota),
       .reserve_i          (reserve),
-      .can_reserve_o      (can_reserve_o),
-      .reserve_valid_i    (reserve_valid_i),
-      .reserve_partition_i(reserve_partition_i),
-      .reserve_buffer_o   (reserve_buffer_o),
+      .can_claim_o        (can_claim_o),
+      .claim_valid_i      (claim_valid_i),
+      .claim_partition_i  (claim_partition_i),
+      .cancel_valid_i     (cancel_valid_i),
+      .cancel_partition_i (cancel_partition_i),
+      .can_bind_o         (can_bind_o),
+      .bind_valid_i       (bind_valid_i),
+      .bind_partition_i   (bind_partition_i),
+      .bind_buffer_o      (bind_buffer_o),
       .release_i          (release_mask),
       .free_o             (free),
+      .claimed_o          (claimed_o),
       .held_o             (held_o),
       .free_count_o       (free_count_o),
       .tmr_mismatch_o     (quota_mismatch)

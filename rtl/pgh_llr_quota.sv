@@ -6,15 +6,20 @@ module pgh_llr_quota
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  logic                                           enable_i,
-    input  logic       [NumPartitions-1:0]                 partition_enable_i,
     input  logic       [NumPartitions-1:0][QuotaWidth-1:0] quota_i,
     input  logic       [NumPartitions-1:0][QuotaWidth-1:0] reserve_i,
-    output logic       [NumPartitions-1:0]                 can_reserve_o,
-    input  logic                                           reserve_valid_i,
-    input  partition_t                                     reserve_partition_i,
-    output buffer_t                                        reserve_buffer_o,
+    output logic       [NumPartitions-1:0]                 can_claim_o,
+    input  logic                                           claim_valid_i,
+    input  partition_t                                     claim_partition_i,
+    input  logic                                           cancel_valid_i,
+    input  partition_t                                     cancel_partition_i,
+    output logic       [NumPartitions-1:0]                 can_bind_o,
+    input  logic                                           bind_valid_i,
+    input  partition_t                                     bind_partition_i,
+    output buffer_t                                        bind_buffer_o,
     input  logic       [   NumBuffers-1:0]                 release_i,
     output logic       [   NumBuffers-1:0]                 free_o,
+    output logic       [NumPartitions-1:0][QuotaWidth-1:0] claimed_o,
     output logic       [NumPartitions-1:0][QuotaWidth-1:0] held_o,
     output logic       [    BufferWidth:0]                 free_count_o,
     output logic                                           tmr_mismatch_o
@@ -27,6 +32,7 @@ module pgh_llr_quota
   typedef struct packed {
     logic [NumBuffers-1:0]                    free;
     partition_t [NumBuffers-1:0]              owner;
+    logic [NumPartitions-1:0][QuotaWidth-1:0] claimed;
     logic [NumPartitions-1:0][QuotaWidth-1:0] held;
     logic [NumPartitions-1:0][QuotaWidth-1:0] reserve;
     logic [BufferWidth:0]                     free_count;
@@ -35,6 +41,7 @@ module pgh_llr_quota
   localparam state_t ResetState = '{
       free: '1,
       owner: '0,
+      claimed: '0,
       held: '0,
       reserve: '0,
       free_count: (BufferWidth + 1)'(NumBuffers)
@@ -43,6 +50,8 @@ module pgh_llr_quota
   state_t state_d, state_q;
   logic [NumPartitions-1:0][QuotaWidth-1:0] shortfall;
   logic [NeedWidth-1:0] total_shortfall;
+  logic [NeedWidth-1:0] reserve_total;
+  logic [NumPartitions-1:0][NeedWidth-1:0] room;
   logic [NumPartitions-1:0][QuotaWidth-1:0] lowered;
   logic [NumPartitions-1:0][QuotaWidth-1:0] new_shortfall;
   logic [NeedWidth-1:0] new_total_shortfall;
@@ -52,7 +61,8 @@ module pgh_llr_quota
   logic [NumPartitions-1:0][QuotaWidth-1:0] released;
   logic [BufferWidth:0] released_total;
   logic found;
-  logic reserve;
+  logic claim;
+  logic bind_take;
 
   // Count buffers still owed to each reserve in force
   always_comb begin
@@ -66,7 +76,7 @@ module pgh_llr_quota
 
   // Take new reserves
   // A raised reserve is taken only once the free buffers cover every new reserve, and until then
-  // no partition at or above its reserve gets another buffer. Otherwise a buffer held above one
+  // no partition at or above its reserve binds another buffer. Otherwise a buffer held above one
   // reserve could leave another partition below its reserve with none free.
   always_comb begin
     raise = 1'b0;
@@ -84,11 +94,33 @@ module pgh_llr_quota
 
   assign adopt = raise && new_total_shortfall <= NeedWidth'(state_q.free_count);
 
-  // Decide which partitions can reserve now
+  // Bound the claims of each partition by the buffers it could bind with every other reserve held
+  // A claim beyond that would leave a transfer blocking its channel until the partition's own
+  // buffers free, or for ever with none of them bound.
+  always_comb begin
+    reserve_total = '0;
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      reserve_total = reserve_total + NeedWidth'(reserve_i[partition]);
+    end
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      if (reserve_total - NeedWidth'(reserve_i[partition]) >= NeedWidth'(NumBuffers)) begin
+        room[partition] = '0;
+      end else begin
+        room[partition] = NeedWidth'(NumBuffers) - reserve_total + NeedWidth'(reserve_i[partition]);
+      end
+    end
+  end
+
+  // Decide which partitions can claim a read and which can bind a buffer
+  // Neither looks at the partition enable, which stops only admission, so that every context
+  // already admitted issues its reads and every issued read binds.
   always_comb begin
     for (int partition = 0; partition < NumPartitions; partition++) begin
-      can_reserve_o[partition] = enable_i && partition_enable_i[partition] &&
-          (state_q.held[partition] < quota_i[partition]) &&
+      can_claim_o[partition] = enable_i &&
+          (state_q.claimed[partition] < quota_i[partition]) &&
+          (NeedWidth'(state_q.claimed[partition]) < room[partition]);
+      can_bind_o[partition] = enable_i &&
+          (state_q.held[partition] < state_q.claimed[partition]) &&
           !(raise && hold_back[partition]) &&
           (NeedWidth'(state_q.free_count) >
            total_shortfall - NeedWidth'(shortfall[partition]));
@@ -98,11 +130,11 @@ module pgh_llr_quota
   // Hand out the lowest free buffer
   always_comb begin
     found = 1'b0;
-    reserve_buffer_o = '0;
+    bind_buffer_o = '0;
     for (int buffer = 0; buffer < NumBuffers; buffer++) begin
       if (!found && state_q.free[buffer]) begin
         found = 1'b1;
-        reserve_buffer_o = buffer_t'(buffer);
+        bind_buffer_o = buffer_t'(buffer);
       end
     end
   end
@@ -134,21 +166,29 @@ module pgh_llr_quota
     released_total = count_ones(release_i);
   end
 
-  // Update the free list and held counts
-  assign reserve = reserve_valid_i && can_reserve_o[reserve_partition_i];
+  // Update the free list and the claimed and held counts
+  assign claim = claim_valid_i && can_claim_o[claim_partition_i];
+  assign bind_take = bind_valid_i && can_bind_o[bind_partition_i];
 
   always_comb begin
     state_d = state_q;
     state_d.free = state_q.free | release_i;
     for (int partition = 0; partition < NumPartitions; partition++) begin
+      state_d.claimed[partition] = state_q.claimed[partition] - released[partition];
       state_d.held[partition] = state_q.held[partition] - released[partition];
     end
     state_d.free_count = state_q.free_count + released_total;
     state_d.reserve = adopt ? reserve_i : lowered;
-    if (reserve) begin
-      state_d.free[reserve_buffer_o] = 1'b0;
-      state_d.owner[reserve_buffer_o] = reserve_partition_i;
-      state_d.held[reserve_partition_i] = state_d.held[reserve_partition_i] + QuotaWidth'(1);
+    if (claim) begin
+      state_d.claimed[claim_partition_i] = state_d.claimed[claim_partition_i] + QuotaWidth'(1);
+    end
+    if (cancel_valid_i) begin
+      state_d.claimed[cancel_partition_i] = state_d.claimed[cancel_partition_i] - QuotaWidth'(1);
+    end
+    if (bind_take) begin
+      state_d.free[bind_buffer_o] = 1'b0;
+      state_d.owner[bind_buffer_o] = bind_partition_i;
+      state_d.held[bind_partition_i] = state_d.held[bind_partition_i] + QuotaWidth'(1);
       state_d.free_count = state_d.free_count - (BufferWidth + 1)'(1);
     end
   end
@@ -165,19 +205,29 @@ module pgh_llr_quota
   );
 
   assign free_o = state_q.free;
+  assign claimed_o = state_q.claimed;
   assign held_o = state_q.held;
   assign free_count_o = state_q.free_count;
 
-  // Reservation and release rules
+  // Claim, bind and release rules
   if ((NumBuffers & (NumBuffers - 1)) != 0) begin : gen_buffers_power_of_two
     $error("the release count tree needs a power-of-two buffer count");
   end
 
-  `PGH_ASSERT(ReserveAllowed_A, reserve_valid_i |-> can_reserve_o[reserve_partition_i])
-  `PGH_ASSERT(ReserveFound_A, reserve |-> found)
+  `PGH_ASSERT(ClaimAllowed_A, claim_valid_i |-> can_claim_o[claim_partition_i])
+  `PGH_ASSERT(BindAllowed_A, bind_valid_i |-> can_bind_o[bind_partition_i])
+  `PGH_ASSERT(BindFound_A, bind_take |-> found)
+  `PGH_ASSERT(CancelUnbound_A,
+              cancel_valid_i |->
+                  (NeedWidth'(state_q.held[cancel_partition_i]) +
+                   NeedWidth'(bind_take && bind_partition_i == cancel_partition_i)) <
+                  NeedWidth'(state_q.claimed[cancel_partition_i]))
   `PGH_ASSERT(ReleaseHeld_A, (release_i & state_q.free) == '0)
   `PGH_ASSERT(FreeCount_A, state_q.free_count == (BufferWidth + 1)'($countones(state_q.free)))
-  `PGH_ASSERT(QuotaHeld_A,
-              reserve |-> state_q.held[reserve_partition_i] < quota_i[reserve_partition_i])
+  `PGH_ASSERT(QuotaClaimed_A,
+              claim |-> state_q.claimed[claim_partition_i] < quota_i[claim_partition_i])
+  for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_counts
+    `PGH_ASSERT(HeldWithinClaimed_A, state_q.held[partition] <= state_q.claimed[partition])
+  end
 
 endmodule

@@ -264,7 +264,6 @@ package pgh_pkg;
     context_t context_id;
     step_t step;
     partition_t partition;
-    buffer_t buffer;
     nand_request_t request;
   } read_command_t;
 

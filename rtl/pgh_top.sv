@@ -136,13 +136,19 @@ module pgh_top
     return mask;
   endfunction
 
-  // Buffer reservation and release
-  logic [NumPartitions-1:0] can_reserve;
-  logic reserve_valid;
-  partition_t reserve_partition;
-  buffer_t reserve_buffer;
+  // Read claims, buffer binding and release
+  logic [NumPartitions-1:0] can_claim;
+  logic claim_valid;
+  partition_t claim_partition;
+  logic cancel_valid;
+  partition_t cancel_partition;
+  logic [NumPartitions-1:0] can_bind;
+  logic bind_valid;
+  partition_t bind_partition;
+  buffer_t bind_buffer;
   logic release_valid;
   buffer_t release_buffer;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] reads_claimed;
   logic [NumPartitions-1:0][QuotaWidth-1:0] buffers_held;
   logic [BufferWidth:0] buffers_free;
 
@@ -395,10 +401,11 @@ module pgh_top
     .patrol_refund_cost_o(patrol_refund_cost),
     .patrol_result_valid_o(patrol_result_valid),
     .patrol_result_o    (patrol_result),
-    .can_reserve_i      (can_reserve),
-    .reserve_valid_o    (reserve_valid),
-    .reserve_partition_o(reserve_partition),
-    .reserve_buffer_i   (reserve_buffer),
+    .can_claim_i        (can_claim),
+    .claim_valid_o      (claim_valid),
+    .claim_partition_o  (claim_partition),
+    .cancel_valid_o     (cancel_valid),
+    .cancel_partition_o (cancel_partition),
     .release_valid_o    (release_valid),
     .release_buffer_o   (release_buffer),
     .command_valid_o    (command_valid),
@@ -435,9 +442,9 @@ module pgh_top
   );
 
   // Hold new channel requests while quiescing
-  // The ladder reserves a buffer when it pops a read and offers the command a cycle later,
-  // so only the pop is held back. A command already offered is still taken, to avoid a
-  // reserved buffer waiting behind the quiesce.
+  // The ladder claims a read when it pops it and offers the command a cycle later, so only the
+  // pop is held back. A command already offered is still taken, to avoid a claimed read
+  // waiting behind the quiesce.
   assign chan_command_valid = command_valid;
   assign command_ready = chan_command_ready & (command_valid | {NumChannels{!quiesce}});
 
@@ -456,6 +463,10 @@ module pgh_top
     .chan_data_i        (chan_data_i),
     .chan_data_last_i   (chan_data_last_i),
     .chan_data_error_i  (chan_data_error_i),
+    .can_bind_i         (can_bind),
+    .bind_valid_o       (bind_valid),
+    .bind_partition_o   (bind_partition),
+    .bind_buffer_i      (bind_buffer),
     .write_valid_o      (write_valid),
     .write_o            (buffer_write),
     .done_valid_o       (read_done_valid),
@@ -471,10 +482,15 @@ module pgh_top
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
     .config_i            (config_active),
-    .can_reserve_o       (can_reserve),
-    .reserve_valid_i     (reserve_valid),
-    .reserve_partition_i (reserve_partition),
-    .reserve_buffer_o    (reserve_buffer),
+    .can_claim_o         (can_claim),
+    .claim_valid_i       (claim_valid),
+    .claim_partition_i   (claim_partition),
+    .cancel_valid_i      (cancel_valid),
+    .cancel_partition_i  (cancel_partition),
+    .can_bind_o          (can_bind),
+    .bind_valid_i        (bind_valid),
+    .bind_partition_i    (bind_partition),
+    .bind_buffer_o       (bind_buffer),
     .write_valid_i       (write_valid),
     .write_i             (buffer_write),
     .release_valid_i     (release_valid),
@@ -489,6 +505,7 @@ module pgh_top
     .engine_load_job_o   (engine_load_job),
     .engine_load_llr_o   (engine_load_llr),
     .engine_load_error_o (engine_load_error),
+    .claimed_o           (reads_claimed),
     .held_o              (buffers_held),
     .free_count_o        (buffers_free),
     .ram_event_o         (ram_events[RamEventLlr+:NumLlrRams]),
@@ -680,7 +697,10 @@ module pgh_top
 
   // Quotas are never exceeded
   for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_quota_check
-    `PGH_ASSERT(QuotaHeld, buffers_held[partition] <= config_active[partition].quota, clk_i, rst_n)
+    `PGH_ASSERT(QuotaClaimed, reads_claimed[partition] <= config_active[partition].quota, clk_i,
+                rst_n)
+    `PGH_ASSERT(HeldWithinClaimed, buffers_held[partition] <= reads_claimed[partition], clk_i,
+                rst_n)
   end
   `PGH_ASSERT(BuffersConserved, buffers_free <= (BufferWidth + 1)'(NumBuffers), clk_i, rst_n)
 

@@ -5,7 +5,7 @@ module tb_pgh_chan
 ;
 
   localparam int unsigned Transfers = 3;
-  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned WatchdogCycles = 700_000;
   localparam int unsigned MemoryErrorChannel = 5;
   localparam int unsigned MemoryErrorColumn = 37;
 
@@ -15,7 +15,8 @@ module tb_pgh_chan
     ErrorFlag,
     Short,
     Long,
-    MemoryError
+    MemoryError,
+    CenterError
   } scenario_e;
 
   class read_item;
@@ -29,6 +30,8 @@ module tb_pgh_chan
     int error_beat[Transfers];
     int delivered[Transfers];
     bit memory_error;
+    bit bound;
+    buffer_t buffer;
     bit [NumColumns-1:0] written[2];
     read_status_e expected_status;
     int zero_count;
@@ -48,6 +51,10 @@ module tb_pgh_chan
   logic [NumChannels-1:0][ChannelBeatWidth-1:0] data;
   logic [NumChannels-1:0] data_last;
   logic [NumChannels-1:0] data_error;
+  logic [NumPartitions-1:0] can_bind;
+  logic bind_valid;
+  partition_t bind_partition;
+  buffer_t bind_buffer;
   logic [NumChannels-1:0] write_valid;
   buffer_write_t [NumChannels-1:0] write;
   logic done_valid;
@@ -73,6 +80,10 @@ module tb_pgh_chan
       .chan_data_i        (data),
       .chan_data_last_i   (data_last),
       .chan_data_error_i  (data_error),
+      .can_bind_i         (can_bind),
+      .bind_valid_o       (bind_valid),
+      .bind_partition_o   (bind_partition),
+      .bind_buffer_i      (bind_buffer),
       .write_valid_o      (write_valid),
       .write_o            (write),
       .done_valid_o       (done_valid),
@@ -110,6 +121,18 @@ module tb_pgh_chan
   int idle_failures = 0;
   bit hold_done = 0;
   int done_hold_cycles = 0;
+  int partition_offset = 0;
+  int pool_size = NumBuffers;
+  int bind_gate_percent = 100;
+  logic [NumPartitions-1:0] bind_gate;
+  logic [NumBuffers-1:0] pool_busy;
+  int binds = 0;
+  int soft_binds = 0;
+  bit bind_eligible[NumChannels];
+  int bind_passes[NumChannels];
+  int worst_passes = 0;
+  int bind_waits = 0;
+  int wait_cycles = 0;
   read_item pending_request[NumChannels][$];
   read_item owed[NumChannels][$];
   read_item active[NumChannels][$];
@@ -154,8 +177,7 @@ module tb_pgh_chan
     item.transfers = soft_read ? 3 : 1;
     item.command.context_id = context_t'(channel * 16 + item.sequence_number % 16);
     item.command.step = soft_read ? StepSoft : step_t'($urandom_range(0, 7));
-    item.command.partition = partition_t'($urandom);
-    item.command.buffer = buffer_t'(channel * 2 + item.sequence_number % 2);
+    item.command.partition = partition_t'((channel + partition_offset) % NumPartitions);
     item.command.request.address = nand_address_t'($urandom);
     item.command.request.kind = soft_read ? ReadSoft : ReadHard;
     item.command.request.offset = offset_t'($urandom);
@@ -167,6 +189,7 @@ module tb_pgh_chan
     end
     case (scenario)
       ErrorFlag: item.error_beat[victim] = $urandom_range(0, BeatsPerCodeword - 1);
+      CenterError: item.error_beat[0] = $urandom_range(0, 3);
       Short: item.length[victim] = $urandom_range(1, BeatsPerCodeword - 1);
       Long: item.length[victim] = BeatsPerCodeword + $urandom_range(1, 40);
       MemoryError: item.memory_error = 1'b1;
@@ -182,7 +205,9 @@ module tb_pgh_chan
     for (int beat = 0; beat < BeatsPerCodeword && beat < item.length[0]; beat++) begin
       item.zero_count += ChannelBeatWidth - $countones(item.data[0][beat]);
     end
-    if (scenario inside {ErrorFlag, Short, Long}) item.expected_status = ReadChannelError;
+    if (scenario inside {ErrorFlag, Short, Long, CenterError}) begin
+      item.expected_status = ReadChannelError;
+    end
     else if (scenario == MemoryError) item.expected_status = ReadMemoryError;
     else item.expected_status = ReadOk;
     return item;
@@ -246,6 +271,10 @@ module tb_pgh_chan
           soft_read = 1'b1;
         end
         if (index == 9) soft_read = 1'b1;
+        if (index == 10) begin
+          scenario  = CenterError;
+          soft_read = 1'b1;
+        end
       end
       item = make_read(channel, soft_read, scenario);
       if (!(at_once && index == 0)) @(negedge clk);
@@ -267,6 +296,87 @@ module tb_pgh_chan
       repeat ($urandom_range(0, 1) == 0 ? 0 : $urandom_range(1, 300)) @(negedge clk);
     end
   endtask
+
+  // Bind buffers from a pool of pool_size as the buffer unit would
+  // Each channel reads for its own partition, so the partition of a bind names the channel.
+  always_comb begin
+    int free_buffers;
+    free_buffers = 0;
+    bind_buffer = '0;
+    for (int buffer = NumBuffers - 1; buffer >= 0; buffer--) begin
+      if (buffer < pool_size && !pool_busy[buffer]) begin
+        free_buffers++;
+        bind_buffer = buffer_t'(buffer);
+      end
+    end
+    can_bind = (free_buffers > 0) ? bind_gate : '0;
+  end
+
+  always @(negedge clk) begin
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      bind_gate[partition] = ($urandom_range(0, 99) < bind_gate_percent);
+    end
+  end
+
+  // Ask for a buffer as a port does, for the round-robin bound
+  function automatic bit wants_bind(input int channel);
+    return owed[channel].size() != 0 && !owed[channel][0].bound && data_valid[channel] &&
+        can_bind[(channel + partition_offset) % NumPartitions];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_busy <= '0;
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        bind_eligible[channel] = 1'b0;
+        bind_passes[channel] = 0;
+      end
+    end else begin
+      if (bind_valid) begin
+        automatic int channel =
+            (int'(bind_partition) + NumPartitions - partition_offset) % NumPartitions;
+
+        // A channel that could bind when the pick was made is passed over at most seven times
+        for (int other = 0; other < NumChannels; other++) begin
+          if (other == channel) begin
+            check(bind_passes[other] < NumChannels, $sformatf(
+                  "channel %0d bound after %0d binds of other channels", other,
+                  bind_passes[other]));
+            if (bind_passes[other] > worst_passes) worst_passes = bind_passes[other];
+            bind_passes[other] = 0;
+          end else if (bind_eligible[other]) begin
+            bind_passes[other]++;
+          end else begin
+            bind_passes[other] = 0;
+          end
+        end
+        binds++;
+        check(can_bind[bind_partition], $sformatf("bind for partition %0d while refused",
+                                                   bind_partition));
+        check(!pool_busy[bind_buffer], $sformatf("buffer %0d bound twice", bind_buffer));
+        if (owed[channel].size() == 0) begin
+          check(1'b0, $sformatf("bind for channel %0d with no read owed", channel));
+        end else begin
+          check(!owed[channel][0].bound && owed[channel][0].delivered[0] == 0 &&
+                    data_valid[channel],
+                $sformatf("channel %0d binds other than at the first beat of a read", channel));
+          if (owed[channel][0].soft_read) soft_binds++;
+          owed[channel][0].bound  = 1'b1;
+          owed[channel][0].buffer = bind_buffer;
+        end
+        pool_busy[bind_buffer] <= 1'b1;
+      end
+      if (done_valid && done_ready) begin
+        check(pool_busy[done.buffer], $sformatf("completion names free buffer %0d", done.buffer));
+        pool_busy[done.buffer] <= 1'b0;
+      end
+
+      // Note who could bind in this cycle, where the pick for the bind after next is made
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        bind_eligible[channel] = wants_bind(channel);
+      end
+    end
+  end
 
   // Accept requests on one channel
   task automatic sequence_requests(input int channel);
@@ -308,6 +418,7 @@ module tb_pgh_chan
       repeat ($urandom_range(0, 60)) @(negedge clk);
       for (int transfer = 0; transfer < item.transfers; transfer++) begin
         for (int beat = 0; beat < item.length[transfer]; beat++) begin
+          automatic bit waited = 1'b0;
           if ($urandom_range(0, 3) == 0) begin
             data_valid[channel] = 1'b0;
             repeat ($urandom_range(1, 4)) @(negedge clk);
@@ -323,8 +434,15 @@ module tb_pgh_chan
               return;
             end
             if (data_ready[channel]) break;
+            if (!item.bound && !can_bind[item.command.partition]) begin
+              waited = 1'b1;
+              wait_cycles++;
+            end
             @(negedge clk);
           end
+          check(item.bound, $sformatf("channel %0d took a beat before its buffer was bound",
+                                      channel));
+          if (waited) bind_waits++;
           item.delivered[transfer] = beat + 1;
           @(negedge clk);
         end
@@ -350,7 +468,8 @@ module tb_pgh_chan
           automatic read_item owner = null;
           automatic int column = int'(write[channel].column);
           foreach (active[channel][index]) begin
-            if (active[channel][index].command.buffer == write[channel].buffer) begin
+            if (active[channel][index].bound &&
+                active[channel][index].buffer == write[channel].buffer) begin
               owner = active[channel][index];
             end
           end
@@ -400,7 +519,7 @@ module tb_pgh_chan
         item = active[channel].pop_front();
         check(
             done.context_id == item.command.context_id && done.step == item.command.step &&
-              done.buffer == item.command.buffer,
+              item.bound && done.buffer == item.buffer,
             $sformatf("channel %0d completion out of order or wrong fields", channel));
         check(done.status == item.expected_status, $sformatf(
               "channel %0d read %0d status %s, expected %s",
@@ -440,7 +559,7 @@ module tb_pgh_chan
     #2;
     if (!rst_n) begin
       if (command_ready != '0 || data_ready != '0 || req_valid != '0 || write_valid != '0 ||
-          done_valid) begin
+          done_valid || bind_valid) begin
         check(1'b0, "port active during reset");
       end
     end
@@ -552,6 +671,7 @@ module tb_pgh_chan
     data_last = '0;
     data_error = '0;
     done_ready = 1'b0;
+    bind_gate = '1;
     for (int channel = 0; channel < NumChannels; channel++) begin
       max_outstanding[channel] = 0;
       outstanding[channel] = 0;
@@ -588,10 +708,54 @@ module tb_pgh_chan
     end
     clear_ports();
 
-    // Reset in the middle of transfers
-    $display("[%0d] phase 3: reset in mid-transfer", cycle);
-    run_traffic(6, 1'b0, 3000, 1'b0);
-    check(reads_in_flight() > 0, "reads in flight at reset");
+    // Share three buffers among eight channels, with partitions refused at random
+    $display("[%0d] phase 3: transfers wait for a buffer", cycle);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      next_sequence[channel] = 0;
+    end
+    reads_checked = 0;
+    partition_offset = 3;
+    pool_size = 3;
+    bind_gate_percent = 70;
+    run_traffic(12, 1'b1, 0, 1'b0);
+    $display("[%0d] phase 3 done: %0d reads, %0d binds, %0d waited %0d cycles", cycle,
+             reads_checked, binds, bind_waits, wait_cycles);
+    $display("[%0d] at most %0d binds of other channels passed a waiting channel", cycle,
+             worst_passes);
+    check(worst_passes > 0, "binds passed a waiting channel");
+    check(reads_checked == 12 * NumChannels, "all reads that waited for a buffer completed");
+    check(bind_waits > NumChannels, $sformatf("only %0d transfers waited for a buffer",
+                                              bind_waits));
+    check(soft_binds > NumChannels, $sformatf("only %0d soft reads bound at the center transfer",
+                                              soft_binds));
+    expect_idle("phase 3");
+    pool_size = NumBuffers;
+    bind_gate_percent = 100;
+    partition_offset = 0;
+
+    // Reset in the middle of transfers, with every channel's next transfer refused a buffer
+    $display("[%0d] phase 4: reset in mid-transfer with transfers waiting", cycle);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      next_sequence[channel] = 0;
+    end
+    begin
+      int waiting_channels = 0;
+      fork
+        run_traffic(6, 1'b0, 3000, 1'b0);
+        begin
+          repeat (1000) @(negedge clk);
+          pool_size = 0;
+          repeat (1900) @(negedge clk);
+          #1;
+          for (int channel = 0; channel < NumChannels; channel++) begin
+            if (data_valid[channel] && !data_ready[channel]) waiting_channels++;
+          end
+        end
+      join
+      check(reads_in_flight() > 0, "reads in flight at reset");
+      check(waiting_channels > 0, $sformatf("%0d transfers waiting for a buffer before reset",
+                                            waiting_channels));
+    end
     @(negedge clk);
     rst_n = 1'b0;
     clear_ports();
@@ -602,9 +766,10 @@ module tb_pgh_chan
       outstanding[channel] = 0;
     end
     repeat (3) @(negedge clk);
+    pool_size = NumBuffers;
 
     // Command in the first cycle after reset
-    $display("[%0d] phase 4: commands from the first cycle after reset", cycle);
+    $display("[%0d] phase 5: commands from the first cycle after reset", cycle);
     rst_n = 1'b1;
     for (int channel = 0; channel < NumChannels; channel++) begin
       next_sequence[channel] = 0;
@@ -612,10 +777,10 @@ module tb_pgh_chan
     reads_checked = 0;
     run_traffic(4, 1'b0, 0, 1'b1);
     check(reads_checked == 4 * NumChannels, "all reads after reset completed");
-    expect_idle("phase 4");
+    expect_idle("phase 5");
 
     // Hold completions back so that transfers arrive behind a finished read
-    $display("[%0d] phase 5: completions held back for up to 3000 cycles", cycle);
+    $display("[%0d] phase 6: completions held back for up to 3000 cycles", cycle);
     for (int channel = 0; channel < NumChannels; channel++) begin
       next_sequence[channel] = 0;
     end
@@ -628,12 +793,12 @@ module tb_pgh_chan
     check(reads_checked == 8 * NumChannels, "all reads with held completions completed");
     check(waiting_done_checks > 1000, $sformatf(
           "only %0d cycles with a completion held back", waiting_done_checks));
-    $display("[%0d] phase 5 done: %0d reads, idle checked low in %0d cycles", cycle, reads_checked,
+    $display("[%0d] phase 6 done: %0d reads, idle checked low in %0d cycles", cycle, reads_checked,
              idle_checks);
-    expect_idle("phase 5");
+    expect_idle("phase 6");
 
     // Invert one copy of the held request and of the completion while reads run
-    $display("[%0d] phase 6: upset of one TMR copy in a port and in the completion", cycle);
+    $display("[%0d] phase 7: upset of one TMR copy in a port and in the completion", cycle);
     for (int channel = 0; channel < NumChannels; channel++) begin
       next_sequence[channel] = 0;
     end
@@ -655,7 +820,7 @@ module tb_pgh_chan
     check(reads_checked == 6 * NumChannels, "all reads with upsets completed");
     check(mismatch_cycles == 2, $sformatf(
           "%0d mismatch cycles after two upsets, expected 2", mismatch_cycles));
-    expect_idle("phase 6");
+    expect_idle("phase 7");
 
     $display("[%0d] finished: %0d column writes checked", cycle, writes_checked);
     $display("%0d passed, %0d failed", passed, failed);

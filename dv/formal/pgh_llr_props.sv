@@ -5,10 +5,10 @@ module pgh_llr_props
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic reserve_valid_i,
-    input partition_t reserve_partition_i,
-    input logic [NumPartitions-1:0] can_reserve_o,
-    input buffer_t reserve_buffer_o,
+    input logic bind_valid_i,
+    input partition_t bind_partition_i,
+    input logic [NumPartitions-1:0] can_bind_o,
+    input buffer_t bind_buffer_o,
     input logic release_valid_i,
     input buffer_t release_buffer_i,
     input logic load_valid_i,
@@ -23,7 +23,7 @@ module pgh_llr_props
     input logic tmr_mismatch_o
 );
 
-  logic reserve;
+  logic bind_take;
   logic load;
   logic [NumBuffers-1:0] commanded_q;
   logic [NumBuffers-1:0] loaded_by_engine;
@@ -31,7 +31,7 @@ module pgh_llr_props
   logic [NumBuffers-1:0][2:0] sources;
   logic [NumBuffers-1:0][2:0] loaders;
 
-  assign reserve = reserve_valid_i && can_reserve_o[reserve_partition_i];
+  assign bind_take = bind_valid_i && can_bind_o[bind_partition_i];
   assign load = load_valid_i && load_ready_o;
 
   // Mark buffers from their load command to their release
@@ -112,10 +112,9 @@ module pgh_llr_props
 
   always_comb begin
     if (rst_ni) begin
-      if (reserve) begin
-        ReserveFree :
-        assert (free[reserve_buffer_o] && !commanded_q[reserve_buffer_o] &&
-                              !release_mask[reserve_buffer_o]);
+      if (bind_take) begin
+        BindFree :
+        assert (free[bind_buffer_o] && !commanded_q[bind_buffer_o] && !release_mask[bind_buffer_o]);
       end
       FreeCount : assert (free_count_o == (BufferWidth + 1)'($countones(free)));
       NoMismatch : assert (!tmr_mismatch_o);
@@ -135,10 +134,10 @@ endmodule
 bind pgh_llr pgh_llr_props u_props (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .reserve_valid_i    (reserve_valid_i),
-    .reserve_partition_i(reserve_partition_i),
-    .can_reserve_o      (can_reserve_o),
-    .reserve_buffer_o   (reserve_buffer_o),
+    .bind_valid_i       (bind_valid_i),
+    .bind_partition_i   (bind_partition_i),
+    .can_bind_o         (can_bind_o),
+    .bind_buffer_o      (bind_buffer_o),
     .release_valid_i    (release_valid_i),
     .release_buffer_i   (release_buffer_i),
     .load_valid_i       (load_valid_i),

@@ -8,17 +8,22 @@ module pgh_llr_quota_props
     input logic clk_i,
     input logic rst_ni,
     input logic enable_i,
-    input logic [NumPartitions-1:0] partition_enable_i,
     input logic [NumPartitions-1:0][QuotaWidth-1:0] quota_i,
     input logic [NumPartitions-1:0][QuotaWidth-1:0] reserve_i,
-    input logic [NumPartitions-1:0] can_reserve_o,
-    input logic reserve_valid_i,
-    input partition_t reserve_partition_i,
-    input buffer_t reserve_buffer_o,
+    input logic [NumPartitions-1:0] can_claim_o,
+    input logic claim_valid_i,
+    input partition_t claim_partition_i,
+    input logic cancel_valid_i,
+    input partition_t cancel_partition_i,
+    input logic [NumPartitions-1:0] can_bind_o,
+    input logic bind_valid_i,
+    input partition_t bind_partition_i,
+    input buffer_t bind_buffer_o,
     input logic [NumBuffers-1:0] release_i,
     input logic tmr_mismatch_o,
     input logic [NumBuffers-1:0] free,
     input partition_t [NumBuffers-1:0] owner,
+    input logic [NumPartitions-1:0][QuotaWidth-1:0] claimed,
     input logic [NumPartitions-1:0][QuotaWidth-1:0] held,
     input logic [NumPartitions-1:0][QuotaWidth-1:0] reserve_active,
     input logic [BufferWidth:0] free_count,
@@ -40,10 +45,13 @@ module pgh_llr_quota_props
   logic [SumWidth-1:0] shortfall_sum;
   logic [SumWidth-1:0] held_sum;
   logic [SumWidth-1:0] released_sum;
+  logic [SumWidth-1:0] claimed_sum;
   logic [BufferWidth:0] free_ones;
-  logic reserve;
+  logic claim;
+  logic bind_take;
 
-  assign reserve = reserve_valid_i && can_reserve_o[reserve_partition_i];
+  assign claim = claim_valid_i && can_claim_o[claim_partition_i];
+  assign bind_take = bind_valid_i && can_bind_o[bind_partition_i];
 
   // Count what the settings and the free list imply
   always_comb begin
@@ -51,6 +59,7 @@ module pgh_llr_quota_props
     shortfall_sum = '0;
     held_sum = '0;
     released_sum = '0;
+    claimed_sum = '0;
     owned = '0;
     free_ones = '0;
     for (int p = 0; p < NumPartitions; p++) begin
@@ -59,6 +68,7 @@ module pgh_llr_quota_props
       shortfall_sum = shortfall_sum + SumWidth'(shortfall[p]);
       held_sum = held_sum + SumWidth'(held[p]);
       released_sum = released_sum + SumWidth'(released[p]);
+      claimed_sum = claimed_sum + SumWidth'(claimed[p]);
     end
     for (int b = 0; b < NumBuffers; b++) begin
       free_ones = free_ones + (BufferWidth + 1)'(free[b]);
@@ -91,27 +101,35 @@ module pgh_llr_quota_props
     end
   end
 
-  // Keep to the apply rules and the release rule
+  // Keep to the apply rules, the release rule and the rule for dropped claims. A dropped claim
+  // belongs to a read that never reached a channel, so the partition keeps another unbound claim
+  // for any buffer it binds in the same cycle.
   always_comb begin
     if (rst_ni) begin
       ReserveSum : assume (reserve_sum <= SumWidth'(NumBuffers));
       ReleaseHeld : assume ((release_i & free) == '0);
+      if (cancel_valid_i) begin
+        CancelUnbound :
+        assume (SumWidth'(claimed[cancel_partition_i]) >
+                SumWidth'(held[cancel_partition_i]) +
+                SumWidth'(bind_take && bind_partition_i == cancel_partition_i));
+      end
     end
   end
 
-  // Apply settings only to a partition without buffers, or, where QUIESCENT_APPLY is defined, only
-  // while no partition holds one. Keep every reserve within its quota, which is part of either
-  // apply rule. The state lemmas of the reserve sets take neither rule, so that they hold under
-  // both.
+  // Apply settings only to a partition without claimed reads, or, where QUIESCENT_APPLY is
+  // defined, only while no partition claims one. Keep every reserve within its quota, which is
+  // part of either apply rule. The state lemmas of the reserve sets take neither rule, so that
+  // they hold under both.
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_settings
     always_comb begin
       if (rst_ni) begin
         ReserveWithinQuota : assume (reserve_i[p] <= quota_i[p]);
 `ifndef STATE_LEMMA
 `ifdef QUIESCENT_APPLY
-        if (free_count != (BufferWidth + 1)'(NumBuffers)) begin
+        if (claimed_sum != '0) begin
 `else
-        if (held[p] != '0) begin
+        if (claimed[p] != '0) begin
 `endif
           SettingsHeld : assume (quota_i[p] == quota_q[p] && reserve_i[p] == reserve_q[p]);
         end
@@ -129,9 +147,9 @@ module pgh_llr_quota_props
       if (rst_ni) begin
         FreeCount : assert (free_count == free_ones);
         NoMismatch : assert (!tmr_mismatch_o);
-        if (reserve) begin
-          ReserveFree : assert (free[reserve_buffer_o]);
-          ReserveNotReleased : assert (!release_i[reserve_buffer_o]);
+        if (bind_take) begin
+          BindFree : assert (free[bind_buffer_o]);
+          BindNotReleased : assert (!release_i[bind_buffer_o]);
         end
       end
     end
@@ -144,14 +162,21 @@ module pgh_llr_quota_props
   end
 
   // Check the counts of one partition, chosen by the WATCHED define, against its quota. One
-  // partition per run keeps the counting argument small enough for the solver.
+  // partition per run keeps the counting argument small enough for the solver. The quota counts
+  // claimed reads, and every bound buffer belongs to one of them.
   always_comb begin
     if (rst_ni) begin
       HeldCount : assert (held[Watched] == owned[Watched]);
-      WithinQuota : assert (held[Watched] <= quota_i[Watched]);
-      if (can_reserve_o[Watched]) begin
-        GrantBelowQuota :
-        assert (enable_i && partition_enable_i[Watched] && held[Watched] < quota_i[Watched]);
+      HeldWithinClaimed : assert (held[Watched] <= claimed[Watched]);
+      WithinQuota : assert (claimed[Watched] <= quota_i[Watched]);
+      if (can_claim_o[Watched]) begin
+        ClaimBelowQuota :
+        assert (enable_i && claimed[Watched] < quota_i[Watched] &&
+                SumWidth'(claimed[Watched]) + reserve_sum - SumWidth'(reserve_i[Watched]) <
+                SumWidth'(NumBuffers));
+      end
+      if (can_bind_o[Watched]) begin
+        BindForClaim : assert (enable_i && held[Watched] < claimed[Watched]);
       end
     end
   end
@@ -183,7 +208,7 @@ module pgh_llr_quota_props
   logic [CompareWidth-1:0] covered;
 
   // Mark a grant to a partition that owes nothing, which the unit makes only from a spare buffer
-  assign spare_grant = reserve && !adopt && shortfall_active[reserve_partition_i] == '0;
+  assign spare_grant = bind_take && !adopt && shortfall_active[bind_partition_i] == '0;
 
   always_comb begin
     owed_part[0] = '0;
@@ -193,7 +218,7 @@ module pgh_llr_quota_props
     spare_part[0] = '0;
     release_part[0] = '0;
     for (int p = 0; p < NumPartitions; p++) begin
-      grant[p] = reserve && reserve_partition_i == partition_t'(p);
+      grant[p] = bind_take && bind_partition_i == partition_t'(p);
       spare[p] = grant[p] && !adopt && shortfall_active[p] == '0;
       next_shortfall[p] = (next_reserve[p] > next_held[p]) ? next_reserve[p] - next_held[p] : '0;
       owed_part[p+1] = owed_part[p] + SumWidth'(shortfall_active[p]);
@@ -209,8 +234,8 @@ module pgh_llr_quota_props
   always_comb begin
     for (int k = 0; k <= NumPartitions; k++) begin
       limit = SumWidth'(k * TermMax);
-      granted_before = SumWidth'(reserve && SumWidth'(reserve_partition_i) < SumWidth'(k));
-      spared_before = SumWidth'(spare_grant && SumWidth'(reserve_partition_i) < SumWidth'(k));
+      granted_before = SumWidth'(bind_take && SumWidth'(bind_partition_i) < SumWidth'(k));
+      spared_before = SumWidth'(spare_grant && SumWidth'(bind_partition_i) < SumWidth'(k));
       part_bounded[k] = owed_part[k] <= limit && raised_part[k] <= limit &&
           next_owed_part[k] <= limit && release_part[k] <= limit &&
           grant_part[k] == granted_before && spare_part[k] == spared_before;
@@ -227,11 +252,13 @@ module pgh_llr_quota_props
 
   // Take the release counts within what each partition holds. The counts are cut points here.
   // Only buffers in use are released and the held count of a partition equals the buffers it
-  // owns (proven in the quota set), so no partition releases more than it holds.
+  // owns (proven in the quota set), so no partition releases more than it holds. The quota set
+  // also proves that no partition holds more buffers than it claims reads.
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_release
     always_comb begin
       if (rst_ni) begin
         ReleaseOwnedProven : assume (released[p] <= held[p]);
+        HeldWithinClaimedProven : assume (held[p] <= claimed[p]);
       end
     end
   end
@@ -268,7 +295,7 @@ module pgh_llr_quota_props
 
 `ifdef RESERVE_HONOURED
   // Take the cover of the reserves as proven in both reserve sets, and check that it lets a
-  // partition below its reserve take a buffer. This holds in every state.
+  // partition below its reserve bind a buffer for a claimed read. This holds in every state.
   always_comb begin
     if (rst_ni) begin
       ReservesCoveredProven : assume (SumWidth'(free_count) >= owed);
@@ -278,9 +305,9 @@ module pgh_llr_quota_props
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_reserve
     always_comb begin
       if (rst_ni) begin
-        if (enable_i && partition_enable_i[p] && held[p] < reserve_i[p] &&
+        if (enable_i && held[p] < claimed[p] && held[p] < reserve_i[p] &&
             held[p] < reserve_active[p]) begin
-          ReserveHonoured : assert (can_reserve_o[p]);
+          ReserveHonoured : assert (can_bind_o[p]);
         end
       end
     end
@@ -303,7 +330,7 @@ module pgh_llr_quota_props
   // Reach a reserve taken with no buffer to spare
   always_comb begin
     if (rst_ni) begin
-      CoverOwedTaken : cover (reserve && shortfall_active[reserve_partition_i] != '0 &&
+      CoverOwedTaken : cover (bind_take && shortfall_active[bind_partition_i] != '0 &&
                               owed >= SumWidth'(2) && SumWidth'(free_count) == owed);
     end
   end
@@ -311,15 +338,17 @@ module pgh_llr_quota_props
 `endif
 `endif
 
-  // Reach a partition at its quota
+  // Reach a partition at its quota and a transfer that waits for a buffer
   always_comb begin
     if (rst_ni) begin
       CoverQuarterHeld : cover (free_count == (BufferWidth + 1)'(NumBuffers - 4));
-      CoverAtQuota : cover (reserve_valid_i && held[reserve_partition_i] >= QuotaWidth'(2) &&
-                            held[reserve_partition_i] == quota_i[reserve_partition_i]);
-      CoverQuotaRefused : cover (reserve_valid_i && !can_reserve_o[reserve_partition_i] &&
-                                 held[reserve_partition_i] < quota_i[reserve_partition_i]);
-      CoverReleaseAndReserve : cover (reserve && release_i != '0);
+      CoverAtQuota : cover (claim_valid_i && claimed[claim_partition_i] >= QuotaWidth'(2) &&
+                            claimed[claim_partition_i] == quota_i[claim_partition_i]);
+      CoverQuotaRefused : cover (claim_valid_i && !can_claim_o[claim_partition_i] &&
+                                 claimed[claim_partition_i] < quota_i[claim_partition_i]);
+      CoverBindWaits : cover (held[0] < claimed[0] && !can_bind_o[0] && free_count != '0);
+      CoverClaimDropped : cover (cancel_valid_i && claimed[cancel_partition_i] >= QuotaWidth'(2));
+      CoverReleaseAndBind : cover (bind_take && release_i != '0);
       CoverRaiseWaits : cover (reserve_i[0] == reserve_q[0] && reserve_i[0] > reserve_active[0]);
     end
   end
@@ -330,17 +359,22 @@ bind pgh_llr_quota pgh_llr_quota_props u_props (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .enable_i           (enable_i),
-    .partition_enable_i (partition_enable_i),
     .quota_i            (quota_i),
     .reserve_i          (reserve_i),
-    .can_reserve_o      (can_reserve_o),
-    .reserve_valid_i    (reserve_valid_i),
-    .reserve_partition_i(reserve_partition_i),
-    .reserve_buffer_o   (reserve_buffer_o),
+    .can_claim_o        (can_claim_o),
+    .claim_valid_i      (claim_valid_i),
+    .claim_partition_i  (claim_partition_i),
+    .cancel_valid_i     (cancel_valid_i),
+    .cancel_partition_i (cancel_partition_i),
+    .can_bind_o         (can_bind_o),
+    .bind_valid_i       (bind_valid_i),
+    .bind_partition_i   (bind_partition_i),
+    .bind_buffer_o      (bind_buffer_o),
     .release_i          (release_i),
     .tmr_mismatch_o     (tmr_mismatch_o),
     .free               (state_q.free),
     .owner              (state_q.owner),
+    .claimed            (state_q.claimed),
     .held               (state_q.held),
     .reserve_active     (state_q.reserve),
     .free_count         (state_q.free_count),

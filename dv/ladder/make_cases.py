@@ -275,6 +275,18 @@ def write_quota_share(writer, rng):
         writer.desc(1, script(rng, rng.choice([0, 0, 1, 2])), channel=3)
 
 
+def write_bind_wait(writer, rng):
+    # Quotas sum to twice the buffers, so sensed reads wait at their first beat for a buffer
+    writer.test("bind_wait", 400000)
+    settings = ladder_settings(rng)
+    for p in range(NUM_PARTITIONS):
+        writer.config(p, settings[p], base=15 * p, size=15, quota=4, reserve=1)
+    for k in range(10):
+        for p in range(NUM_PARTITIONS):
+            steps = valid_steps(settings[p])
+            writer.desc(p, script(rng, rng.choice(steps + [None])))
+
+
 def write_erased_burst(writer, rng):
     writer.test("erased_burst", 200000)
     for p in range(NUM_PARTITIONS):
@@ -370,7 +382,8 @@ def main():
     args = parser.parse_args()
     rng = random.Random(args.seed)
     writer = CaseWriter(rng)
-    for step in (write_ladder_steps, write_errors, write_quota_share, write_erased_burst,
+    for step in (write_ladder_steps, write_errors, write_quota_share, write_bind_wait,
+                 write_erased_burst,
                  write_patrol, write_reset, write_scrub_race, write_ram_errors,
                  write_channel_share, write_refresh_error):
         step(writer, rng)

@@ -52,10 +52,11 @@ module tb_ladder;
   logic [NumPartitions-1:0] patrol_ready;
   channel_t [NumPartitions-1:0] patrol_channel;
   nand_address_t [NumPartitions-1:0] patrol_address;
-  logic [NumPartitions-1:0] can_reserve;
-  logic reserve_valid;
-  partition_t reserve_partition;
-  buffer_t reserve_buffer;
+  logic [NumPartitions-1:0] can_claim;
+  logic claim_valid;
+  partition_t claim_partition;
+  logic cancel_valid;
+  partition_t cancel_partition;
   logic release_valid;
   buffer_t release_buffer;
   logic [NumChannels-1:0] command_valid;
@@ -114,10 +115,11 @@ module tb_ladder;
       .patrol_refund_cost_o(),
       .patrol_result_valid_o(),
       .patrol_result_o    (),
-      .can_reserve_i      (can_reserve),
-      .reserve_valid_o    (reserve_valid),
-      .reserve_partition_o(reserve_partition),
-      .reserve_buffer_i   (reserve_buffer),
+      .can_claim_i        (can_claim),
+      .claim_valid_o      (claim_valid),
+      .claim_partition_o  (claim_partition),
+      .cancel_valid_o     (cancel_valid),
+      .cancel_partition_o (cancel_partition),
       .release_valid_o    (release_valid),
       .release_buffer_o   (release_buffer),
       .command_valid_o    (command_valid),
@@ -209,9 +211,13 @@ module tb_ladder;
   int unsigned channel_outstanding[NumChannels];
   longint unsigned channel_free_at[NumChannels];
   logic [NumBuffers-1:0] buffer_busy;
-  logic [NumPartitions-1:0] reserve_block;
+  logic [NumPartitions-1:0] claim_block;
   partition_t buffer_owner[NumBuffers];
+  int unsigned claimed[NumPartitions];
   int unsigned held[NumPartitions];
+  scheduled_t transfer_queue[NumChannels][$];
+  int unsigned transfer_waits;
+  int unsigned claims_dropped;
   int unsigned hold_partition;
   int unsigned hold_cycles;
   bit hold_active;
@@ -349,37 +355,78 @@ module tb_ladder;
     return low + ($urandom % (high - low + 1));
   endfunction
 
-  // Buffer pool with the quota rule
+  // Quota rule of the buffer unit, counted from the claim at issue and bounded by the buffers
+  // left beside the other reserves
   always_comb begin
-    int unsigned free_count;
-    free_count = 0;
-    reserve_buffer = '0;
-    for (int b = NumBuffers - 1; b >= 0; b--) begin
-      if (!buffer_busy[b]) begin
-        free_count++;
-        reserve_buffer = buffer_t'(b);
-      end
-    end
     for (int unsigned p = 0; p < NumPartitions; p++) begin
-      int unsigned kept;
-      kept = 0;
+      int unsigned others;
+      others = 0;
       for (int unsigned q = 0; q < NumPartitions; q++) begin
-        if (q != p && config_settings[q].reserve > held[q]) begin
-          kept += config_settings[q].reserve - held[q];
-        end
+        if (q != p) others += config_settings[q].reserve;
       end
-      can_reserve[p] = config_settings[p].enable && !reserve_block[p] &&
-          (held[p] < config_settings[p].quota) &&
-          (free_count > kept);
+      can_claim[p] = !claim_block[p] && (claimed[p] < config_settings[p].quota) &&
+          (claimed[p] + others < NumBuffers);
     end
   end
 
+  // Reserve rule of the buffer unit, counted from the binding
+  function automatic bit can_bind(input int unsigned p);
+    int unsigned free_count;
+    int unsigned kept;
+    free_count = 0;
+    kept = 0;
+    for (int unsigned b = 0; b < NumBuffers; b++) begin
+      if (!buffer_busy[b]) free_count++;
+    end
+    for (int unsigned q = 0; q < NumPartitions; q++) begin
+      if (q != p && config_settings[q].reserve > held[q]) begin
+        kept += config_settings[q].reserve - held[q];
+      end
+    end
+    return held[p] < claimed[p] && free_count > kept;
+  endfunction
+
   task automatic free_buffer(input buffer_t buffer, input string who);
     if (!buffer_busy[buffer]) begin
-      fail($sformatf("%s frees buffer %0d that is not reserved", who, buffer));
+      fail($sformatf("%s frees buffer %0d that is not bound", who, buffer));
     end else begin
       buffer_busy[buffer] = 1'b0;
       held[buffer_owner[buffer]]--;
+      claimed[buffer_owner[buffer]]--;
+    end
+  endtask
+
+  // Bind the lowest free buffer for the oldest sensed read of each channel, as the channel
+  // ports do at the first beat, and complete the read once it has one
+  task automatic bind_transfers();
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      scheduled_t item;
+      int unsigned p;
+      read_done_t done;
+      if (transfer_queue[c].size() == 0) continue;
+      item = transfer_queue[c][0];
+      p = int'(case_header[item.case_id].partition);
+      if (!can_bind(p)) begin
+        if (item.port == c) begin
+          transfer_waits++;
+          transfer_queue[c][0].port = NumChannels;
+        end
+        continue;
+      end
+      void'(transfer_queue[c].pop_front());
+      for (int b = NumBuffers - 1; b >= 0; b--) begin
+        if (!buffer_busy[b]) item.buffer = buffer_t'(b);
+      end
+      buffer_busy[item.buffer] = 1'b1;
+      buffer_owner[item.buffer] = partition_t'(p);
+      held[p]++;
+      done.context_id = item.context_id;
+      done.step = item.step;
+      done.buffer = item.buffer;
+      done.status = read_status_e'(case_read_status[item.case_id][item.step]);
+      done.zero_count = ZeroCountWidth'(case_zero_count[item.case_id][item.step]);
+      channel_outstanding[c]--;
+      done_queue.push_back(done);
     end
   endtask
 
@@ -416,7 +463,7 @@ module tb_ladder;
     foreach (ring_list[p][k]) begin
       if (!case_finished[context_case[ring_list[p][k]]]) unfinished++;
     end
-    return (unfinished > held[p]) ? unfinished - held[p] : 0;
+    return (unfinished > claimed[p]) ? unfinished - claimed[p] : 0;
   endfunction
 
   // Check one read command against the model path
@@ -459,19 +506,15 @@ module tb_ladder;
            c
            ));
     end
-    if (!buffer_busy[cmd.buffer] || buffer_owner[cmd.buffer] != cmd.partition) begin
-      fail($sformatf(
-           "read of context %0d uses buffer %0d it does not hold", cmd.context_id, cmd.buffer));
-    end
     case_waiting[id] = 1'b0;
     if (channel_outstanding[c] >= MaxOutstandingReads) fail("channel took a third read");
     channel_outstanding[c]++;
     start = (channel_free_at[c] > cycle) ? channel_free_at[c] : cycle;
     channel_free_at[c] = start + pick(20, 120) + ((cmd.request.kind == ReadSoft) ? 60 : 0);
     add_event(EventReadDone, int'(channel_free_at[c] - cycle), id, cmd.context_id, cmd.step,
-              cmd.buffer, c);
+              '0, c);
     if (hold_active && cmd.partition != partition_t'(hold_partition) &&
-        !can_reserve[hold_partition] && waiting_reads(
+        !can_claim[hold_partition] && waiting_reads(
             hold_partition
         ) != 0) begin
       host_quota_issues++;
@@ -630,8 +673,10 @@ module tb_ladder;
       open_list[p].delete();
       ring_list[p].delete();
       admitted[p] = 0;
+      claimed[p] = 0;
       held[p] = 0;
     end
+    for (int unsigned c = 0; c < NumChannels; c++) transfer_queue[c].delete();
     patrol_retire_list.delete();
     for (int unsigned c = 0; c < NumChannels; c++) begin
       channel_outstanding[c] = 0;
@@ -641,7 +686,7 @@ module tb_ladder;
     for (int unsigned k = 0; k < MaxCases; k++) case_waiting[k] = 1'b0;
     bypass_count = '{default: '0};
     buffer_busy = '0;
-    reserve_block = '0;
+    claim_block = '0;
     descriptor_valid = '0;
     patrol_valid = '0;
     read_done_valid = 1'b0;
@@ -698,14 +743,7 @@ module tb_ladder;
       schedule.delete(index);
       case (item.kind)
         EventReadDone: begin
-          read_done_t done;
-          done.context_id = item.context_id;
-          done.step = item.step;
-          done.buffer = item.buffer;
-          done.status = read_status_e'(case_read_status[item.case_id][item.step]);
-          done.zero_count = ZeroCountWidth'(case_zero_count[item.case_id][item.step]);
-          channel_outstanding[item.port]--;
-          done_queue.push_back(done);
+          transfer_queue[item.port].push_back(item);
         end
         EventLoadEnd: begin
           free_buffer(item.buffer, "engine load");
@@ -761,7 +799,7 @@ module tb_ladder;
   // Count reads that pass a waiting partition on its channel
   task automatic check_issue_order(input logic [NumChannels-1:0] issued,
                                    input read_command_t [NumChannels-1:0] issued_data,
-                                   input logic [NumPartitions-1:0] could_reserve);
+                                   input logic [NumPartitions-1:0] could_claim);
     logic [NumChannels-1:0][NumPartitions-1:0] waiting;
     waiting = '0;
     for (int unsigned k = active_first; k < active_last; k++) begin
@@ -771,7 +809,7 @@ module tb_ladder;
     end
     for (int unsigned c = 0; c < NumChannels; c++) begin
       for (int unsigned q = 0; q < NumPartitions; q++) begin
-        if (!waiting[c][q] || !could_reserve[q]) begin
+        if (!waiting[c][q] || !could_claim[q]) begin
           bypass_count[c][q] = 0;
         end else if (issued[c]) begin
           if (issued_data[c].partition == partition_t'(q)) begin
@@ -797,9 +835,10 @@ module tb_ladder;
   always @(posedge clk) begin
     logic [NumPartitions-1:0] s_descriptor;
     logic [NumPartitions-1:0] s_patrol;
-    logic s_reserve;
-    partition_t s_reserve_partition;
-    buffer_t s_reserve_buffer;
+    logic s_claim;
+    partition_t s_claim_partition;
+    logic s_cancel;
+    partition_t s_cancel_partition;
     logic s_release;
     buffer_t s_release_buffer;
     logic [NumChannels-1:0] s_command;
@@ -815,13 +854,14 @@ module tb_ladder;
     slot_finish_t s_finish_data;
     logic s_refresh;
     refresh_request_t s_refresh_data;
-    logic [NumPartitions-1:0] s_can_reserve;
+    logic [NumPartitions-1:0] s_can_claim;
 
     s_descriptor = descriptor_valid & descriptor_ready;
     s_patrol = patrol_valid & patrol_ready;
-    s_reserve = reserve_valid;
-    s_reserve_partition = reserve_partition;
-    s_reserve_buffer = reserve_buffer;
+    s_claim = claim_valid;
+    s_claim_partition = claim_partition;
+    s_cancel = cancel_valid;
+    s_cancel_partition = cancel_partition;
     s_release = release_valid;
     s_release_buffer = release_buffer;
     s_command = command_valid & command_ready;
@@ -837,11 +877,11 @@ module tb_ladder;
     s_finish_data = finish;
     s_refresh = refresh_valid && refresh_ready;
     s_refresh_data = refresh;
-    s_can_reserve = can_reserve;
+    s_can_claim = can_claim;
     #1;
     if (rst_n && models_enabled) begin
       cycle++;
-      check_issue_order(s_command, s_command_data, s_can_reserve);
+      check_issue_order(s_command, s_command_data, s_can_claim);
 
       // Take the transfers of this edge
       for (int unsigned p = 0; p < NumPartitions; p++) begin
@@ -856,14 +896,19 @@ module tb_ladder;
       end
       if (s_open) take_open(s_open_data);
       if (s_release) free_buffer(s_release_buffer, "ladder release");
-      if (s_reserve) begin
-        if (!can_reserve[s_reserve_partition]) fail("reservation beyond the quota rule");
-        if (buffer_busy[s_reserve_buffer]) fail("reservation of a busy buffer");
-        buffer_busy[s_reserve_buffer]  = 1'b1;
-        buffer_owner[s_reserve_buffer] = s_reserve_partition;
-        held[s_reserve_partition]++;
-        if (held[s_reserve_partition] > config_settings[s_reserve_partition].quota) begin
+      if (s_claim) begin
+        if (!s_can_claim[s_claim_partition]) fail("claim beyond the quota rule");
+        claimed[s_claim_partition]++;
+        if (claimed[s_claim_partition] > config_settings[s_claim_partition].quota) begin
           fail("quota exceeded");
+        end
+      end
+      if (s_cancel) begin
+        if (claimed[s_cancel_partition] <= held[s_cancel_partition]) begin
+          fail($sformatf("partition %0d dropped a claim it does not have", s_cancel_partition));
+        end else begin
+          claimed[s_cancel_partition]--;
+          claims_dropped++;
         end
       end
       for (int unsigned c = 0; c < NumChannels; c++) begin
@@ -904,6 +949,7 @@ module tb_ladder;
 
       // Advance the models
       run_schedule();
+      bind_transfers();
       drive_retire();
       drive_sources();
     end
@@ -976,7 +1022,10 @@ module tb_ladder;
     end
     if (seen != expected)
       fail($sformatf("%0d refresh requests matched, model expects %0d", seen, expected));
-    if (buffer_busy != '0) fail("buffers still reserved at the end");
+    if (buffer_busy != '0) fail("buffers still bound at the end");
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      if (claimed[p] != 0) fail($sformatf("partition %0d still claims %0d reads", p, claimed[p]));
+    end
     if (in_flight != '0) fail("partition still in flight at the end");
     if (schedule.size() != 0) fail("model events left over");
   endtask
@@ -1001,6 +1050,8 @@ module tb_ladder;
     finished_count = 0;
     refresh_count = 0;
     host_quota_issues = 0;
+    transfer_waits = 0;
+    claims_dropped = 0;
     bypass_worst = 0;
     hold_partition = test_hold_partition[t];
     hold_cycles = test_hold_cycles[t];
@@ -1052,6 +1103,11 @@ module tb_ladder;
     end
     $display("  at most %0d reads of other partitions passed a waiting read on its channel",
              bypass_worst);
+    $display("  %0d transfers waited for a buffer, %0d claims dropped with lost reads",
+             transfer_waits, claims_dropped);
+    if (test_name[t] == "bind_wait" && transfer_waits < 8) begin
+      fail("too few transfers waited for a buffer");
+    end
     $display("  %0d finishes, %0d refresh requests, %0d errors", finished_count, refresh_count,
              errors - errors_before);
     if (errors == errors_before) passed++;

@@ -65,7 +65,6 @@ module tb_ladder_events;
       .error_valid_i             (1'b0),
       .error_ready_o             (),
       .error_context_i           ('0),
-      .error_buffer_i            ('0),
       .stranded_valid_i          (1'b0),
       .stranded_context_i        ('0),
       .read_done_valid_i         (1'b0),
@@ -130,7 +129,6 @@ module tb_ladder_events;
       .error_valid_i             (1'b0),
       .error_ready_o             (),
       .error_context_i           ('0),
-      .error_buffer_i            ('0),
       .stranded_valid_i          (1'b0),
       .stranded_context_i        ('0),
       .read_done_valid_i         (1'b0),
@@ -325,7 +323,6 @@ module tb_ladder_events;
     entry[RefreshContext] = '{
         state: ContextChecking,
         step: step_t'(1),
-        buffer: '0,
         partition: RefreshPartition,
         channel: channel_t'(3),
         iterations: iteration_t'(4),
@@ -390,7 +387,6 @@ module tb_ladder_events;
       entry[context_t'(NumHostContexts)+context_t'(p)] = '{
           state: ContextParked,
           step: '0,
-          buffer: '0,
           partition: partition_t'(p),
           channel: channel_t'(p),
           iterations: '0,

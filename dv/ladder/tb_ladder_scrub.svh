@@ -36,7 +36,7 @@ task automatic run_scrub_race(input int unsigned variant);
   apply_reset(t);
   #2;
   scrub_enable  = 1'b1;
-  reserve_block = '1;
+  claim_block = '1;
   for (int unsigned p = 0; p < NumPartitions; p++) host_list[p].delete();
   host_list[case_header[first].partition].push_back(first);
   host_list[case_header[first].partition].push_back(first + 1);
@@ -84,7 +84,7 @@ task automatic run_scrub_race(input int unsigned variant);
   end
   repeat (20) @(posedge clk);
   #2;
-  reserve_block = '0;
+  claim_block = '0;
 
   wait_done(t, first, timed_out);
   if (timed_out) fail("watchdog expired, the appended read never issued");
@@ -145,7 +145,7 @@ task automatic run_ram_errors();
   hold_active = 1'b0;
   pace_retire = 1'b0;
   apply_reset(t);
-  reserve_block = '1;
+  claim_block = '1;
   load_test(t, 1'b0);
   drive_sources();
   models_enabled = 1'b1;
@@ -172,7 +172,7 @@ task automatic run_ram_errors();
   dut.u_queues.u_link_ram.u_array.words_q[broken_link][1:0] =
         ~dut.u_queues.u_link_ram.u_array.words_q[broken_link][1:0];
   descriptor_errors_before = descriptor_errors;
-  reserve_block = '0;
+  claim_block = '0;
 
   wait_done(t, first, timed_out);
   if (timed_out) fail("watchdog expired after the RAM errors");

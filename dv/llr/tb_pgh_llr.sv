@@ -28,10 +28,15 @@ module tb_pgh_llr
   logic rst_n;
 
   partition_config_t [NumPartitions-1:0] config_value;
-  logic [NumPartitions-1:0] can_reserve;
-  logic reserve_valid;
-  partition_t reserve_partition;
-  buffer_t reserve_buffer;
+  logic [NumPartitions-1:0] can_claim;
+  logic claim_valid;
+  partition_t claim_partition;
+  logic cancel_valid;
+  partition_t cancel_partition;
+  logic [NumPartitions-1:0] can_bind;
+  logic bind_valid;
+  partition_t bind_partition;
+  buffer_t bind_buffer;
   logic [NumChannels-1:0] write_valid;
   buffer_write_t [NumChannels-1:0] write;
   logic release_valid;
@@ -46,6 +51,7 @@ module tb_pgh_llr
   decode_job_t [NumEngines-1:0] engine_job;
   logic [NumEngines-1:0][Circulant*LlrWidth-1:0] engine_llr;
   logic [NumEngines-1:0] engine_error;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] claimed;
   logic [NumPartitions-1:0][QuotaWidth-1:0] held;
   logic [BufferWidth:0] free_count;
   logic ecc_corrected;
@@ -57,10 +63,15 @@ module tb_pgh_llr
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .config_i           (config_value),
-      .can_reserve_o      (can_reserve),
-      .reserve_valid_i    (reserve_valid),
-      .reserve_partition_i(reserve_partition),
-      .reserve_buffer_o   (reserve_buffer),
+      .can_claim_o        (can_claim),
+      .claim_valid_i      (claim_valid),
+      .claim_partition_i  (claim_partition),
+      .cancel_valid_i     (cancel_valid),
+      .cancel_partition_i (cancel_partition),
+      .can_bind_o         (can_bind),
+      .bind_valid_i       (bind_valid),
+      .bind_partition_i   (bind_partition),
+      .bind_buffer_o      (bind_buffer),
       .write_valid_i      (write_valid),
       .write_i            (write),
       .release_valid_i    (release_valid),
@@ -75,6 +86,7 @@ module tb_pgh_llr
       .engine_load_job_o  (engine_job),
       .engine_load_llr_o  (engine_llr),
       .engine_load_error_o(engine_error),
+      .claimed_o          (claimed),
       .held_o             (held),
       .free_count_o       (free_count),
       .ram_event_o        (ram_event),
@@ -105,6 +117,7 @@ module tb_pgh_llr
   bit corrupt[NumBuffers];
   logic [Circulant-1:0] plane0[NumBuffers][NumColumns];
   logic [Circulant-1:0] plane1[NumBuffers][NumColumns];
+  int claimed_model[NumPartitions];
   int held_model[NumPartitions];
   buffer_t queued[$];
   buffer_t written[$];
@@ -113,12 +126,19 @@ module tb_pgh_llr
   int engine_column[NumEngines];
 
   // Traffic settings and statistics
-  int reserve_percent = 50;
+  int claim_percent = 50;
+  int bind_percent = 60;
+  int cancel_percent = 1;
   int release_percent = 30;
   int load_percent = 60;
   int engine_ready_percent = 80;
   int favour_partition = -1;
+  int claims = 0;
+  int cancels = 0;
   int reservations = 0;
+  int waited_binds = 0;
+  int disabled_binds = 0;
+  bit waiting[NumPartitions];
   int verdict_releases = 0;
   int loads_done = 0;
   int soft_loads = 0;
@@ -155,8 +175,19 @@ module tb_pgh_llr
     end
   end
 
-  // Quota rule of the specification
-  function automatic bit model_can_reserve(input int partition);
+  // Quota and reserve rules of the specification
+  // A read counts in the quota from its claim, and a buffer in the reserves from its binding.
+  // Claims stop at the buffers the partition could bind with every other reserve held.
+  function automatic bit model_can_claim(input int partition);
+    int others = 0;
+    for (int other = 0; other < NumPartitions; other++) begin
+      if (other != partition) others += int'(config_value[other].reserve);
+    end
+    return claimed_model[partition] < int'(config_value[partition].quota) &&
+        claimed_model[partition] < int'(NumBuffers) - others;
+  endfunction
+
+  function automatic bit model_can_bind(input int partition);
     int free_buffers = 0;
     int owed = 0;
     for (int buffer = 0; buffer < NumBuffers; buffer++) begin
@@ -167,8 +198,7 @@ module tb_pgh_llr
         owed += int'(config_value[other].reserve) - held_model[other];
       end
     end
-    return config_value[partition].enable &&
-        held_model[partition] < int'(config_value[partition].quota) && free_buffers > owed;
+    return held_model[partition] < claimed_model[partition] && free_buffers > owed;
   endfunction
 
   function automatic llr_t expected_llr(input load_record_t record, input int column,
@@ -199,6 +229,15 @@ module tb_pgh_llr
           config_value[partition].quota   = QuotaWidth'((partition == 0) ? NumBuffers : 2);
           config_value[partition].reserve = QuotaWidth'(2);
         end
+        3: begin
+          config_value[partition].quota   = QuotaWidth'((partition == 0) ? NumBuffers : 2);
+          config_value[partition].reserve = '0;
+        end
+        4: begin
+          config_value[partition].quota   = QuotaWidth'((partition == 0) ? 1 : 4);
+          config_value[partition].reserve = QuotaWidth'((partition == 0) ? 0 :
+                                                        (partition < 3) ? 3 : 2);
+        end
         default: begin
           config_value[partition].quota   = QuotaWidth'((partition == 0) ? 2 : 3);
           config_value[partition].reserve = QuotaWidth'((partition < 4) ? 1 : 0);
@@ -217,7 +256,11 @@ module tb_pgh_llr
       state[buffer]   = BufferFree;
       corrupt[buffer] = 1'b0;
     end
-    for (int partition = 0; partition < NumPartitions; partition++) held_model[partition] = 0;
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      claimed_model[partition] = 0;
+      held_model[partition] = 0;
+      waiting[partition] = 0;
+    end
     for (int channel = 0; channel < NumChannels; channel++) channel_buffer[channel] = -1;
     for (int engine = 0; engine < NumEngines; engine++) begin
       expected[engine].delete();
@@ -248,21 +291,43 @@ module tb_pgh_llr
   task automatic drive();
     int candidates[$];
     int partition;
-    reserve_valid = 1'b0;
+    claim_valid = 1'b0;
+    cancel_valid = 1'b0;
+    bind_valid = 1'b0;
     release_valid = 1'b0;
 
-    // Reserve for a partition that may
-    if ($urandom_range(0, 99) < reserve_percent) begin
+    // Claim a read for a partition that may
+    if ($urandom_range(0, 99) < claim_percent) begin
       for (int index = 0; index < NumPartitions; index++) begin
-        if (model_can_reserve(index)) candidates.push_back(index);
+        if (model_can_claim(index)) candidates.push_back(index);
       end
       if (candidates.size() > 0) begin
         partition = candidates[$urandom_range(0, candidates.size()-1)];
-        if (favour_partition >= 0 && model_can_reserve(favour_partition)) begin
+        if (favour_partition >= 0 && model_can_claim(favour_partition)) begin
           partition = favour_partition;
         end
-        reserve_valid = 1'b1;
-        reserve_partition = partition_t'(partition);
+        claim_valid = 1'b1;
+        claim_partition = partition_t'(partition);
+      end
+    end
+
+    // Bind a buffer for a waiting transfer, or drop a claim as a lost read would
+    candidates.delete();
+    if ($urandom_range(0, 99) < bind_percent) begin
+      for (int index = 0; index < NumPartitions; index++) begin
+        if (model_can_bind(index)) candidates.push_back(index);
+      end
+      if (candidates.size() > 0) begin
+        bind_valid = 1'b1;
+        bind_partition = partition_t'(candidates[$urandom_range(0, candidates.size()-1)]);
+      end
+    end else if ($urandom_range(0, 99) < cancel_percent) begin
+      for (int index = 0; index < NumPartitions; index++) begin
+        if (held_model[index] < claimed_model[index]) candidates.push_back(index);
+      end
+      if (candidates.size() > 0) begin
+        cancel_valid = 1'b1;
+        cancel_partition = partition_t'(candidates[$urandom_range(0, candidates.size()-1)]);
       end
     end
 
@@ -327,28 +392,52 @@ module tb_pgh_llr
     check(free_count == (BufferWidth + 1)'(free_model), $sformatf(
           "free count %0d, expected %0d", free_count, free_model));
     for (int partition = 0; partition < NumPartitions; partition++) begin
-      check(can_reserve[partition] == model_can_reserve(partition), $sformatf(
-            "can_reserve[%0d] = %0b, expected %0b",
+      check(can_claim[partition] == model_can_claim(partition), $sformatf(
+            "can_claim[%0d] = %0b, expected %0b",
             partition,
-            can_reserve[partition],
-            model_can_reserve(
+            can_claim[partition],
+            model_can_claim(
                 partition
             )
             ));
+      check(can_bind[partition] == model_can_bind(partition), $sformatf(
+            "can_bind[%0d] = %0b, expected %0b", partition, can_bind[partition],
+            model_can_bind(partition)));
+      check(claimed[partition] == QuotaWidth'(claimed_model[partition]), $sformatf(
+            "claimed[%0d] = %0d, expected %0d", partition, claimed[partition],
+            claimed_model[partition]));
       check(held[partition] == QuotaWidth'(held_model[partition]), $sformatf(
             "held[%0d] = %0d, expected %0d", partition, held[partition], held_model[partition]));
+
+      // Note transfers that wait for a buffer and later bind one
+      if (held_model[partition] < claimed_model[partition] && !can_bind[partition]) begin
+        waiting[partition] = 1;
+      end
     end
-    if (held_model[0] == int'(config_value[0].quota) && reserve_valid && reserve_partition != 0) begin
+    if (claimed_model[0] == int'(config_value[0].quota) && claim_valid && claim_partition != 0) begin
       blocked_other++;
     end
 
-    // Reservation
-    if (reserve_valid) begin
-      int buffer = int'(reserve_buffer);
-      check(state[buffer] == BufferFree, $sformatf("reserved buffer %0d is not free", buffer));
+    // Claim and dropped claim
+    if (claim_valid) begin
+      claimed_model[claim_partition]++;
+      claims++;
+    end
+    if (cancel_valid) begin
+      claimed_model[cancel_partition]--;
+      cancels++;
+    end
+
+    // Binding
+    if (bind_valid) begin
+      int buffer = int'(bind_buffer);
+      check(state[buffer] == BufferFree, $sformatf("bound buffer %0d is not free", buffer));
+      if (waiting[bind_partition]) waited_binds++;
+      if (!config_value[bind_partition].enable) disabled_binds++;
+      waiting[bind_partition] = 0;
       state[buffer] = BufferQueued;
-      owner[buffer] = reserve_partition;
-      held_model[reserve_partition]++;
+      owner[buffer] = bind_partition;
+      held_model[bind_partition]++;
       planned_step[buffer] = ($urandom_range(0, 2) == 0) ? StepSoft :
           step_t'($urandom_range(0, NumSteps - 1));
       queued.push_back(buffer_t'(buffer));
@@ -379,6 +468,7 @@ module tb_pgh_llr
     if (release_valid) begin
       state[release_buffer] = BufferFree;
       held_model[owner[release_buffer]]--;
+      claimed_model[owner[release_buffer]]--;
       verdict_releases++;
     end
 
@@ -440,6 +530,7 @@ module tb_pgh_llr
             state[record.buffer]   = BufferFree;
             corrupt[record.buffer] = 1'b0;
             held_model[owner[record.buffer]]--;
+            claimed_model[owner[record.buffer]]--;
             loads_done++;
           end
         end
@@ -457,12 +548,12 @@ module tb_pgh_llr
     end
   endtask
 
-  // Stop new work and let every held buffer finish
+  // Stop new claims and let every claimed read bind and finish
   task automatic drain();
-    int saved_reserve = reserve_percent;
+    int saved_claim = claim_percent;
     int guard = 0;
     bit busy = 1;
-    reserve_percent  = 0;
+    claim_percent  = 0;
     favour_partition = -1;
     while (busy && guard < 20_000) begin
       run_cycles(1);
@@ -471,30 +562,118 @@ module tb_pgh_llr
       for (int buffer = 0; buffer < NumBuffers; buffer++) begin
         if (state[buffer] != BufferFree) busy = 1;
       end
+      for (int partition = 0; partition < NumPartitions; partition++) begin
+        if (claimed_model[partition] != 0) busy = 1;
+      end
     end
-    check(!busy, "buffers drained");
-    reserve_percent = saved_reserve;
+    check(!busy, "claims and buffers drained");
+    claim_percent = saved_claim;
+  endtask
+
+  // Replay the cycle vectors of the quota model, with the settings of each block
+  task automatic replay_quota_vectors();
+    string path;
+    string kind;
+    int file;
+    int value[28];
+    int blocks = 0;
+    int cycles = 0;
+    int mismatches = 0;
+    if (!$value$plusargs("quota_vectors=%s", path)) begin
+      check(1'b0, "no +quota_vectors file given");
+      return;
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      check(1'b0, $sformatf("cannot open quota vectors %s", path));
+      return;
+    end
+    while ($fscanf(file, "%s", kind) == 1) begin
+      if (kind == "settings") begin
+        for (int index = 0; index < 2 * NumPartitions; index++) begin
+          if ($fscanf(file, "%d", value[index]) != 1) check(1'b0, "short settings line");
+        end
+        @(negedge clk);
+        claim_valid = 1'b0;
+        cancel_valid = 1'b0;
+        bind_valid = 1'b0;
+        release_valid = 1'b0;
+        for (int partition = 0; partition < NumPartitions; partition++) begin
+          config_value[partition].enable = 1'b1;
+          config_value[partition].quota = QuotaWidth'(value[partition]);
+          config_value[partition].reserve = QuotaWidth'(value[NumPartitions+partition]);
+        end
+        blocks++;
+      end else if (kind == "cycle") begin
+        bit same;
+        for (int index = 0; index < 28; index++) begin
+          if ($fscanf(file, "%d", value[index]) != 1) check(1'b0, "short cycle line");
+        end
+        @(negedge clk);
+        claim_valid = value[0] != 0;
+        claim_partition = partition_t'(value[1]);
+        cancel_valid = value[2] != 0;
+        cancel_partition = partition_t'(value[3]);
+        bind_valid = value[4] != 0;
+        bind_partition = partition_t'(value[5]);
+        release_valid = value[6] != 0;
+        release_buffer = buffer_t'(value[7]);
+        #1;
+        same = can_claim == NumPartitions'(value[8]) && can_bind == NumPartitions'(value[9]) &&
+            free_count == (BufferWidth + 1)'(value[26]) &&
+            (!bind_valid || bind_buffer == buffer_t'(value[27]));
+        for (int partition = 0; partition < NumPartitions; partition++) begin
+          same &= claimed[partition] == QuotaWidth'(value[10+partition]) &&
+              held[partition] == QuotaWidth'(value[18+partition]);
+        end
+        if (!same) begin
+          mismatches++;
+          check(1'b0, $sformatf(
+                "vector %0d: can_claim %b can_bind %b free %0d, model %b %b %0d", cycles,
+                can_claim, can_bind, free_count, NumPartitions'(value[8]),
+                NumPartitions'(value[9]), value[26]));
+        end
+        cycles++;
+      end else begin
+        check(1'b0, $sformatf("unparsed quota vector line starting %s", kind));
+        break;
+      end
+    end
+    $fclose(file);
+    @(negedge clk);
+    claim_valid = 1'b0;
+    cancel_valid = 1'b0;
+    bind_valid = 1'b0;
+    release_valid = 1'b0;
+    check(blocks > 0 && cycles > 1000, $sformatf("%0d vector blocks, %0d cycles", blocks, cycles));
+    check(mismatches == 0, $sformatf("%0d cycles differ from the quota model", mismatches));
+    $display("[%0d] quota vectors: %0d blocks, %0d cycles, %0d mismatches", cycle, blocks, cycles,
+             mismatches);
   endtask
 
   task automatic wait_ready(input string phase);
     int count = 0;
     @(negedge clk);
     #1;
-    check(can_reserve == '0 && !load_ready && engine_valid == '0, $sformatf(
+    check(can_claim == '0 && can_bind == '0 && !load_ready && engine_valid == '0, $sformatf(
           "ports closed in the first cycle after %s", phase));
-    while (can_reserve == '0 && count < InitLimit) begin
+    while (can_claim == '0 && count < InitLimit) begin
       @(negedge clk);
       #1;
       count++;
     end
-    check(count < InitLimit, $sformatf("reservations open after %s", phase));
+    check(count < InitLimit, $sformatf("claims open after %s", phase));
   endtask
 
   initial begin
     void'($urandom(32'd148));
     rst_n = 1'b0;
-    reserve_valid = 1'b0;
-    reserve_partition = '0;
+    claim_valid = 1'b0;
+    claim_partition = '0;
+    cancel_valid = 1'b0;
+    cancel_partition = '0;
+    bind_valid = 1'b0;
+    bind_partition = '0;
     write_valid = '0;
     write = '0;
     release_valid = 1'b0;
@@ -508,14 +687,22 @@ module tb_pgh_llr
     rst_n = 1'b1;
     wait_ready("reset");
 
+    // Claims, binds and releases against the model's cycle vectors
+    $display("[%0d] phase 0: quota vectors of the model", cycle);
+    replay_quota_vectors();
+    set_config(0);
+
     // Random traffic under random quotas
-    $display("[%0d] phase 1: random reserve, write, load and release", cycle);
+    $display("[%0d] phase 1: random claim, bind, write, load and release", cycle);
     corrupt_pending = 1;
     run_cycles(20_000);
     drain();
-    $display("[%0d] phase 1 done: %0d reservations, %0d loads (%0d soft, %0d hard), %0d verdicts",
-             cycle, reservations, loads_done, soft_loads, hard_loads, verdict_releases);
+    $display("[%0d] phase 1 done: %0d claims (%0d dropped), %0d binds (%0d after a wait)",
+             cycle, claims, cancels, reservations, waited_binds);
+    $display("[%0d] %0d loads (%0d soft, %0d hard), %0d verdicts", cycle, loads_done, soft_loads,
+             hard_loads, verdict_releases);
     check(corrupt_seen > 0, "uncorrectable column reached an engine");
+    check(cancels > 0, "claims dropped without a buffer");
     check(max_parallel == NumEngines, $sformatf("%0d loads in parallel", max_parallel));
 
     // Reserves summing to 16 with one partition free to take the rest
@@ -525,34 +712,102 @@ module tb_pgh_llr
     engine_ready_percent = 30;
     run_cycles(10_000);
     drain();
+    check(waited_binds > 0, "transfers waited for a buffer and then bound one");
 
-    // Partition 0 held at its quota while the others keep reserving
+    // Partition 0 held at its quota while the others keep claiming
     $display("[%0d] phase 3: partition at its quota", cycle);
     set_config(2);
     favour_partition = 0;
     load_percent = 20;
     run_cycles(10_000);
-    check(blocked_other > 0, "other partitions reserved while partition 0 was at its quota");
+    check(blocked_other > 0, "other partitions claimed while partition 0 was at its quota");
     load_percent = 60;
     engine_ready_percent = 80;
     drain();
 
-    // Reset with loads in flight
-    $display("[%0d] phase 4: reset in mid-load", cycle);
-    set_config(0);
-    favour_partition = -1;
+    // Clear the enable of a partition whose transfer waits for a buffer
+    $display("[%0d] phase 4: enable cleared while a transfer waits", cycle);
+    set_config(3);
+    favour_partition = 0;
+    load_percent = 0;
+    claim_percent = 90;
+    bind_percent = 100;
+    cancel_percent = 0;
     begin
       int guard = 0;
-      while ((expected[0].size() + expected[1].size() + expected[2].size() +
-              expected[3].size()) < 2 && guard < 20_000) begin
+      int blocked = -1;
+      while (blocked < 0 && guard < 20_000) begin
         run_cycles(1);
         guard++;
+        for (int partition = 1; partition < NumPartitions; partition++) begin
+          if (free_count == '0 && held_model[partition] < claimed_model[partition]) begin
+            blocked = partition;
+          end
+        end
       end
-      check(guard < 20_000, "loads in flight before reset");
+      check(blocked > 0, "a transfer waits with every buffer bound");
+      if (blocked > 0) begin
+        int binds_before = disabled_binds;
+
+        // Change the setting before the ports are driven for the next edge
+        @(negedge clk);
+        config_value[blocked].enable = 1'b0;
+        drive();
+        #1;
+        observe();
+        run_cycles(200);
+        check(held_model[blocked] < claimed_model[blocked], "the transfer still waits");
+        load_percent = 60;
+        claim_percent = 50;
+        bind_percent = 60;
+        drain();
+        check(disabled_binds > binds_before, "a disabled partition bound the buffer of its transfer");
+      end
     end
+    cancel_percent = 1;
+    favour_partition = -1;
+
+    // Reserve 0 beside reserves that add up to 16, which leaves the partition nothing to claim
+    $display("[%0d] phase 5: reserve 0 beside reserves of 16", cycle);
+    set_config(4);
+    favour_partition = 0;
+    begin
+      int claims_before = claims;
+      int zero_claims = claimed_model[0];
+      run_cycles(5000);
+      check(claims > claims_before, "other partitions claimed");
+      check(claimed_model[0] == zero_claims && !can_claim[0],
+            "partition 0 claims nothing it could never bind");
+    end
+    favour_partition = -1;
+    drain();
+
+    // Reset with loads in flight and a transfer waiting for a buffer
+    $display("[%0d] phase 6: reset in mid-load with a transfer waiting", cycle);
+    set_config(1);
+    favour_partition = 0;
+    engine_ready_percent = 30;
+    begin
+      int guard = 0;
+      bit waits = 0;
+      while (!((expected[0].size() + expected[1].size() + expected[2].size() +
+                expected[3].size()) >= 2 && waits) && guard < 20_000) begin
+        run_cycles(1);
+        guard++;
+        waits = 0;
+        for (int partition = 0; partition < NumPartitions; partition++) begin
+          if (held_model[partition] < claimed_model[partition] && !can_bind[partition]) waits = 1;
+        end
+      end
+      check(guard < 20_000, "loads in flight and a transfer waiting before reset");
+    end
+    engine_ready_percent = 80;
+    favour_partition = -1;
     @(negedge clk);
     rst_n = 1'b0;
-    reserve_valid = 1'b0;
+    claim_valid = 1'b0;
+    cancel_valid = 1'b0;
+    bind_valid = 1'b0;
     release_valid = 1'b0;
     write_valid = '0;
     load_valid = 1'b0;
@@ -560,7 +815,8 @@ module tb_pgh_llr
     repeat (3) begin
       @(negedge clk);
       #1;
-      check(can_reserve == '0 && !load_ready && engine_valid == '0, "ports closed in reset");
+      check(can_claim == '0 && can_bind == '0 && !load_ready && engine_valid == '0,
+            "ports closed in reset");
     end
     rst_n = 1'b1;
     wait_ready("reset in mid-load");

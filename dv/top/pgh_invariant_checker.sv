@@ -10,9 +10,13 @@ module pgh_invariant_checker
     input logic              [NumPartitions-1:0] descriptor_valid_i,
     input logic              [NumPartitions-1:0] descriptor_ready_i,
     input descriptor_t       [NumPartitions-1:0] descriptor_i,
-    input logic                                  reserve_valid_i,
-    input partition_t                            reserve_partition_i,
-    input buffer_t                               reserve_buffer_i,
+    input logic                                  claim_valid_i,
+    input partition_t                            claim_partition_i,
+    input logic                                  cancel_valid_i,
+    input partition_t                            cancel_partition_i,
+    input logic                                  bind_valid_i,
+    input partition_t                            bind_partition_i,
+    input buffer_t                               bind_buffer_i,
     input logic                                  release_valid_i,
     input buffer_t                               release_buffer_i,
     input logic                                  ready_valid_i,
@@ -43,7 +47,7 @@ module pgh_invariant_checker
 
   typedef enum logic [1:0] {
     BufferFree,
-    BufferReserved,
+    BufferBound,
     BufferReady,
     BufferLoading
   } buffer_state_e;
@@ -63,11 +67,13 @@ module pgh_invariant_checker
   int records_checked = 0;
   int loads_checked = 0;
   int reservations_checked = 0;
+  int claims_checked = 0;
 
   // Buffer ownership
   buffer_state_e state_q[NumBuffers];
   partition_t owner_q[NumBuffers];
   read_verdict_t verdict_q[NumBuffers];
+  int claimed_q[NumPartitions];
   int held_q[NumPartitions];
 
   // Loads per engine, in command order
@@ -86,7 +92,7 @@ module pgh_invariant_checker
   logic [AxiDataWidth-1:0] w_data_q;
   logic record_fault_q;
 
-  // Buffers taken at the quota and below the reserve
+  // Reads claimed up to the quota and buffers bound below the reserve
   covergroup cp_buffer_take with function sample (int taker, bit quota_reached, bit reserve_short);
     option.per_instance = 1;
     at_quota: coverpoint taker iff (quota_reached) {bins partition[] = {[0 : NumPartitions - 1]};}
@@ -124,8 +130,10 @@ module pgh_invariant_checker
   assign verdict_decode = ready_valid_i && ready_ready_i && ready_i.verdict == VerdictDecode;
 
   // Judge the events of this cycle against the state before it
-  logic reserve_clash;
-  logic reserve_beyond_quota;
+  logic claim_beyond_quota;
+  logic cancel_unclaimed;
+  logic bind_clash;
+  logic bind_unclaimed;
   logic verdict_unreserved;
   logic release_unreserved;
   logic load_unrequested;
@@ -136,12 +144,15 @@ module pgh_invariant_checker
   logic [NumPartitions-1:0] quota_exceeded;
 
   always_comb begin
-    reserve_clash = reserve_valid_i && state_q[reserve_buffer_i] != BufferFree;
-    reserve_beyond_quota = reserve_valid_i &&
-        held_q[reserve_partition_i] >= int'(config_i[reserve_partition_i].quota);
-    verdict_unreserved = verdict_decode && (state_q[ready_i.buffer] != BufferReserved ||
+    claim_beyond_quota = claim_valid_i &&
+        claimed_q[claim_partition_i] >= int'(config_i[claim_partition_i].quota);
+    cancel_unclaimed = cancel_valid_i &&
+        claimed_q[cancel_partition_i] <= held_q[cancel_partition_i];
+    bind_clash = bind_valid_i && state_q[bind_buffer_i] != BufferFree;
+    bind_unclaimed = bind_valid_i && claimed_q[bind_partition_i] <= held_q[bind_partition_i];
+    verdict_unreserved = verdict_decode && (state_q[ready_i.buffer] != BufferBound ||
                                             owner_q[ready_i.buffer] != ready_i.partition);
-    release_unreserved = release_valid_i && state_q[release_buffer_i] != BufferReserved;
+    release_unreserved = release_valid_i && state_q[release_buffer_i] != BufferBound;
     load_unrequested = load_fire && (state_q[load_i.buffer] != BufferReady ||
         verdict_q[load_i.buffer].partition != load_i.job.partition ||
         verdict_q[load_i.buffer].context_id != load_i.job.context_id ||
@@ -153,10 +164,14 @@ module pgh_invariant_checker
       start_without_command[e] = load_start[e] && unstarted_q[e] == 0;
       end_without_load[e] = load_end[e] && loading_q[e].size() == 0;
     end
-    for (int p = 0; p < NumPartitions; p++) quota_exceeded[p] = held_q[p] > int'(config_i[p].quota);
+    for (int p = 0; p < NumPartitions; p++) begin
+      quota_exceeded[p] = claimed_q[p] > int'(config_i[p].quota) || held_q[p] > claimed_q[p];
+    end
   end
 
-  // Buffer reservations, verdicts, loads and releases
+  // Read claims, buffer binding, verdicts, loads and releases
+  // The quota counts a read from its claim at issue and the buffer from its binding, and both
+  // end at the release.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       foreach (state_q[b]) begin
@@ -164,40 +179,73 @@ module pgh_invariant_checker
         owner_q[b]   <= '0;
         verdict_q[b] <= '0;
       end
-      foreach (held_q[p]) held_q[p] <= 0;
+      foreach (held_q[p]) begin
+        claimed_q[p] <= 0;
+        held_q[p] <= 0;
+      end
       foreach (unstarted_q[e]) begin
         unstarted_q[e] <= 0;
         loading_q[e].delete();
       end
     end else begin
       automatic int held_change[NumPartitions];
-      foreach (held_change[p]) held_change[p] = 0;
+      automatic int claimed_change[NumPartitions];
+      foreach (held_change[p]) begin
+        held_change[p] = 0;
+        claimed_change[p] = 0;
+      end
 
-      // Reserve
-      if (reserve_valid_i) begin
-        reservations_checked++;
-        if (reserve_clash)
+      // Claim at issue
+      if (claim_valid_i) begin
+        claims_checked++;
+        if (claim_beyond_quota)
           $display(
-              "[%0t] INVARIANT buffer %0d reserved for partition %0d while held",
+              "[%0t] INVARIANT partition %0d claims a read beyond its quota %0d (claims %0d)",
               $time,
-              reserve_buffer_i,
-              reserve_partition_i
+              claim_partition_i,
+              config_i[claim_partition_i].quota,
+              claimed_q[claim_partition_i]
           );
-        if (reserve_beyond_quota)
-          $display(
-              "[%0t] INVARIANT partition %0d reserves beyond its quota %0d (holds %0d)",
-              $time,
-              reserve_partition_i,
-              config_i[reserve_partition_i].quota,
-              held_q[reserve_partition_i]
-          );
-        state_q[reserve_buffer_i] <= BufferReserved;
-        owner_q[reserve_buffer_i] <= reserve_partition_i;
-        held_change[reserve_partition_i]++;
+        claimed_change[claim_partition_i]++;
         buffer_take.sample(
-            int'(reserve_partition_i),
-            held_q[reserve_partition_i] + 1 == int'(config_i[reserve_partition_i].quota),
-            held_q[reserve_partition_i] < int'(config_i[reserve_partition_i].reserve));
+            int'(claim_partition_i),
+            claimed_q[claim_partition_i] + 1 == int'(config_i[claim_partition_i].quota), 1'b0);
+      end
+
+      // Claim dropped with its lost read
+      if (cancel_valid_i) begin
+        if (cancel_unclaimed)
+          $display(
+              "[%0t] INVARIANT partition %0d drops a claim with every claim bound",
+              $time,
+              cancel_partition_i
+          );
+        claimed_change[cancel_partition_i]--;
+      end
+
+      // Bind at the first beat
+      if (bind_valid_i) begin
+        reservations_checked++;
+        if (bind_clash)
+          $display(
+              "[%0t] INVARIANT buffer %0d bound for partition %0d while held",
+              $time,
+              bind_buffer_i,
+              bind_partition_i
+          );
+        if (bind_unclaimed)
+          $display(
+              "[%0t] INVARIANT partition %0d binds buffer %0d without an unbound claim",
+              $time,
+              bind_partition_i,
+              bind_buffer_i
+          );
+        state_q[bind_buffer_i] <= BufferBound;
+        owner_q[bind_buffer_i] <= bind_partition_i;
+        held_change[bind_partition_i]++;
+        buffer_take.sample(
+            int'(bind_partition_i), 1'b0,
+            held_q[bind_partition_i] < int'(config_i[bind_partition_i].reserve));
       end
 
       // Decode verdict
@@ -223,7 +271,10 @@ module pgh_invariant_checker
               release_buffer_i,
               state_q[release_buffer_i].name()
           );
-        if (state_q[release_buffer_i] != BufferFree) held_change[owner_q[release_buffer_i]]--;
+        if (state_q[release_buffer_i] != BufferFree) begin
+          held_change[owner_q[release_buffer_i]]--;
+          claimed_change[owner_q[release_buffer_i]]--;
+        end
         state_q[release_buffer_i] <= BufferFree;
       end
 
@@ -277,13 +328,19 @@ module pgh_invariant_checker
                   buffer,
                   state_q[buffer].name()
               );
-            else held_change[owner_q[buffer]]--;
+            else begin
+              held_change[owner_q[buffer]]--;
+              claimed_change[owner_q[buffer]]--;
+            end
             state_q[buffer] <= BufferFree;
           end
         end
       end
 
-      foreach (held_q[p]) held_q[p] <= held_q[p] + held_change[p];
+      foreach (held_q[p]) begin
+        claimed_q[p] <= claimed_q[p] + claimed_change[p];
+        held_q[p] <= held_q[p] + held_change[p];
+      end
     end
   end
 
@@ -402,9 +459,10 @@ module pgh_invariant_checker
     return total;
   endfunction
 
+  // Reads claimed and not yet released, whether or not they have bound a buffer
   function automatic int buffers_held();
     int total = 0;
-    foreach (held_q[p]) total += held_q[p];
+    foreach (claimed_q[p]) total += claimed_q[p];
     return total;
   endfunction
 
@@ -413,8 +471,10 @@ module pgh_invariant_checker
     name: assert property (@(posedge clk_i) disable iff (!rst_ni) (condition)) \
       else begin violations++; $display("[%0t] INVARIANT %s failed", $time, `"name`"); end
 
-  `PGH_INVARIANT(ReserveFreeBuffer, !reserve_clash)
-  `PGH_INVARIANT(ReserveWithinQuota, !reserve_beyond_quota)
+  `PGH_INVARIANT(ClaimWithinQuota, !claim_beyond_quota)
+  `PGH_INVARIANT(CancelUnboundClaim, !cancel_unclaimed)
+  `PGH_INVARIANT(BindFreeBuffer, !bind_clash)
+  `PGH_INVARIANT(BindClaimedRead, !bind_unclaimed)
   `PGH_INVARIANT(VerdictOnReservedBuffer, !verdict_unreserved)
   `PGH_INVARIANT(ReleaseOnce, !release_unreserved)
   `PGH_INVARIANT(LoadRequested, !load_unrequested)
@@ -441,9 +501,13 @@ bind pgh_top pgh_invariant_checker u_invariant_checker (
     .descriptor_valid_i (descriptor_valid),
     .descriptor_ready_i (descriptor_ready),
     .descriptor_i       (descriptor),
-    .reserve_valid_i    (reserve_valid),
-    .reserve_partition_i(reserve_partition),
-    .reserve_buffer_i   (reserve_buffer),
+    .claim_valid_i      (claim_valid),
+    .claim_partition_i  (claim_partition),
+    .cancel_valid_i     (cancel_valid),
+    .cancel_partition_i (cancel_partition),
+    .bind_valid_i       (bind_valid),
+    .bind_partition_i   (bind_partition),
+    .bind_buffer_i      (bind_buffer),
     .release_valid_i    (release_valid),
     .release_buffer_i   (release_buffer),
     .ready_valid_i      (ready_valid),

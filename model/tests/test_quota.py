@@ -68,3 +68,61 @@ def test_random_traffic_keeps_invariants():
         assert pool.free >= sum(pool.outstanding(q) for q in range(8))
         assert pool.free + len(in_use) == NUM_BUFFERS
     print(f"{reservations} reservations without a quota violation")
+
+
+def test_quota_counts_claims_from_issue():
+    pool = BufferPool(quota=[2, 16], reserve=[0, 0])
+    pool.claim(0)
+    pool.claim(0)
+    assert not pool.can_claim(0)
+    assert pool.held[0] == 0 and pool.free == NUM_BUFFERS
+    buffer = pool.bind_buffer(0)
+    assert not pool.can_claim(0)
+    pool.release(buffer, Release.LOAD_END)
+    assert pool.can_claim(0) and pool.claimed[0] == 1
+
+
+def test_bind_waits_for_a_buffer():
+    pool = BufferPool(quota=[16, 16], reserve=[0, 0])
+    taken = []
+    for _ in range(NUM_BUFFERS):
+        pool.claim(0)
+        taken.append(pool.bind_buffer(0))
+    pool.claim(1)
+    assert not pool.can_bind(1)
+    pool.release(taken[5], Release.VERDICT)
+    assert pool.can_bind(1)
+    assert pool.bind_buffer(1) == taken[5]
+
+
+def test_bind_keeps_reserves_and_ignores_enable():
+    pool = BufferPool(quota=[16, 4], reserve=[0, 3])
+    for _ in range(NUM_BUFFERS - 3):
+        pool.claim(0)
+        pool.bind_buffer(0)
+    assert not pool.can_claim(0)
+    pool.claim(1)
+    pool.enable[1] = False
+    assert pool.can_bind(1)
+    pool.bind_buffer(1)
+    assert not pool.can_bind(1)
+    pool.claim(1)
+    assert pool.can_bind(1)
+
+
+def test_dropped_claim():
+    pool = BufferPool(quota=[1], reserve=[0])
+    pool.claim(0)
+    pool.cancel(0)
+    assert pool.can_claim(0)
+    with pytest.raises(AssertionError):
+        pool.cancel(0)
+
+
+def test_claims_bounded_by_the_other_reserves():
+    pool = BufferPool(quota=[1, 4, 4, 4, 4, 4, 4, 4], reserve=[0, 3, 3, 2, 2, 2, 2, 2])
+    assert not pool.can_claim(0)
+    for _ in range(3):
+        pool.claim(1)
+    assert not pool.can_claim(1)
+    assert pool.room(1) == 3

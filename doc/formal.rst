@@ -68,37 +68,40 @@ Results
      - 16 buffers, 8 partitions
      - k-induction, depth 1, one task per partition. Cover, depth 12
      - proven, covers reached
-     - 229
+     - 1,315
    * - ``reserve-apply``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
      - nine lemma tasks, then k-induction, depth 1. Cover, depth 12
      - proven, covers reached
-     - 93
+     - 396
    * - ``reserve-quiescent``
      - ``pgh_llr_quota``
      - 16 buffers, 8 partitions, release counts cut
      - the same lemma tasks, then k-induction, depth 1
      - proven
-     - 88
+     - 346
    * - ``load``
      - ``pgh_llr_load``
      - 4 lanes, 148 columns
      - k-induction, depth 2. Cover, depth 12
      - proven, cover reached
-     - 4
+     - 11
    * - ``conserve``
      - ``pgh_llr``
      - 4 lanes, 16 buffers, 4 engines, 8 channels
      - k-induction, depth 2. Cover, depth 12
      - proven, covers reached
-     - 45
+     - 182
 
-The times are the sums of the task times printed by ``make formal FORMAL_JOBS=2``, on a
-machine shared with other jobs. The two reserve sets share nine lemma tasks (82 seconds),
-which ran once. The whole run took 3 minutes 44 seconds of wall time, and its slowest task
-was ``quota_p0`` at 72 seconds, within the limit of 300 seconds per task. The quota tasks
-took up to 170 seconds each with Yices.
+The times are the sums of the wall times of the tasks printed by ``make formal
+FORMAL_JOBS=2``. The two match sets ran on a machine shared with other jobs. The five buffer
+sets ran after the quota was counted from the read issue, with ``FORMAL_SETS`` naming them,
+on a machine whose load average was about 22 on 8 cores. The two reserve sets share nine lemma tasks (314 seconds),
+which ran once. That run took 16 minutes 30 seconds of wall time, and its slowest task was
+``quota_p0`` at 301 seconds of wall time and 66 seconds of process time, within the limit
+of 300 CPU seconds per task. The quota tasks took up to 170 seconds each with Yices before
+the quota counted issued reads.
 
 Matcher core
 ------------

@@ -344,7 +344,7 @@ ends with ``chan_data_last_i`` on its last beat. Beat ``k`` carries codeword bit
 ``16k`` to ``16k + 15``, with bit ``j`` of the beat holding codeword bit ``16k + j``.
 Transfers return in request order. The block keeps at most two requests outstanding
 per channel, and it sends a request only after the first beat of the final transfer
-of every earlier request has arrived. The sequencer can therefore sense the next page
+of every earlier request has been accepted. The sequencer can therefore sense the next page
 while the current one is transferred, and never holds two requests that both wait for
 a sense.
 
@@ -378,7 +378,8 @@ bind.
 A read binds before any of its beats is checked, so a read that fails on the channel
 holds its buffer until its failure verdict releases it. A read whose descriptor word
 cannot be read at issue never reaches a channel, and its place in the quota is
-returned two cycles after the issue. Neither ``PART_CONTROL.enable`` nor
+returned two cycles after the issue. Every other read binds at its first beat, whatever
+its status turns out to be. Neither ``PART_CONTROL.enable`` nor
 ``CONTROL.quiesce`` stops a bind, so every issued read binds, transfers and finishes.
 A waiting transfer counts as an outstanding channel transfer for ``STATUS.idle``, and
 it ends only when a buffer is released at the end of an engine load or by a verdict.
@@ -638,8 +639,8 @@ feed that share it needs ``b = e * H / C`` buffers, where ``H`` is the buffer ho
 time and ``C`` the engine cycles of one decode of the partition's pages. Both are
 given in the engine scheduling chapter (section Buffer supply). Use ``C`` of pages at
 the operating point unless you know that the partition's pages decode slower. Then
-set the reserve to ``ceil(b)``, at least 1, and the quota to the reserve plus one. The extra buffer lets a read of the partition be under way while its other
-buffers wait for an engine.
+set the reserve to ``ceil(b)``, at least 1, and the quota to the reserve plus one. The
+extra read lets the partition sense a page while its buffers wait for an engine.
 
 The reserves must add up to 16 or less. If they do not, the weights ask for more than
 16 buffers can supply, and the partitions with the smallest ``C`` will fall short of
@@ -653,7 +654,9 @@ the buffer yet. A buffer counts against the reserves from its binding (section B
 binding) until its release. A partition ``p`` issues a read only while its issued reads
 number less than its quota and less than ``16`` minus the reserves of all other
 partitions, because a read that could never bind would block its channel. A partition
-with reserve 0 beside other reserves that add up to 16 therefore issues no read.
+with reserve 0 beside other reserves that add up to 16 therefore issues no read, and
+when the reserves add up to 16 every partition issues at most its reserve, so keep them
+below 16 to leave room for the extra read of each quota.
 Clearing ``PART_CONTROL.enable`` stops admission only, so the contexts already admitted
 still issue their reads. The exact rules are in the engine scheduling chapter (section
 Buffer quotas).

@@ -276,15 +276,19 @@ def write_quota_share(writer, rng):
 
 
 def write_bind_wait(writer, rng):
-    # Quotas sum to twice the buffers, so sensed reads wait at their first beat for a buffer
-    writer.test("bind_wait", 400000)
+    # Partition 0's loads are held back while it binds up to 16 minus the other reserves, so
+    # the other partitions' reads beyond their reserves wait at their first beat for a buffer
+    writer.test("bind_wait", 400000, hold_partition=0, hold_cycles=3000)
     settings = ladder_settings(rng)
     for p in range(NUM_PARTITIONS):
-        writer.config(p, settings[p], base=15 * p, size=15, quota=4, reserve=1)
+        writer.config(p, settings[p], base=15 * p, size=15, quota=12 if p == 0 else 4,
+                      reserve=0 if p == 0 else 1)
     for k in range(10):
         for p in range(NUM_PARTITIONS):
             steps = valid_steps(settings[p])
             writer.desc(p, script(rng, rng.choice(steps + [None])))
+            if p == 0:
+                writer.desc(p, script(rng, 0))
 
 
 def write_erased_burst(writer, rng):

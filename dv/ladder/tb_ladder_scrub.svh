@@ -172,12 +172,15 @@ task automatic run_ram_errors();
   dut.u_queues.u_link_ram.u_array.words_q[broken_link][1:0] =
         ~dut.u_queues.u_link_ram.u_array.words_q[broken_link][1:0];
   descriptor_errors_before = descriptor_errors;
+  claims_dropped = 0;
   claim_block = '0;
 
   wait_done(t, first, timed_out);
   if (timed_out) fail("watchdog expired after the RAM errors");
-  $display("  %0d uncorrectable descriptor reads", descriptor_errors - descriptor_errors_before);
+  $display("  %0d uncorrectable descriptor reads, %0d claims dropped",
+           descriptor_errors - descriptor_errors_before, claims_dropped);
   if (descriptor_errors == descriptor_errors_before) fail("descriptor word error not reported");
+  if (claims_dropped != 1) fail("the lost read did not drop its claim once");
   check_end(t);
   $display("  %0d finishes, %0d errors", finished_count, errors - errors_before);
   if (errors == errors_before) passed++;

@@ -216,17 +216,30 @@ Unit tests
    * - ``test-chan``
      - Eight channels of hard and soft reads with gaps and backpressure, the merge
        rule, zero counts, error flags, short and long transfers, two reads outstanding,
-       held completions, reset in mid-transfer. One copy of a port's held request and
+       held completions, reset in mid-transfer. Buffers are bound from a pool of three
+       with partitions refused at random, so that transfers wait at their first beat,
+       every bind is checked to come at the first beat of a read's first transfer (the
+       center transfer of a soft read), and a channel that may bind is passed over by at
+       most seven binds. A soft read whose center transfer fails still binds and
+       completes with a channel error, and the block is reset while every channel's
+       transfer waits for a buffer. One copy of a port's held request and
        zero counts and one of the completion register are inverted under traffic, and
        each must give one mismatch cycle and no change in the reads.
    * - ``test-llr``
-     - Reservations against an independent model of the quota rule, LUT mapping lane
-       by lane for hard and soft steps, four loads at once, release by verdict and at
-       load end, buffer ECC errors on the load stream, reset in mid-load.
+     - 18,378 cycles of claims, dropped claims, binds and releases replayed from the
+       quota model (``model/write_quota_vectors.py``), then claims and binds against an
+       independent model of the quota and reserve rules in the testbench, LUT mapping
+       lane by lane for hard and soft steps, four loads at once, release by verdict and
+       at load end, buffer ECC errors on the load stream. Directed phases cover
+       transfers that wait for a buffer and then bind, a partition at its quota, the
+       enable of a partition cleared while its transfer waits, reserve 0 beside other
+       reserves that add up to 16, and reset in mid-load with a transfer waiting.
    * - ``test-ladder``
      - Every ladder path against the model's step rule, erased pages, channel,
        descriptor and memory errors, two partitions sharing a channel at quota,
-       round-robin issue on a shared channel, patrol contexts, the scrubber racing a
+       reads that wait at their first beat for a buffer while another partition's loads
+       are held back (``bind_wait``), the claim dropped by a read whose descriptor word
+       is lost, round-robin issue on a shared channel, patrol contexts, the scrubber racing a
        queue append, reset in mid-traffic. Two small testbenches check the arbiter
        against a round-robin reference, with every bit of each pointer copy flipped
        and with two copies placed past the last request, and the event stage on a

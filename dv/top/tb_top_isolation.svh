@@ -45,8 +45,8 @@
   bit idle_done;
   bit trimmed;
 
-  // Buffer hold from reservation to release
-  longint reserved_at[NumBuffers];
+  // Buffer hold from binding to release
+  longint bound_at[NumBuffers];
   longint ready_at[NumBuffers];
   partition_t buffer_owner[NumBuffers];
   longint hold_sum[NumPartitions];
@@ -113,7 +113,7 @@
     if (steps_done > isolation_steps) measuring = 1'b0;
   endfunction
 
-  // Follow every buffer from reservation through its verdict to its release
+  // Follow every buffer from its binding through its verdict to its release
   always @(posedge clk) begin
     int p;
     longint hold;
@@ -126,9 +126,9 @@
 `endif
           p = int'(buffer_owner[b]);
           if (measuring && ready_at[b] != 0) begin
-            hold = cycle - reserved_at[b];
+            hold = cycle - bound_at[b];
             hold_sum[p] += hold;
-            read_sum[p] += ready_at[b] - reserved_at[b];
+            read_sum[p] += ready_at[b] - bound_at[b];
             hold_count[p]++;
             if (hold > hold_max[p]) hold_max[p] = hold;
           end
@@ -136,10 +136,10 @@
         end
       end
       if (u_top.ready_valid && u_top.ready_ready) ready_at[int'(u_top.ready.buffer)] = cycle;
-      if (u_top.reserve_valid) begin
-        reserved_at[int'(u_top.reserve_buffer)] = cycle;
-        buffer_owner[int'(u_top.reserve_buffer)] = u_top.reserve_partition;
-        ready_at[int'(u_top.reserve_buffer)] = 0;
+      if (u_top.bind_valid) begin
+        bound_at[int'(u_top.bind_buffer)] = cycle;
+        buffer_owner[int'(u_top.bind_buffer)] = u_top.bind_partition;
+        ready_at[int'(u_top.bind_buffer)] = 0;
       end
     end
   end

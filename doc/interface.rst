@@ -373,7 +373,7 @@ While no buffer may be bound for the read's partition, the port holds
 wait behind it. The first beat is accepted two cycles after it is presented at the
 earliest. When transfers wait on several channels, the buffers are bound
 one per cycle, in round-robin order of channel among the channels whose partition may
-bind.
+bind, so a transfer that may bind is passed over by at most seven binds.
 
 A read binds before any of its beats is checked, so a read that fails on the channel
 holds its buffer until its failure verdict releases it. A read whose descriptor word

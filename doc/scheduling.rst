@@ -657,8 +657,9 @@ backlogged, so it gains credit every round. Every bound buffer is therefore rele
 in bounded time. The waiting read is one of its partition's claims, so by the claim
 bound the partition holds fewer than 16 minus the other reserves. Once the other
 partitions' buffers above their reserves have drained, the free buffers exceed what
-they still lack, and the waiting transfer may bind. Waiting transfers bind in
-round-robin order of channel, so it binds within eight binds of that point. Neither
+they still lack, and the waiting transfer may bind. Waiting transfers are picked in
+round-robin order of channel, so while it may bind, at most seven picks of other channels
+come before its own. Neither
 ``enable`` nor quiesce stops a bind. The argument needs loads to end, so after a code
 table fault the transfers wait until the table is reloaded. The model runs the case in
 which every buffer is held while a transfer wants one

@@ -220,7 +220,7 @@ Unit tests
        with partitions refused at random, so that transfers wait at their first beat,
        every bind is checked to come at the first beat of a read's first transfer (the
        center transfer of a soft read), and a channel that may bind is passed over by at
-       most seven binds. A soft read whose center transfer fails still binds and
+       most seven picks, also with every partition allowed. A soft read whose center transfer fails still binds and
        completes with a channel error, and the block is reset while every channel's
        transfer waits for a buffer. One copy of a port's held request and
        zero counts and one of the completion register are inverted under traffic, and

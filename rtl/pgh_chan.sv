@@ -90,9 +90,10 @@ module pgh_chan
     );
   end
 
-  // Pick a waiting transfer whose partition may bind, round-robin
+  // Pick a waiting transfer whose partition may bind, round-robin from the last pick
   // The pick is registered to keep the reserve sums of the buffer unit off the arbiter. A pick
-  // whose port or partition no longer allows it a cycle later is dropped.
+  // whose port or partition no longer allows it a cycle later is dropped. The pick in flight is
+  // left out of the next one, and is picked again later if it was dropped.
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
       bind_allowed[channel] = bind_request[channel] && can_bind_i[bind_partition[channel]];
@@ -110,14 +111,13 @@ module pgh_chan
     for (int offset = 0; offset < NumChannels; offset++) begin
       channel_t channel;
       channel = channel_t'(bind_q.pointer + channel_t'(offset));
-      if (!bind_found && bind_allowed[channel] && !bind_grant[channel]) begin
+      if (!bind_found && bind_allowed[channel] &&
+          !(bind_q.valid && channel == bind_q.channel)) begin
         bind_found = 1'b1;
         bind_d.valid = 1'b1;
         bind_d.channel = channel;
+        bind_d.pointer = channel_t'(channel + channel_t'(1));
       end
-    end
-    if (bind_valid_o) begin
-      bind_d.pointer = channel_t'(bind_q.channel + channel_t'(1));
     end
   end
 

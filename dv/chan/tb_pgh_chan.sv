@@ -131,6 +131,7 @@ module tb_pgh_chan
   bit bind_eligible[NumChannels];
   int bind_passes[NumChannels];
   int worst_passes = 0;
+  int last_pick = -1;
   int bind_waits = 0;
   int wait_cycles = 0;
   read_item pending_request[NumChannels][$];
@@ -331,25 +332,33 @@ module tb_pgh_chan
         bind_eligible[channel] = 1'b0;
         bind_passes[channel] = 0;
       end
+      last_pick = -1;
     end else begin
-      if (bind_valid) begin
-        automatic int channel =
-            (int'(bind_partition) + NumPartitions - partition_offset) % NumPartitions;
-
-        // A channel that could bind when the pick was made is passed over at most seven times
+      // A channel that could bind is passed over by at most seven picks of other channels.
+      // The pick in flight is left out of the next pick, so that pick does not count.
+      if (dut.bind_q.valid) begin
+        automatic int picked = int'(dut.bind_q.channel);
         for (int other = 0; other < NumChannels; other++) begin
-          if (other == channel) begin
+          if (other == picked) begin
             check(bind_passes[other] < NumChannels, $sformatf(
-                  "channel %0d bound after %0d binds of other channels", other,
+                  "channel %0d picked after %0d picks of other channels", other,
                   bind_passes[other]));
             if (bind_passes[other] > worst_passes) worst_passes = bind_passes[other];
             bind_passes[other] = 0;
-          end else if (bind_eligible[other]) begin
-            bind_passes[other]++;
-          end else begin
+          end else if (!bind_eligible[other]) begin
             bind_passes[other] = 0;
+          end else if (other != last_pick) begin
+            bind_passes[other]++;
           end
         end
+        last_pick = picked;
+      end else begin
+        last_pick = -1;
+      end
+
+      if (bind_valid) begin
+        automatic int channel =
+            (int'(bind_partition) + NumPartitions - partition_offset) % NumPartitions;
         binds++;
         check(can_bind[bind_partition], $sformatf("bind for partition %0d while refused",
                                                    bind_partition));
@@ -720,17 +729,33 @@ module tb_pgh_chan
     run_traffic(12, 1'b1, 0, 1'b0);
     $display("[%0d] phase 3 done: %0d reads, %0d binds, %0d waited %0d cycles", cycle,
              reads_checked, binds, bind_waits, wait_cycles);
-    $display("[%0d] at most %0d binds of other channels passed a waiting channel", cycle,
+    $display("[%0d] at most %0d picks of other channels passed a waiting channel", cycle,
              worst_passes);
-    check(worst_passes > 0, "binds passed a waiting channel");
+    check(worst_passes > 0, "picks passed a waiting channel");
     check(reads_checked == 12 * NumChannels, "all reads that waited for a buffer completed");
     check(bind_waits > NumChannels, $sformatf("only %0d transfers waited for a buffer",
                                               bind_waits));
     check(soft_binds > NumChannels, $sformatf("only %0d soft reads bound at the center transfer",
                                               soft_binds));
     expect_idle("phase 3");
-    pool_size = NumBuffers;
+
+    // Share three buffers with every partition allowed, so that a channel waits only for
+    // the binds of the others
+    $display("[%0d] phase 3b: transfers wait for a buffer in round-robin order", cycle);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      next_sequence[channel] = 0;
+    end
+    reads_checked = 0;
+    worst_passes = 0;
     bind_gate_percent = 100;
+    run_traffic(8, 1'b0, 0, 1'b0);
+    $display("[%0d] phase 3b done: %0d reads, at most %0d picks passed a waiting channel",
+             cycle, reads_checked, worst_passes);
+    check(reads_checked == 8 * NumChannels, "all reads in round-robin order completed");
+    check(worst_passes >= NumChannels / 2, $sformatf(
+          "only %0d picks passed a waiting channel with every partition allowed", worst_passes));
+    expect_idle("phase 3b");
+    pool_size = NumBuffers;
     partition_offset = 0;
 
     // Reset in the middle of transfers, with every channel's next transfer refused a buffer

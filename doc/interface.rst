@@ -348,7 +348,7 @@ ends with ``chan_data_last_i`` on its last beat. Beat ``k`` carries codeword bit
 ``16k`` to ``16k + 15``, with bit ``j`` of the beat holding codeword bit ``16k + j``.
 Transfers return in request order. The block keeps at most two requests outstanding
 per channel, and it sends a request only after the first beat of the final transfer
-of every earlier request has arrived. The sequencer can therefore sense the next page
+of every earlier request has been accepted. The sequencer can therefore sense the next page
 while the current one is transferred, and never holds two requests that both wait for
 a sense.
 
@@ -358,6 +358,38 @@ block drops beats up to and including the next last. A soft sense whose center o
 transfer fails still receives all three transfers before it completes. Data of a
 failed transfer is never written into any buffer, and the next transfer is received
 normally. The block accepts no data beat for which it has no request outstanding.
+
+Buffer binding
+~~~~~~~~~~~~~~
+
+A read takes its codeword buffer only when its data starts. It counts in its
+partition's quota from the cycle the ladder issues it (section Buffer quotas and
+reserves), and its channel port binds a buffer for it when the sequencer presents the
+first beat of its first transfer. A hard read binds at the first beat of its only
+transfer. A soft read binds at the first beat of its center transfer, because the
+center transfer is written into plane 0 of the buffer as it arrives. Its low transfer
+goes into the port's merge plane and its high transfer is merged into plane 1, so a
+soft read holds its buffer through all three transfers and the two senses between
+them.
+
+While no buffer may be bound for the read's partition, the port holds
+``chan_data_ready_o`` low and the first beat waits. The later requests of the channel
+wait behind it. The first beat is accepted two cycles after it is presented at the
+earliest. When transfers wait on several channels, the buffers are bound
+one per cycle, in round-robin order of channel among the channels whose partition may
+bind, so a transfer that may bind is passed over by at most seven binds.
+
+A read binds before any of its beats is checked, so a read that fails on the channel
+holds its buffer until its failure verdict releases it. A read whose descriptor word
+cannot be read at issue never reaches a channel, and its place in the quota is
+returned two cycles after the issue. Every other read binds at its first beat, whatever
+its status turns out to be. Neither ``PART_CONTROL.enable`` nor
+``CONTROL.quiesce`` stops a bind, so every issued read binds, transfers and finishes.
+A waiting transfer counts as an outstanding channel transfer for ``STATUS.idle``, and
+it ends only when a buffer is released at the end of an engine load or by a verdict.
+After a code table fault no load ends, so reload the table before you wait for
+``STATUS.idle``, and reset the channel sequencers with the block if you reset it
+without a reload.
 
 Codeword layout
 ~~~~~~~~~~~~~~~
@@ -624,14 +656,27 @@ feed that share it needs ``b = e * H / C`` buffers, where ``H`` is the buffer ho
 time and ``C`` the engine cycles of one decode of the partition's pages. Both are
 given in the engine scheduling chapter (section Buffer supply). Use ``C`` of pages at
 the operating point unless you know that the partition's pages decode slower. Then
-set the reserve to ``ceil(b)``, at least 1, and the quota to the reserve plus one. The extra buffer lets a read of the partition be under way while its other
-buffers wait for an engine.
+set the reserve to ``ceil(b)``, at least 1, and the quota to the reserve plus one. The
+extra read lets the partition sense a page while its buffers wait for an engine.
 
 The reserves must add up to 16 or less. If they do not, the weights ask for more than
 16 buffers can supply, and the partitions with the smallest ``C`` will fall short of
 their share. Reapply the settings of every partition when you change a weight, and
 lower the reserves that shrink before you raise the others, because every apply is
 checked against the reserves already active.
+
+The quota counts reads and the reserve counts buffers. A read counts in the quota of
+its partition from its issue until its buffer is released, whether or not it has bound
+the buffer yet. A buffer counts against the reserves from its binding (section Buffer
+binding) until its release. A partition ``p`` issues a read only while its issued reads
+number less than its quota and less than ``16`` minus the reserves of all other
+partitions, because a read that could never bind would block its channel. A partition
+with reserve 0 beside other reserves that add up to 16 therefore issues no read, and
+when the reserves add up to 16 every partition issues at most its reserve, so keep them
+below 16 to leave room for the extra read of each quota.
+Clearing ``PART_CONTROL.enable`` stops admission only, so the contexts already admitted
+still issue their reads. The exact rules are in the engine scheduling chapter (section
+Buffer quotas).
 
 A partition can hold more buffers than its reserve, up to its quota, so the buffer
 pool takes a new reserve in two ways. A lowered reserve takes effect at once. A raised

@@ -15,6 +15,7 @@ from pgh_model.schedule import (  # noqa: E402
     lowest_shares, simulate, window_losses)
 
 WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
+HEAVY_WEIGHTS = [1, 5, 1, 1, 1, 1, 1, 1]
 HOLD_CYCLES = 3600
 DECODE_CYCLES = 1200
 NUM_BUFFERS = 16
@@ -35,9 +36,13 @@ def supply(weights, masks):
 
 def build(name, seed, windows, rules=Rules()):
     weights = [4] * 8 if name == "equal" else list(WEIGHTS)
+    if name == "heavy":
+        weights = list(HEAVY_WEIGHTS)
     masks = [0xF] * 8
     if name == "mask":
         masks[0] = 0x3
+    if name == "narrow":
+        masks[7] = 0x8
     quotas, reserves = supply(weights, masks)
     if name == "fixed":
         quotas, reserves = [4] * 8, [2] * 8
@@ -46,7 +51,7 @@ def build(name, seed, windows, rules=Rules()):
         partitions.append(PartitionSetup(
             weight=weights[p], mask=masks[p], quota=quotas[p], reserve=reserves[p],
             contexts=4 if p == 0 else 16, hard_limit=8 if p == 0 else 20, soft_limit=60,
-            dead=p == 0, retries=0))
+            dead=p == 0, retries=7 if name == "retries" else 0))
     changes = []
     if name == "idle":
         changes.append(Change(partition=4, start=WARMUP + 150_000, stop=WARMUP + 300_000))
@@ -60,7 +65,9 @@ def build(name, seed, windows, rules=Rules()):
 def main():
     parser = argparse.ArgumentParser(description="Weighted engine shares with partition 0 in soft decode")
     parser.add_argument("scenarios", nargs="*",
-                        default=["weighted", "equal", "mask", "idle", "weight", "fixed"])
+                        default=["weighted", "equal", "mask", "idle", "weight", "fixed"],
+                        help="also heavy (weight 5 among weight 1), narrow (partition 7 on "
+                        "engine 3 only) and retries (partition 0 with seven retries)")
     parser.add_argument("--seeds", type=int, default=5)
     parser.add_argument("--windows", type=int, default=20)
     parser.add_argument("--losses", action="store_true",
@@ -99,6 +106,10 @@ def main():
                 print(f"  partition {p} weight {scenario.partitions[p].weight:2d}: lowest share "
                       f"{100 * share:5.1f}% in window {window} (cycles {first} to "
                       f"{first + WINDOW})")
+            # Show how far below zero the deficits went, in rounds of each weight
+            print("  lowest deficit in rounds: " + " ".join(
+                f"{low / (256 * system.settings[p].weight):.1f}"
+                for p, low in enumerate(system.lowest_deficit)))
             if name != "fixed" and (worst < TARGET or judged < 10):
                 failed += 1
             print(f"  lowest {100 * worst:5.1f}%", flush=True)

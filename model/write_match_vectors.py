@@ -255,7 +255,7 @@ class AsymmetricTraffic:
 
     settings = ASYMMETRIC_SETTINGS
     per_partition = 8
-    needed = ("grants", "multiple", "replenish", "uncredited")
+    needed = ("grants", "multiple", "replenish", "uncredited", "charged_shared", "capped")
 
     def __init__(self, slots):
         self.slots = slots
@@ -271,12 +271,12 @@ class AsymmetricTraffic:
 
 
 class RulesTraffic:
-    """Credit saturation and the debt floor first, then a weight change and idle spells."""
+    """Credit capped and free grants charged first, then a weight change and idle spells."""
 
     settings = RULES_SETTINGS
     per_partition = 4
-    needed = ("grants", "replenish", "credit_lost", "saturated", "weight_changes", "long_held",
-              "held_back", "uncredited")
+    needed = ("grants", "replenish", "credit_lost", "capped", "weight_changes", "long_held",
+              "held_back", "uncredited", "charged_shared", "second_long")
 
     def __init__(self, slots):
         self.slots = slots
@@ -296,7 +296,7 @@ class RulesTraffic:
                                       base[3].soft_limit))]
 
     def arrivals(self, rng, k, in_use):
-        # Saturate partition 2 in flight while partition 3 runs into the floor
+        # Cap partition 2 in flight while partition 3 takes every engine without credit
         if k < self.switch:
             return [(3, 0)] if in_use[3] < self.per_partition else []
 
@@ -333,8 +333,9 @@ def write_slots(path, slots, seed, traffic):
     in_use = [0] * NUM_PARTITIONS
     granted_last = 0
     stats = {"grants": 0, "multiple": 0, "replenish": 0, "credit_lost": 0, "credit_kept": 0,
-             "credited_in_flight": 0, "floored": 0, "saturated": 0, "weight_changes": 0,
-             "long_held": 0, "held_back": 0, "uncredited": 0}
+             "credited_in_flight": 0, "floored": 0, "capped": 0, "weight_changes": 0,
+             "long_held": 0, "held_back": 0, "uncredited": 0, "charged_shared": 0,
+             "second_long": 0}
 
     with open(path, "w") as out:
         for p, s in enumerate(settings):
@@ -389,7 +390,9 @@ def write_slots(path, slots, seed, traffic):
             if engine_free & ~granted_last & model.long_busy():
                 stats["long_held"] += 1
             commands, events = model.slot(engine_free, in_flight)
-            stats["saturated"] += DEFICIT_MAX in model.deficit
+            stats["capped"] += any(model.capped)
+            stats["charged_shared"] += len(events.charged_shared)
+            stats["second_long"] += len(events.second_long)
             stats["held_back"] += len(events.held_back)
             stats["uncredited"] += len(events.uncredited)
             if events.replenished:
@@ -421,9 +424,11 @@ def write_slots(path, slots, seed, traffic):
           f"{stats['multiple']} slots with several grants, {stats['replenish']} replenishes, "
           f"{stats['credit_lost']} credit drops, {stats['credit_kept']} credits kept and "
           f"{stats['credited_in_flight']} granted without a ready buffer, "
-          f"{stats['floored']} debts floored, {stats['saturated']} slots with a saturated "
+          f"{stats['floored']} debts floored, {stats['capped']} slots with a capped "
           f"deficit, {stats['long_held']} slots with a spare half held, {stats['held_back']} "
-          f"long decodes held back, {stats['uncredited']} grants without credit")
+          f"long decodes held back, {stats['second_long']} of them behind an older one, "
+          f"{stats['uncredited']} grants without credit, {stats['charged_shared']} of them "
+          f"charged in full")
     missing = [name for name in traffic.needed if not stats[name]]
     assert not missing, f"slot run never saw: {', '.join(missing)}"
 

@@ -43,8 +43,12 @@ module pgh_match
   localparam int unsigned BookingSumWidth = CostWidth + $clog2(Channels + 1);
   localparam int unsigned CounterWidth = 32;
   localparam int unsigned QuantumShift = $clog2(Quantum);
-  localparam int unsigned WeightSumWidth = WeightWidth + $clog2(NumPartitions);
-  localparam int unsigned RoundWidth = WeightSumWidth + QuantumShift + 1;
+  localparam int unsigned RoundBonus = 32;
+  localparam int unsigned BonusShift = $clog2(RoundBonus);
+  localparam int unsigned CapRounds = 6;
+  localparam int unsigned ShareWidth = WeightWidth + QuantumShift - BonusShift + 1;
+  localparam int unsigned ShareSumWidth = ShareWidth + $clog2(NumPartitions);
+  localparam int unsigned RoundWidth = ShareSumWidth + BonusShift + 1;
   localparam int unsigned RoundStep = Engines * DecisionPeriod;
   localparam int unsigned JobCountWidth = 2;
 
@@ -84,13 +88,16 @@ module pgh_match
     logic [QueueCountWidth-1:0] command_count;
     load_command_t [Engines-1:0] commands;
     round_t round;
+    logic [NumPartitions-1:0] capped;
     logic [Engines-1:0][JobCountWidth-1:0] job_count;
     logic [Engines-1:0][1:0] job_long;
-    logic [Engines-1:0][1:0] job_uncredited;
+    logic [Engines-1:0][1:0] job_free;
   } control_t;
 
   typedef struct packed {
     logic [Entries-1:0] in_slot;
+    logic [Entries-1:0] first_long;
+    logic [NumPartitions-1:0] backlog;
     logic [Engines-1:0] free;
     logic [Channels-1:0][Engines-1:0] request;
     partition_t [Channels-1:0][Engines-1:0] best_partition;
@@ -107,9 +114,10 @@ module pgh_match
       command_count: '0,
       commands: '0,
       round: '0,
+      capped: '0,
       job_count: '0,
       job_long: '0,
-      job_uncredited: '0
+      job_free: '0
   };
 
   entry_t [Entries-1:0] table_d;
@@ -128,6 +136,7 @@ module pgh_match
   partition_t [Channels-1:0][Engines-1:0] best_partition_d;
   logic [Entries-1:0] oldest_d;
 
+  logic [NumPartitions-1:0] capped_d;
   rank_t [NumPartitions-1:0] rank_snapshot_d;
   rank_t [NumPartitions-1:0] rank_snapshot_q;
   rank_t [NumPartitions-1:0] estimate_snapshot_d;
@@ -166,7 +175,7 @@ module pgh_match
   assign core_start = control_q.sampled && (control_q.phase == GrantPhase);
   assign decision_o = core_done;
 
-  // Sum usage reports per partition, apart for decodes granted without credit
+  // Sum usage reports per partition, apart for decodes charged only down to zero
   always_comb begin
     for (int p = 0; p < NumPartitions; p++) begin
       usage_cycles_d[p] = '0;
@@ -174,7 +183,7 @@ module pgh_match
       usage_cost_d[p]   = '0;
       for (int e = 0; e < Engines; e++) begin
         if (usage_valid_i[e] && usage_i[e].partition == partition_t'(p)) begin
-          if (control_q.job_uncredited[e][0]) begin
+          if (control_q.job_free[e][0]) begin
             usage_free_d[p] = usage_free_d[p] + SumWidth'(usage_i[e].cycles);
           end else begin
             usage_cycles_d[p] = usage_cycles_d[p] + SumWidth'(usage_i[e].cycles);
@@ -238,27 +247,53 @@ module pgh_match
       if (booking_sum[p] > wide_t'(BookingMax)) booking_next[p] = wide_t'(BookingMax);
       booking_d[p] = booking_t'(booking_next[p]);
 
-      deficit_credited[p] = deficit_used[p] + wide_t'({config_i[p].weight, QuantumShift'(0)});
-      if (deficit_credited[p] > wide_t'(DeficitMax)) deficit_credited[p] = wide_t'(DeficitMax);
+    end
+  end
+
+  // Credit one round, stopping at the cap
+  // The comparisons take the round's credit off the cap beforehand, so that they run beside
+  // the adder instead of after it.
+  wide_t [NumPartitions-1:0] round_credit;
+  wide_t [NumPartitions-1:0] credit_cap;
+  wide_t [NumPartitions-1:0] cap_margin;
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      round_credit[p] = wide_t'({config_i[p].weight, QuantumShift'(0)}) + wide_t'(RoundBonus);
+      credit_cap[p] = wide_t'(config_i[p].weight) * wide_t'(CapRounds * Quantum);
+      cap_margin[p] = credit_cap[p] - round_credit[p];
+      if (deficit_used[p] >= credit_cap[p]) begin
+        deficit_credited[p] = deficit_used[p];
+      end else if (deficit_used[p] > cap_margin[p]) begin
+        deficit_credited[p] = credit_cap[p];
+      end else begin
+        deficit_credited[p] = deficit_used[p] + round_credit[p];
+      end
     end
   end
 
   // Advance the round clock by the engine cycles of one slot
-  logic [WeightSumWidth-1:0] weight_sum;
+  // A round lasts the credit of the backlogged partitions below their cap, counted in units
+  // of the bonus, so that the credit a partition at its cap cannot take goes to the others.
+  logic [NumPartitions-1:0] counted;
+  logic [ShareSumWidth-1:0] share_sum;
   round_t round_cycles;
   round_t round_clamped;
   round_t round_next;
   logic replenish;
 
   always_comb begin
-    weight_sum = '0;
+    share_sum = '0;
     for (int p = 0; p < NumPartitions; p++) begin
-      if (backlog[p]) weight_sum = weight_sum + WeightSumWidth'(config_i[p].weight);
+      logic [ShareSumWidth-1:0] share;
+      share = ShareSumWidth'({config_i[p].weight, (QuantumShift - BonusShift)'(0)}) + 1'b1;
+      counted[p] = backlog[p] && !control_q.capped[p];
+      if (counted[p]) share_sum = share_sum + share;
     end
-    round_cycles = RoundWidth'({weight_sum, QuantumShift'(0)});
+    round_cycles = RoundWidth'({share_sum, BonusShift'(0)});
     round_clamped = ((control_q.round < round_cycles) ? control_q.round : round_cycles) +
         RoundWidth'(RoundStep);
-    replenish = (weight_sum != '0) && (round_clamped >= round_cycles);
+    replenish = (share_sum != '0) && (round_clamped >= round_cycles);
     round_next = replenish ? round_clamped - round_cycles : round_clamped;
   end
 
@@ -267,8 +302,9 @@ module pgh_match
       wide_t deficit_next;
       deficit_next = deficit_used[p];
       if (sample && !backlog[p] && deficit_used[p] > 0) deficit_next = '0;
-      if (sample && backlog[p] && replenish) deficit_next = deficit_credited[p];
+      if (sample && counted[p] && replenish) deficit_next = deficit_credited[p];
       deficit_d[p] = deficit_t'(deficit_next);
+      capped_d[p] = (deficit_next >= credit_cap[p]);
       rank_snapshot_d[p] = rank_t'(deficit_next - booking_next[p]);
       estimate_snapshot_d[p] = rank_t'(deficit_next - (booking_next[p] >>> 1));
     end
@@ -299,13 +335,14 @@ module pgh_match
     end
   end
 
-  // Long decodes wait for credit, short ones may also use engines that credit leaves idle
+  // Long decodes wait for credit, one per partition and slot, and short ones may also use
+  // engines that credit leaves idle
   logic [Entries-1:0] allowed;
 
   always_comb begin
     for (int b = 0; b < Entries; b++) begin
-      allowed[b] = decision_q.in_slot[b] &&
-          (positive[table_q[b].partition] || !table_q[b].long_decode);
+      allowed[b] = decision_q.in_slot[b] && (!table_q[b].long_decode ||
+          (positive[table_q[b].partition] && decision_q.first_long[b]));
     end
   end
 
@@ -377,6 +414,21 @@ module pgh_match
     end
   end
 
+  // Mark the oldest long decode of every partition
+  logic [Entries-1:0] first_long;
+
+  always_comb begin
+    for (int b = 0; b < Entries; b++) begin
+      first_long[b] = entry_valid[b] && table_q[b].long_decode;
+      for (int a = 0; a < Entries; a++) begin
+        if (a != b && entry_valid[a] && table_q[a].long_decode && older_q[a][b] &&
+            table_q[a].partition == table_q[b].partition) begin
+          first_long[b] = 1'b0;
+        end
+      end
+    end
+  end
+
   // Keep the spare input half of an engine empty while it runs a long decode
   logic [Engines-1:0] long_busy;
 
@@ -391,6 +443,8 @@ module pgh_match
     decision_d = decision_q;
     if (sample) begin
       decision_d.in_slot = entry_valid;
+      decision_d.first_long = first_long;
+      decision_d.backlog = backlog;
       decision_d.free = engine_free_i & ~control_q.pending & ~long_busy;
     end
     if (value_load) begin
@@ -427,6 +481,20 @@ module pgh_match
       .tmr_mismatch_o(core_mismatch)
   );
 
+  // Find the engines that another partition backlogged at the sample may use
+  logic [NumPartitions-1:0][Engines-1:0] shared;
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      shared[p] = '0;
+      for (int q = 0; q < NumPartitions; q++) begin
+        if (q != p && decision_q.backlog[q]) begin
+          shared[p] = shared[p] | config_i[q].engine_mask[Engines-1:0];
+        end
+      end
+    end
+  end
+
   // Choose the buffer each accepting channel sends
   logic [Channels-1:0] commit_valid;
   entry_t [Channels-1:0] commit_source;
@@ -435,13 +503,13 @@ module pgh_match
   logic [Entries-1:0] commit_entry;
   logic [Engines-1:0] commit_engine;
   logic [Engines-1:0] commit_long;
-  logic [Engines-1:0] commit_uncredited;
+  logic [Engines-1:0] commit_free;
 
   always_comb begin
     commit_entry = '0;
     commit_engine = '0;
     commit_long = '0;
-    commit_uncredited = '0;
+    commit_free = '0;
     for (int i = 0; i < Channels; i++) begin
       partition_t partition;
       iteration_t limit;
@@ -464,7 +532,8 @@ module pgh_match
       commit_cost[i] = max_cost(limit);
       if (commit_valid[i] && int'(commit_cost[i]) > int'(LongCost))
         commit_long[accept_engine[i]] = 1'b1;
-      if (commit_valid[i] && !positive[partition]) commit_uncredited[accept_engine[i]] = 1'b1;
+      if (commit_valid[i] && !positive[partition] && !shared[partition][accept_engine[i]])
+        commit_free[accept_engine[i]] = 1'b1;
       commit_command[i].buffer = commit_source[i].buffer;
       commit_command[i].engine = engine_t'(accept_engine[i]);
       commit_command[i].job.context_id = commit_source[i].context_id;
@@ -573,29 +642,32 @@ module pgh_match
 
     control_d.pending = (control_q.pending & ~engine_load_start_i) | commit_engine;
 
-    if (sample) control_d.round = round_next;
+    if (sample) begin
+      control_d.round  = round_next;
+      control_d.capped = capped_d;
+    end
 
     // Track the decodes booked into each engine, oldest first
     for (int e = 0; e < Engines; e++) begin
       logic [JobCountWidth-1:0] count;
       logic [1:0] long_flags;
-      logic [1:0] uncredited_flags;
+      logic [1:0] free_flags;
       count = control_q.job_count[e];
       long_flags = control_q.job_long[e];
-      uncredited_flags = control_q.job_uncredited[e];
+      free_flags = control_q.job_free[e];
       if (usage_valid_i[e] && count != '0) begin
         count = count - 1'b1;
         long_flags = {1'b0, long_flags[1]};
-        uncredited_flags = {1'b0, uncredited_flags[1]};
+        free_flags = {1'b0, free_flags[1]};
       end
       if (commit_engine[e]) begin
         long_flags[count[0]] = commit_long[e];
-        uncredited_flags[count[0]] = commit_uncredited[e];
+        free_flags[count[0]] = commit_free[e];
         count = count + 1'b1;
       end
       control_d.job_count[e] = count;
       control_d.job_long[e] = long_flags;
-      control_d.job_uncredited[e] = uncredited_flags;
+      control_d.job_free[e] = free_flags;
     end
 
     if (core_done) begin
@@ -763,13 +835,39 @@ module pgh_match
   end
   `PGH_ASSERT(CommitEntryPerChannel, $countones(commit_entry) == $countones(commit_valid))
 
+  // Long decodes committed and first long decodes marked, per partition
+  logic [NumPartitions-1:0][Channels-1:0] commit_long_of;
+  logic [NumPartitions-1:0][Entries-1:0] first_long_of;
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      for (int i = 0; i < Channels; i++) begin
+        commit_long_of[p][i] = commit_valid[i] && commit_source[i].long_decode &&
+            commit_source[i].partition == partition_t'(p);
+      end
+      for (int b = 0; b < Entries; b++) begin
+        first_long_of[p][b] = decision_q.first_long[b] && table_q[b].valid &&
+            table_q[b].partition == partition_t'(p);
+      end
+    end
+  end
+
   // Deficit and booking bounds
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition_checks
     `PGH_ASSERT(DeficitBounds,
                 int'(deficit_q[p]) >= DeficitFloor && int'(deficit_q[p]) <= DeficitMax)
-    `PGH_ASSERT(FloorNeverReached,
-                wide_t'(deficit_q[p]) - wide_t'(usage_cycles_q[p]) > wide_t'(DeficitFloor))
+    `PGH_ASSERT(FloorOnlyInDebt,
+                wide_t'(deficit_q[p]) - wide_t'(usage_cycles_q[p]) <= wide_t'(DeficitFloor) |->
+                deficit_q[p] < 0)
     `PGH_ASSERT(IdleCreditDropped, sample && !backlog[p] |=> int'(deficit_q[p]) <= 0)
+    `PGH_ASSERT(RoundWithinCap,
+                sample && replenish && counted[p] && deficit_used[p] < credit_cap[p] |->
+                deficit_credited[p] <= credit_cap[p])
+    `PGH_ASSERT(CappedOutOfRound, sample && control_q.capped[p] |-> !counted[p])
+    `PGH_ASSERT(CappedAfterSample,
+                sample |=> control_q.capped[p] == (wide_t'(deficit_q[p]) >= $past(credit_cap[p])))
+    `PGH_ASSERT(OneLongPerSlot, $countones(commit_long_of[p]) <= 1)
+    `PGH_ASSERT(OneFirstLong, $countones(first_long_of[p]) <= 1)
     `PGH_ASSERT(BookingNoUnderflow, usage_cost_q[p] <= SumWidth'(booking_q[p]))
     `PGH_ASSERT(BookingNoOverflow, booking_sum[p] <= wide_t'(BookingMax))
     `PGH_ASSERT(BookedAfterCommit, booked_q[p] != '0 |-> $past(core_done))

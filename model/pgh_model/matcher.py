@@ -26,24 +26,47 @@ STEP_RAW = 9
 
 @dataclass(frozen=True)
 class Rules:
-    """Rules tried in the system model beyond those of pgh_match, all off by default."""
-    charge_shared: bool = False
+    """Scheduling rules of the system model, by default those built in pgh_match and pgh_llr.
+
+    The others were tried in the system model only. return_start picks the level at which a
+    partition that becomes backlogged again starts: 1 the lowest value among the partitions
+    already backlogged, 2 the highest, 3 halfway between them, 4 their mean, 5 their summed
+    credit per unit of weight.
+    """
+    short_hold: bool = True
+    charge_shared: bool = True
+    credit_cap: int = 6
+    round_bonus: int = 32
+    round_uncapped: bool = True
+    one_long: bool = True
     confine: bool = False
     debt_rounds: int = 0
     charge_booked: bool = False
-    round_bonus: int = 0
     supply_by_value: bool = False
-    short_hold: bool = False
-    credit_cap: int = 0
+    return_start: int = 0
+    return_debt: bool = False
+    return_trim: int = 0
+    charge_owed: bool = False
+    round_early: bool = False
+    shared_floor: int = 0
+    charge_ready: bool = False
 
     @classmethod
     def parse(cls, text):
-        """Read a comma-separated list such as 'short_hold,round_bonus=16'."""
+        """Read a comma-separated list such as 'none,short_hold,round_bonus=16'.
+
+        Rules not named keep their defaults, and 'none' first turns every rule off.
+        """
         values = {}
         for item in filter(None, text.split(",")):
             name, _, number = item.partition("=")
+            if name == "none":
+                values = {key: type(field.default)(0)
+                          for key, field in cls.__dataclass_fields__.items()}
+                continue
             assert name in cls.__dataclass_fields__, f"unknown rule {name}"
-            values[name] = int(number) if number else True
+            kind = type(cls.__dataclass_fields__[name].default)
+            values[name] = kind(int(number)) if number else True
         return cls(**values)
 
 
@@ -226,6 +249,8 @@ class SlotEvents:
     floored: list = field(default_factory=list)
     held_back: list = field(default_factory=list)
     uncredited: list = field(default_factory=list)
+    charged_shared: list = field(default_factory=list)
+    second_long: list = field(default_factory=list)
 
 
 class SlotMatcher:
@@ -246,6 +271,9 @@ class SlotMatcher:
         self.clock = 0
         self.jobs = [[] for _ in range(engines)]
         self.free_charge = [0] * self.partitions
+        self.last_backlog = [False] * self.partitions
+        self.capped = [False] * self.partitions
+        self.last_value = [0] * self.partitions
 
     def rank(self, p):
         return self.deficit[p] - self.booking[p]
@@ -254,7 +282,11 @@ class SlotMatcher:
         return (self.deficit[p] - (self.booking[p] >> 1)) >> weight_shift(self.settings[p].weight)
 
     def _allowed(self, buffer):
-        return self.rank(buffer.partition) > 0 or not buffer.long
+        if not buffer.long:
+            return True
+        if self.rules.one_long and buffer.buffer not in self._first_long:
+            return False
+        return self.rank(buffer.partition) > 0
 
     def ranks(self):
         return [self.rank(p) for p in range(self.partitions)]
@@ -269,15 +301,19 @@ class SlotMatcher:
         cost = max_cost(limit)
         assert self.booking[partition] >= cost, "usage report without a booking"
         assert self.jobs[engine], f"usage report from engine {engine} without a load"
-        _, credited = self.jobs[engine].pop(0)
+        _, charged, credited = self.jobs[engine].pop(0)
         self.booking[partition] -= cost
-        if not credited:
+        if not charged:
             self.free_charge[partition] += cycles
             return False
         if self.rules.charge_booked and cost > LONG_COST:
             cycles = cost
-        floored = self.deficit[partition] - cycles < DEFICIT_MIN
-        self.deficit[partition] = max(self.deficit[partition] - cycles, DEFICIT_MIN)
+        floor = DEFICIT_MIN
+        if self.rules.shared_floor and not credited:
+            floor = min(-self.rules.shared_floor * QUANTUM * self.settings[partition].weight,
+                        self.deficit[partition])
+        floored = self.deficit[partition] - cycles < floor
+        self.deficit[partition] = max(self.deficit[partition] - cycles, floor)
         return floored
 
     def long_busy(self):
@@ -294,7 +330,7 @@ class SlotMatcher:
         backlog = [has_ready[p] or bool((in_flight >> p) & 1) for p in range(self.partitions)]
         self._backlog = backlog
 
-        # Charge decodes granted without credit, at most down to zero
+        # Charge free decodes, at most down to zero
         for p in range(self.partitions):
             floor = -self.rules.debt_rounds * QUANTUM * self.settings[p].weight
             self.deficit[p] = max(self.deficit[p] - self.free_charge[p],
@@ -310,16 +346,24 @@ class SlotMatcher:
                 elif not has_ready[p]:
                     events.credit_kept.append(p)
 
+        # Start a returning partition level with those already backlogged
+        self._return(backlog)
+
         # Credit every backlogged partition once per round of engine cycles
         bonus = self.rules.round_bonus
+        counted = [backlog[p] and not (self.rules.round_uncapped and self.capped[p])
+                   for p in range(self.partitions)]
         round_cycles = sum(QUANTUM * self.settings[p].weight + bonus
-                           for p in range(self.partitions) if backlog[p])
+                           for p in range(self.partitions) if counted[p])
         self.clock = min(self.clock, round_cycles) + ROUND_STEP
-        if round_cycles and self.clock >= round_cycles:
-            self.clock -= round_cycles
+        owed = any(counted[p] and self.rank(p) > 0 and not self.capped[p]
+                   for p in range(self.partitions))
+        early = self.rules.round_early and round_cycles and not owed
+        if round_cycles and (self.clock >= round_cycles or early):
+            self.clock = max(self.clock - round_cycles, 0)
             events.replenished = True
             for p in range(self.partitions):
-                if backlog[p]:
+                if counted[p]:
                     limit = DEFICIT_MAX
                     if self.rules.credit_cap:
                         limit = max(min(self.deficit[p], DEFICIT_MAX),
@@ -327,18 +371,37 @@ class SlotMatcher:
                     self.deficit[p] = min(self.deficit[p] + self.settings[p].weight * QUANTUM
                                           + bonus, limit)
 
+        if self.rules.credit_cap:
+            self.capped = [self.deficit[p] >= self.rules.credit_cap * QUANTUM
+                           * self.settings[p].weight for p in range(self.partitions)]
+        self.last_backlog = backlog
+        self.last_value = [self.value(p) for p in range(self.partitions)]
+        self.last_estimate = [self.deficit[p] - (self.booking[p] >> 1)
+                              for p in range(self.partitions)]
+
+        # Offer each partition's oldest long decode only
+        first = {}
+        for b in self.ready:
+            if b.long and (b.partition not in first or b.order < first[b.partition].order):
+                first[b.partition] = b
+        self._first_long = {b.buffer for b in first.values()}
+
         # Build requests and values
         engine_free &= ~self.pending & ~self.long_busy()
         request = [[0] * self.engines for _ in range(self.channels)]
         value = [[0] * self.engines for _ in range(self.channels)]
+        offered = set()
         for b in self.ready:
             if not self._allowed(b):
                 events.held_back.append(b.buffer)
+                if self.rank(b.partition) > 0:
+                    events.second_long.append(b.buffer)
                 continue
             for j in range(self.engines):
                 if self._confined(b, j):
                     continue
                 if (engine_free >> j) & 1 and self._eligible(b, j):
+                    offered.add((b.partition, j))
                     r = self.value(b.partition)
                     if not request[b.channel][j] or r > value[b.channel][j]:
                         value[b.channel][j] = r
@@ -371,8 +434,14 @@ class SlotMatcher:
             if not charged and self.rules.charge_shared:
                 charged = any(q != c.partition and backlog[q]
                               and (self.settings[q].engine_mask >> c.engine) & 1
+                              and (not self.rules.charge_owed
+                                   or (credited[q] and not self.capped[q]))
+                              and (not self.rules.charge_ready or (q, c.engine) in offered)
                               for q in range(self.partitions))
-            self.jobs[c.engine].append((max_cost(c.limit) > LONG_COST, charged))
+            if charged and not credited[c.partition]:
+                events.charged_shared.append(c.partition)
+            self.jobs[c.engine].append((max_cost(c.limit) > LONG_COST, charged,
+                                        credited[c.partition]))
             self.ready = [b for b in self.ready if b.buffer != c.buffer]
 
         self.pending = 0
@@ -380,6 +449,32 @@ class SlotMatcher:
             self.pending |= 1 << c.engine
         self.start = (self.start + 1) % self.channels
         return commands, events
+
+    def _return(self, backlog):
+        returning = [p for p in range(self.partitions) if backlog[p] and not self.last_backlog[p]]
+        others = [q for q in range(self.partitions) if self.last_backlog[q]]
+        if not returning or not others:
+            return
+        if self.rules.return_trim:
+            for q in others:
+                if backlog[q]:
+                    top = self.rules.return_trim * (QUANTUM * self.settings[q].weight
+                                                    + self.rules.round_bonus)
+                    self.deficit[q] = min(self.deficit[q], top)
+        if self.rules.return_start:
+            values = [self.last_value[q] for q in others]
+            kind = self.rules.return_start
+            level = [0, min(values), max(values), (min(values) + max(values)) >> 1,
+                     sum(values) // len(values), 0][kind]
+            for p in returning:
+                start = level << weight_shift(self.settings[p].weight)
+                if kind == 5:
+                    start = (sum(self.last_estimate[q] for q in others)
+                             // sum(self.settings[q].weight for q in others)
+                             * self.settings[p].weight)
+                if self.rules.return_debt:
+                    start = min(start, self.deficit[p])
+                self.deficit[p] = max(min(start, DEFICIT_MAX), DEFICIT_MIN // 2)
 
     def _confined(self, b, j):
         return (self.rules.confine and self.rank(b.partition) <= 0

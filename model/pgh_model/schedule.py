@@ -117,6 +117,7 @@ class System:
         self.claimed = [0] * NUM_PARTITIONS
         self.sensed = [deque() for _ in range(NUM_CHANNELS)]
         self.final = [None] * NUM_CHANNELS
+        self.lowest_deficit = [0] * NUM_PARTITIONS
 
     # Event queue
     def post(self, time, kind, *data):
@@ -326,6 +327,8 @@ class System:
             ranks = self.matcher.ranks()
             commands, events = self.matcher.slot(free, in_flight)
             self.count_starved(ranks, in_flight, commands)
+            self.lowest_deficit = [min(low, deficit) for low, deficit
+                                   in zip(self.lowest_deficit, self.matcher.deficit)]
             for command in commands:
                 context = self.buffers.pop(command.buffer)
                 self.engines[command.engine].loading = True

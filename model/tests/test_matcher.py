@@ -181,7 +181,8 @@ def test_private_engines_leave_no_debt():
 
 
 def test_round_clock():
-    # Weights 2 and 1 make a round of 768 engine cycles, 48 of which pass every slot
+    # Weights 2 and 1 with the bonus make a round of 544 + 288 = 832 engine cycles, 48 of
+    # which pass every slot, so rounds end after 18, 17 and 17 slots in turn
     model = SlotMatcher([PartitionSettings(0xF, 2, 8, 20), PartitionSettings(0xF, 1, 8, 20)])
     credited = []
     for k in range(160):
@@ -189,23 +190,51 @@ def test_round_clock():
         if events.replenished:
             credited.append(k)
     print(f"replenished in slots {credited}")
-    assert credited == [16 * n + 15 for n in range(10)]
-    assert model.deficit == [20 * QUANTUM, 10 * QUANTUM]
+
+    # The sixth round stops at the caps of six rounds, and capped partitions end no round
+    assert credited == [17, 34, 51, 69, 86, 103]
+    assert model.deficit == [6 * 2 * QUANTUM, 6 * QUANTUM]
+    assert model.capped == [True, True]
+
+
+def test_capped_partition_leaves_round():
+    model = SlotMatcher([PartitionSettings(0xF, 2, 8, 20), PartitionSettings(0xF, 1, 8, 20)])
+    model.deficit = [6 * 2 * QUANTUM, -5000]
+    model.slot(0, in_flight=0x3)
+    assert model.capped == [True, False]
+
+    # The round is now partition 1's 288 cycles alone, which six slots fill
+    replenished = [model.slot(0, in_flight=0x3)[1].replenished for _ in range(5)]
+    assert replenished == [False, False, False, False, True]
+    assert model.deficit == [6 * 2 * QUANTUM, -5000 + QUANTUM + 32]
+
+
+def test_cap_keeps_credit_above_it():
+    # A lower weight lowers the cap, and a round then leaves the deficit where it is
+    settings = [PartitionSettings(0xF, 8, 8, 20)]
+    model = SlotMatcher(settings)
+    model.deficit = [5000]
+    model.settings[0] = PartitionSettings(0xF, 2, 8, 20)
+    model.clock = 2 * QUANTUM + 32 - 48
+    _, events = model.slot(0, in_flight=0x1)
+    assert events.replenished
+    assert model.deficit == [5000]
+    assert model.capped == [True]
 
 
 def test_credit_dropped_when_idle():
     model = SlotMatcher([PartitionSettings(0xF, 2, 8, 20), PartitionSettings(0xF, 1, 8, 20)])
-    for _ in range(16):
+    for _ in range(18):
         model.slot(0, in_flight=0x3)
-    assert model.deficit == [2 * QUANTUM, QUANTUM]
+    assert model.deficit == [2 * QUANTUM + 32, QUANTUM + 32]
 
     # Partition 0 drops out of the backlog and the round shrinks to partition 1 alone
     _, events = model.slot(0, in_flight=0x2)
     assert events.credit_lost == [0]
-    assert model.deficit == [0, QUANTUM]
+    assert model.deficit == [0, QUANTUM + 32]
     for _ in range(5):
         model.slot(0, in_flight=0x2)
-    assert model.deficit == [0, 2 * QUANTUM]
+    assert model.deficit == [0, 2 * (QUANTUM + 32)]
 
 
 def test_debt_kept_when_idle():
@@ -218,36 +247,42 @@ def test_debt_kept_when_idle():
     assert model.deficit == [-2400]
 
 
-def test_uncredited_decode_costs_no_debt():
-    model = SlotMatcher([PartitionSettings(0xF, 1, 8, 20), PartitionSettings(0xF, 1, 8, 20)])
+def test_free_decode_charged_where_shared():
+    # Partition 1 may use engine 1 only, which partition 0 may also use
+    model = SlotMatcher([PartitionSettings(0xF, 1, 8, 20), PartitionSettings(0x2, 1, 8, 20)])
     model.deficit = [300, -5000]
     model.booking = [max_cost(8), 0]
-    model.jobs[3] = [(False, True)]
+    model.jobs[3] = [(False, True, True)]
     model.add_ready(0, 0, 0, 0, 0)
     model.add_ready(1, 1, 1, 1, 0)
     commands, events = model.slot(0x3)
+    assert sorted((c.partition, c.engine) for c in commands) == [(0, 0), (1, 1)]
     assert sorted(events.uncredited) == [0, 1]
+    assert events.charged_shared == [1]
     model.usage(3, 0, 8, 200)
     for c in commands:
         model.usage(c.engine, c.partition, 8, 1500)
-    model.slot(0)
+    model.slot(0, in_flight=0x3)
 
-    # The credited decode is charged in full, the others only down to zero
-    assert model.deficit == [0, -5000]
+    # The credited decode is charged in full, and so is partition 1's on the shared engine.
+    # Partition 0's on engine 0, which no other partition may use, is charged down to zero.
+    assert model.deficit == [0, -6500]
     assert model.booking == [0, 0]
 
 
-def test_saturation():
-    # A partition in flight that never has a ready buffer collects credit up to the limit
+def test_credit_cap():
+    # A partition in flight that never has a ready buffer collects six rounds of credit
     model = SlotMatcher([PartitionSettings(0xF, 15, 8, 20)])
     slots = 0
-    while model.deficit[0] < DEFICIT_MAX:
+    while not model.capped[0]:
         model.slot(0, in_flight=0x1)
         slots += 1
         assert slots < 20000
-    print(f"saturated after {slots} slots")
-    model.slot(0, in_flight=0x1)
-    assert model.deficit == [DEFICIT_MAX]
+    print(f"capped after {slots} slots")
+    assert model.deficit == [6 * 15 * QUANTUM]
+    for _ in range(200):
+        assert not model.slot(0, in_flight=0x1)[1].replenished
+    assert model.deficit == [6 * 15 * QUANTUM] and 6 * 15 * QUANTUM < DEFICIT_MAX
 
 
 def test_long_decode_waits_for_credit():
@@ -364,18 +399,21 @@ def test_judge_flags_bad_results(tmp_path):
     assert summary == f"{len(lines) - 3} passed, 3 failed"
 
 
-def test_floor_never_reached():
-    # Four long decodes granted on the smallest credit use at most the booked cost each
+def test_one_long_decode_per_slot():
+    # Four long decodes wait, and the smallest credit sends the oldest one only
     settings = [PartitionSettings(0xF, 1, 8, 63)]
     model = SlotMatcher(settings)
     model.deficit = [1]
     for n in range(4):
         model.add_ready(n, n, 0, n, 8)
-    commands, _ = model.slot(0xF)
-    assert len(commands) == 4
-    for c in commands:
-        assert not model.usage(c.engine, 0, 63, max_cost(63))
-    model.slot(0)
-    assert model.deficit[0] == 1 - 4 * max_cost(63)
+    commands, events = model.slot(0xF)
+    assert [c.buffer for c in commands] == [0]
+    assert sorted(events.second_long) == [1, 2, 3]
+
+    # The booking takes the credit away until the decode is charged
+    commands, events = model.slot(0xE)
+    assert commands == [] and events.second_long == []
+    assert not model.usage(0, 0, 63, max_cost(63))
+    model.slot(0, in_flight=0x1)
+    assert model.deficit[0] == 1 - max_cost(63)
     assert model.deficit[0] > DEFICIT_MIN
-    assert model.rank(0) < 0

@@ -113,5 +113,14 @@ def test_short_hold_keeps_quotas_and_pool():
 
 
 def test_rules_parse():
-    assert Rules.parse("short_hold,round_bonus=16") == Rules(short_hold=True, round_bonus=16)
+    assert Rules.parse("round_bonus=16") == Rules(round_bonus=16)
     assert Rules.parse("") == Rules()
+    assert Rules.parse("charge_shared=0").charge_shared is False
+
+    # The built rules are on by default, and none turns every rule off first
+    built = Rules()
+    assert (built.short_hold, built.charge_shared, built.credit_cap, built.round_bonus,
+            built.round_uncapped, built.one_long) == (True, True, 6, 32, True, True)
+    old = Rules.parse("none,short_hold")
+    assert old.short_hold and not old.charge_shared and old.credit_cap == 0
+    assert not old.round_uncapped and not old.one_long

@@ -114,9 +114,10 @@ class System:
         self.free_bins = {}
         self.idle_engine_bins = {}
         self.starved_bins = {}
-        self.claimed = [0] * NUM_PARTITIONS
         self.sensed = [deque() for _ in range(NUM_CHANNELS)]
-        self.final = [None] * NUM_CHANNELS
+        self.waiting = [None] * NUM_CHANNELS
+        self.before_final = [0] * NUM_CHANNELS
+        self.bind_pointer = 0
         self.lowest_deficit = [0] * NUM_PARTITIONS
 
     # Event queue
@@ -131,10 +132,10 @@ class System:
             self.contexts[p] += 1
             self.queues[channel][p].append(Context(p, channel))
 
-    # Issue reads round-robin among partitions that can reserve
+    # Issue reads round-robin among partitions that can reserve or claim
     def issue_reads(self):
         for c in range(NUM_CHANNELS):
-            while self.outstanding[c] < OUTSTANDING_READS:
+            while self.may_take(c):
                 chosen = None
                 for n in range(NUM_PARTITIONS):
                     p = (self.pointer[c] + n) % NUM_PARTITIONS
@@ -151,33 +152,41 @@ class System:
                 senses = SOFT_SENSES if context.step == STEP_SOFT else 1
                 self.outstanding[c] += 1
                 if self.rules.short_hold:
-                    self.claimed[chosen] += 1
+                    self.pool.claim(chosen)
+                    self.before_final[c] += 1
                     self.post(self.cycle + senses * SENSE_CYCLES, "sensed", c, context)
                     continue
                 self.transfer(c, context, self.pool.reserve_buffer(chosen),
                               self.cycle + senses * SENSE_CYCLES)
 
+    def may_take(self, c):
+        """A channel port takes a command once every earlier read has begun its final transfer."""
+        if not self.rules.short_hold:
+            return self.outstanding[c] < OUTSTANDING_READS
+        return self.before_final[c] == 0
+
     def may_issue(self, p):
         if not self.rules.short_hold:
             return self.pool.can_reserve(p)
-        return self.pool.enable[p] and self.claimed[p] < self.pool.quota[p]
+        return self.pool.can_claim(p)
 
-    # Move sensed pages over the bus, taking a buffer at the first beat of the final transfer
-    def pump(self, c):
-        while self.sensed[c] and self.bus_free[c] <= self.cycle and self.final[c] is None:
-            context = self.sensed[c].popleft()
+    # Bind a buffer at the first beat of a read's first transfer, one channel after another
+    def bind_waiting(self):
+        for n in range(NUM_CHANNELS):
+            c = (self.bind_pointer + n) % NUM_CHANNELS
+            if self.waiting[c] is None and self.sensed[c] and self.bus_free[c] <= self.cycle:
+                self.waiting[c] = self.sensed[c].popleft()
+            context = self.waiting[c]
+            if context is None or not self.pool.can_bind(context.partition):
+                continue
+            self.waiting[c] = None
+            self.bind_pointer = (c + 1) % NUM_CHANNELS
+            buffer = self.pool.bind_buffer(context.partition)
             senses = SOFT_SENSES if context.step == STEP_SOFT else 1
-            self.bus_free[c] = self.cycle + (senses - 1) * TRANSFER_CYCLES
-            self.final[c] = context
-        context = self.final[c]
-        if context is None or self.bus_free[c] > self.cycle:
-            return
-        if not self.pool.can_reserve(context.partition, quota=False):
-            return
-        self.final[c] = None
-        buffer = self.pool.reserve_buffer(context.partition, quota=False)
-        self.bus_free[c] = self.cycle + TRANSFER_CYCLES
-        self.post(self.bus_free[c] + VERDICT_CYCLES, "verdict", buffer, context)
+            self.bus_free[c] = self.cycle + senses * TRANSFER_CYCLES
+            self.post(self.bus_free[c] + VERDICT_CYCLES, "verdict", buffer, context)
+            final = self.cycle + (senses - 1) * TRANSFER_CYCLES
+            self.post(final, "final", c)
 
     # Queue the transfer behind the channel's previous one
     def transfer(self, c, context, buffer, sensed):
@@ -225,8 +234,6 @@ class System:
         elif kind == "loaded":
             e, buffer, context, limit, credited = data
             self.pool.release(buffer, Release.LOAD_END)
-            if self.rules.short_hold:
-                self.claimed[context.partition] -= 1
             self.engines[e].loading = False
             self.engines[e].waiting.append((context, limit, credited))
             self.start_decode(e)
@@ -241,6 +248,9 @@ class System:
         elif kind == "sensed":
             c, context = data
             self.sensed[c].append(context)
+        elif kind == "final":
+            c, = data
+            self.before_final[c] -= 1
         elif kind == "retired":
             p, = data
             self.contexts[p] -= 1
@@ -306,8 +316,7 @@ class System:
                 _, _, kind, data = heapq.heappop(self.events)
                 self.handle(kind, data)
             if self.rules.short_hold:
-                for c in range(NUM_CHANNELS):
-                    self.pump(c)
+                self.bind_waiting()
             self.issue_reads()
 
             # Record who is backlogged and with which weight

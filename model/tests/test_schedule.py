@@ -98,10 +98,12 @@ def test_short_hold_keeps_quotas_and_pool():
     full = 0
     for _ in range(20_000):
         system.run(DECISION_PERIOD)
-        assert all(system.claimed[p] <= system.pool.quota[p] for p in range(NUM_PARTITIONS))
-        assert all(system.pool.held[p] <= system.claimed[p] for p in range(NUM_PARTITIONS))
-        assert system.pool.free >= 0
-        waiting = sum(1 for c in range(NUM_CHANNELS) if system.final[c] is not None
+        pool = system.pool
+        assert all(pool.claimed[p] <= pool.quota[p] for p in range(NUM_PARTITIONS))
+        assert all(pool.held[p] <= pool.claimed[p] for p in range(NUM_PARTITIONS))
+        assert pool.free >= 0
+        assert all(taken <= 1 for taken in system.before_final)
+        waiting = sum(1 for c in range(NUM_CHANNELS) if system.waiting[c] is not None
                       and system.bus_free[c] <= system.cycle)
         waited += waiting
         full += waiting > 0 and system.pool.free == 0

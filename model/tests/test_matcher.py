@@ -417,3 +417,45 @@ def test_one_long_decode_per_slot():
     model.slot(0, in_flight=0x1)
     assert model.deficit[0] == 1 - max_cost(63)
     assert model.deficit[0] > DEFICIT_MIN
+
+
+def test_heavy_partition_returns_after_cap():
+    # Partition 2 (weight 15) stays in flight without a buffer while partition 1 (weight 1)
+    # takes every engine, then both keep a buffer ready on every channel
+    decode = 4 * 304 + 40
+    settings = [PartitionSettings(0xF, 1, 20, 60) for _ in range(8)]
+    settings[2] = PartitionSettings(0xF, 15, 20, 60)
+    model = SlotMatcher(settings)
+    queues = [[] for _ in range(NUM_ENGINES)]
+    loading = [0] * NUM_ENGINES
+    ends = [None] * NUM_ENGINES
+    served = [0, 0]
+    buffer = 0
+    for slot in range(200_000 // 12):
+        cycle = 12 * slot
+        for e in range(NUM_ENGINES):
+            if ends[e] is not None and ends[e] <= cycle:
+                p, limit = queues[e].pop(0)
+                model.usage(e, p, limit, decode)
+                ends[e] = None
+            if ends[e] is None and queues[e] and loading[e] <= cycle:
+                ends[e] = cycle + decode
+                if cycle >= 100_000:
+                    served[queues[e][0][0] - 1] += decode
+        for p in ([1] if cycle < 48_000 else [1, 2]):
+            have = {b.channel for b in model.ready if b.partition == p}
+            for c in set(range(NUM_CHANNELS)) - have:
+                model.add_ready(buffer, c, p, 0, 0)
+                buffer += 1
+        free = sum(1 << e for e in range(NUM_ENGINES)
+                   if len(queues[e]) < 2 and loading[e] <= cycle)
+        commands, _ = model.slot(free, in_flight=0x6)
+        for c in commands:
+            queues[c.engine].append((c.partition, c.limit))
+            loading[c.engine] = cycle + 12 + 160
+        assert model.deficit[1] > DEFICIT_MIN
+
+    # Partition 1 is owed 288 of every 4,128 engine cycles
+    share = served[0] / (sum(served) * 288 / 4128)
+    print(f"partition 1 after the return: {100 * share:.1f}% of its share")
+    assert share >= 0.95

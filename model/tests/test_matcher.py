@@ -292,6 +292,7 @@ def test_long_decode_waits_for_credit():
     model.add_ready(1, 1, 0, 1, 0)
     commands, _ = model.slot(0x1)
     assert [(c.buffer, c.limit) for c in commands] == [(1, 8)]
+    model.usage(0, 0, 8, 1000)
 
     # The soft decode goes out after the replenish that makes the rank positive
     waited = 0
@@ -301,6 +302,7 @@ def test_long_decode_waits_for_credit():
             break
         waited += 1
         assert model.rank(0) <= 0
+        assert waited < 100
     assert [(c.buffer, c.limit) for c in commands] == [(0, 60)]
     assert model.rank(0) + max_cost(60) > 0
     print(f"soft decode waited {waited} slots")

@@ -628,6 +628,39 @@ admitted finish normally. ``RING_BASE``, ``RING_SIZE``, ``CPL_BASE`` and ``CPL_S
 can be written only while the partition is disabled. Writes at other times are
 ignored.
 
+Engine shares
+~~~~~~~~~~~~~
+
+The weight in ``SCHEDULE`` sets the share of the engine cycles that a partition is owed
+while it is backlogged, that is while it has a decode ready or a context in flight.
+The engines hand out credit in rounds, and in every round a backlogged partition
+gains ``w * 256 + 32`` engine cycles, where ``w`` is its weight. A partition ``p``
+is therefore owed
+
+``share[p] = (w[p] * 256 + 32) / sum of (w[q] * 256 + 32)``
+
+of the engine cycles, where the sum runs over the backlogged partitions. The 32 cycles
+per round move every share slightly toward the light partitions. With the weights 4, 1,
+2, 4, 8, 1, 2, 4 a partition of weight 1 is owed 4.2% of the engines instead of 3.8%,
+and one of weight 8 is owed 30.1% instead of 30.8%. Note that one heavy partition among
+many light ones loses most, for example a partition of weight 5 among seven of weight 1
+is owed 39.4% instead of 41.7%.
+
+A partition that cannot use its credit, because it has no decode ready, keeps at most
+six rounds of it (``6 * 256 * w`` engine cycles). While it holds that much, it is left
+out of the rounds, and the others share its engine cycles. A partition that goes idle
+loses its credit but keeps any debt, and when it becomes backlogged again it starts
+from there, with no credit of its own saved from before. A decode that a partition
+takes without credit is charged to it in full when another backlogged partition may
+use that engine by its mask, so you pay for engine cycles that others could have had,
+and not for engines that only your partition may use. Of the long decodes of a
+partition (a booked cost above 8,192 engine cycles, for example a soft decode at a
+limit of 25 or more), at most one is started in a decision slot, and only while the
+partition has credit.
+
+The ``RANK`` register gives the partition's credit less the cost of the decodes it has
+been granted and not finished. The engine scheduling chapter gives the rules in full.
+
 Buffer quotas and reserves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

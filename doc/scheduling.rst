@@ -27,7 +27,7 @@ retirement or its patrol context is busy. A slot runs these steps in order.
 1. Usage reports are charged (see Deficits and bookings).
 2. Every partition that is not backlogged loses its credit: ``D = min(D, 0)``.
 3. The round clock advances, and at the end of a round every backlogged partition
-   gains ``weight * 256`` (saturating).
+   below its cap gains ``weight * 256 + 32``, up to the cap.
 4. Requests and values are formed.
 5. Every engine grants one requesting channel.
 6. Surplus grants are passed for up to eight steps.
@@ -42,12 +42,31 @@ Round clock
 ~~~~~~~~~~~
 
 Credit is handed out at the rate at which the engines deliver cycles, so that a
-partition's credit tracks the share it is owed in real time. The round clock ``R``
-is 0 after reset. At every slot the matcher forms ``L = 256 * W``, where ``W`` sums the
-weights of the backlogged partitions, and sets ``R = min(R, L) + 48`` (four engines
-times 12 cycles). When ``W`` is not zero and ``R >= L``, every backlogged partition
-gains ``weight * 256`` and ``R`` drops by ``L``. With the weights 4, 1, 2, 4, 8, 1,
-2, 4 a round is 6,656 engine cycles, which the engines deliver in 1,664 cycles.
+partition's credit tracks the share it is owed in real time. A partition counts in the
+round when it is backlogged and was not capped at the previous slot. Its round credit
+is ``weight * 256 + 32``, where 32 is the round bonus, and ``L`` sums the round
+credits of the partitions that count. The round clock ``R`` is 0 after reset. At every
+slot the matcher sets ``R = min(R, L) + 48`` (four engines times 12 cycles). When ``L``
+is not zero and ``R >= L``, every partition that counts gains its round credit and
+``R`` drops by ``L``. With the weights 4, 1, 2, 4, 8, 1, 2, 4 a round is 6,912 engine
+cycles, which the engines deliver in 1,728 cycles.
+
+A round raises ``D`` to at most the cap, ``6 * 256 * weight``, and leaves a deficit
+that is already at or above the cap unchanged (after a weight was lowered). A partition
+whose ``D`` is at or above its cap after a slot is capped, and it leaves the round in
+the next slot. The credit that it cannot take is therefore handed to the others
+instead of being lost. When capped partitions stayed in the round, the engine cycles
+they could not use were taken by the others as free grants and charged in full, while
+the capped partitions' credit was discarded. Every other partition then drifted into
+debt by about 450 cycles per unit of weight every 100,000 cycles, and in the weighted
+run partition 4 reached the debt floor after 2.8 million cycles (44 ms), after which the
+floor rather than the weights decided the shares.
+
+The bonus gives every partition the same few cycles per round on top of its weighted
+credit. A light partition's share in a window is moved by about 8% by a single hard
+decode, and the bonus gives it that margin. It also moves the share that each weight
+buys away from ``w / W`` (see Measurement, and the interface specification, section
+Engine shares).
 
 The clamp to ``L`` keeps a shrinking backlog from releasing a burst of rounds that
 were timed for a larger one. Credit is kept by backlog rather than by a ready buffer
@@ -55,33 +74,35 @@ because a busy partition spends most of its time without one. With two buffers a
 about 3,000 cycles from read issue to load end, its buffers are ready for only a few
 hundred cycles of each read.
 
-Earlier versions replenished when no partition with a ready buffer had a positive
-rank. That made the round length depend on bookings and on which partitions happened
-to wait, so a light partition could wait two rounds of about 7,000 cycles for its
-next decode. At the earlier quantum of 16,384 one round was also longer than the
-measurement window.
-
-Credited and uncredited decodes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Credited and free decodes
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A partition whose rank is above zero at the sample has credit, and every decode it is
 granted in that slot is charged in full when it ends. A partition without credit may
-still take an engine that no partition with credit requests, because its values are
-lower, but two limits apply.
+still take an engine that no partition with a higher value requests, with three limits.
 
 * A buffer whose booked cost is above 8,192 cycles (a long decode, for example a soft
   decode with a limit of 25 or more) is not offered until its partition has credit.
   The ready verdict records this when it enters the table, from the partition's limits
   at that time.
-* A decode granted without credit is charged only down to zero,
-  ``D = max(D - cycles, min(D, 0))``. It neither adds debt nor removes debt that was
-  already there.
+* Of the long decodes of one partition, only the oldest ready one is offered in a slot.
+  Credit is tested once per slot, so without this limit a partition with a few cycles
+  of credit could take four soft decodes of 18,280 cycles in one slot.
+* A decode granted without credit is charged in full when another partition that was
+  backlogged at the sample has that engine in its mask. Otherwise, when no other
+  partition may use the engine, it is a free decode and is charged only down to zero,
+  ``D = max(D - cycles, min(D, 0))``.
 
-The second limit lets a partition use engines that would otherwise idle, such as
-engines in its mask that no other partition may use, without paying for them later.
-When such decodes ran the partition into debt, it was starved while it paid the debt
-back after the others returned. The first limit keeps the soft decodes of a partition
-in trouble, which hold an engine for about 18,000 cycles each, inside its credit.
+The third limit lets a partition use engines that no other partition may use without
+paying for them later, and charges every other decode to the partition that takes it,
+because it could have gone to another. Free decodes charged only down to zero let
+partition 0 take its short hard steps without paying for them, so it took 102% to 110%
+of its share at the top level. The first limit keeps the soft decodes of a partition in
+trouble, which hold an engine for about 18,000 cycles each, inside its credit.
+
+Note that the value counts half of the bookings and credit counts all of them, so a
+partition without credit can have a higher value than one with credit, and win an
+engine from it. The grant then counts as one without credit and is charged in full.
 
 Long decodes and the spare input half
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -97,7 +118,9 @@ cycles, and its partition would lose that much of its share in the window.
 Requests and values
 ~~~~~~~~~~~~~~~~~~~
 
-A ready buffer is offered when its partition has credit or the buffer is not long.
+A ready buffer is offered when it is not long, or when it is the oldest long buffer of
+its partition and the partition has credit. The oldest long buffer of every partition
+is marked at the sample.
 Channel ``i`` requests engine ``j`` when it holds an offered buffer whose partition
 has bit ``j`` set in its engine mask and engine ``j`` is free. An engine is free when
 its ``engine_free_i`` is high, no load command for it was committed in an earlier slot
@@ -202,8 +225,8 @@ Deficits and bookings
      - Behaviour
    * - ``D``
      - signed, 20 bits
-     - Reset to 0. Additions saturate at 524,287. Subtractions stop at -82,176, which
-       the rules never reach.
+     - Reset to 0. A round raises it to at most ``6 * 256 * weight``. Subtractions stop
+       at -82,176.
    * - ``B``
      - unsigned, 18 bits
      - Reset to 0. Grows in the cycle after a commit, shrinks in the cycle after a usage
@@ -216,18 +239,30 @@ Deficits and bookings
 An engine sends a usage report when a decode stops. It carries the partition, the
 iteration limit of the job and the engine cycles from decode start to decode end. The
 sums of the reports of one cycle are registered, and in the next cycle the booked cost
-is taken back out of ``B`` and the cycles are charged to ``D``, first the sum over
-credited decodes,
-``D = max(D - cycles, -82,176)``, then the sum over uncredited ones,
+is taken back out of ``B`` and the cycles are charged to ``D``, first the sum over the
+decodes charged in full, ``D = max(D - cycles, -82,176)``, then the sum over free ones,
 ``D = max(D - cycles, min(D, 0))``. Booking the full cost at the grant matters because
 a grant fills an engine's spare input half long before the decode starts, and a
 partition must not collect further grants on credit it has already spent.
 
 The floor is four times the largest booked cost, ``4 * (64 * 320 + 64)``. A partition
 is granted a credited decode only while ``D > B``, and ``B`` covers every decode it has
-in flight, so at most the decodes of one slot (four, each at most 20,544 cycles) can
-take ``D`` below zero before it has credit again. The floor is therefore a guard, and
-the assertion ``FloorNeverReached`` in ``pgh_match`` checks that no charge reaches it.
+in flight, so credited decodes alone take ``D`` below zero by at most the decodes of
+one slot, which is less than the floor. Decodes granted without credit and charged in
+full add debt without such a bound. A partition that takes the engines while another
+partition that may use them is backlogged without a ready buffer is charged for all of
+them, until the other partition reaches its cap and leaves the round. Its debt is
+therefore at most the credit that the others gain up to their caps, which can pass the
+floor when several heavy partitions are in flight without ready buffers (for example
+patrol contexts waiting for their budget). The charges beyond the floor are then lost. The model test
+``test_heavy_partition_returns_after_cap`` keeps a partition of weight 15 in flight
+without a buffer for 48,000 cycles while one of weight 1 takes every engine, and the
+light partition then receives 108.9% of its share in the 100,000 cycles after the heavy
+one has returned. Without ``round_uncapped`` (section Rules tried) the light partition
+reaches the floor after 22,860 cycles and receives nothing for 200,000 cycles after the
+return.
+The assertion ``FloorOnlyInDebt`` in ``pgh_match`` checks that only a partition that is
+already in debt reaches the floor.
 
 The engine-cycle counters (``ENGINE_CYCLES[p]``) are kept apart from the deficits.
 Every cycle, each counter adds the number of engines whose busy output names its
@@ -354,10 +389,11 @@ of the channels, the buffer quotas, the engines and the ladder, slot by slot, an
 measures the shares as above. ``model/simulate_isolation.py`` runs the scenarios of
 the isolation target, each with seeds 1 to 5 and 20 windows, and prints every
 partition's lowest share, partition 0 included, with the losses of the lowest window
-(``--losses`` prints them for every judged window). A run takes 5 to 40 seconds,
-depending on the load of the machine. Partition 0 reads a dead die with weight 4, one
-hard step at limit 8 and a soft step at limit 60, and partitions 1 to 7 read good dies
-at a hard limit of 20. The model uses these figures.
+(``--losses`` prints them for every judged window) and the lowest deficit of every
+partition in rounds of its weight. A run takes 15 to 60 seconds, depending on the load
+of the machine. Partition 0 reads a dead die with weight 4, one hard step at limit 8 and
+a soft step at limit 60, and partitions 1 to 7 read good dies at a hard limit of 20.
+The model uses these figures.
 
 .. list-table:: System model settings
    :header-rows: 1
@@ -367,10 +403,13 @@ at a hard limit of 20. The model uses these figures.
      - Value
    * - Sense, transfer per sense
      - 1,600 and 1,184 cycles, three senses for a soft read
-   * - Reads outstanding per channel
-     - 2, issued round-robin among partitions that can reserve
-   * - Buffer held
-     - from read issue to load end (about 3,000 cycles)
+   * - Reads per channel
+     - a new read is issued once every earlier read of the channel has begun its final
+       transfer, round-robin among partitions that can claim
+   * - Claim and buffer
+     - the claim from read issue to load end, the buffer from the first beat of the
+       first transfer (the center transfer of a soft read) to load end, one channel
+       after another from a rotating pointer
    * - Engine load
      - 148 cycles after the slot
    * - Hard decode on a good die
@@ -388,25 +427,26 @@ at a hard limit of 20. The model uses these figures.
      - Lowest share
      - Where
    * - Weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7
-     - 92.5%
-     - partition 5 (weight 1), seed 5, window 15
+     - 98.3%
+     - partition 3 (weight 4), seed 4, window 14
    * - All weights 4
-     - 95.5%
-     - partition 7, seed 4, window 13
+     - 98.5%
+     - partition 6, seed 1, window 15
    * - Partition 0 on engines 0 and 1 only
-     - 92.6%
-     - partitions 1, 5 and 6 in four of the five seeds
+     - 98.4%
+     - partition 4 (weight 8), seed 5, window 1
    * - Partition 4 idle from cycle 200,000 to 350,000
-     - 75.0%
-     - partition 4 (weight 8), seed 2, window 30 (first window after its return)
+     - 97.4%
+     - partition 4 (weight 8), seed 3, window 30 (first window after its return)
    * - Weights and quotas of partitions 4 and 5 swapped at cycle 200,000
-     - 90.6%
-     - partition 4 (weight 1 after the swap), seed 4, window 36
+     - 98.6%
+     - partition 5 (weight 8 after the swap), seed 4, window 30
    * - Every quota 4 and every reserve 2 (figure only)
-     - 56.2%
-     - partition 4 (weight 8), seed 1, window 7
+     - 56.0%
+     - partition 4 (weight 8), seed 3, window 13
 
-The model therefore misses the target in every scenario but the equal-weight one.
+The model meets the target in every scenario, by at least 2.4 points. Partition 0 receives 59% to 100% of its
+own share in a window.
 
 Where the shares are lost
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -435,94 +475,117 @@ so it is left out of the table.
      - Credited
      - Starved
    * - Weighted
-     - 15, 5 (seed 5)
-     - 92.5%
-     - 1,147
-     - 644
-     - 504
+     - 14, 3 (seed 4)
+     - 98.3%
+     - 1,015
      - 0
+     - 822
+     - 193
      - 24
    * - Equal weights
-     - 13, 7 (seed 4)
-     - 95.5%
-     - 2,254
-     - 2,253
-     - 1
+     - 15, 6 (seed 1)
+     - 98.5%
+     - 770
      - 0
-     - 1,392
+     - 770
+     - 0
+     - 312
    * - Engine mask
-     - 17, 6 (seed 1)
-     - 92.6%
-     - 2,271
-     - 1,587
-     - 683
+     - 1, 4 (seed 5)
+     - 98.4%
+     - 1,930
      - 0
-     - 11,604
+     - 1,930
+     - 0
+     - 0
    * - Idle and back
-     - 30, 4 (seed 2)
-     - 75.0%
-     - 30,570
+     - 30, 4 (seed 3)
+     - 97.4%
+     - 3,150
      - 0
-     - 3,235
-     - 27,335
-     - 3,060
+     - 3,150
+     - 0
+     - 1,548
    * - Weight change
-     - 36, 4 (seed 4)
-     - 90.6%
-     - 1,446
-     - 1,446
+     - 30, 5 (seed 4)
+     - 98.6%
+     - 1,718
+     - 0
+     - 1,718
      - 0
      - 0
-     - 852
 
-Partition 0 takes up to 117% of its own share in a window of the weighted and masked
-runs.
-Its hard step is short, so it is granted without credit and charged only down to zero,
-and each of its soft decodes holds an engine for 18,280 cycles, so its share in one
-window moves by about 12% with the phase of its decodes. Partitions of weight 2 have
-credit and no ready buffer for 12,000 to 20,000 cycles of every window, and the engines
-then go to partitions without credit. After the idle spell, partition 4 loses to the
-credit that the others kept while it was away. The partitions of weight 1 lose most in
-relative terms because their share in a window is about 15,000 engine cycles, so a
-single hard decode of about 1,200 cycles moves it by 8%.
+No lowest window loses cycles to partition 0. The partitions above their share hold
+what the lowest one lacks through decodes granted without credit, which the engines
+give to whichever partition has a buffer ready when the partition with credit has none.
+A hard decode of about 1,200 cycles is 8% of a weight-1 partition's share in a window,
+so these shares move by a few points with the phase of the decodes. After its idle
+spell partition 4 returns with no credit, and it reaches its share within the first
+judged window.
 
 Rules tried
 ~~~~~~~~~~~
 
-Each rule below can be switched on in the system model (``--rules``, names as in the
-first column). None is built, and the matcher and buffer unit follow the rules of this
-chapter.
+Each rule below can be switched in the system model (``--rules``, names as in the first
+column). The first six are on by default, because they are built. ``none`` first
+switches every rule off, and ``charge_shared=0`` switches off one rule.
 
-.. list-table:: Rules of the system model beyond those built
+.. list-table:: Rules of the system model
    :header-rows: 1
    :widths: 22 78
 
    * - Rule
      - Behaviour
+   * - ``short_hold``
+     - The quota counts a read from its issue, the buffer is bound at the first beat of
+       its first transfer, and the transfer waits while no buffer may be bound (built)
    * - ``charge_shared``
      - A decode granted without credit is charged in full when another backlogged
-       partition may use the engine by its mask, and down to zero otherwise
+       partition may use the engine by its mask, and down to zero otherwise (built)
+   * - ``credit_cap=n``
+     - A round raises ``D`` to at most ``n * 256 * weight`` (built with 6)
+   * - ``round_bonus=n``
+     - Every backlogged partition gains ``weight * 256 + n`` per round, and a round
+       lasts the sum of these over the backlogged partitions (built with 32)
+   * - ``round_uncapped``
+     - A partition that was at its cap after the previous slot neither counts in the
+       round nor gains from it (built)
+   * - ``one_long``
+     - Only the oldest ready long decode of a partition is offered in a slot (built)
    * - ``confine``
      - A partition without credit is not offered an engine that a backlogged partition
        with credit may use
    * - ``debt_rounds=n``
-     - A decode granted without credit is charged down to ``-n * 256 * weight``
+     - A free decode is charged down to ``-n * 256 * weight`` instead of zero
    * - ``charge_booked``
      - A long decode is charged its booked cost instead of its cycles
    * - ``supply_by_value``
      - A channel issues the read of the partition with the highest value among those
-       that can reserve, instead of round-robin
-   * - ``short_hold``
-     - The quota counts a read from its issue, but the buffer is taken at the first
-       beat of the page's final transfer, and the transfer waits while no buffer may
-       be taken
-   * - ``credit_cap=n``
-     - A round raises ``D`` to at most ``n * 256 * weight``
-   * - ``round_bonus=n``
-     - Every backlogged partition gains ``weight * 256 + n`` per round, and a round
-       lasts the sum of these over the backlogged partitions
+       that can claim, instead of round-robin
+   * - ``return_start=n``
+     - A partition that becomes backlogged again starts at ``v << s``, where ``s`` is its
+       weight shift and ``v`` is taken from the values of the previous slot of the
+       partitions already backlogged: 1 the lowest, 2 the highest, 3 halfway between
+       them, 4 their mean. With 5 it starts at its weight times their summed estimate
+       ``D - B / 2`` divided by their summed weight
+   * - ``return_debt``
+     - With ``return_start``, a returning partition keeps its own debt when it is lower
+   * - ``return_trim=n``
+     - When a partition becomes backlogged again, every other backlogged partition keeps
+       at most ``n`` rounds of credit
+   * - ``charge_owed``
+     - With ``charge_shared``, a decode is charged in full only when the other partition
+       has credit and is below its cap
+   * - ``round_early``
+     - A round also ends when no backlogged partition below its cap has credit
+   * - ``shared_floor=n``
+     - A decode charged in full under ``charge_shared`` is charged down to
+       ``-n * 256 * weight`` at most
+   * - ``charge_ready``
+     - With ``charge_shared``, a decode is charged in full only when another partition
+       offered a buffer for that engine in the same slot
 
-.. list-table:: Lowest share over seeds 1 to 5 (python3 model/simulate_isolation.py --rules ...)
+.. list-table:: Lowest share over seeds 1 to 5, rules switched on from none (python3 model/simulate_isolation.py --rules none,...)
    :header-rows: 1
    :widths: 40 12 12 12 12 12
 
@@ -532,7 +595,7 @@ chapter.
      - Mask
      - Idle
      - Weight change
-   * - none (this chapter)
+   * - ``none`` (rules before this change)
      - 92.5%
      - 95.5%
      - 92.6%
@@ -612,40 +675,157 @@ chapter.
      - 98.7%
      - 78.1%
      - 95.9%
-   * - ``short_hold,charge_shared,credit_cap=6,round_bonus=32``
+   * - ``short_hold,charge_shared,credit_cap=6,round_bonus=32`` (set S)
      - 97.5%
      - 97.8%
      - 95.9%
      - 92.4%
      - 95.9%
+   * - S and ``return_start=1``
+     - 97.5%
+     - 97.8%
+     - 95.9%
+     - 92.2%
+     - 87.1%
+   * - S and ``return_start=2``
+     - 97.5%
+     - 97.8%
+     - 95.9%
+     - 94.6%
+     - 95.9%
+   * - S and ``return_start=3``
+     - not run
+     - not run
+     - not run
+     - 93.3%
+     - 95.9%
+   * - S and ``return_start=4``
+     - not run
+     - not run
+     - not run
+     - 93.9%
+     - 95.5%
+   * - S and ``return_start=5``
+     - not run
+     - not run
+     - not run
+     - 95.5%
+     - 93.8%
+   * - S and ``return_trim=1``
+     - not run
+     - not run
+     - not run
+     - 90.9%
+     - 90.9%
+   * - S and ``charge_owed``
+     - 95.3%
+     - 97.0%
+     - 95.0%
+     - 90.5%
+     - 90.5%
+   * - S and ``round_early``
+     - 84.5%
+     - 87.3%
+     - 83.3%
+     - 73.2%
+     - 83.5%
+   * - S and ``shared_floor=8``
+     - 97.2%
+     - 97.8%
+     - 96.9%
+     - 95.5%
+     - 93.8%
+   * - S and ``round_uncapped``
+     - 98.2%
+     - 93.5%
+     - 96.7%
+     - 98.2%
+     - 98.2%
+   * - S and ``round_uncapped,one_long``
+     - 98.5%
+     - 98.0%
+     - 98.2%
+     - 94.4%
+     - 94.4%
+   * - S, channel model of the built short hold
+     - 94.1%
+     - 98.8%
+     - 96.8%
+     - 90.4%
+     - 94.1%
+   * - S and ``round_uncapped,one_long`` (built), channel model of the built short hold
+     - 98.3%
+     - 98.5%
+     - 98.4%
+     - 97.4%
+     - 98.6%
+
+Rows above the last two were measured with the earlier channel model, in which two
+reads were outstanding on a channel at any time, a soft read bound its buffer at its
+final transfer and waiting transfers bound in channel order. The last two rows follow
+the channel ports and the buffer unit as built (section System model).
 
 Charging the free grants alone sends the light partitions into debt, which they pay
 back while starved. Confining them idles engines, and the light partitions then lose
 the margin that the free grants gave them against their own decode grain. The short
-hold removes the starved cycles (24 or fewer per window), after which partition 0's
-excess is the largest loss. Without the short hold the best set below falls to 82.4%
-in the weighted run and 44.5% after the idle spell.
+hold removes the starved cycles, after which partition 0's excess is the largest loss.
+The cap discards credit that a partition could not spend, and the bonus moves every
+share toward the light partitions, which gives them the margin for their decode grain.
 
-The best set found is ``short_hold,charge_shared,credit_cap=6,round_bonus=32``. It
-reaches 95.9% or more in four scenarios and 92.4% after the idle spell, in window 32,
-where partitions 3, 6 and 7 lose about 4,000 cycles each to decodes granted without
-credit while partition 4 returns. The bonus moves every share toward the light
-partitions (a weight-1 partition is owed 4.2% of the engines instead of 3.8%, a
-weight-8 one 30.1% instead of 30.8%), which gives them the margin for their decode
-grain. The cap discards credit that a partition could not spend, and partition 0,
-whose soft reads hold a buffer for three senses, is the partition that loses most of
-it. In the weighted run partition 0 then gets 68% to 101% of its share in a window
-instead of 89% to 117%, which the target allows because its own share is not judged. A cap of 4 rounds holds it lower
-still and fails after the idle spell.
+None of the return rules reaches 95.5% in both the idle and the weight change
+scenarios. Starting a returning partition at the lowest value puts it behind every
+other partition, and at the highest value ahead of them, because partition 0 usually
+holds the highest value. ``return_start=5`` comes closest but needs a divider. Set S
+also has a fault that its 20 windows do not show. The credit that partition 0 loses
+at its cap is taken by the others as decodes charged in full, so every other partition
+drifts into debt, by about 400 cycles per unit of weight every 100,000 cycles. In a
+run of 3,000,000 cycles of the weighted scenario partition 4 reached the floor after
+2,800,000 cycles (44 ms), after which the floor and not the weights sets the shares.
+The same drift is what partition 4 meets when it returns after its idle spell, since
+it returns at zero while the others are in debt. With ``round_uncapped`` the credit of
+a capped partition goes to the others through shorter rounds, and in the same run (with
+the earlier channel model) every
+deficit but partition 0's stays above -700 (partition 0's lowest is -12,136, after a
+soft decode). That closes the idle case without a return rule. With it alone, partition
+0 took two soft decodes on a few cycles of credit in one slot and 129.6% of its share
+in a window of the equal-weight run (seed 5), where partition 2 fell to 93.5%, and
+``one_long`` prevents that.
 
 Choice
 ~~~~~~
 
-No set of rules reaches 95.5% in all five scenarios, so none is chosen for the
-matcher, and the isolation target stays missed. The rules of this chapter remain
-those built. The model keeps every rule of the table so that the figures above can be
-repeated. Of the best set, the short hold changes the buffer unit and the channel
-ports, and the other three change the matcher only.
+The matcher is built with ``charge_shared``, ``credit_cap=6``, ``round_bonus=32``,
+``round_uncapped`` and ``one_long``, and the buffer unit and the channel ports with
+``short_hold``. These are the defaults of the model, which keeps the other rules so
+that the figures above can be repeated. No return rule is built: a partition that
+becomes backlogged again starts with the credit it has, which is zero or a debt. The
+set reaches 97.4% or more in all five scenarios over seeds 1 to 5.
+
+The model shows the following limits of the built set, which the five scenarios do
+not judge.
+
+.. list-table:: Lowest share over seeds 1 to 3 in further cases, built rules (python3 model/simulate_isolation.py heavy narrow retries --seeds 3)
+   :header-rows: 1
+   :widths: 60 15 25
+
+   * - Case
+     - Lowest share
+     - Where
+   * - Weights 1, 5, 1, 1, 1, 1, 1, 1, partition 0 in soft decode (heavy)
+     - 88.7%
+     - partition 1 (weight 5), seed 2, window 4
+   * - Weighted scenario with partition 7 on engine 3 only (narrow)
+     - 71.0%
+     - partition 7, seed 2, window 18
+   * - Weighted scenario with seven retries before partition 0's soft step (retries)
+     - 96.3%
+     - partition 4 (weight 8), seed 1, window 0
+
+The bonus alone holds a partition of weight 5 among seven of weight 1 to 94.6% of
+``w / W``, because it is owed 39.4% and not 41.7% of the engines. A partition of that
+weight also books more engine cycles than its cap of credit, so it rarely has credit. A
+partition on one engine loses that engine for 18,280 cycles to each soft decode of
+partition 0 that lands on it.
 
 A buffer bound at the first beat always frees, which the short hold relies on. While a
 transfer waits for a buffer its channel is blocked, but every bound buffer belongs to a
@@ -653,7 +833,7 @@ read that is transferring, waiting for its verdict, ready or loading. None of th
 waits for another buffer. A soft read binds at its center transfer, and its low and
 high transfers follow on the same channel without another bind. A ready buffer is
 granted in bounded time, because engines free and a partition with a ready buffer is
-backlogged, so it gains credit every round. Every bound buffer is therefore released
+backlogged, so it gains credit every round until it reaches its cap. Every bound buffer is therefore released
 in bounded time. The waiting read is one of its partition's claims, so by the claim
 bound the partition holds fewer than 16 minus the other reserves. Once the other
 partitions' buffers above their reserves have drained, the free buffers exceed what
@@ -667,10 +847,8 @@ buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
-1, 2) and judges all of its 10 windows. It gives a lowest share of 93.8% (partition 2,
-window 9), while the weight-1 partitions take 103% to 135% of theirs and partition 0
-takes 101.8% to 113.8% of its own. ``make throughput`` gives 57.7 bits per cycle
-overall for eight partitions and 58.6 for one.
+1, 2) and judges all of its 10 windows. Its figure for the built rules is not yet
+measured.
 
 Measured matching quality
 -------------------------
@@ -759,15 +937,16 @@ middle half, and idle stretches in which every engine frees up and every partiti
 that holds no buffer drops out of the backlog. It must see replenishes, lost credit,
 and credit kept or granted without a ready buffer. The asymmetric run (20,000 slots)
 keeps partition 0 (weight 15, engine 0 only) and partition 1 (weight 1, all engines)
-backlogged, so partition 1 runs on engines 1 to 3 without credit and partition 0's
-deficit saturates.
+backlogged, so partition 1 runs on engines 1 to 3 as free decodes and partition 0's
+deficit reaches its cap.
 
 The rules run (16,000 slots) first keeps partition 2 (weight 15) in flight without a
-ready buffer until its deficit saturates, while partition 3 (weight 1) takes every
-engine without credit. In its last quarter a weight change gives partition 2 weight 2
-and partition 3 weight 8, partition 0 sends soft decodes at limit 60, partition 5
-sends decodes at limit 28, and partitions 4 to 7 switch between idle and backlogged.
-It must see replenishes, lost credit, a saturated deficit, the weight change, an
-engine held behind a long decode, long decodes held back for credit and grants
-without credit. The debt floor cannot be reached by these rules, so no run sees it,
-and the assertion ``FloorNeverReached`` checks every charge instead.
+ready buffer until its deficit reaches its cap, while partition 3 (weight 1) takes every
+engine without credit and is charged in full. In its last quarter a weight change gives
+partition 2 weight 2 and partition 3 weight 8, partition 0 sends soft decodes at limit
+60, partition 5 sends decodes at limit 28, and partitions 4 to 7 switch between idle and
+backlogged. It must see replenishes, lost credit, a capped deficit, the weight change,
+an engine held behind a long decode, long decodes held back for credit and behind an
+older long decode of their partition, and grants without credit charged in full. No
+run reaches the debt floor, and the assertion ``FloorOnlyInDebt`` checks every charge
+instead.

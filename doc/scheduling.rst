@@ -783,8 +783,7 @@ run of 3,000,000 cycles of the weighted scenario partition 4 reached the floor a
 2,800,000 cycles (44 ms), after which the floor and not the weights sets the shares.
 The same drift is what partition 4 meets when it returns after its idle spell, since
 it returns at zero while the others are in debt. With ``round_uncapped`` the credit of
-a capped partition goes to the others through shorter rounds, and in the same run (with
-the earlier channel model) every
+a capped partition goes to the others through shorter rounds, and in the same run every
 deficit but partition 0's stays above -700 (partition 0's lowest is -12,136, after a
 soft decode). That closes the idle case without a return rule. With it alone, partition
 0 took two soft decodes on a few cycles of credit in one slot and 129.6% of its share

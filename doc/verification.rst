@@ -207,9 +207,10 @@ Unit tests
        compared bit for bit with the model and judged against SciPy, 5,000 random
        matrices through a core of three channels and two engines, where the channel
        wrap is not a power of two, and slot-level runs of 8,000, 20,000 and 16,000
-       slots (deficits, bookings, the round clock, credit loss, long decodes held to
-       credit, uncredited decodes, weight changes, oldest buffer) with a reset in
-       mid-decision. Through the 20,000 slots one copy of a voted register of the
+       slots (deficits, bookings, the round clock with its bonus, credit caps and
+       capped partitions out of the round, credit loss, long decodes held to credit
+       and to one per partition and slot, decodes without credit charged in full or
+       down to zero, weight changes, oldest buffer) with a reset in mid-decision. Through the 20,000 slots one copy of a voted register of the
        matcher is inverted in every cycle, in turn over the nine registers and their
        copies, and each inversion must give one mismatch cycle and no change in the
        loads or ranks.

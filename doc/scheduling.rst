@@ -778,14 +778,17 @@ other partition, and at the highest value ahead of them, because partition 0 usu
 holds the highest value. ``return_start=5`` comes closest but needs a divider. Set S
 also has a fault that its 20 windows do not show. The credit that partition 0 loses
 at its cap is taken by the others as decodes charged in full, so every other partition
-drifts into debt, by about 400 cycles per unit of weight every 100,000 cycles. In a
-run of 3,000,000 cycles of the weighted scenario partition 4 reached the floor after
-2,800,000 cycles (44 ms), after which the floor and not the weights sets the shares.
-The same drift is what partition 4 meets when it returns after its idle spell, since
-it returns at zero while the others are in debt. With ``round_uncapped`` the credit of
-a capped partition goes to the others through shorter rounds, and in the same run every
-deficit but partition 0's stays above -700 (partition 0's lowest is -12,136, after a
-soft decode). That closes the idle case without a return rule. With it alone, partition
+drifts into debt. In 150 windows of the weighted scenario (seed 1, 1,640,000 cycles),
+every partition of set S reaches 24.5 to 30.8 rounds of its weight in debt. At that
+rate partition 4 reaches the floor (40 rounds at weight 8) after about 2,700,000
+cycles (42 ms), and after that the floor and not the weights sets the shares. The same drift is what partition 4 meets when it returns after its idle
+spell, since it returns at zero while the others are in debt. With ``round_uncapped``
+the credit of a capped partition goes to the others through shorter rounds. In the
+same run the built rules keep every deficit above 8.4 rounds of debt (13.2 for
+partition 0 after a soft decode), and the lowest share over the 150 windows is 98.0%
+(``python3 model/simulate_isolation.py weighted --seeds 1 --windows 150``, with
+``--rules none,short_hold,charge_shared,credit_cap=6,round_bonus=32`` for set S).
+That closes the idle case without a return rule. With it alone, partition
 0 took two soft decodes on a few cycles of credit in one slot and 129.6% of its share
 in a window of the equal-weight run (seed 5), where partition 2 fell to 93.5%, and
 ``one_long`` prevents that.

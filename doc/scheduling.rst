@@ -57,10 +57,9 @@ whose ``D`` is at or above its cap after a slot is capped, and it leaves the rou
 the next slot. The credit that it cannot take is therefore handed to the others
 instead of being lost. When capped partitions stayed in the round, the engine cycles
 they could not use were taken by the others as free grants and charged in full, while
-the capped partitions' credit was discarded. Every other partition then drifted into
-debt by about 450 cycles per unit of weight every 100,000 cycles, and in the weighted
-run partition 4 reached the debt floor after 2.8 million cycles (44 ms), after which the
-floor rather than the weights decided the shares.
+the capped partitions' credit was discarded. Every partition then drifted into debt,
+by 24.5 to 30.8 rounds of its weight over 1,640,000 cycles of the weighted run, on its
+way to the debt floor (section Rules tried).
 
 The bonus gives every partition the same few cycles per round on top of its weighted
 credit. A light partition's share in a window is moved by about 8% by a single hard

@@ -655,7 +655,7 @@ takes without credit is charged to it in full when another backlogged partition 
 use that engine by its mask, so you pay for engine cycles that others could have had,
 and not for engines that only your partition may use. Of the long decodes of a
 partition (a booked cost above 8,192 engine cycles, for example a soft decode at a
-limit of 25 or more), at most one is started in a decision slot, and only while the
+limit of 25 or more), at most one is granted in a decision slot, and only while the
 partition has credit.
 
 The ``RANK`` register gives the partition's credit less the cost of the decodes it has

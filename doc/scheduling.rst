@@ -848,8 +848,8 @@ buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
-1, 2) and judges all of its 10 windows. Its figure for the built rules is not yet
-measured.
+1, 2) and judges all of its 10 windows. It has not been run to its end on the built
+rules, so the top-level figure is not known.
 
 Measured matching quality
 -------------------------

@@ -849,7 +849,8 @@ buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
 1, 2) and judges all of its 10 windows. It has not been run to its end on the built
-rules, so the top-level figure is not known.
+rules, so the top-level figure is not known. ``make throughput`` gives 58.3 corrected
+user bits per cycle overall for eight partitions and 58.6 for one.
 
 Measured matching quality
 -------------------------

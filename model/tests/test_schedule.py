@@ -98,10 +98,12 @@ def test_short_hold_keeps_quotas_and_pool():
     full = 0
     for _ in range(20_000):
         system.run(DECISION_PERIOD)
-        assert all(system.claimed[p] <= system.pool.quota[p] for p in range(NUM_PARTITIONS))
-        assert all(system.pool.held[p] <= system.claimed[p] for p in range(NUM_PARTITIONS))
-        assert system.pool.free >= 0
-        waiting = sum(1 for c in range(NUM_CHANNELS) if system.final[c] is not None
+        pool = system.pool
+        assert all(pool.claimed[p] <= pool.quota[p] for p in range(NUM_PARTITIONS))
+        assert all(pool.held[p] <= pool.claimed[p] for p in range(NUM_PARTITIONS))
+        assert pool.free >= 0
+        assert all(taken <= 1 for taken in system.before_final)
+        waiting = sum(1 for c in range(NUM_CHANNELS) if system.waiting[c] is not None
                       and system.bus_free[c] <= system.cycle)
         waited += waiting
         full += waiting > 0 and system.pool.free == 0
@@ -113,5 +115,14 @@ def test_short_hold_keeps_quotas_and_pool():
 
 
 def test_rules_parse():
-    assert Rules.parse("short_hold,round_bonus=16") == Rules(short_hold=True, round_bonus=16)
+    assert Rules.parse("round_bonus=16") == Rules(round_bonus=16)
     assert Rules.parse("") == Rules()
+    assert Rules.parse("charge_shared=0").charge_shared is False
+
+    # The built rules are on by default, and none turns every rule off first
+    built = Rules()
+    assert (built.short_hold, built.charge_shared, built.credit_cap, built.round_bonus,
+            built.round_uncapped, built.one_long) == (True, True, 6, 32, True, True)
+    old = Rules.parse("none,short_hold")
+    assert old.short_hold and not old.charge_shared and old.credit_cap == 0
+    assert not old.round_uncapped and not old.one_long

@@ -322,7 +322,10 @@ where ``E[p]`` is the growth of ``ENGINE_CYCLES[p]`` over the window, ``E`` is t
 growth summed over every partition, ``w[p]`` is the weight of ``p`` and ``W`` sums the
 weights of the partitions that are backlogged in the window. Windows are 100,000 cycles
 long. The first starts 50,000 cycles after the first doorbell, and a new one starts
-every 10,000 cycles after that. A run must judge at least ten windows.
+every 10,000 cycles after that. A run must judge at least ten windows. Ten windows that
+overlap span only 190,000 cycles, about ten of partition 0's soft decodes, so ``make
+isolation-long`` runs the weighted scenario for 40 windows on vector seeds 1 and 2 and
+judges both runs in the same way. It is not part of ``make test``.
 
 A partition counts as backlogged in a window when it is backlogged (as defined under
 Decision slot) in every cycle of the window and keeps one weight throughout. A window

@@ -284,6 +284,13 @@ and ring index is compared with the model, and every run checks the port rule fo
 reset (assertion ``quiet_in_reset``). The tests that watch the channel ports also
 check that no partition has more reads open than its buffer quota.
 
+The five buffer pool tests below count a partition's reads from their request at the
+channel port until their buffer is released, which must stay within the quota. They
+also follow the first beat of every read, where it binds its buffer. When the beat
+waits more than 32 cycles while its partition could bind a buffer (the free buffers
+exceed what the other partitions still lack of their reserves), the test fails,
+because a read may wait only while no buffer may be bound.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82
@@ -358,6 +365,31 @@ check that no partition has more reads open than its buffer quota.
        that record waits, and must be set once the records are consumed and written.
        Clearing quiesce then finishes the run against the model. It passed with 169
        checks (276 CPU-seconds on a build at ``-O0``).
+   * - ``fullpool``
+     - 96 descriptors of eight partitions, each reading every channel with a quota of 4
+       and a reserve of 1, so that the quotas add up to twice the 16 buffers. Partitions 6
+       and 7 go to the soft step on a damaged die. AXI writes are stalled until every
+       buffer is held and a read has waited 64 cycles at its first beat on every channel
+       with the pool full, then for 5,000 cycles more, in which no record may be
+       written. Every descriptor must then complete in order and equal to the
+       model.
+   * - ``softquota``
+     - Eight soft senses of a partition with a quota of 2 and a reserve of 1 that may
+       use engine 0 only, beside 24 hard reads of a partition on every engine. At least
+       one soft read must take its buffer while its partition has two reads counted
+       from issue, and every partition must bind as many soft reads as the
+       model has reads at the soft step.
+   * - ``waitreset``, ``waitquiesce``, ``waitdisable``
+     - The ``fullpool`` stall until a read has waited 64 cycles for a buffer.
+       ``waitreset`` then resets the block with its models and runs every descriptor
+       again. ``waitquiesce`` sets ``CONTROL.quiesce``, and ``STATUS.idle`` must stay
+       clear while the writes are stalled, must be set once they resume and the waiting
+       read has finished, and no channel request may be issued in between. The
+       block is then reset alone and every descriptor runs again. ``waitdisable`` clears
+       ``enable`` of the partition whose read waits. That partition must finish the
+       descriptors it had admitted, admit no more and show no context in flight, while
+       every other partition completes, and after ``enable`` is set again every
+       descriptor must complete.
 
 Requirements and their tests
 ----------------------------
@@ -414,15 +446,15 @@ yet.
    * - Register access, ``PSLVERR``, reset values, shadow settings, apply and enable
        rules
      - ``test-regs``, ``test-scrub``, ``test-safe``, ``mix1`` to ``mix3`` (apply under
-       traffic)
-     - clearing ``enable`` under traffic at the top level
+       traffic), ``waitdisable`` (``enable`` cleared while a transfer waits)
+     -
    * - Interrupts and ``irq_o``
      - ``test-regs``, ``test-safe``, ``test-scrub``, ``test-upset``,
        ``test-upset-doubles``, ``recorderror``, ``fetcherror``
      - ``SCRUB_IRQ_STATUS`` at ``irq_o``, which section Interrupts does not name
    * - Quotas, reserves, engine masks, valid matchings
      - ``test-llr``, ``test-match``, ``make formal``, invariant checker, ``quota``,
-       ``isolation``
+       ``isolation``, ``fullpool``, ``softquota``
      -
    * - Code table reload, ``PSLVERR`` while an engine holds a codeword
      - ``tablereload``, ``test-regs``, ``test-upset-doubles``
@@ -438,7 +470,7 @@ yet.
      - ``quiet_in_reset`` in every run, ``reset``, ``resetsoft``, ``test-regs``
      -
    * - Quiesce, reset of the block alone, resume, idle held by a waiting record
-     - ``quiesce``, ``mix1`` to ``mix3``, ``quiescefull``
+     - ``quiesce``, ``mix1`` to ``mix3``, ``quiescefull``, ``waitquiesce``, ``waitreset``
      -
    * - One completion per descriptor, in order
      - invariant checker and record checks of every top-level run

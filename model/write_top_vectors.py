@@ -41,7 +41,8 @@ ISOLATION_WARMUP = 50_000
 ISOLATION_STEP = 10_000
 ISOLATION_SPAN = 10
 ISOLATION_WINDOWS = {"isolation": 10, "isolation_equal": 10, "isolation_mask": 10,
-                     "isolation_fixed": 10, "isolation_idle": 30, "isolation_weight": 40}
+                     "isolation_fixed": 10, "isolation_idle": 30, "isolation_weight": 40,
+                     "isolation_long": 40}
 ISOLATION_IDLE_PARTITION = 4
 ISOLATION_SWAP = (4, 5)
 
@@ -85,6 +86,17 @@ SCRUB_DAMAGED_SOFT_LIMIT = 10
 SCRUB_DAMAGED_CORRECTED = 10
 SCRUB_PLANTED_ERRORS = 12
 SCRUB_REFRESH_BLOCKS = 3
+
+# Buffer pool cases. Every partition reads every channel, two of them soft-sense a damaged
+# die, and more reads can be open than there are buffers
+POOL_PARTITIONS = 8
+POOL_PER_PARTITION = 12
+POOL_CONTEXTS = 8
+POOL_SOFT_PARTITIONS = (6, 7)
+POOL_SOFT_DIE = 1
+SOFT_QUOTA_PARTITION = 1
+SOFT_QUOTA_READS = 8
+SOFT_QUOTA_OTHER_READS = 24
 
 # Upset traffic, which goes from a short hard step to a soft step on most pages
 UPSET_HARD_LIMIT = 1
@@ -693,6 +705,44 @@ def throughput(seed, partition_count, per_channel):
                     slack_cycles=400_000)
 
 
+def full_pool(seed):
+    """Eight partitions whose quotas add up to twice the buffers, on every channel."""
+    rng = np.random.default_rng(seed)
+    partitions = []
+    for p in range(POOL_PARTITIONS):
+        retries = 0 if p in POOL_SOFT_PARTITIONS else 3
+        partitions.append(Partition(index=p, region_base=p * POOL_CONTEXTS,
+                                    region_size=POOL_CONTEXTS, ring_log2=4, cpl_log2=4, quota=4,
+                                    reserve=1, settings=standard_settings(retry_count=retries)))
+    die_map = {(c, POOL_SOFT_DIE): die.DAMAGED for c in range(8)}
+    used = set()
+    descriptors = []
+    for number in range(POOL_PER_PARTITION):
+        for p in range(POOL_PARTITIONS):
+            die_number = POOL_SOFT_DIE if p in POOL_SOFT_PARTITIONS else 0
+            descriptors.append(Descriptor(p, *random_address(rng, used, (p + number) % 8,
+                                                             die_number)))
+    return Scenario("fullpool", seed, partitions, descriptors, die_map, slack_cycles=400_000)
+
+
+def soft_quota(seed):
+    """Soft senses of a partition that shares engine 0 and is held at a quota of two."""
+    rng = np.random.default_rng(seed)
+    soft = Partition(index=SOFT_QUOTA_PARTITION, region_base=0, region_size=8, quota=2,
+                     reserve=1, mask=0x1, settings=standard_settings(retry_count=0))
+    other = Partition(index=3, region_base=8, region_size=16, quota=4, reserve=2,
+                      settings=standard_settings())
+    die_map = {(c, POOL_SOFT_DIE): die.DAMAGED for c in range(8)}
+    used = set()
+    descriptors = []
+    for number in range(SOFT_QUOTA_OTHER_READS):
+        if number < SOFT_QUOTA_READS:
+            descriptors.append(Descriptor(SOFT_QUOTA_PARTITION,
+                                          *random_address(rng, used, number % 8, POOL_SOFT_DIE)))
+        descriptors.append(Descriptor(3, *random_address(rng, used, number % 8, 0)))
+    return Scenario("softquota", seed, [soft, other], descriptors, die_map, slack_cycles=400_000)
+
+
 def upset_traffic(seed, count):
     """Eight partitions that soft-sense every channel in turn, with a few ordinary reads.
 
@@ -1037,7 +1087,7 @@ def bfm_reads(code, out, seed):
 def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
-                        "nine, erasedretry, softreset, mix, throughput8, throughput1, isolation, "
+                        "nine, erasedretry, softreset, mix, fullpool, softquota, throughput8, throughput1, isolation, "
                         "isolation_<variant>, upset, scrub, bfm or bch-search")
     parser.add_argument("output", type=Path)
     parser.add_argument("--seed", type=int, default=1)
@@ -1063,6 +1113,8 @@ def main():
         "throughput8": lambda: throughput(arguments.seed, 8, arguments.per_channel),
         "throughput1": lambda: throughput(arguments.seed, 1, arguments.per_channel),
         "upset": lambda: upset_traffic(arguments.seed, arguments.count),
+        "fullpool": lambda: full_pool(arguments.seed),
+        "softquota": lambda: soft_quota(arguments.seed),
         "scrub": lambda: scrub_playback(arguments.seed, arguments.per_channel),
     }
     for name in ISOLATION_WINDOWS:

@@ -861,6 +861,8 @@ module tb_pgh_top;
 
   `include "tb_top_errors.svh"
 
+  `include "tb_top_pool.svh"
+
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
     bit ok;
@@ -1024,6 +1026,16 @@ module tb_pgh_top;
         run_fetch_error({directory, "/random2.txt"});
       end else if (names[t] == "quiescefull") begin
         run_quiesce_full({directory, "/ringfull.txt"});
+      end else if (names[t] == "fullpool") begin
+        run_full_pool(path);
+      end else if (names[t] == "softquota") begin
+        run_soft_quota(path);
+      end else if (names[t] == "waitreset") begin
+        run_wait_reset({directory, "/fullpool.txt"});
+      end else if (names[t] == "waitquiesce") begin
+        run_wait_quiesce({directory, "/fullpool.txt"});
+      end else if (names[t] == "waitdisable") begin
+        run_wait_disable({directory, "/fullpool.txt"});
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
       end else if (names[t].substr(0, 4) == "upset") begin

@@ -38,6 +38,7 @@
   real lowest_share[NumPartitions];
   int lowest_window[NumPartitions];
   int windows_judged[NumPartitions];
+  int windows_needed;
 
   // Scenario progress
   int apply_stage;
@@ -148,6 +149,8 @@
   task automatic start_isolation(input string kind);
     int windows = IsolationMinWindows;
     void'($value$plusargs("windows=%d", windows));
+    windows_needed = IsolationMinWindows;
+    void'($value$plusargs("judged_windows=%d", windows_needed));
     if (kind == "isolation_idle" || kind == "isolation_weight") windows += 20;
     isolation_steps = windows + IsolationSpan - 1;
     if (isolation_steps > IsolationMaxSteps) isolation_steps = IsolationMaxSteps;
@@ -269,8 +272,8 @@
     int target_missed = 0;
     int windows_whole = 0;
     logic [31:0] value;
-    check(windows >= IsolationMinWindows && steps_done > isolation_steps, $sformatf(
-          "%0d windows measured, %0d needed", windows < 0 ? 0 : windows, IsolationMinWindows));
+    check(windows >= windows_needed && steps_done > isolation_steps, $sformatf(
+          "%0d windows measured, %0d needed", windows < 0 ? 0 : windows, windows_needed));
     if (kind == "isolation_weight")
       check(applies_done == 2, $sformatf("%0d of 2 weight applies finished", applies_done));
     if (kind == "isolation_idle") check(idle_done, "idle partition returned");
@@ -334,8 +337,9 @@
         check(used_at[steps_done-1][0] > used_at[0][0], "partition 0 decoded while measured");
         continue;
       end
-      check(windows_judged[p] >= IsolationMinWindows, $sformatf(
-            "partition %0d judged in %0d windows", p, windows_judged[p]));
+      check(windows_judged[p] >= windows_needed, $sformatf(
+            "partition %0d judged in %0d windows, %0d needed", p, windows_judged[p],
+            windows_needed));
       if (judge) begin
         if (lowest_share[p] * 100.0 >= real'(IsolationTargetPercent)) begin
           target_met++;

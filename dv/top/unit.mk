@@ -21,6 +21,12 @@ TOP_SCENARIOS += nine erasedretry softreset mix1 mix2 mix3
 # instead of failing. Remove a name once its fix is in.
 TOP_ERROR_TESTS := recorderror fetcherror quiescefull
 TOP_TESTS += $(TOP_ERROR_TESTS)
+
+# A full buffer pool with reads waiting on every channel, soft reads at the quota, and
+# reset, quiesce and a cleared enable while a transfer waits for a buffer
+TOP_POOL_TESTS := fullpool softquota waitreset waitquiesce waitdisable
+TOP_TESTS += $(TOP_POOL_TESTS)
+TOP_SCENARIOS += fullpool softquota
 TOP_KNOWN_ISSUES :=
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
@@ -129,6 +135,28 @@ isolation-scenarios: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(IS
 
 isolation-fixed: build-top $(TOP_VECTORS)/isolation_fixed.txt
 	$(call TOP_RUN,$(ISOLATION_FIGURES))
+
+# The weighted scenario over 40 windows on two seeds, judged as isolation-target, outside make
+# test
+ISOLATION_LONG_SEEDS := 1 2
+ISOLATION_LONG_WINDOWS := 40
+ISOLATION_LONG := $(addprefix isolation_long,$(ISOLATION_LONG_SEEDS))
+
+.PHONY: isolation-long
+
+$(TOP_VECTORS)/isolation_long%.txt: model/write_top_vectors.py model/pgh_model/*.py \
+  dv/tests/cases/pgh_code_table.hex
+	@mkdir -p $(TOP_VECTORS)
+	$(PYTHON) model/write_top_vectors.py isolation_long --seed $* $@
+
+isolation-long: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_LONG)))
+	$(call TOP_RUN,$(ISOLATION_LONG),,+windows=$(ISOLATION_LONG_WINDOWS) \
+	  +judged_windows=$(ISOLATION_LONG_WINDOWS))
+	@for test in $(ISOLATION_LONG); do \
+	  grep -h 'isolation target met' $(TOP_BUILD)/runs/$$test.log; \
+	  grep -q 'isolation target met by [0-9]*, missed by 0$$' $(TOP_BUILD)/runs/$$test.log \
+	    || { echo "$$test: isolation target missed"; exit 1; }; \
+	done
 
 # Upset campaign on the TMR registers and RAM arrays listed from the elaborated top. Each run
 # ends its traffic once its trials are done. The two seeds of test-upset flip registers and

@@ -1,0 +1,392 @@
+// Buffer pool, soft reads at the quota and transfers that wait for a buffer
+
+  localparam int WaitCycles = 64;
+  localparam int BindSlack = 32;
+  localparam int PoolFillCycles = 60_000;
+  localparam int PoolHoldCycles = 5_000;
+
+  // Reads counted from their issue at the channel port, and the transfers that wait
+  bit watch_pool = 1'b0;
+  int pool_issued[NumPartitions];
+  int pool_reserved[NumPartitions];
+  int most_claimed[NumPartitions];
+  int most_held = 0;
+  int claim_faults = 0;
+  int hold_faults = 0;
+  int wait_run[NumChannels];
+  int free_run[NumChannels];
+  int longest_wait[NumChannels];
+  int waiting_partition[NumChannels];
+  logic [NumChannels-1:0] waited_full;
+  int soft_binds[NumPartitions];
+  int soft_binds_at_quota[NumPartitions];
+
+  function automatic int reserve_of(input int p);
+    return partition_used[p] ? int'(partition_words[p][5][28:24]) : 0;
+  endfunction
+
+  function automatic int held_by(input int p);
+    return u_top.u_invariant_checker.held_q[p];
+  endfunction
+
+  function automatic void pool_clear();
+    foreach (pool_issued[p]) begin
+      pool_issued[p] = 0;
+      pool_reserved[p] = 0;
+      most_claimed[p] = 0;
+      soft_binds[p] = 0;
+      soft_binds_at_quota[p] = 0;
+    end
+    foreach (wait_run[c]) begin
+      wait_run[c] = 0;
+      free_run[c] = 0;
+      longest_wait[c] = 0;
+      waiting_partition[c] = -1;
+    end
+    waited_full = '0;
+    most_held = 0;
+    claim_faults = 0;
+    hold_faults = 0;
+    watch_pool = 1'b1;
+  endfunction
+
+  // Sample on the falling edge, where every count covers the rising edges before it and the
+  // handshakes seen are those of the next rising edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      foreach (pool_issued[p]) begin
+        pool_issued[p] = 0;
+        pool_reserved[p] = 0;
+      end
+      foreach (wait_run[c]) begin
+        wait_run[c] = 0;
+        free_run[c] = 0;
+        waiting_partition[c] = -1;
+      end
+    end else if (watch_pool && watch_reads) begin
+      int held_total;
+      int claimed[NumPartitions];
+      held_total = 0;
+
+      // Reads issued less buffers released, which the quota bounds
+      for (int p = 0; p < NumPartitions; p++) begin
+        held_total += held_by(p);
+        claimed[p] = pool_issued[p] - (pool_reserved[p] - held_by(p));
+        if (claimed[p] > most_claimed[p]) most_claimed[p] = claimed[p];
+        if (partition_used[p] && claimed[p] > quota_of(p)) begin
+          claim_faults++;
+          if (claim_faults <= 5)
+            $display("[%0t] partition %0d has %0d reads counted from issue, quota %0d", $time, p,
+                     claimed[p], quota_of(p));
+        end
+      end
+      if (held_total > most_held) most_held = held_total;
+
+      // Count the handshakes of the coming edge
+      if (u_top.reserve_valid) pool_reserved[int'(u_top.reserve_partition)]++;
+      for (int c = 0; c < NumChannels; c++) begin
+        automatic logic [31:0] word = address_word(c, chan_req[c].address);
+        automatic bit offered;
+        automatic int p;
+        automatic int others = 0;
+        if (chan_req_valid[c] && chan_req_ready[c] && address_partition.exists(word))
+          pool_issued[address_partition[word]]++;
+
+        // Follow the first beat of each read, where it binds its buffer
+        offered = chan_data_valid[c] && reads_open_on[c].size() > 0 && beats_seen[c] == 0
+            && transfers_done[c] == 0;
+        if (!offered) begin
+          wait_run[c] = 0;
+          free_run[c] = 0;
+          waiting_partition[c] = -1;
+          continue;
+        end
+        p = reads_open_on[c][0].partition;
+        if (chan_data_ready[c]) begin
+          if (reads_open_on[c][0].is_soft) begin
+            soft_binds[p]++;
+            if (claimed[p] == quota_of(p)) soft_binds_at_quota[p]++;
+          end
+          wait_run[c] = 0;
+          free_run[c] = 0;
+          waiting_partition[c] = -1;
+          continue;
+        end
+
+        // A waiting transfer is allowed only while no buffer may be taken for its partition
+        wait_run[c]++;
+        waiting_partition[c] = p;
+        if (wait_run[c] > longest_wait[c]) longest_wait[c] = wait_run[c];
+        if (wait_run[c] >= WaitCycles && held_total == NumBuffers) waited_full[c] = 1'b1;
+        for (int q = 0; q < NumPartitions; q++)
+          if (q != p && reserve_of(q) > held_by(q)) others += reserve_of(q) - held_by(q);
+        free_run[c] = (NumBuffers - held_total > others) ? free_run[c] + 1 : 0;
+        if (free_run[c] == BindSlack + 1) begin
+          hold_faults++;
+          $display("[%0t] channel %0d holds the first beat of partition %0d for %0d cycles with %0d buffers free and %0d kept for the reserves of others",
+                   $time, c, p, free_run[c], NumBuffers - held_total, others);
+        end
+      end
+    end
+  end
+
+  task automatic check_pool();
+    check(claim_faults == 0, $sformatf("%0d cycles with more reads counted from issue than the quota",
+                                       claim_faults));
+    check(hold_faults == 0, $sformatf(
+          "%0d reads held at their first beat while a buffer could be bound", hold_faults));
+    for (int p = 0; p < NumPartitions; p++)
+      if (partition_used[p])
+        $display("%s: partition %0d counted at most %0d reads from issue, quota %0d, %0d soft reads bound, %0d of them at the quota",
+                 test_name, p, most_claimed[p], quota_of(p), soft_binds[p], soft_binds_at_quota[p]);
+    for (int c = 0; c < NumChannels; c++)
+      $display("%s: channel %0d held a first beat for at most %0d cycles", test_name, c,
+               longest_wait[c]);
+    $display("%s: at most %0d of %0d buffers held", test_name, most_held, NumBuffers);
+    watch_pool = 1'b0;
+  endtask
+
+  // Load the pool vectors, stall the record writes and publish every descriptor
+  task automatic fill_pool(input string path, output bit ok);
+    ok = load(path);
+    if (!ok) begin
+      check(1'b0, $sformatf("vector file %s", path));
+      return;
+    end
+    traffic(100, 0);
+    reset_all();
+    prepare_memory();
+    map_addresses();
+    pool_clear();
+    bring_up(ok);
+    if (!ok) return;
+    first_doorbell = 0;
+    u_memory.aw_percent = 0;
+    for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
+  endtask
+
+  // Wait until a read has waited for a buffer at its first beat, and name its channel
+  task automatic wait_for_waiting(input string issue, output int channel);
+    longint start = cycle;
+    channel = -1;
+    while (channel < 0 && cycle - start < longint'(PoolFillCycles)) begin
+      @(posedge clk);
+      foreach (wait_run[c]) if (channel < 0 && wait_run[c] >= WaitCycles) channel = c;
+    end
+    check_known(channel >= 0, issue, $sformatf(
+                "a read waited %0d cycles for a buffer at its first beat within %0d cycles", WaitCycles,
+                PoolFillCycles));
+    if (channel >= 0)
+      $display("[%0t] %s: channel %0d holds the first beat of partition %0d, %0d buffers held",
+               $time, test_name, channel, waiting_partition[channel], most_held);
+  endtask
+
+  // Every buffer held while a read waits for one on every channel, then drain
+  task automatic run_full_pool(input string path);
+    bit ok;
+    bit finished;
+    bit all_waited = 1'b0;
+    int records = 0;
+    longint start;
+    fill_pool(path, ok);
+    if (!ok) return;
+    start = cycle;
+    while (!all_waited && cycle - start < longint'(PoolFillCycles)) begin
+      repeat (PollCycles) @(posedge clk);
+      all_waited = &waited_full;
+    end
+    $display("[%0t] %s: %0d buffers held at most, channels %b waited with every buffer held",
+             $time, test_name, most_held, waited_full);
+    check_known(most_held == NumBuffers, "full_pool", $sformatf(
+                "every buffer held during the write stall (at most %0d)", most_held));
+    check_known(all_waited, "full_pool", $sformatf(
+                "a read waited for a buffer with every buffer held on every channel (%b)",
+                waited_full));
+
+    // Hold the stall a little longer, then let every record out
+    repeat (PoolHoldCycles) @(posedge clk);
+    foreach (record_writes[p]) records += record_writes[p];
+    check(records == 0, $sformatf("%0d records written with AW stalled", records));
+    u_memory.aw_percent = 100;
+    collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
+    finish_checks(finished);
+    check_pool();
+    watch_reads = 1'b0;
+  endtask
+
+  // Soft reads of a partition at its quota of two, beside a partition on every engine
+  task automatic run_soft_quota(input string path);
+    bit ok;
+    bit finished;
+    int soft_reads[NumPartitions];
+    if (!load(path)) begin
+      check(1'b0, $sformatf("vector file %s", path));
+      return;
+    end
+    traffic(100, 0);
+    reset_all();
+    prepare_memory();
+    map_addresses();
+    pool_clear();
+    bring_up(ok);
+    if (!ok) return;
+    first_doorbell = 0;
+    for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
+    collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
+    finish_checks(finished);
+
+    // Every descriptor that reaches the soft step in the model senses once at it
+    foreach (soft_reads[p]) soft_reads[p] = 0;
+    foreach (descriptors[i]) if (descriptors[i].step >= SoftStep) soft_reads[descriptors[i].partition]++;
+    for (int p = 0; p < NumPartitions; p++)
+      if (partition_used[p])
+        check(soft_binds[p] == soft_reads[p], $sformatf(
+              "partition %0d: %0d soft reads bound, the model reads %0d at the soft step", p,
+              soft_binds[p], soft_reads[p]));
+    for (int p = 0; p < NumPartitions; p++)
+      if (partition_used[p] && soft_reads[p] > 0)
+        check_known(soft_binds_at_quota[p] > 0, "soft_quota", $sformatf(
+                    "partition %0d took the buffer of a soft read at its quota of %0d", p,
+                    quota_of(p)));
+    check_pool();
+    watch_reads = 1'b0;
+  endtask
+
+  // Reset block and models while a read waits for a buffer, then run again
+  task automatic run_wait_reset(input string path);
+    bit ok;
+    bit finished;
+    int channel;
+    fill_pool(path, ok);
+    if (!ok) return;
+    wait_for_waiting("wait_reset", channel);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    traffic(100, 0);
+    rst_n <= 1'b1;
+    in_sweep = 1'b1;
+
+    // The reset dropped every context, so publish every descriptor again
+    prepare_memory();
+    bring_up(ok);
+    if (!ok) return;
+    for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
+    collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
+    finish_checks(finished);
+    check_pool();
+    watch_reads = 1'b0;
+  endtask
+
+  // Quiesce while a read waits for a buffer. It must bind and finish before STATUS.idle.
+  task automatic run_wait_quiesce(input string path);
+    logic [31:0] value;
+    bit ok;
+    bit finished;
+    bit idle = 1'b0;
+    bit idle_seen = 1'b0;
+    int channel;
+    int requests = 0;
+    int requests_after = 0;
+    longint start;
+    fill_pool(path, ok);
+    if (!ok) return;
+    wait_for_waiting("wait_quiesce", channel);
+    write_reg(RegControl, 32'h1);
+    repeat (PollCycles) @(posedge clk);
+    foreach (requests_seen[c]) requests += requests_seen[c];
+
+    // Idle stays clear while the transfer waits behind the stalled writes
+    for (int polls = 0; polls < QuiesceQuietPolls; polls++) begin
+      read_reg(RegStatus, value);
+      idle_seen |= value[StatusIdle];
+    end
+    check_known(!idle_seen, "wait_quiesce", "STATUS.idle clear while a transfer waits for a buffer");
+
+    // Let the writes go and check every record written until idle
+    u_memory.aw_percent = 100;
+    start = cycle;
+    while (!idle && cycle - start < longint'(slack_cycles)) begin
+      collect(test_name, longint'(ErrorSliceCycles), descriptors.size(), finished);
+      read_reg(RegStatus, value);
+      idle = value[StatusIdle];
+    end
+    check_known(idle, "wait_quiesce", "STATUS.idle once the waiting transfer and its decodes finish");
+    foreach (requests_seen[c]) requests_after += requests_seen[c];
+    check_known(requests_after == requests, "wait_quiesce", $sformatf(
+                "%0d channel requests issued while quiesced", requests_after - requests));
+    if (channel >= 0)
+      check_known(channel_outstanding[channel] == 0, "wait_quiesce", $sformatf(
+                  "channel %0d finished the waiting transfer before idle", channel));
+    $display("[%0t] %s: idle with %0d of %0d descriptors completed", $time, test_name,
+             descriptors.size() - open_count(), descriptors.size());
+
+    // Reset the block alone and publish every descriptor again
+    quiesce_and_reset();
+    prepare_memory();
+    bring_up(ok);
+    if (!ok) return;
+    for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
+    collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
+    finish_checks(finished);
+    check_pool();
+    watch_reads = 1'b0;
+  endtask
+
+  function automatic int open_count();
+    int total = 0;
+    for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) total += order[p].size() - retired[p];
+    return total;
+  endfunction
+
+  // Clear enable of the partition whose read waits for a buffer. Its admitted descriptors
+  // finish, it admits no more until enabled again, and then every descriptor completes.
+  task automatic run_wait_disable(input string path);
+    logic [31:0] value;
+    bit ok;
+    bit finished;
+    int channel;
+    int p = 0;
+    int admitted;
+    int target;
+    fill_pool(path, ok);
+    if (!ok) return;
+    wait_for_waiting("wait_disable", channel);
+    if (channel >= 0) p = waiting_partition[channel];
+    write_reg(part_reg(p, RegPartControl), 32'h0);
+    repeat (PollCycles) @(posedge clk);
+    admitted = u_top.u_invariant_checker.admitted_total_q[p];
+    $display("[%0t] %s: partition %0d disabled with %0d of %0d descriptors admitted", $time,
+             test_name, p, admitted, order[p].size());
+    check(admitted < order[p].size(), $sformatf(
+          "partition %0d has descriptors left to admit when disabled", p));
+
+    // The others finish and the disabled partition finishes what it admitted
+    u_memory.aw_percent = 100;
+    target = descriptors.size() - order[p].size() + admitted;
+    collect(test_name, longint'(slack_cycles), target, finished);
+    poll(part_reg(p, RegPartStatus), 32'(1 << PartInFlight), 32'h0, ErrorPolls, ok);
+    check_known(ok, "wait_disable", $sformatf(
+                "partition %0d has no context in flight after enable is cleared", p));
+    collect(test_name, longint'(ErrorHoldCycles), descriptors.size(), finished);
+    check_known(retired[p] == admitted && record_writes[p] == admitted, "wait_disable", $sformatf(
+                "partition %0d wrote %0d records (%0d writes) for the %0d descriptors it admitted",
+                p, retired[p], record_writes[p], admitted));
+    check_known(u_top.u_invariant_checker.admitted_total_q[p] == admitted, "wait_disable",
+                $sformatf("partition %0d admitted %0d descriptors while disabled", p,
+                          u_top.u_invariant_checker.admitted_total_q[p] - admitted));
+    check_known(others_done(p), "wait_disable", $sformatf(
+                "every other partition completed beside disabled partition %0d", p));
+    if (channel >= 0)
+      check_known(channel_outstanding[channel] == 0, "wait_disable", $sformatf(
+                  "channel %0d finished the waiting transfer of the disabled partition", channel));
+
+    // Enable again and finish
+    write_reg(part_reg(p, RegPartControl), 32'h1);
+    read_reg(part_reg(p, RegPartStatus), value);
+    check(value[PartEnabled], $sformatf("partition %0d enabled again, status %h", p, value));
+    collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
+    finish_checks(finished);
+    check_pool();
+    watch_reads = 1'b0;
+  endtask

@@ -114,6 +114,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make scrub-playback-target` | the same run, failing while a budget window misses 47 bits per cycle (not part of `make test`) |
 | `make isolation` | the isolation target run, which prints its figure (part of `make test`) |
 | `make isolation-target` | the same run, failing while any partition misses 95% (not part of `make test`) |
+| `make isolation-long` | the isolation target run over 40 judged windows on each of two vector seeds, failing while any partition misses 95% (not part of `make test`) |
 | `make isolation-scenarios` | equal weights, engine mask, idle partition and weight change (not part of `make test`) |
 | `make isolation-fixed` | the isolation run with every quota 4 and reserve 2, printed as a figure (not part of `make test`) |
 | `make test-upset` | the register flips and the single-bit errors of every RAM array, on two seeds (part of `make test`) |

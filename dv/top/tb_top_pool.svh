@@ -8,7 +8,7 @@
   // Reads counted from their issue at the channel port, and the transfers that wait
   bit watch_pool = 1'b0;
   int pool_issued[NumPartitions];
-  int pool_reserved[NumPartitions];
+  int pool_bound[NumPartitions];
   int most_claimed[NumPartitions];
   int most_held = 0;
   int claim_faults = 0;
@@ -32,7 +32,7 @@
   function automatic void pool_clear();
     foreach (pool_issued[p]) begin
       pool_issued[p] = 0;
-      pool_reserved[p] = 0;
+      pool_bound[p] = 0;
       most_claimed[p] = 0;
       soft_binds[p] = 0;
       soft_binds_at_quota[p] = 0;
@@ -56,7 +56,7 @@
     if (!rst_n) begin
       foreach (pool_issued[p]) begin
         pool_issued[p] = 0;
-        pool_reserved[p] = 0;
+        pool_bound[p] = 0;
       end
       foreach (wait_run[c]) begin
         wait_run[c] = 0;
@@ -71,7 +71,7 @@
       // Reads issued less buffers released, which the quota bounds
       for (int p = 0; p < NumPartitions; p++) begin
         held_total += held_by(p);
-        claimed[p] = pool_issued[p] - (pool_reserved[p] - held_by(p));
+        claimed[p] = pool_issued[p] - (pool_bound[p] - held_by(p));
         if (claimed[p] > most_claimed[p]) most_claimed[p] = claimed[p];
         if (partition_used[p] && claimed[p] > quota_of(p)) begin
           claim_faults++;
@@ -83,7 +83,7 @@
       if (held_total > most_held) most_held = held_total;
 
       // Count the handshakes of the coming edge
-      if (u_top.reserve_valid) pool_reserved[int'(u_top.reserve_partition)]++;
+      if (u_top.bind_valid) pool_bound[int'(u_top.bind_partition)]++;
       for (int c = 0; c < NumChannels; c++) begin
         automatic logic [31:0] word = address_word(c, chan_req[c].address);
         automatic bit offered;

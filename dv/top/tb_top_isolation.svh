@@ -46,7 +46,7 @@
   bit idle_done;
   bit trimmed;
 
-  // Buffer hold from binding to release
+  // Buffer hold from reservation to release
   longint reserved_at[NumBuffers];
   longint ready_at[NumBuffers];
   partition_t buffer_owner[NumBuffers];
@@ -114,7 +114,7 @@
     if (steps_done > isolation_steps) measuring = 1'b0;
   endfunction
 
-  // Follow every buffer from binding through its verdict to its release
+  // Follow every buffer from reservation through its verdict to its release
   always @(posedge clk) begin
     int p;
     longint hold;
@@ -137,10 +137,10 @@
         end
       end
       if (u_top.ready_valid && u_top.ready_ready) ready_at[int'(u_top.ready.buffer)] = cycle;
-      if (u_top.bind_valid) begin
-        reserved_at[int'(u_top.bind_buffer)] = cycle;
-        buffer_owner[int'(u_top.bind_buffer)] = u_top.bind_partition;
-        ready_at[int'(u_top.bind_buffer)] = 0;
+      if (u_top.reserve_valid) begin
+        reserved_at[int'(u_top.reserve_buffer)] = cycle;
+        buffer_owner[int'(u_top.reserve_buffer)] = u_top.reserve_partition;
+        ready_at[int'(u_top.reserve_buffer)] = 0;
       end
     end
   end

@@ -302,7 +302,8 @@ channel port until their buffer is released, which must stay within the quota. T
 also follow the first beat of every read, where it binds its buffer. When the beat
 waits more than 32 cycles while its partition could bind a buffer (the free buffers
 exceed what the other partitions still lack of their reserves), the test fails,
-because a read may wait only while no buffer may be bound.
+because a read may wait only while no buffer may be bound. ``make test-top-pool`` runs
+the five alone.
 
 .. list-table::
    :header-rows: 1

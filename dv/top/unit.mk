@@ -30,7 +30,7 @@ TOP_SCENARIOS += fullpool softquota
 TOP_KNOWN_ISSUES :=
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
-.PHONY: build-top test-top test-top-models test-top-errors throughput
+.PHONY: build-top test-top test-top-models test-top-errors test-top-pool throughput
 
 SIM_OPT_tb_pgh_bfm := -O0
 SIM_OPT_INITIAL_tb_pgh_top := -O0
@@ -97,6 +97,10 @@ test-top: test-top-models build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt
 # The error and full-ring tests alone, outside make test
 test-top-errors: build-top $(TOP_VECTORS)/random2.txt $(TOP_VECTORS)/ringfull.txt
 	$(call TOP_RUN,$(TOP_ERROR_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
+
+# The buffer pool tests alone, outside make test
+test-top-pool: build-top $(TOP_VECTORS)/fullpool.txt $(TOP_VECTORS)/softquota.txt
+	$(call TOP_RUN,$(TOP_POOL_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
 
 throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.txt
 	$(call TOP_RUN,throughput8 throughput1)

@@ -95,7 +95,7 @@ also listed in the known issues of the README.
        stays as a saturation bound and is never reached.
      - ``test-match`` asymmetric and rules slot runs, ``test_matcher.py`` case
        ``test_private_engines_leave_no_debt``, assertions ``DeficitBounds`` and
-       ``FloorNeverReached`` in ``pgh_match``.
+       ``FloorOnlyInDebt`` in ``pgh_match``.
    * - The SRAM scrubber and the gate-level run from X read words that were never
        written and raise false uncorrectable errors.
      - medium
@@ -384,3 +384,100 @@ the fix or the reason for none, and the run that shows it.
        section Safety.
      - Copy upsets in ``test-regs``, ``test-common`` and ``test-scrub``, and the
        register list of ``test-upset``.
+
+   * - Free grants charged in full while the other backlogged partition has no
+       buffer (a patrol waiting for budget, a partition in its error state) drive the
+       light partition to the deficit floor at cycle 22,860, and it then gets no
+       engine for about 250,000 cycles.
+     - high
+     - A partition at its credit cap is left out of the round, so the credit it cannot
+       take shortens the round for the others instead of being lost. In 150 windows of
+       the weighted scenario no deficit falls below 8.4 rounds of debt (13.2 for
+       partition 0).
+     - ``test_matcher.py`` case ``test_heavy_partition_returns_after_cap``,
+       ``model/simulate_isolation.py weighted --windows 150``, assertions
+       ``FloorOnlyInDebt`` and ``RoundWithinCap``, mutant M54.
+   * - Clearing ``enable`` while a read of the partition is issued and not yet bound
+       leaves its transfer waiting for a buffer for good, which blocks the channel for
+       every partition.
+     - high
+     - Neither the claim at issue nor the bind at the first beat looks at
+       ``enable`` or ``quiesce``, so every issued read binds and finishes.
+     - ``test-llr`` phase 4, ``test-top`` test ``waitdisable``.
+   * - A reserve of 0 with the other reserves summing to 16 is accepted, and the
+       partition's issued read can never bind, so its transfer blocks the channel.
+     - high
+     - A read is issued only while the partition's claims plus the reserves of the
+       other partitions stay below 16.
+     - ``test-llr`` phase 5 and the ``tight`` block of the quota vectors.
+   * - After a code table fault no engine load ends, every buffer stays held and
+       issued reads wait at their first beat, so quiesce never reaches idle.
+     - medium
+     - A waiting transfer counts as outstanding for ``STATUS.idle``, and the interface
+       specification (section Buffer binding) tells you to reload the table before
+       you wait for idle. Reads are not stopped while the table is unloaded.
+     - No test. Listed in the known issues of the README.
+   * - A soft read has nowhere to keep its center and low transfers if it binds its
+       buffer only at the high transfer (37,888 bits per channel).
+     - high
+     - A soft read binds at the first beat of its center transfer, which is written
+       into plane 0 of the buffer as it arrives.
+     - ``test-chan`` soft read with a failed center transfer, ``test-top`` test
+       ``erased`` (failed center and low transfers), ``softquota``.
+   * - The plan counted the reserve from the read issue and the system model from the
+       bind, and the order in which waiting transfers take a freed buffer was not
+       defined, so model and RTL could not agree.
+     - medium
+     - The quota counts issued reads and the reserve counts bound buffers. Waiting
+       transfers bind one per cycle in round-robin order of channel, in the model too.
+     - ``test-llr`` quota vectors against ``model/pgh_model/quota.py``, mutant M53.
+   * - The round bonus of 32 keeps a partition of weight 5 among seven of weight 1 at
+       94.6% of its weighted share even with perfect scheduling. The system model gives
+       88.7% for it.
+     - medium
+     - None found. Bonus values of 0, 8 and 16 each fail some scenario. The interface
+       specification (section Engine shares) says that the target is not met for such
+       weight sets.
+     - ``model/simulate_isolation.py heavy``. Listed in the known issues of the README.
+   * - A return rule that starts a returning partition at its weight times the lowest
+       normalized credit forgives its own debt, can start a weight-15 partition below
+       the floor and needs a divider.
+     - medium
+     - No return rule is built. Leaving capped partitions out of the round closes the
+       idle scenario without one (97.4% in the system model).
+     - ``model/simulate_isolation.py idle``.
+   * - A read that ends without binding a buffer would return its claim only with a
+       buffer, so the partition stops issuing at its quota.
+     - high
+     - Every read that reaches a channel binds at its first beat whatever its status,
+       and a read whose descriptor word is lost at issue drops its claim two cycles
+       later. A missing last that swallows the next read's transfer hangs the channel,
+       as it did before the short hold.
+     - ``test-ladder`` case ``ram_errors`` (dropped claim). The swallowed transfer has
+       no test and is listed in the known issues of the README.
+   * - A partition without credit can have a higher value than one with credit,
+       because the value counts half of the bookings and the rank all of them, which
+       the scheduling chapter denied.
+     - low
+     - The chapter now says that values decide the grant and that credit matters for
+       long decodes and for charging.
+     - No directed case. The slot vectors of ``test-match`` follow the values as the
+       chapter gives them.
+   * - With the short hold the first beat of a final transfer can wait, so "arrived"
+       in the rule for the next channel request was undefined.
+     - medium
+     - The next request is taken only after the first beat of the final transfer of
+       every earlier request was accepted, in the system model too.
+     - ``test-chan``, the channel request check of every ``test-top`` run.
+   * - A partition masked to one engine loses that engine to partition 0's soft
+       decodes of 18,280 cycles and gets 71.0% of its share in the system model.
+     - medium
+     - None built. Long decodes that avoid the engines of narrower masks gave 99% in
+       the model but need a change to how the matcher picks buffers.
+     - ``model/simulate_isolation.py narrow``. Listed in the known issues of the
+       README.
+   * - With partition 0 at a retry count of 7 instead of 0 the masked scenario could
+       fall below the target.
+     - low
+     - None needed. The built rules give 96.3% in the system model.
+     - ``model/simulate_isolation.py retries``.

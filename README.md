@@ -45,20 +45,20 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 |---|---|
 | LDPC engine: 256 lanes, two circulants per cycle, 6-bit messages, early stop with extension at the limit, double-buffered input and output | built, bit-exact with the model |
 | BCH decoder: 64-bit syndromes, inversion-free Berlekamp-Massey, 32-way Chien search, arbiter of four engines onto two decoders | built, checked against the model and galois |
-| Matcher: request-grant-accept with grant passing, weighted deficits credited on a round clock, bookings kept apart, long decodes held to credit | built, bit-exact with the model |
+| Matcher: request-grant-accept with grant passing, weighted deficits credited on a round clock with a cap of six rounds, capped partitions left out of the round, free grants charged where another partition could use the engine, bookings kept apart, one long decode per partition and slot, held to credit | built, bit-exact with the model |
 | Recovery ladder: 128 contexts, per-channel per-partition queues, retries, soft sense, raw step, erased pages, patrol steps parked until booked | built |
-| Channel ports with the three-sense merge, 16 codeword buffers with quotas and LUTs | built |
+| Channel ports with the three-sense merge, 16 codeword buffers with quotas counted from the read issue, bound at the first beat of a read's data, and LUTs | built |
 | Registers with shadowed settings and apply checks, descriptor prefetch, in-order completion with 0xFF fill | built |
 | Patrol scrub (`pgh_scrub`): patrol reads under a per-partition engine budget, refresh queue with merging by block, SRAM scrub pacing and pass counts | built, checked against the model |
 | Safety unit (`pgh_safe`): a saturating counter per TMR source and per RAM, first uncorrectable error, safety interrupts | built, checked against a counter model in its testbench |
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (103 of 103 count) and the double-bit trials of every RAM kind in `make test` |
-| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists meet 64 MHz before placement (engine 0.825 ns, rest of the top 0.132 ns) |
+| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists met 64 MHz before placement (engine 0.825 ns, rest of the top 0.132 ns) before the matcher, buffer unit and channel port changes, not run since |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven, in CI |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 100.0% of 1,470 lines and 100.0% of 998 branches, all 90 bins of the 15 test-plan cover points hit, from the runs of the `.ci/run` below | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
-| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`) | built, three small units routed and clean, the rest missed or not run, see the known issues |
+| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, three small units routed and clean before the Metal2 change below, the rest missed or not run, see the known issues |
 
 ## Measured results
 
@@ -166,9 +166,9 @@ and the design review.
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
-| Matching figure at the top level | `make match-top` judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
+| Matching figure at the top level | `make match-top` was not run after the matcher change (credit cap, free grant charge, one long decode per slot), so its figure is from the matcher before it. It judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
-| Debt floor | the deficit rules never reach the floor, so no slot run shows it, and the assertion `FloorNeverReached` checks that instead |
+| Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | the BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The 82 excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
 | CI time | missed. `bash .ci/run` under `taskset -c 0,1` in a fresh clone with an empty HOME took 126.8 minutes on the commit before this change (the other six cores busy with layout and builds), over the 100-minute target and the 120-minute limit of CI. The top-level runs take about 123 CPU-minutes of it and the top-level build about 30. A profile puts 35 to 38% of every top-level run in Verilator's input-combinational region, which exists because the upset hooks open the TMR copies and RAM words for writing. Flipping them instead through testbench modules bound into the copies and arrays, with the signals open for reading only, was written but not finished: the generated C++ file that holds the input-combinational functions had not compiled after an hour at `-O1` on a loaded core, so the change was neither measured nor kept. The short runs of `make test-top` now run at a lower priority, so that the long runs finish earlier on 8 cores, a gain that was not measured. The three error cases added to `make test-top` add about 7 CPU-minutes. The 8-core figure is in the measured results |
 | Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. The cause was not found. `pgh_ldpc` at 16 lanes has 68,583 cells by Yosys with every module kept (143,638 in the flow), of which 19,540 are the hard-decision buffers built of flops, because the narrowed arrays fall below the macro threshold. `pgh_scrub`, `pgh_match`, `pgh_regs`, `pgh_ladder`, `pgh_cpl`, `pgh_chan`, `pgh_bch` and `pgh_llr` were not run. KLayout DRC and LVS were not run |

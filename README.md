@@ -154,14 +154,14 @@ and the design review.
 |---|---|
 | Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second structured attempt. `make isolation` (partition 0 on a dead die in soft decode at weight 4, partitions 1 to 7 backlogged with weights 1, 2, 4, 8, 1, 2, 4, quotas 3, 2, 2, 3, 5, 2, 2, 3 and reserves 2, 1, 1, 2, 4, 1, 1, 2 by the supply rule, ten windows after a 50,000-cycle warm-up) gives lowest shares of 93.9% and 94.4% to partitions 7 and 6 (window 3), while partitions 2, 3 and 4 reach 95.3% to 96.1% and the weight-1 partitions 1 and 5 take 102.5% and 109.1% at the lowest. The system model splits each shortfall into partition 0's excess, grants without credit and credited grants (scheduling chapter, section Where the shares are lost). Partition 0's soft decodes move its own share by about 12% per window, and partitions of weight 2 hold credit without a ready buffer for 12,000 to 20,000 cycles of every window. Of the rules tried in the model (section Rules tried), the best set (a buffer taken at the final transfer, grants without credit charged in full where another backlogged partition may use the engine, a credit cap and a round bonus) reaches 95.9% or more in four scenarios and 92.4% after an idle spell, so none is built. The run is part of `make test` and prints its figure, and `make isolation-target` fails on the miss |
 | Other isolation scenarios | missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. These figures come from the judging before the top-level runs kept to the windows that the scheduling chapter defines (every partition backlogged throughout the window or not at all), and `make isolation-scenarios` has not been run since |
-| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test` (289, 301, 429 and 688 CPU-seconds on a loaded machine). The upset traffic keeps each partition on one channel for four rounds, so that queue links are read and every codeword buffer is taken. `make upset-full` and `make upset-doubles-full` (512 descriptors per seed) have not been run on this traffic |
+| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test` (289, 301, 429 and 688 CPU-seconds on a loaded machine). The upset traffic keeps each partition on one channel for four rounds, so that queue links are read and every codeword buffer is taken. `make upset-full` and `make upset-doubles-full` (512 descriptors per seed) ran on the design before the short hold and were stopped after about an hour on a loaded machine: on seeds 3 to 10, `upset-full` reached 40 to 60 of its 250 register trials per seed and finished the single-bit errors of all 103 arrays on seeds 4 and 7, with one failure, on seed 7, where the drain check of a double-bit trial read the TMR mismatch bit that a register trial beside it had set. That check now reads only the two RAM error bits, and the campaign was not run again. `upset-doubles-full` handled 4 of its 15 kinds on each of seeds 3 to 6 with no failure. Neither has been run on the design with the short hold |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
 | Plain control flops left | the partition settings (shadow and active, LUTs included), control FIFO entries, the load, sector and WLAST last flags (voted top bits of their FIFOs), input poison flags, scrub interrupt registers, the APB PREADY and PSLVERR flags, both stages of the reset synchronizer (TMR source 15), the even input beat of each BCH decoder and the matcher's usage cost and committed cost sums are triplicated and counted (`test-regs`, `test-common`, `test-scrub`, `test-bch`, `test-match`). Every register still held once is listed with its reason in the interface specification, section Safety, checked against a flop list of the elaborated top level. The reset synchronizer's flops are in the upset campaign's list, from which its runs draw at random, so a run may not flip them. Their flips are checked in `test-common` |
-| Synthesis timing | `make synth` ran on the design with its settings triplicated, before the matcher's committed costs were registered, the reset synchronizer was voted and the flag queues were merged into their data FIFOs. Both netlists met 64 MHz, the rest of the top by only 0.132 ns on the matcher's booking path, which had missed by 0.047 ns in an earlier run of the same RTL. The booking change removes that path (0.488 ns worst between registers in `make synth-pgh_match`), but the top has not been synthesized again since. The settings triplication raised `pgh_regs` from 72,815 to 121,747 cells. `make synth-cells-pgh_regs` puts 91,974 of its 104,243 cells and 22,800 flip-flops in the eight partition register blocks, which hold the triplicated shadow and active settings and step LUTs. Whether the LUTs could be held in a SECDED RAM instead was not examined, and the other units of `make synth-cells` were not run again. A run of `make synth` takes about 80 minutes for the rest of the top and 30 for the engine |
+| Synthesis timing | `make synth` ran on the design with its settings triplicated, before the matcher's committed costs were registered, the reset synchronizer was voted and the flag queues were merged into their data FIFOs. Both netlists met 64 MHz, the rest of the top by only 0.132 ns on the matcher's booking path, which had missed by 0.047 ns in an earlier run of the same RTL. The booking change removes that path (0.488 ns worst between registers in `make synth-pgh_match`), but the top has not been synthesized again since. Nor has it after the credit cap, the free grant charge and the one long decode per slot were added to the matcher and the claim bound (a sum of eight reserves ahead of the ladder's registered pick) and the registered bind pick to the buffer unit and channel ports, so none of these paths has been timed. The settings triplication raised `pgh_regs` from 72,815 to 121,747 cells. `make synth-cells-pgh_regs` puts 91,974 of its 104,243 cells and 22,800 flip-flops in the eight partition register blocks, which hold the triplicated shadow and active settings and step LUTs. Whether the LUTs could be held in a SECDED RAM instead was not examined, and the other units of `make synth-cells` were not run again. A run of `make synth` takes about 80 minutes for the rest of the top and 30 for the engine |
 | Gate-level checks | started from X in Icarus, all 13 unit netlists of the last `make synth` (engine included) leave reset with their 73 control outputs known (`make gate-reset-units`). Verilator 5.052 simulates the SG13G2 flop cells wrongly (a flop whose D input falls at the clock edge keeps its old value, so a one-cycle pulse is lost at every flop), while Icarus is right. `gate-top-<unit>` therefore uses plain flop models, checked first by `make gate-flops`. The earlier `gate-top` results came from the faulty models and are withdrawn, the `pgh_cpl` failure with them: the `pgh_cpl` netlist matched its RTL at every output for 165,794 cycles of the unit testbench with the plain models (a comparison run by hand, not committed). No `gate-top-<unit>` has been run with the plain models, because each needs a top-level build of about an hour on a shared machine, and `make gate-reset-top` was not run (memory) |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
@@ -171,6 +171,11 @@ and the design review.
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | the BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The 82 excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
 | CI time | missed. `bash .ci/run` under `taskset -c 0,1` in a fresh clone with an empty HOME took 126.8 minutes on the commit before this change (the other six cores busy with layout and builds), over the 100-minute target and the 120-minute limit of CI. The top-level runs take about 123 CPU-minutes of it and the top-level build about 30. A profile puts 35 to 38% of every top-level run in Verilator's input-combinational region, which exists because the upset hooks open the TMR copies and RAM words for writing. Flipping them instead through testbench modules bound into the copies and arrays, with the signals open for reading only, was written but not finished: the generated C++ file that holds the input-combinational functions had not compiled after an hour at `-O1` on a loaded core, so the change was neither measured nor kept. The short runs of `make test-top` now run at a lower priority, so that the long runs finish earlier on 8 cores, a gain that was not measured. The three error cases added to `make test-top` add about 7 CPU-minutes. The 8-core figure is in the measured results |
-| Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. The cause was not found. `pgh_ldpc` at 16 lanes has 68,583 cells by Yosys with every module kept (143,638 in the flow), of which 19,540 are the hard-decision buffers built of flops, because the narrowed arrays fall below the macro threshold. `pgh_scrub`, `pgh_match`, `pgh_regs`, `pgh_ladder`, `pgh_cpl`, `pgh_chan`, `pgh_bch` and `pgh_llr` were not run. KLayout DRC and LVS were not run |
+| Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. A third run looked for the cause: 2,061 of 3,922 pin slots are used (the west edge full with 915 Metal3 pins), 90% of the 20 um bins are at most 72% full, the power grid is the platform's own, and the flow's stock design routes clean with the same settings. Global routing put 31.8% of Metal2 to use and only 2.9% of Metal4, with 5% of each layer held back, which leaves too little room on Metal2 for the pin access of every cell. `syn/pnr/fastroute.tcl` now holds back half of Metal2, which moved wire from Metal2 to Metal4 and halved the violations at 60% of the first detailed routing iteration (4,795 against 9,272), but that run had not finished when this was written, so the fix is not shown. `pgh_ldpc` did not scale with `Lanes` because its narrowed arrays fell below the fixed 4,096-bit macro threshold and became flip-flops. The RAM wrappers now take a `WidthScale` parameter (1 in the product) that the engine's lane-scaled arrays set to `Circulant / Lanes`, which brings `pgh_ldpc` at 8 lanes from 92,641 to 38,101 cells by Yosys. Counting the TMR copies, the flow's synthesis gives `pgh_ldpc` at `Lanes` 8 51,420 cells and 29 macros, `pgh_llr` at `Lanes` 16 50,557 cells, `pgh_match` at `Channels` 2 and `Engines` 2 57,283, `pgh_scrub` at `NumRams` 8 and `Scrubbed` 8'h07 56,195, and at full size `pgh_chan` 51,259, `pgh_bch` 45,635, `pgh_cpl` 55,858, `pgh_safe` 19,103 and `pgh_ladder` 162,586 (`make pnr-synth-<unit>`), so only `pgh_safe` and the three small units are below 40,000 cells. `pgh_ladder` and `pgh_regs` have no count parameters, so `make pnr` cannot pass. None of these units was laid out. KLayout DRC and LVS were not run |
+| Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
+| Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded, and no test covers the case |
+| A missing last that swallows the next transfer | a transfer without its last beat makes the channel port drop beats up to the next last, which is the last of the next read's transfer. That read never sees its first beat, so its channel hangs. This was so before the short hold as well, and no test covers it |
+| Claim and bind rules of the invariant checker | the checker counts the quota from the read issue and the buffers from the bind. These two rules were not shown to fire on a planted fault |
+| Top-level error checks | `fetcherror` sees both contexts admitted before the error retire before the error state is reached, so retirement in the error state is not exercised. `ENGINE_CYCLES` is compared with a range from the table words read to the booked cost, about 40% wide for two-iteration decodes, which finds a missing or extra decode but not a small miscount. The refresh queue is compared with the model as a set, because its order depends on timing |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
 | Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` within the model's range). On a build of the design before its fetch error change, `random1`, `random2`, `erased` and `fetcherror` passed (221, 202, 295 and 283 CPU-seconds), while `random3` had not finished when this was written, and `make test-top` was not run in full with them |

@@ -649,7 +649,16 @@
   // Known issue of a single-bit trial, by array
   function automatic string single_issue(input int array);
     string path = upset_arrays[array];
-    string key = ".g_plane[1].";
+    string key;
+
+    // Codeword buffers 8 to 15, which the upset traffic never binds since the short hold
+    for (int buffer = 8; buffer < 16; buffer++) begin
+      key = $sformatf(".g_buffer[%0d].", buffer);
+      for (int i = 0; i + key.len() <= path.len(); i++)
+        if (path.substr(i, i + key.len() - 1) == key) return "upper_buffers";
+    end
+
+    key = ".g_plane[1].";
     for (int i = 0; i + key.len() <= path.len(); i++)
       if (path.substr(i, i + key.len() - 1) == key) return "buffer_plane1";
     return "";

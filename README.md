@@ -90,8 +90,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Cell and macro area of four engines and the rest of the top, before placement | none given | about 108 mm2 (engine 21.79 mm2 with 238,781 cells, rest of the top 21.11 mm2 with 648,834 cells and 100,144 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_rst_sync` 9 cells, setup 9.651 and 10.036 ns, hold 0.554 and 0.176 ns. `pgh_apb_split` 223 cells, setup 3.354 and 4.416 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.314 and 4.791 ns, hold 0.423 and 0.213 ns, recovery 8.999 ns, removal 0.272 ns. The other ten units not finished | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
-| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | 29.5 minutes (1,772 s) on the idle machine. Every check passed but the coverage report, which failed on one exclusion whose line had moved. The exclusion was moved to its line, and the report then passed on that run's coverage data | `bash .ci/run` |
-| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 100 minutes | 126.8 minutes (7,606 s, missed), every check passed, on the commit before this change while the other six cores ran layout and builds | `bash .ci/run` |
+| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | not measured on 8 idle cores. Under `taskset -c 2-7` beside the 2-core run below, the first pass over every check took more than 65 minutes, about 43 of them before the second top-level build was done. On an idle machine the previous design took 29.5 minutes with one top-level build | `bash .ci/run` |
+| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 100 minutes | missed. With the two top-level builds and before the short hold and the new matcher rules were merged, the run was stopped after 111 minutes with every unit test, lint, elaboration, formal set and mutant done and 4 of the 37 top-level runs finished, while six other cores ran a second CI run. The previous design took 126.8 minutes | `bash .ci/run` |
 
 The throughput runs use pages at the operating point's bit error rate, where the
 model's mean iteration count is 3.78. They count 16,384 data bits per sector completed
@@ -170,7 +170,7 @@ and the design review.
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | the BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The 82 excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
-| CI time | missed. `bash .ci/run` under `taskset -c 0,1` in a fresh clone with an empty HOME took 126.8 minutes on the commit before this change (the other six cores busy with layout and builds), over the 100-minute target and the 120-minute limit of CI. The top-level runs take about 123 CPU-minutes of it and the top-level build about 30. A profile puts 35 to 38% of every top-level run in Verilator's input-combinational region, which exists because the upset hooks open the TMR copies and RAM words for writing. Flipping them instead through testbench modules bound into the copies and arrays, with the signals open for reading only, was written but not finished: the generated C++ file that holds the input-combinational functions had not compiled after an hour at `-O1` on a loaded core, so the change was neither measured nor kept. The short runs of `make test-top` now run at a lower priority, so that the long runs finish earlier on 8 cores, a gain that was not measured. The three error cases added to `make test-top` add about 7 CPU-minutes. The 8-core figure is in the measured results |
+| CI time | missed after a second attempt. The tests that flip no bit now run on a top-level build without the upset hooks, whose writable signals cost 35 to 38% of every run, and only `memerr`, `tablereload` and the upset runs use the build with them. The two builds are verilated one after the other, because each takes 9 to 12 GB. The second build costs about as much CPU (about 31 CPU-minutes, with no reuse from the compiler cache, because the generated files differ) as the split saves in the runs, so the 2-core time did not improve: a run stopped after 111 minutes with 33 of its 37 top-level runs still to go. The last file of the build without hooks compiles alone for about 10 minutes, which sets its length on any number of cores. A single build with the flips written as generated hierarchical assignments, with no writable signals, would save the second build and the slowdown, an estimated 105 minutes on 2 cores, and was not tried. The runs added here (five buffer pool tests) add about 25 CPU-minutes |
 | Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. A third run looked for the cause: 2,061 of 3,922 pin slots are used (the west edge full with 915 Metal3 pins), 90% of the 20 um bins are at most 72% full, the power grid is the platform's own, and the flow's stock design routes clean with the same settings. Global routing put 31.8% of Metal2 to use and only 2.9% of Metal4, with 5% of each layer held back, which leaves too little room on Metal2 for the pin access of every cell. `syn/pnr/fastroute.tcl` now holds back half of Metal2, which moved wire from Metal2 to Metal4 and halved the violations at 60% of the first detailed routing iteration (4,795 against 9,272), but that run had not finished when this was written, so the fix is not shown. `pgh_ldpc` did not scale with `Lanes` because its narrowed arrays fell below the fixed 4,096-bit macro threshold and became flip-flops. The RAM wrappers now take a `WidthScale` parameter (1 in the product) that the engine's lane-scaled arrays set to `Circulant / Lanes`, which brings `pgh_ldpc` at 8 lanes from 92,641 to 38,101 cells by Yosys. Counting the TMR copies, the flow's synthesis gives `pgh_ldpc` at `Lanes` 8 51,420 cells and 29 macros, `pgh_llr` at `Lanes` 16 50,557 cells, `pgh_match` at `Channels` 2 and `Engines` 2 57,283, `pgh_scrub` at `NumRams` 8 and `Scrubbed` 8'h07 56,195, and at full size `pgh_chan` 51,259, `pgh_bch` 45,635, `pgh_cpl` 55,858, `pgh_safe` 19,103 and `pgh_ladder` 162,586 (`make pnr-synth-<unit>`), so only `pgh_safe` and the three small units are below 40,000 cells. `pgh_ladder` and `pgh_regs` have no count parameters, so `make pnr` cannot pass. None of these units was laid out. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded, and no test covers the case |

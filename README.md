@@ -53,7 +53,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Safety unit (`pgh_safe`): a saturating counter per TMR source and per RAM, first uncorrectable error, safety interrupts | built, checked against a counter model in its testbench |
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
-| Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (103 of 103 count) and the double-bit trials of every RAM kind in `make test` |
+| Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (87 of 103 count, codeword buffers 8 to 15 unreached) and the double-bit trials of every RAM kind in `make test` |
 | Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists met 64 MHz before placement (engine 0.825 ns, rest of the top 0.132 ns) before the matcher, buffer unit and channel port changes, not run since |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven, in CI |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 100.0% of 1,470 lines and 100.0% of 998 branches, all 90 bins of the 15 test-plan cover points hit, from the runs of the `.ci/run` below | `make coverage-report` |
@@ -76,7 +76,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 100.0% of 1,464 lines and 100.0% of 999 branches, all 89 bins of the 14 test-plan cover points hit, from the runs of the `.ci/run` below | `make coverage-report` |
 | Formal property sets | every task proven | 7 of 7 sets proven (k-induction, depths in the formal chapter) | `make formal` |
-| Top-level invariants inside the block | no violation | 0 violations in all 31 top-level runs of `make test` (906 reservations, 906 loads and 868 records checked in `isolation` alone) | `make test` |
+| Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (919 bindings, 917 loads and 881 records checked in `isolation` alone) | `make test` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
 | Register flips that meet a transition of their register | at least 10% per run | 57% and 49% (seeds 1 and 2) over 633 triplicated registers, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
 | RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 87 of 103 (missed, codeword buffers 8 to 15 are never bound by the upset traffic, see the known issues) | `make test-upset` |
@@ -180,4 +180,4 @@ and the design review.
 | Clearing `enable` under traffic (`random3`) | the new check fails: partition 1 had already completed all 6 of its records when its `enable` was cleared, and the other partitions wrote no record while it was disabled, so the test's timing does not reach the case it was written for. The run also found no engine-cycle line for partition 0 in its vector file. The three failed checks are listed in `TOP_KNOWN_FAILING` |
 | Codeword buffers 8 to 15 in the single-bit trials | since a buffer is bound only at the first beat of a read's data, the upset traffic never holds more than eight buffers at once, so the single-bit errors planted in buffers 8 to 15 are never read and never counted (`make test-upset`, both seeds). A traffic with reserves of 1 instead of 2 did not reach them either. The trials of these 16 arrays are listed as known issue `upper_buffers`, so 87 of the 103 arrays count. This known-issue entry was checked by verilating the testbench and by a standalone run of its lookup, and `make test-upset` was not run with it |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
-| Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` within the model's range). On a build of the design before its fetch error change, `random1`, `random2`, `erased` and `fetcherror` passed (221, 202, 295 and 283 CPU-seconds), while `random3` had not finished when this was written, and `make test-top` was not run in full with them |
+| Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` within the model's range). In the last `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 97, 295 and 283 CPU-seconds), and `random3` failed as listed above |

@@ -180,4 +180,4 @@ and the design review.
 | Clearing `enable` under traffic (`random3`) | the new check fails: partition 1 had already completed all 6 of its records when its `enable` was cleared, and the other partitions wrote no record while it was disabled, so the test's timing does not reach the case it was written for. The run also found no engine-cycle line for partition 0 in its vector file. The three failed checks are listed in `TOP_KNOWN_FAILING` |
 | Codeword buffers 8 to 15 in the single-bit trials | since a buffer is bound only at the first beat of a read's data, the upset traffic never holds more than eight buffers at once, so the single-bit errors planted in buffers 8 to 15 are never read and never counted (`make test-upset`, both seeds). A traffic with reserves of 1 instead of 2 did not reach them either. The trials of these 16 arrays are listed as known issue `upper_buffers`, so 87 of the 103 arrays count. This known-issue entry was checked by verilating the testbench and by a standalone run of its lookup, and `make test-upset` was not run with it |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
-| Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` within the model's range). In the last `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 97, 295 and 283 CPU-seconds), and `random3` failed as listed above |
+| Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` within the model's range). In the last `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` failed as listed above |

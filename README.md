@@ -56,7 +56,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (87 of 103 count, codeword buffers 8 to 15 unreached) and the double-bit trials of every RAM kind in `make test` |
 | Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists met 64 MHz before placement (engine 0.825 ns, rest of the top 0.132 ns) before the matcher, buffer unit and channel port changes, not run since |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven, in CI |
-| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 100.0% of 1,470 lines and 100.0% of 998 branches, all 90 bins of the 15 test-plan cover points hit, from the runs of the `.ci/run` below | `make coverage-report` |
+| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of lines and 99.8% of branches, see the measured results | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
 | Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, three small units routed and clean before the Metal2 change below, the rest missed or not run, see the known issues |
 
@@ -74,7 +74,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,272 of 1,272, of which 27 have two possible pairs and the rest one) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
-| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 100.0% of 1,464 lines and 100.0% of 999 branches, all 89 bins of the 14 test-plan cover points hit, from the runs of the `.ci/run` below | `make coverage-report` |
+| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of 1,521 lines and 99.8% of 1,012 branches, 87 of the 90 bins of the 15 test-plan cover points hit, from the first pass of the last `.ci/run`, in which `test-upset`, `isolation` and `random3` failed and left no coverage file. The three bins not hit (`cp_tmr_flip_transition`) come from the upset runs | `make coverage-report` |
 | Formal property sets | every task proven | 7 of 7 sets proven (k-induction, depths in the formal chapter) | `make formal` |
 | Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (919 bindings, 917 loads and 881 records checked in `isolation` alone) | `make test` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
@@ -169,7 +169,7 @@ and the design review.
 | Matching figure at the top level | `make match-top` was not run after the matcher change (credit cap, free grant charge, one long decode per slot), so its figure is from the matcher before it. It judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
-| Coverage | the BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The 82 excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
+| Coverage | a run that fails stops before Verilator writes its coverage file, so the runs listed in `TOP_KNOWN_FAILING` add no coverage, and the report does not expect their files. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The 82 excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
 | CI time | missed after a second attempt. The tests that flip no bit now run on a top-level build without the upset hooks, whose writable signals cost 35 to 38% of every run, and only `memerr`, `tablereload` and the upset runs use the build with them. The two builds are verilated one after the other, because each takes 9 to 12 GB. The second build costs about as much CPU (about 31 CPU-minutes, with no reuse from the compiler cache, because the generated files differ) as the split saves in the runs, so the 2-core time did not improve: a run stopped after 111 minutes with 33 of its 37 top-level runs still to go. The largest generated file of a build compiles alone for several minutes at its end, which no number of cores shortens. A single build with the flips written as generated hierarchical assignments, with no writable signals, would save the second build and the slowdown, an estimated 105 minutes on 2 cores, and was not tried. The five buffer pool tests added here take 648 CPU-seconds, and the isolation run took 828 on the build without hooks (1,128 before, on a quieter machine) |
 | Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. A third run looked for the cause: 2,061 of 3,922 pin slots are used (the west edge full with 915 Metal3 pins), 90% of the 20 um bins are at most 72% full, the power grid is the platform's own, and the flow's stock design routes clean with the same settings. Global routing put 31.8% of Metal2 to use and only 2.9% of Metal4, with 5% of each layer held back, which leaves too little room on Metal2 for the pin access of every cell. `syn/pnr/fastroute.tcl` now holds back half of Metal2, which moved wire from Metal2 to Metal4 and halved the violations at 60% of the first detailed routing iteration (4,795 against 9,272), but that run had not finished when this was written, so the fix is not shown. `pgh_ldpc` did not scale with `Lanes` because its narrowed arrays fell below the fixed 4,096-bit macro threshold and became flip-flops. The RAM wrappers now take a `WidthScale` parameter (1 in the product) that the engine's lane-scaled arrays set to `Circulant / Lanes`, which brings `pgh_ldpc` at 8 lanes from 92,641 to 38,101 cells by Yosys. Counting the TMR copies, the flow's synthesis gives `pgh_ldpc` at `Lanes` 8 51,420 cells and 29 macros, `pgh_llr` at `Lanes` 16 50,557 cells, `pgh_match` at `Channels` 2 and `Engines` 2 57,283, `pgh_scrub` at `NumRams` 8 and `Scrubbed` 8'h07 56,195, and at full size `pgh_chan` 51,259, `pgh_bch` 45,635, `pgh_cpl` 55,858, `pgh_safe` 19,103 and `pgh_ladder` 162,586 (`make pnr-synth-<unit>`), so only `pgh_safe` and the three small units are below 40,000 cells. `pgh_ladder` and `pgh_regs` have no count parameters, so `make pnr` cannot pass. None of these units was laid out. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |

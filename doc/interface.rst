@@ -676,7 +676,7 @@ use that engine by its mask, so you pay for engine cycles that others could have
 and not for engines that only your partition may use. Of the long decodes of a
 partition (a booked cost above 8,192 engine cycles, for example a soft decode at a
 limit of 25 or more), at most one is granted in a decision slot, and only while the
-partition has credit.
+partition has credit or no other backlogged partition may use any engine of its mask.
 
 The ``RANK`` register gives the partition's credit less the cost of the decodes it has
 been granted and not finished. The engine scheduling chapter gives the rules in full.

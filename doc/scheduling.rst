@@ -81,9 +81,11 @@ granted in that slot is charged in full when it ends. A partition without credit
 still take an engine that no partition with a higher value requests, with three limits.
 
 * A buffer whose booked cost is above 8,192 cycles (a long decode, for example a soft
-  decode with a limit of 25 or more) is not offered until its partition has credit.
-  The ready verdict records this when it enters the table, from the partition's limits
-  at that time.
+  decode with a limit of 25 or more) is not offered until its partition has credit,
+  unless no other partition backlogged at the sample has an engine of its mask in its
+  own mask. Such a lone partition is offered its long decodes without credit. The ready
+  verdict records whether a buffer is long when it enters the table, from the
+  partition's limits at that time.
 * Of the long decodes of one partition, only the oldest ready one is offered in a slot.
   Credit is tested once per slot, so without this limit a partition with a few cycles
   of credit could take four soft decodes of 18,280 cycles in one slot.
@@ -98,6 +100,16 @@ because it could have gone to another. Free decodes charged only down to zero le
 partition 0 take its short hard steps without paying for them, so it took 102% to 110%
 of its share at the top level. The first limit keeps the soft decodes of a partition in
 trouble, which hold an engine for about 18,000 cycles each, inside its credit.
+
+The exception for a lone partition is needed because the cap is below the booked cost
+of a soft decode. A partition of weight 4 holds at most 6,144 cycles of credit, and a
+soft decode at limit 60 books 19,584, so such a partition has credit for one long
+decode at a time. Without the exception it ran one soft decode at a time while the
+other three engines stood idle. In ``make isolation`` partition 0 then finished one
+page per 200,000 cycles after the other partitions had finished, and did not finish
+its pages within the run. Every long decode that a lone partition takes without
+credit is a free decode by the third limit, because no other backlogged partition may
+use its engines.
 
 Note that the value counts half of the bookings and credit counts all of them, so a
 partition without credit can have a higher value than one with credit, and win an
@@ -118,8 +130,9 @@ Requests and values
 ~~~~~~~~~~~~~~~~~~~
 
 A ready buffer is offered when it is not long, or when it is the oldest long buffer of
-its partition and the partition has credit. The oldest long buffer of every partition
-is marked at the sample.
+its partition and the partition either has credit or is alone. A partition is alone
+when no other partition that is backlogged at the sample has an engine of its mask in
+its own mask. The oldest long buffer of every partition is marked at the sample.
 Channel ``i`` requests engine ``j`` when it holds an offered buffer whose partition
 has bit ``j`` set in its engine mask and engine ``j`` is free. An engine is free when
 its ``engine_free_i`` is high, no load command for it was committed in an earlier slot
@@ -529,7 +542,7 @@ Rules tried
 ~~~~~~~~~~~
 
 Each rule below can be switched in the system model (``--rules``, names as in the first
-column). The first six are on by default, because they are built. ``none`` first
+column). The first seven are on by default, because they are built. ``none`` first
 switches every rule off, and ``charge_shared=0`` switches off one rule.
 
 .. list-table:: Rules of the system model
@@ -554,6 +567,9 @@ switches every rule off, and ``charge_shared=0`` switches off one rule.
        round nor gains from it (built)
    * - ``one_long``
      - Only the oldest ready long decode of a partition is offered in a slot (built)
+   * - ``lone_long``
+     - A partition that shares no engine with another backlogged partition is offered
+       its long decodes without credit (built)
    * - ``confine``
      - A partition without credit is not offered an engine that a backlogged partition
        with credit may use
@@ -799,11 +815,19 @@ Choice
 ~~~~~~
 
 The matcher is built with ``charge_shared``, ``credit_cap=6``, ``round_bonus=32``,
-``round_uncapped`` and ``one_long``, and the buffer unit and the channel ports with
-``short_hold``. These are the defaults of the model, which keeps the other rules so
+``round_uncapped``, ``one_long`` and ``lone_long``, and the buffer unit and the channel
+ports with ``short_hold``. These are the defaults of the model, which keeps the other rules so
 that the figures above can be repeated. No return rule is built: a partition that
 becomes backlogged again starts with the credit it has, which is zero or a debt. The
 set reaches 97.4% or more in all five scenarios over seeds 1 to 5.
+
+``lone_long`` changes none of these figures, because in the five scenarios every
+partition stays backlogged and shares its engines with the others. When partitions 1
+to 7 stop at cycle 200,000 of the weighted scenario, partition 0 alone keeps 2.22
+engines busy on average from cycle 300,000 to 540,000 with the rule and 0.96 without
+it (seeds 1 and 2, ``python3 model/simulate_isolation.py alone --seeds 2``, with
+``--rules lone_long=0`` for the second figure). Its four contexts limit it to about two
+engines.
 
 The model shows the following limits of the built set, which the five scenarios do
 not judge.
@@ -948,11 +972,14 @@ deficit reaches its cap.
 
 The rules run (16,000 slots) first keeps partition 2 (weight 15) in flight without a
 ready buffer until its deficit reaches its cap, while partition 3 (weight 1) takes every
-engine without credit and is charged in full. In its last quarter a weight change gives
-partition 2 weight 2 and partition 3 weight 8, partition 0 sends soft decodes at limit
-60, partition 5 sends decodes at limit 28, and partitions 4 to 7 switch between idle and
-backlogged. It must see replenishes, lost credit, a capped deficit, the weight change,
-an engine held behind a long decode, long decodes held back for credit and behind an
-older long decode of their partition, and grants without credit charged in full. No
+engine without credit and is charged in full. At slot 12,000 a weight change gives
+partition 2 weight 2 and partition 3 weight 8, and then partition 0 sends soft decodes
+at limit 60, partition 5 sends decodes at limit 28, and partitions 4 to 7 switch between
+idle and backlogged. From slot 14,000 only partition 0 sends decodes, most of them soft,
+and the others drop out of the backlog as their loads end. It must see replenishes, lost
+credit, a capped deficit, the weight change, an engine held behind a long decode, long
+decodes held back for credit and behind an older long decode of their partition, grants
+without credit charged in full, and long decodes granted without credit to a partition
+that is alone. No
 run reaches the debt floor, and the assertion ``FloorOnlyInDebt`` checks every charge
 instead.

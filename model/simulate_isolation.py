@@ -11,11 +11,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from pgh_model.matcher import Rules  # noqa: E402
 from pgh_model.schedule import (  # noqa: E402
-    LOSS_CAUSES, NUM_PARTITIONS, WARMUP, WINDOW, WINDOW_STEP, Change, PartitionSetup, Scenario,
-    lowest_shares, simulate, window_losses)
+    BIN, LOSS_CAUSES, NUM_PARTITIONS, WARMUP, WINDOW, WINDOW_STEP, Change, PartitionSetup,
+    Scenario, lowest_shares, simulate, window_losses)
 
 WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
 HEAVY_WEIGHTS = [1, 5, 1, 1, 1, 1, 1, 1]
+ALONE_START = 150_000
 HOLD_CYCLES = 3600
 DECODE_CYCLES = 1200
 NUM_BUFFERS = 16
@@ -55,6 +56,9 @@ def build(name, seed, windows, rules=Rules()):
     changes = []
     if name == "idle":
         changes.append(Change(partition=4, start=WARMUP + 150_000, stop=WARMUP + 300_000))
+    if name == "alone":
+        for p in range(1, NUM_PARTITIONS):
+            changes.append(Change(partition=p, start=WARMUP + ALONE_START, stop=1 << 40))
     if name == "weight":
         for p, q in ((4, 5), (5, 4)):
             changes.append(Change(partition=p, start=WARMUP + 150_000, weight=weights[q],
@@ -62,12 +66,24 @@ def build(name, seed, windows, rules=Rules()):
     return Scenario(name, partitions, changes, windows, seed, rules)
 
 
+def report_alone(system):
+    """Print the engines that partition 0 keeps busy once every other partition has drained."""
+    first = (WARMUP + ALONE_START + WINDOW) // BIN
+    last = system.cycle // BIN
+    busy = sum(system.busy_bins.get(b, [0] * NUM_PARTITIONS)[0] for b in range(first, last))
+    others = sum(sum(system.busy_bins.get(b, [0] * NUM_PARTITIONS)[1:]) for b in range(first, last))
+    print(f"  partition 0 alone from cycle {first * BIN} to {last * BIN}: "
+          f"{busy / ((last - first) * BIN):.2f} engines busy, others {others} engine cycles",
+          flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Weighted engine shares with partition 0 in soft decode")
     parser.add_argument("scenarios", nargs="*",
                         default=["weighted", "equal", "mask", "idle", "weight", "fixed"],
                         help="also heavy (weight 5 among weight 1), narrow (partition 7 on "
-                        "engine 3 only) and retries (partition 0 with seven retries)")
+                        "engine 3 only), retries (partition 0 with seven retries) and alone "
+                        "(partitions 1 to 7 stop, figure only)")
     parser.add_argument("--seeds", type=int, default=5)
     parser.add_argument("--windows", type=int, default=20)
     parser.add_argument("--losses", action="store_true",
@@ -82,6 +98,10 @@ def main():
             begun = time.time()
             scenario = build(name, seed, args.windows, args.rules)
             system, results = simulate(scenario)
+            if name == "alone":
+                print(f"{name} seed {seed}: {time.time() - begun:.1f} s", flush=True)
+                report_alone(system)
+                continue
             judged = sum(1 for result in results if result[3] is not None)
             lowest = lowest_shares(results)
             print(f"{name} seed {seed}: {judged} of {len(results)} windows judged, "

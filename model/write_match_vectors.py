@@ -271,16 +271,18 @@ class AsymmetricTraffic:
 
 
 class RulesTraffic:
-    """Credit capped and free grants charged first, then a weight change and idle spells."""
+    """Credit capped and free grants charged first, then a weight change and idle spells,
+    and partition 0 alone at the end."""
 
     settings = RULES_SETTINGS
     per_partition = 4
     needed = ("grants", "replenish", "credit_lost", "capped", "weight_changes", "long_held",
-              "held_back", "uncredited", "charged_shared", "second_long")
+              "held_back", "uncredited", "charged_shared", "second_long", "lone_long")
 
     def __init__(self, slots):
         self.slots = slots
         self.switch = slots * 3 // 4
+        self.lone = slots * 7 // 8
         self.active = [True] * NUM_PARTITIONS
 
     def clean(self, k):
@@ -300,6 +302,12 @@ class RulesTraffic:
         if k < self.switch:
             return [(3, 0)] if in_use[3] < self.per_partition else []
 
+        # Leave partition 0 alone with its soft decodes
+        if k >= self.lone:
+            if in_use[SOFT_PARTITION] < self.per_partition and rng.random() < 0.2:
+                return [(SOFT_PARTITION, 8 if rng.random() < 0.8 else hard_step(rng))]
+            return []
+
         # Then toggle partitions 4 to 7 between idle and backlogged
         for p in range(4, NUM_PARTITIONS):
             if rng.random() < 0.01:
@@ -315,6 +323,8 @@ class RulesTraffic:
     def in_flight(self, k, in_use):
         if k < self.switch:
             return 0x4 | (0x8 if in_use[3] else 0)
+        if k >= self.lone:
+            return sum(1 << p for p in range(NUM_PARTITIONS) if in_use[p] or p == SOFT_PARTITION)
         mask = 0
         for p in range(NUM_PARTITIONS):
             if in_use[p] or p < 4 or (self.active[p] and k % 300 >= 30):
@@ -335,7 +345,7 @@ def write_slots(path, slots, seed, traffic):
     stats = {"grants": 0, "multiple": 0, "replenish": 0, "credit_lost": 0, "credit_kept": 0,
              "credited_in_flight": 0, "floored": 0, "capped": 0, "weight_changes": 0,
              "long_held": 0, "held_back": 0, "uncredited": 0, "charged_shared": 0,
-             "second_long": 0}
+             "second_long": 0, "lone_long": 0}
 
     with open(path, "w") as out:
         for p, s in enumerate(settings):
@@ -393,6 +403,7 @@ def write_slots(path, slots, seed, traffic):
             stats["capped"] += any(model.capped)
             stats["charged_shared"] += len(events.charged_shared)
             stats["second_long"] += len(events.second_long)
+            stats["lone_long"] += len(events.lone_long)
             stats["held_back"] += len(events.held_back)
             stats["uncredited"] += len(events.uncredited)
             if events.replenished:
@@ -428,7 +439,7 @@ def write_slots(path, slots, seed, traffic):
           f"deficit, {stats['long_held']} slots with a spare half held, {stats['held_back']} "
           f"long decodes held back, {stats['second_long']} of them behind an older one, "
           f"{stats['uncredited']} grants without credit, {stats['charged_shared']} of them "
-          f"charged in full")
+          f"charged in full, {stats['lone_long']} long decodes granted alone without credit")
     missing = [name for name in traffic.needed if not stats[name]]
     assert not missing, f"slot run never saw: {', '.join(missing)}"
 

@@ -335,14 +335,34 @@ module pgh_match
     end
   end
 
+  // Find the engines that another partition backlogged at the sample may use
+  logic [NumPartitions-1:0][Engines-1:0] shared;
+  logic [NumPartitions-1:0] alone;
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      shared[p] = '0;
+      for (int q = 0; q < NumPartitions; q++) begin
+        if (q != p && decision_q.backlog[q]) begin
+          shared[p] = shared[p] | config_i[q].engine_mask[Engines-1:0];
+        end
+      end
+      alone[p] = !(|(shared[p] & config_i[p].engine_mask[Engines-1:0]));
+    end
+  end
+
   // Long decodes wait for credit, one per partition and slot, and short ones may also use
   // engines that credit leaves idle
+  // A partition that shares none of its engines with another backlogged partition takes its
+  // long decodes without credit as free decodes. Its debt would otherwise hold it to one
+  // long decode at a time while the other engines stand idle.
   logic [Entries-1:0] allowed;
 
   always_comb begin
     for (int b = 0; b < Entries; b++) begin
       allowed[b] = decision_q.in_slot[b] && (!table_q[b].long_decode ||
-          (positive[table_q[b].partition] && decision_q.first_long[b]));
+          ((positive[table_q[b].partition] || alone[table_q[b].partition]) &&
+           decision_q.first_long[b]));
     end
   end
 
@@ -480,20 +500,6 @@ module pgh_match
       .accept_engine_o(accept_engine),
       .tmr_mismatch_o(core_mismatch)
   );
-
-  // Find the engines that another partition backlogged at the sample may use
-  logic [NumPartitions-1:0][Engines-1:0] shared;
-
-  always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
-      shared[p] = '0;
-      for (int q = 0; q < NumPartitions; q++) begin
-        if (q != p && decision_q.backlog[q]) begin
-          shared[p] = shared[p] | config_i[q].engine_mask[Engines-1:0];
-        end
-      end
-    end
-  end
 
   // Choose the buffer each accepting channel sends
   logic [Channels-1:0] commit_valid;
@@ -825,6 +831,10 @@ module pgh_match
         CommitSource,
         commit_valid[i] |-> commit_source[i].valid && commit_source[i].channel == channel_t'(i))
     `PGH_ASSERT(CommitRequested, commit_valid[i] |-> decision_q.request[i][accept_engine[i]])
+    `PGH_ASSERT(LongWithoutCreditFree,
+                commit_valid[i] && commit_source[i].long_decode &&
+                !positive[commit_command[i].job.partition] |->
+                commit_free[accept_engine[i]])
     `PGH_ASSERT(CommitMasked,
                 commit_valid[i] |->
             config_i[commit_command[i].job.partition].engine_mask[commit_command[i].engine])

@@ -24,6 +24,7 @@
   int steps_done;
   longint next_boundary;
   longint used_cycles[NumPartitions];
+  longint read_cycles[NumPartitions];
   real fair_cycles[NumPartitions];
   bit steady[NumPartitions];
   bit touched[NumPartitions];
@@ -72,6 +73,10 @@
     if (!rst_n) begin
       foreach (used_cycles[p]) used_cycles[p] = 0;
     end else begin
+      // Keep the counts at the edge where the APB target registers its read data, because a
+      // decode still running adds to the monitor until the read returns
+      if (u_top.u_regs.u_apb.respond) read_cycles = used_cycles;
+
       engines = 0;
       weights = 0;
       foreach (busy[p]) busy[p] = 0;
@@ -358,7 +363,7 @@
     // Compare the monitor with the engine-cycle registers
     for (int p = 0; p < NumPartitions; p++) begin
       read_reg(RegEngineCycles + 12'(4 * p), value);
-      check(value == used_cycles[p][31:0], $sformatf(
-            "ENGINE_CYCLES[%0d] reads %0d, the monitor counted %0d", p, value, used_cycles[p]));
+      check(value == read_cycles[p][31:0], $sformatf(
+            "ENGINE_CYCLES[%0d] reads %0d, the monitor counted %0d", p, value, read_cycles[p]));
     end
   endtask

@@ -39,6 +39,7 @@ class Rules:
     round_bonus: int = 32
     round_uncapped: bool = True
     one_long: bool = True
+    lone_long: bool = True
     confine: bool = False
     debt_rounds: int = 0
     charge_booked: bool = False
@@ -251,6 +252,7 @@ class SlotEvents:
     uncredited: list = field(default_factory=list)
     charged_shared: list = field(default_factory=list)
     second_long: list = field(default_factory=list)
+    lone_long: list = field(default_factory=list)
 
 
 class SlotMatcher:
@@ -286,7 +288,14 @@ class SlotMatcher:
             return True
         if self.rules.one_long and buffer.buffer not in self._first_long:
             return False
-        return self.rank(buffer.partition) > 0
+        return self.rank(buffer.partition) > 0 or self._alone(buffer.partition)
+
+    def _alone(self, p):
+        """No other partition backlogged at the sample may use an engine of partition p."""
+        mask = self.settings[p].engine_mask
+        return self.rules.lone_long and not any(
+            q != p and self._backlog[q] and self.settings[q].engine_mask & mask
+            for q in range(self.partitions))
 
     def ranks(self):
         return [self.rank(p) for p in range(self.partitions)]
@@ -394,7 +403,7 @@ class SlotMatcher:
         for b in self.ready:
             if not self._allowed(b):
                 events.held_back.append(b.buffer)
-                if self.rank(b.partition) > 0:
+                if self.rank(b.partition) > 0 or self._alone(b.partition):
                     events.second_long.append(b.buffer)
                 continue
             for j in range(self.engines):
@@ -440,6 +449,8 @@ class SlotMatcher:
                               for q in range(self.partitions))
             if charged and not credited[c.partition]:
                 events.charged_shared.append(c.partition)
+            if max_cost(c.limit) > LONG_COST and not credited[c.partition]:
+                events.lone_long.append(c.partition)
             self.jobs[c.engine].append((max_cost(c.limit) > LONG_COST, charged,
                                         credited[c.partition]))
             self.ready = [b for b in self.ready if b.buffer != c.buffer]

@@ -286,18 +286,19 @@ def test_credit_cap():
 
 
 def test_long_decode_waits_for_credit():
+    # Partition 1 stays in flight on the same engines, so partition 0 is not alone
     settings = [PartitionSettings(0xF, 1, 8, 60), PartitionSettings(0xF, 1, 8, 60)]
     model = SlotMatcher(settings)
     model.add_ready(0, 0, 0, 0, 8)
     model.add_ready(1, 1, 0, 1, 0)
-    commands, _ = model.slot(0x1)
+    commands, _ = model.slot(0x1, in_flight=0x2)
     assert [(c.buffer, c.limit) for c in commands] == [(1, 8)]
     model.usage(0, 0, 8, 1000)
 
     # The soft decode goes out after the replenish that makes the rank positive
     waited = 0
     while True:
-        commands, _ = model.slot(0x2)
+        commands, _ = model.slot(0x2, in_flight=0x2)
         if commands:
             break
         waited += 1
@@ -403,22 +404,49 @@ def test_judge_flags_bad_results(tmp_path):
 
 def test_one_long_decode_per_slot():
     # Four long decodes wait, and the smallest credit sends the oldest one only
-    settings = [PartitionSettings(0xF, 1, 8, 63)]
+    settings = [PartitionSettings(0xF, 1, 8, 63), PartitionSettings(0x8, 1, 8, 20)]
     model = SlotMatcher(settings)
-    model.deficit = [1]
+    model.deficit = [1, 0]
     for n in range(4):
         model.add_ready(n, n, 0, n, 8)
-    commands, events = model.slot(0xF)
+    commands, events = model.slot(0xF, in_flight=0x2)
     assert [c.buffer for c in commands] == [0]
     assert sorted(events.second_long) == [1, 2, 3]
 
     # The booking takes the credit away until the decode is charged
-    commands, events = model.slot(0xE)
+    commands, events = model.slot(0xE, in_flight=0x2)
     assert commands == [] and events.second_long == []
     assert not model.usage(0, 0, 63, max_cost(63))
-    model.slot(0, in_flight=0x1)
+    model.slot(0, in_flight=0x3)
     assert model.deficit[0] == 1 - max_cost(63)
     assert model.deficit[0] > DEFICIT_MIN
+
+
+def test_lone_partition_takes_long_decodes_free():
+    # Alone, partition 0 fills every engine with long decodes, one per slot
+    settings = [PartitionSettings(0x3, 4, 8, 60), PartitionSettings(0xC, 1, 8, 20)]
+    model = SlotMatcher(settings)
+    model.deficit = [-5000, 0]
+    for n in range(3):
+        model.add_ready(n, n, 0, n, 8)
+    granted = []
+    for free in (0x3, 0x2, 0x0):
+        commands, events = model.slot(free, in_flight=0x3)
+        granted += [(c.buffer, c.engine) for c in commands]
+        assert events.lone_long == [0] * len(commands)
+    assert granted == [(0, 0), (1, 1)]
+    assert model.rank(0) == -5000 - 2 * max_cost(60)
+
+    # Free decodes leave the debt as it was
+    model.usage(0, 0, 60, 18_280)
+    model.usage(1, 0, 60, 18_280)
+    model.slot(0, in_flight=0x3)
+    assert model.deficit[0] == -5000
+
+    # Partition 1 on the same engines makes the last long decode wait for credit
+    settings[1].engine_mask = 0xF
+    commands, events = model.slot(0x3, in_flight=0x3)
+    assert commands == [] and events.held_back == [2]
 
 
 def test_heavy_partition_returns_after_cap():

@@ -109,7 +109,9 @@ other three engines stood idle. In ``make isolation`` partition 0 then finished 
 page per 200,000 cycles after the other partitions had finished, and did not finish
 its pages within the run. Every long decode that a lone partition takes without
 credit is a free decode by the third limit, because no other backlogged partition may
-use its engines.
+use its engines. Note that a partition that becomes backlogged while a lone partition
+holds every engine with long decodes waits for the first of them to end, up to about
+18,000 cycles.
 
 Note that the value counts half of the bookings and credit counts all of them, so a
 partition without credit can have a higher value than one with credit, and win an

@@ -45,7 +45,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 |---|---|
 | LDPC engine: 256 lanes, two circulants per cycle, 6-bit messages, early stop with extension at the limit, double-buffered input and output | built, bit-exact with the model |
 | BCH decoder: 64-bit syndromes, inversion-free Berlekamp-Massey, 32-way Chien search, arbiter of four engines onto two decoders | built, checked against the model and galois |
-| Matcher: request-grant-accept with grant passing, weighted deficits credited on a round clock with a cap of six rounds, capped partitions left out of the round, free grants charged where another partition could use the engine, bookings kept apart, one long decode per partition and slot, held to credit | built, bit-exact with the model |
+| Matcher: request-grant-accept with grant passing, weighted deficits credited on a round clock with a cap of six rounds, capped partitions left out of the round, free grants charged where another partition could use the engine, bookings kept apart, one long decode per partition and slot, held to credit unless no other backlogged partition may use the partition's engines | built, bit-exact with the model |
 | Recovery ladder: 128 contexts, per-channel per-partition queues, retries, soft sense, raw step, erased pages, patrol steps parked until booked | built |
 | Channel ports with the three-sense merge, 16 codeword buffers with quotas counted from the read issue, bound at the first beat of a read's data, and LUTs | built |
 | Registers with shadowed settings and apply checks, descriptor prefetch, in-order completion with 0xFF fill | built |

@@ -878,8 +878,11 @@ buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
-1, 2) and judges all of its 10 windows. It has not been run to its end on the built
-rules, so the top-level figure is not known. ``make throughput`` gives 58.3 corrected
+1, 2) and judges all of its 10 windows. On the built rules it gives 91.5% (partition
+4, window 9), against 97.4% or more in the system model, and the cause of the gap is
+not known. Every descriptor completes. After the other partitions have finished,
+partition 0 completes a page per about 75,000 cycles, and it completed one per 200,000
+cycles before the rule for a lone partition (section Credited and free decodes). ``make throughput`` gives 58.3 corrected
 user bits per cycle overall for eight partitions and 58.6 for one.
 
 Measured matching quality

@@ -31,7 +31,7 @@ TOP_KNOWN_ISSUES :=
 
 # Runs whose failed checks are listed in the README known issues. Their failures are printed
 # and do not fail the target. Remove a run once its checks pass again.
-TOP_KNOWN_FAILING := isolation random3
+TOP_KNOWN_FAILING := random3
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
 .PHONY: build-top test-top test-top-models test-top-errors test-top-pool throughput

@@ -152,7 +152,7 @@ and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed. The buffer unit now counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit and grants at most one long decode per partition and slot. The system model gives 97.4% or more in all five scenarios with these rules, but `make isolation` gives 91.5% (partition 4, window 9), lower than the 93.9% before the change, and partition 0 completes only 16 of its 19 descriptors within the run's budget, so the run also fails its completion checks for partition 0 (`CPL_PRODUCER` 16 for 19, and `ENGINE_CYCLES[0]` one cycle off the monitor, read while its decode still ran). These failures are listed in `TOP_KNOWN_FAILING`, so they print and do not fail `make test`. The cause of the gap between model and top level was not found. Under the cap, a partition of weight 4 or less holds less credit than one booked hard decode, so its soft decodes are offered only when it has nothing else booked, which slows partition 0 as the review of the rules predicted. `make isolation-long` and `make isolation-scenarios` were not run on the new design, and `make isolation-target` stays out of `make test` |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit and grants at most one long decode per partition and slot. The system model gives 97.4% or more in all five scenarios with these rules, but `make isolation` gives 91.5% (partition 4, window 9), lower than the 93.9% before the change. The cause of this gap was not found. In the top-level run the buffer hold of partition 4 less its read is about 900 cycles, against 1,450 to 6,900 for partitions 1, 2, 3, 5, 6 and 7, so it waits little for an engine once a buffer is ready. That points at its buffer supply rather than at the matcher, but it was not measured. The run now completes every descriptor and passes all its checks (6,277), so it left `TOP_KNOWN_FAILING`. Before, partition 0 alone after the others had finished ran one soft decode at a time, because the cap holds a partition of weight 4 to 6,144 cycles of credit and long decodes were offered only with credit, and it completed 16 of its 19 descriptors. A partition that shares no engine with another backlogged partition is now offered its long decodes without credit as free decodes, and partition 0 then finishes a page per about 75,000 cycles (one per 200,000 before). `make isolation-long` and `make isolation-scenarios` were not run on the new design, and `make isolation-target` stays out of `make test` |
 | Other isolation scenarios | not run on the design with the short hold and the new matcher rules. Before them, missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. These figures come from the judging before the top-level runs kept to the windows that the scheduling chapter defines (every partition backlogged throughout the window or not at all), and `make isolation-scenarios` has not been run since |
 | Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test` (289, 301, 429 and 688 CPU-seconds on a loaded machine). The upset traffic keeps each partition on one channel for four rounds, so that queue links are read and every codeword buffer is taken. `make upset-full` and `make upset-doubles-full` (512 descriptors per seed) ran on the design before the short hold and were stopped after about an hour on a loaded machine: on seeds 3 to 10, `upset-full` reached 40 to 60 of its 250 register trials per seed and finished the single-bit errors of all 103 arrays on seeds 4 and 7, with one failure, on seed 7, where the drain check of a double-bit trial read the TMR mismatch bit that a register trial beside it had set. That check now reads only the two RAM error bits, and the campaign was not run again. `upset-doubles-full` handled 4 of its 15 kinds on each of seeds 3 to 6 with no failure. Neither has been run on the design with the short hold |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |

@@ -313,14 +313,17 @@ module tb_pgh_top;
     end
   endtask
 
+  // Whether the text holds the key anywhere
+  function automatic bit contains(input string text, input string key);
+    for (int i = 0; i + key.len() <= text.len(); i++)
+      if (text.substr(i, i + key.len() - 1) == key) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Whether +known_issues names the issue in its comma-separated list
   function automatic bit is_known(input string issue);
-    string list = {",", known_issues, ","};
-    string key = {",", issue, ","};
     if (issue.len() == 0) return 1'b0;
-    for (int i = 0; i + key.len() <= list.len(); i++)
-      if (list.substr(i, i + key.len() - 1) == key) return 1'b1;
-    return 1'b0;
+    return contains({",", known_issues, ","}, {",", issue, ","});
   endfunction
 
   // Count the failure of a listed known issue apart, so that the run reports it without

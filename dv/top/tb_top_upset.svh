@@ -649,28 +649,18 @@
   // Known issue of a single-bit trial, by array
   function automatic string single_issue(input int array);
     string path = upset_arrays[array];
-    string key;
 
     // Codeword buffers 8 to 15, which the upset traffic never binds since the short hold
-    for (int buffer = 8; buffer < 16; buffer++) begin
-      key = $sformatf(".g_buffer[%0d].", buffer);
-      for (int i = 0; i + key.len() <= path.len(); i++)
-        if (path.substr(i, i + key.len() - 1) == key) return "upper_buffers";
-    end
+    for (int buffer = 8; buffer < 16; buffer++)
+      if (contains(path, $sformatf(".g_buffer[%0d].", buffer))) return "upper_buffers";
 
-    key = ".g_plane[1].";
-    for (int i = 0; i + key.len() <= path.len(); i++)
-      if (path.substr(i, i + key.len() - 1) == key) return "buffer_plane1";
+    if (contains(path, ".g_plane[1].")) return "buffer_plane1";
     return "";
   endfunction
 
   // Whether the comma-separated list of +upset_kinds names a kind
   function automatic bit names_kind(input string kinds, input string kind);
-    string list = {",", kinds, ","};
-    string key = {",", kind, ","};
-    for (int i = 0; i + key.len() <= list.len(); i++)
-      if (list.substr(i, i + key.len() - 1) == key) return 1'b1;
-    return 1'b0;
+    return contains({",", kinds, ","}, {",", kind, ","});
   endfunction
 
   // Full traffic with the register and RAM trials beside it

@@ -49,5 +49,5 @@ coverage-report:
 	if [ -n "$$files" ]; then $(VERILATOR_COVERAGE) --write $(COVERAGE_MERGED) $$files; fi; \
 	$(PYTHON) dv/coverage_report.py $(COVERAGE_MERGED) --target $(COVERAGE_TARGET) \
 	  --exclusions dv/coverage_exclusions.tsv --sources $(COVERAGE_SOURCES) \
-	  --plan $(COVERAGE_PLAN) --runs $(COVERAGE_DATA) --expect $(filter-out $(TOP_KNOWN_FAILING),$(COVERAGE_RUNS)) \
+	  --plan $(COVERAGE_PLAN) --runs $(COVERAGE_DATA) --expect $(COVERAGE_RUNS) \
 	  --uncovered $(COVERAGE_BUILD)/uncovered.txt

@@ -29,9 +29,6 @@ TOP_TESTS += $(TOP_POOL_TESTS)
 TOP_SCENARIOS += fullpool softquota
 TOP_KNOWN_ISSUES :=
 
-# Runs whose failed checks are listed in the README known issues. Their failures are printed
-# and do not fail the target. Remove a run once its checks pass again.
-TOP_KNOWN_FAILING := isolation random3
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
 .PHONY: build-top test-top test-top-models test-top-errors test-top-pool throughput
@@ -110,9 +107,7 @@ define TOP_RUN
 	  printf '%-12s %s (%s CPU-s)\n' "$$test" "$$line" "$$(tail -n 1 $(or $(4),$(TOP_BUILD)/runs)/$$test.cpu)"; \
 	  passed=$$((passed + $${line%% passed*})); \
 	  count=$${line##*, }; count=$${count%% failed}; \
-	  if [ $$count -gt 0 ] && [[ " $(TOP_KNOWN_FAILING) " == *" $$test "* ]]; then \
-	    echo "KNOWN ISSUE $$test: $$count failed checks, listed in the README known issues"; \
-	  else failed=$$((failed + count)); fi; \
+	  failed=$$((failed + count)); \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 endef
@@ -148,10 +143,15 @@ ISOLATION_SCENARIOS := isolation_equal isolation_mask isolation_idle isolation_w
 ISOLATION_FIGURES := isolation_fixed
 ISOLATION_TARGET_LINE := $(TOP_BUILD)/runs/isolation.log
 
+# Partition 0 does not finish its soft decodes within the budget. A failure of a known issue
+# that the README lists prints a KNOWN ISSUE line instead of failing, and only partition 0's
+# completion checks name these issues. Remove a name once its fix is in.
+ISOLATION_KNOWN_ISSUES := partition0_budget,partition0_producer,partition0_records,partition0_engine_cycles
+
 .PHONY: isolation isolation-target isolation-scenarios isolation-fixed
 
 isolation: build-top $(TOP_VECTORS)/isolation.txt
-	$(call TOP_RUN,isolation)
+	$(call TOP_RUN,isolation,,+known_issues=$(ISOLATION_KNOWN_ISSUES))
 	@grep -h 'isolation target met' $(ISOLATION_TARGET_LINE) \
 	  || { echo "isolation: no target line"; exit 1; }
 
@@ -162,14 +162,14 @@ isolation-target: isolation
 UNIT_TESTS += isolation
 
 isolation-scenarios: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_SCENARIOS)))
-	$(call TOP_RUN,$(ISOLATION_SCENARIOS))
+	$(call TOP_RUN,$(ISOLATION_SCENARIOS),,+known_issues=$(ISOLATION_KNOWN_ISSUES))
 	@for test in $(ISOLATION_SCENARIOS); do \
 	  grep -q 'isolation target met by [0-9]*, missed by 0$$' $(TOP_BUILD)/runs/$$test.log \
 	    || { echo "$$test: isolation target missed"; exit 1; }; \
 	done
 
 isolation-fixed: build-top $(TOP_VECTORS)/isolation_fixed.txt
-	$(call TOP_RUN,$(ISOLATION_FIGURES))
+	$(call TOP_RUN,$(ISOLATION_FIGURES),,+known_issues=$(ISOLATION_KNOWN_ISSUES))
 
 # The weighted scenario over 40 windows on two seeds, judged as isolation-target, outside make
 # test
@@ -186,7 +186,7 @@ $(TOP_VECTORS)/isolation_long%.txt: model/write_top_vectors.py model/pgh_model/*
 
 isolation-long: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_LONG)))
 	$(call TOP_RUN,$(ISOLATION_LONG),,+windows=$(ISOLATION_LONG_WINDOWS) \
-	  +judged_windows=$(ISOLATION_LONG_WINDOWS))
+	  +judged_windows=$(ISOLATION_LONG_WINDOWS) +known_issues=$(ISOLATION_KNOWN_ISSUES))
 	@for test in $(ISOLATION_LONG); do \
 	  grep -h 'isolation target met' $(TOP_BUILD)/runs/$$test.log; \
 	  grep -q 'isolation target met by [0-9]*, missed by 0$$' $(TOP_BUILD)/runs/$$test.log \

@@ -435,7 +435,7 @@ def build(scenario, code, out):
 
     summary = {}
     iterations = []
-    engine_cycles = {}
+    engine_cycles = {p.index: (0, 0) for p in scenario.partitions}
     for number, d in enumerate(scenario.descriptors):
         p = partitions[d.partition]
         index = counts[d.partition]
@@ -521,7 +521,8 @@ def build(scenario, code, out):
             print(f"{scenario.name}: {number + 1} of {len(scenario.descriptors)} descriptors",
                   flush=True)
     # Engine cycles of every partition's decodes, between the table words they read and
-    # the booked cost of decodes stopped where they stop
+    # the booked cost of decodes stopped where they stop, 0 to 0 for a partition without
+    # descriptors
     for partition, (low, high) in sorted(engine_cycles.items()):
         lines.append(f"engine {partition} {low} {high}")
 

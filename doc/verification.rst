@@ -339,11 +339,15 @@ the five alone.
        is set, and not while it is clear or only another scrub enable bit is set.
        ``random1`` holds the channel model's ready high, so only the block keeps to two
        requests per channel, and at least one request must be taken while an earlier
-       one is open. ``random3`` clears ``enable`` of its busiest partition once a
-       quarter of the descriptors have completed. After 30,000 cycles that partition
-       must have no context in flight, and for 20,000 cycles more it must fetch, read
-       and retire nothing while the others go on. It is then enabled again and
-       finishes. On a build of the design before its fetch error change, ``random1``
+       one is open. ``random3`` publishes the first half of its busiest partition's
+       ring only. Once a quarter of the descriptors have completed, it publishes the
+       rest and clears ``enable`` of that partition right after the doorbell. The
+       partition must then retire exactly the contexts admitted by the clear, with no
+       context in flight within 40,000 polls, while published descriptors are left
+       unfetched. For 20,000 cycles more it must admit, fetch, read and retire
+       nothing, and ``RING_CONSUMER`` must keep its value. Another partition whose next
+       record the model completes at step 0 must write a record within these 20,000
+       cycles. The partition is then enabled again and finishes the rest. On a build of the design before its fetch error change, ``random1``
        passed with 529 checks (221 CPU-seconds, 54 requests taken while an earlier one
        was open) and ``random2`` with 300 checks (202 CPU-seconds). ``random3`` had not
        finished.

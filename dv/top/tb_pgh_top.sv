@@ -935,8 +935,9 @@ module tb_pgh_top;
         if (kind == "nine" || kind == "erasedretry" || kind == "stallsoft" || kind == "random3"
             || mixed_run)
           map_addresses();
-        disable_pending = kind == "random3";
+        end_disable();
         if (mixed_run) plan_changes();
+        if (kind == "random3") plan_disable();
         if (kind == "scrub") scrub_prepare(path);
         bring_up(ok);
         if (!ok) return;
@@ -993,7 +994,7 @@ module tb_pgh_top;
             overlapped_requests));
     end
     request_ready_high = 1'b0;
-    disable_pending = 1'b0;
+    end_disable();
     mixed_run = 1'b0;
     watch_reads = 1'b0;
     if (kind == "throughput" || kind == "scrub") report_throughput(finished);

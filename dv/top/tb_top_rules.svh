@@ -162,14 +162,47 @@
 
   // Clear enable of the busiest partition once a quarter of the descriptors completed
   bit disable_pending = 1'b0;
+  int disable_partition = -1;
+
+  // Publish only the first half of the partition's ring, so that the rest is published
+  // just before its enable is cleared. Published at once, every descriptor of the partition
+  // fits the prefetch queue and the quota, and all are fetched long before the clear.
+  function automatic void plan_disable();
+    disable_pending = 1'b1;
+    disable_partition = busiest_partition();
+    post_limit[disable_partition] = order[disable_partition].size() / 2;
+  endfunction
+
+  function automatic void end_disable();
+    disable_pending = 1'b0;
+    if (disable_partition >= 0) post_limit[disable_partition] = -1;
+    disable_partition = -1;
+  endfunction
 
   task automatic rules_step(input int total, output longint spent);
     longint start = cycle;
     spent = 0;
     if (disable_pending && total >= descriptors.size() / 4) begin
       disable_pending = 1'b0;
-      disable_under_traffic(busiest_partition());
+      disable_under_traffic(disable_partition);
       spent = cycle - start;
+    end
+  endtask
+
+  // Step at which the model completes the partition's next record, -1 once all are written
+  function automatic int next_step(input int q);
+    if (record_writes[q] >= order[q].size()) return -1;
+    return descriptors[order[q][record_writes[q]]].step;
+  endfunction
+
+  // Print the progress of every partition, to judge whether the others could go on
+  task automatic show_partitions(input string moment);
+    for (int q = 0; q < NumPartitions; q++) begin
+      if (!partition_used[q] || order[q].size() == 0) continue;
+      $display("[%0t] %s: %s, partition %0d: %0d of %0d records, %0d admitted, %0d reads, %s %0d",
+               $time, test_name, moment, q, record_writes[q], order[q].size(),
+               u_top.u_invariant_checker.admitted_total_q[q], partition_reads[q],
+               "next record at model step", next_step(q));
     end
   endtask
 
@@ -177,15 +210,24 @@
   task automatic disable_under_traffic(input int p);
     logic [31:0] value;
     logic [31:0] consumer;
+    int admitted;
     int records;
-    int others;
     int reads;
     int fetched;
-    bit others_finished = 1'b1;
+    int due_records[NumPartitions];
+    int due = 0;
+    string stalled = "";
     bit ok;
-    $display("[%0t] %s: partition %0d disabled with %0d of %0d records written", $time,
-             test_name, p, record_writes[p], order[p].size());
+
+    // Publish the rest of the ring and clear enable right after the doorbell
+    post_limit[p] = -1;
+    post(p);
     write_reg(part_reg(p, RegPartControl), 32'h0);
+    repeat (PollCycles) @(posedge clk);
+    admitted = u_top.u_invariant_checker.admitted_total_q[p];
+    $display("[%0t] %s: partition %0d disabled with %0d of %0d records written, %0d admitted, %0d %s",
+             $time, test_name, p, record_writes[p], order[p].size(), admitted, posted[p],
+             "published");
     read_reg(part_reg(p, RegPartStatus), value);
     check(!value[PartEnabled], $sformatf("partition %0d disabled, status %h", p, value));
 
@@ -198,8 +240,25 @@
     records = record_writes[p];
     reads = partition_reads[p];
     fetched = fetches[p];
-    others = 0;
-    foreach (record_writes[q]) if (q != p) others += record_writes[q];
+    $display("[%0t] %s: partition %0d settled with %0d records, RING_CONSUMER %0d", $time,
+             test_name, p, records, consumer[15:0]);
+    check(int'(consumer[15:0]) < posted[p], $sformatf(
+          "partition %0d has published descriptors left to fetch when disabled (%s %0d, %0d %s)",
+          p, "RING_CONSUMER", consumer[15:0], posted[p], "published"));
+    check(records == admitted, $sformatf(
+          "partition %0d retired the %0d contexts admitted before the clear (%0d records)", p,
+          admitted, records));
+    show_partitions("hold starts");
+
+    // Another partition owes a record within the hold when the model completes its next one
+    // at step 0, one hard read and decode. A later step may take longer than the hold, and
+    // records retire in ring order behind it.
+    foreach (due_records[q]) begin
+      due_records[q] = -1;
+      if (q == p || !partition_used[q] || next_step(q) != 0) continue;
+      due_records[q] = record_writes[q];
+      due++;
+    end
 
     // Hold, in which nothing of the partition moves
     repeat (DisableHoldCycles) @(posedge clk);
@@ -207,19 +266,21 @@
     check_known(value == consumer && fetches[p] == fetched, "disable_traffic", $sformatf(
                 "partition %0d fetched nothing while disabled (RING_CONSUMER %0d to %0d, %0d fetches)",
                 p, consumer[15:0], value[15:0], fetches[p] - fetched));
-    check_known(partition_reads[p] == reads && record_writes[p] == records, "disable_traffic",
-                $sformatf("partition %0d admitted nothing while disabled (%0d reads, %0d records)",
-                          p, partition_reads[p] - reads, record_writes[p] - records));
-    check(records < order[p].size() && records <= int'(consumer[15:0]), $sformatf(
-          "partition %0d stopped with %0d of %0d records and %0d fetched", p, records,
-          order[p].size(), consumer[15:0]));
-    foreach (record_writes[q]) begin
-      if (q == p || !partition_used[q]) continue;
-      others -= record_writes[q];
-      if (record_writes[q] < order[q].size()) others_finished = 1'b0;
-    end
-    check(others < 0 || others_finished, $sformatf(
-          "other partitions wrote %0d records while partition %0d was disabled", -others, p));
+    check_known(partition_reads[p] == reads && record_writes[p] == records
+                && u_top.u_invariant_checker.admitted_total_q[p] == admitted, "disable_traffic",
+                $sformatf(
+                "partition %0d admitted nothing while disabled (%0d admitted, %0d reads, %0d %s)",
+                p, u_top.u_invariant_checker.admitted_total_q[p] - admitted,
+                partition_reads[p] - reads, record_writes[p] - records, "records"));
+    show_partitions("hold ends");
+    foreach (due_records[q])
+      if (due_records[q] >= 0 && record_writes[q] == due_records[q])
+        stalled = {stalled, $sformatf(", not partition %0d", q)};
+    $display("[%0t] %s: %0d other partitions owed a record within the hold", $time, test_name,
+             due);
+    check_known(stalled.len() == 0, "disable_stalls_others", $sformatf(
+                "other partitions owed a record wrote one while partition %0d was disabled%s",
+                p, stalled));
 
     // Enable again, and the run finishes as usual
     write_reg(part_reg(p, RegPartControl), 32'h1);

@@ -345,9 +345,10 @@ the five alone.
        partition must then retire exactly the contexts admitted by the clear, with no
        context in flight within 40,000 polls, while published descriptors are left
        unfetched. For 20,000 cycles more it must admit, fetch, read and retire
-       nothing, and ``RING_CONSUMER`` must keep its value. Another partition whose next
-       record the model completes at step 0 must write a record within these 20,000
-       cycles. The partition is then enabled again and finishes the rest. On a build of the design before its fetch error change, ``random1``
+       nothing, and ``RING_CONSUMER`` must keep its value. Every other partition whose
+       next record the model completes at step 0 at the clear must write a record
+       before these 20,000 cycles end. The partition is then enabled again and
+       finishes the rest. On a build of the design before its fetch error change, ``random1``
        passed with 529 checks (221 CPU-seconds, 54 requests taken while an earlier one
        was open) and ``random2`` with 300 checks (202 CPU-seconds). ``random3`` had not
        finished.

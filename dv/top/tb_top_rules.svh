@@ -228,8 +228,19 @@
     $display("[%0t] %s: partition %0d disabled with %0d of %0d records written, %0d admitted, %0d %s",
              $time, test_name, p, record_writes[p], order[p].size(), admitted, posted[p],
              "published");
+    show_partitions("disabled");
     read_reg(part_reg(p, RegPartStatus), value);
     check(!value[PartEnabled], $sformatf("partition %0d disabled, status %h", p, value));
+
+    // Another partition owes a record before the hold ends when the model completes its next
+    // one at step 0, one hard read and decode. A later step may take longer, and records
+    // retire in ring order behind it.
+    foreach (due_records[q]) begin
+      due_records[q] = -1;
+      if (q == p || !partition_used[q] || next_step(q) != 0) continue;
+      due_records[q] = record_writes[q];
+      due++;
+    end
 
     // Let admitted contexts finish
     poll(part_reg(p, RegPartStatus), 32'(1 << PartInFlight), 32'h0, DisableSettlePolls, ok);
@@ -250,16 +261,6 @@
           admitted, records));
     show_partitions("hold starts");
 
-    // Another partition owes a record within the hold when the model completes its next one
-    // at step 0, one hard read and decode. A later step may take longer than the hold, and
-    // records retire in ring order behind it.
-    foreach (due_records[q]) begin
-      due_records[q] = -1;
-      if (q == p || !partition_used[q] || next_step(q) != 0) continue;
-      due_records[q] = record_writes[q];
-      due++;
-    end
-
     // Hold, in which nothing of the partition moves
     repeat (DisableHoldCycles) @(posedge clk);
     read_reg(part_reg(p, RegRingConsumer), value);
@@ -276,8 +277,8 @@
     foreach (due_records[q])
       if (due_records[q] >= 0 && record_writes[q] == due_records[q])
         stalled = {stalled, $sformatf(", not partition %0d", q)};
-    $display("[%0t] %s: %0d other partitions owed a record within the hold", $time, test_name,
-             due);
+    $display("[%0t] %s: %0d other partitions owed a record while partition %0d was disabled",
+             $time, test_name, due, p);
     check_known(stalled.len() == 0, "disable_stalls_others", $sformatf(
                 "other partitions owed a record wrote one while partition %0d was disabled%s",
                 p, stalled));

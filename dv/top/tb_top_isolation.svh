@@ -357,14 +357,14 @@
 
     // Compare the monitor with the engine-cycle registers
     for (int p = 0; p < NumPartitions; p++) begin
-      longint before = used_cycles[p];
+      longint counted = used_cycles[p];
       read_reg(RegEngineCycles + 12'(4 * p), value);
 
       // A decode of partition 0 that runs across the read may be a listed known issue
       check_known(value == used_cycles[p][31:0],
-                  p == 0 && used_cycles[p] != before ? "partition0_engine_cycles" : "",
+                  p == 0 && used_cycles[p] != counted ? "partition0_engine_cycles" : "",
                   $sformatf(
                   "ENGINE_CYCLES[%0d] reads %0d, the monitor counted %0d (%0d before the read)",
-                  p, value, used_cycles[p], before));
+                  p, value, used_cycles[p], counted));
     end
   endtask

@@ -279,9 +279,9 @@
         stalled = {stalled, $sformatf(", not partition %0d", q)};
     $display("[%0t] %s: %0d other partitions owed a record while partition %0d was disabled",
              $time, test_name, due, p);
-    check_known(stalled.len() == 0, "disable_stalls_others", $sformatf(
-                "other partitions owed a record wrote one while partition %0d was disabled%s",
-                p, stalled));
+    check(stalled.len() == 0, $sformatf(
+          "other partitions owed a record wrote one while partition %0d was disabled%s", p,
+          stalled));
 
     // Enable again, and the run finishes as usual
     write_reg(part_reg(p, RegPartControl), 32'h1);

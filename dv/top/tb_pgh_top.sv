@@ -313,14 +313,17 @@ module tb_pgh_top;
     end
   endtask
 
+  // Whether the text holds the key anywhere
+  function automatic bit contains(input string text, input string key);
+    for (int i = 0; i + key.len() <= text.len(); i++)
+      if (text.substr(i, i + key.len() - 1) == key) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Whether +known_issues names the issue in its comma-separated list
   function automatic bit is_known(input string issue);
-    string list = {",", known_issues, ","};
-    string key = {",", issue, ","};
     if (issue.len() == 0) return 1'b0;
-    for (int i = 0; i + key.len() <= list.len(); i++)
-      if (list.substr(i, i + key.len() - 1) == key) return 1'b1;
-    return 1'b0;
+    return contains({",", known_issues, ","}, {",", issue, ","});
   endfunction
 
   // Count the failure of a listed known issue apart, so that the run reports it without
@@ -683,11 +686,8 @@ module tb_pgh_top;
       check(value[15:0] == 16'(order[p].size()), $sformatf(
             "partition %0d CPL_PRODUCER %0d, expected %0d", p, value[15:0], order[p].size()));
       check(record_writes[p] == order[p].size(), $sformatf(
-            "partition %0d: %0d record writes for %0d descriptors",
-            p,
-            record_writes[p],
-            order[p].size()
-            ));
+            "partition %0d: %0d record writes for %0d descriptors", p, record_writes[p],
+            order[p].size()));
       read_reg(part_reg(p, RegPartStatus), value);
       check(!value[PartError], $sformatf("partition %0d not in its error state", p));
     end
@@ -927,8 +927,9 @@ module tb_pgh_top;
         if (kind == "nine" || kind == "erasedretry" || kind == "stallsoft" || kind == "random3"
             || mixed_run)
           map_addresses();
-        disable_pending = kind == "random3";
+        end_disable();
         if (mixed_run) plan_changes();
+        if (kind == "random3") plan_disable();
         if (kind == "scrub") scrub_prepare(path);
         bring_up(ok);
         if (!ok) return;
@@ -985,7 +986,7 @@ module tb_pgh_top;
             overlapped_requests));
     end
     request_ready_high = 1'b0;
-    disable_pending = 1'b0;
+    end_disable();
     mixed_run = 1'b0;
     watch_reads = 1'b0;
     if (kind == "throughput" || kind == "scrub") report_throughput(finished);

@@ -29,9 +29,6 @@ TOP_TESTS += $(TOP_POOL_TESTS)
 TOP_SCENARIOS += fullpool softquota
 TOP_KNOWN_ISSUES :=
 
-# Runs whose failed checks are listed in the README known issues. Their failures are printed
-# and do not fail the target. Remove a run once its checks pass again.
-TOP_KNOWN_FAILING := random3
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
 .PHONY: build-top test-top test-top-models test-top-errors test-top-pool throughput
@@ -110,9 +107,7 @@ define TOP_RUN
 	  printf '%-12s %s (%s CPU-s)\n' "$$test" "$$line" "$$(tail -n 1 $(or $(4),$(TOP_BUILD)/runs)/$$test.cpu)"; \
 	  passed=$$((passed + $${line%% passed*})); \
 	  count=$${line##*, }; count=$${count%% failed}; \
-	  if [ $$count -gt 0 ] && [[ " $(TOP_KNOWN_FAILING) " == *" $$test "* ]]; then \
-	    echo "KNOWN ISSUE $$test: $$count failed checks, listed in the README known issues"; \
-	  else failed=$$((failed + count)); fi; \
+	  failed=$$((failed + count)); \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 endef

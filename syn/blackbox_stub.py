@@ -35,7 +35,11 @@ def split_top(text):
 
 
 def main():
-    netlist, module, output = sys.argv[1:4]
+    arguments = sys.argv[1:]
+    tie_low = "--tie-low" in arguments
+    if tie_low:
+        arguments.remove("--tie-low")
+    netlist, module, output = arguments[:3]
     with open(netlist) as handle:
         text = handle.read()
     match = re.search(r"\n  " + module + r" \S+\s*\((.*?)\n  \);", text, re.S)
@@ -49,6 +53,8 @@ def main():
         direction = "output" if name.endswith("_o") else "input"
         bits = width(connection)
         lines.append(f"  {direction} [{bits - 1}:0] {name};" if bits > 1 else f"  {direction} {name};")
+        if tie_low and direction == "output":
+            lines.append(f"  assign {name} = {bits}'b0;")
     lines.append("endmodule")
     with open(output, "w") as handle:
         handle.write("\n".join(lines) + "\n")

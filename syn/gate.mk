@@ -10,7 +10,7 @@ GATE_UNITS := pgh_ldpc $(SYNTH_UNITS_pgh_top)
 GATE_PARAMETERS_pgh_apb_split := NumWindows
 GATE_PARAMETERS_pgh_scrub := NumRams Scrubbed
 
-.PHONY: gate-reset gate-reset-units gate-reset-top gate-flops gate-top $(addprefix gate-top-,$(GATE_UNITS))
+.PHONY: gate-reset gate-reset-units gate-reset-top gate-reset-top-tied gate-flops gate-top $(addprefix gate-top-,$(GATE_UNITS))
 
 # Put each unit's netlist behind the ports of its RTL module
 GATE_WRAPPERS_pgh_top := $(foreach unit,$(SYNTH_UNITS_pgh_top) pgh_top,$(GATE_BUILD)/units/$(unit).v)
@@ -49,6 +49,15 @@ gate-reset-units: $(foreach unit,$(GATE_UNITS),$(GATE_BUILD)/units/$(unit).v)
 gate-reset-top: $(GATE_BUILD)/units/pgh_top.v $(GATE_BUILD)/units/pgh_ldpc.v
 	$(call GATE_RESET,top,pgh_top,$^)
 
+# Run the rest of the top with every engine output held low, where the Icarus compile of
+# four engine netlists (about 2.6 GB each) does not fit in memory
+$(GATE_BUILD)/units/pgh_ldpc_tied.v: $(SYNTH_BUILD)/pgh_top.v syn/blackbox_stub.py
+	@mkdir -p $(@D)
+	@$(PYTHON) syn/blackbox_stub.py --tie-low $< pgh_ldpc $@
+
+gate-reset-top-tied: $(GATE_BUILD)/units/pgh_top.v $(GATE_BUILD)/units/pgh_ldpc_tied.v
+	$(call GATE_RESET,top_tied,pgh_top,$^)
+
 # Run the top-level testbench with one unit netlist in place of its RTL. Verilator does not
 # drive the delayed inputs of the timing checks in the cell models, so the copy of the
 # models takes the inputs themselves. It also mis-evaluates their sequential UDPs, so the
@@ -58,6 +67,11 @@ GATE_TOP_FLAGS = $(TOP_FLAGS) +define+PGH_SRAM_MACROS +define+PGH_GATE_LEVEL -Wn
   --vpi syn/verilator_waivers.vlt dv/top/tb_waivers.vlt
 
 gate-top: $(addprefix gate-top-,$(GATE_UNITS))
+
+# Build and run without coverage, so that the points of every cell instance neither enter
+# the merged coverage data nor add to the memory of a netlist build
+$(addprefix gate-top-,$(GATE_UNITS)) $(GATE_BUILD)/flops/passed: COVERAGE_FLAGS :=
+$(addprefix gate-top-,$(GATE_UNITS)) $(GATE_BUILD)/flops/passed: COVERAGE_ARGS :=
 
 $(GATE_BUILD)/sg13g2_stdcell_sim.v: $(GATE_CELL_MODELS)/sg13g2_stdcell.v syn/gate.mk
 	@mkdir -p $(GATE_BUILD)

@@ -6,7 +6,7 @@ The design is laid out unit by unit with the stock OpenROAD flow (OpenROAD-flow-
 flow configuration ``syn/pnr/config.mk`` and the one constraint file ``syn/pnr/pgh.sdc``,
 at 64 MHz (15.625 ns) and at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners.
 The whole top is not laid out, because the engines and the rest of the top come to about
-1.5 million cells (``make synth``), far more than one run can place and route. You need the flow in
+1.6 million cells (``make synth``), far more than one run can place and route. You need the flow in
 ``$FLOW_HOME`` (``/opt/orfs/flow`` by default) and the PDK under ``$PDK_ROOT``.
 
 .. list-table:: Layout targets
@@ -61,7 +61,7 @@ clear the Metal2 spacing and short violations that followed (see the results).
      - Cells (``make pnr-synth-<unit>``)
    * - ``pgh_ldpc``
      - ``Lanes`` = 8 of 128
-     - 51,420 and 29 macros (238,781 at 128 lanes by ``make synth``)
+     - 51,420 and 29 macros (238,762 at 128 lanes by ``make synth``)
    * - ``pgh_llr``
      - ``Lanes`` = 16 of 128
      - 50,557 and 32 macros (243,745 at 128 lanes)
@@ -77,7 +77,7 @@ clear the Metal2 spacing and short violations that followed (see the results).
      - 162,586. The context count comes from the package and has no parameter yet
    * - ``pgh_regs``
      - not run
-     - 121,747 by ``make synth``. The partition count comes from the package and has no
+     - 121,659 by ``make synth``. The partition count comes from the package and has no
        parameter yet
    * - ``pgh_chan``, ``pgh_bch``, ``pgh_cpl``
      - As in ``pgh_top``

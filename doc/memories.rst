@@ -341,77 +341,77 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      - Macros
      - Worst slack (ns)
    * - ``pgh_ldpc`` (one engine)
-     - 238,781
+     - 238,762
      - 37,238
-     - 21.79
+     - 21.80
      - 12 1P 256x48, 36 1P 256x64, 3 1P 512x16, 82 2P 256x32, 9 2P 512x32, 73 2P 64x32
-     - 0.825
+     - 0.914
    * - ``pgh_top`` without the engines
-     - 648,834
-     - 100,144
+     - 647,700
+     - 99,963
      - 21.11
      - 120 1P 256x48, 6 2P 256x16, 2 2P 256x32, 10 2P 512x32
-     - 0.132
+     - 0.078
    * - ``u_llr``
-     - 124,966
-     - 10,843
-     - 8.67
+     - 125,365
+     - 10,867
+     - 8.68
      - 96 1P 256x48
-     - 4.806
+     - 4.894
    * - ``u_regs``
-     - 121,747
+     - 121,659
      - 26,389
      - 2.17
      -
-     - 1.812
+     - 1.488
    * - ``u_ladder``
-     - 108,999
-     - 23,178
-     - 2.12
+     - 101,368
+     - 21,534
+     - 1.98
      - 3 2P 256x16
-     - 1.743
+     - 2.869
    * - ``u_match``
-     - 77,907
-     - 5,605
-     - 0.99
+     - 83,291
+     - 6,624
+     - 1.09
      -
-     - 0.132
+     - 0.078
    * - ``u_scrub``
-     - 44,043
+     - 43,890
      - 6,718
      - 0.69
      -
-     - 0.659
+     - 1.742
    * - ``u_cpl``
-     - 42,062
-     - 8,017
+     - 41,885
+     - 8,002
      - 1.12
      - 3 2P 256x16, 2 2P 256x32
-     - 4.912
+     - 4.745
    * - ``u_chan``
-     - 40,584
-     - 7,828
-     - 2.44
+     - 41,544
+     - 8,017
+     - 2.46
      - 24 1P 256x48
-     - 5.452
+     - 4.417
    * - ``g_bch[0].u_bch``
-     - 36,138
-     - 4,632
-     - 1.33
+     - 36,097
+     - 4,745
+     - 1.34
      - 5 2P 512x32
-     - 5.191
+     - 5.082
    * - ``g_bch[1].u_bch``
-     - 35,750
-     - 4,632
-     - 1.33
+     - 36,214
+     - 4,745
+     - 1.34
      - 5 2P 512x32
-     - 4.938
+     - 4.913
    * - ``u_safe``
-     - 15,756
-     - 2,276
+     - 15,489
+     - 2,292
      - 0.24
      -
-     - 2.173
+     - 2.113
    * - ``u_bch_arb``
      - 693
      - 24
@@ -425,31 +425,32 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      -
      - no endpoint
    * - ``u_rst_sync``
-     - 3
-     - 2
+     - 19
+     - 6
      - 0.00
      -
-     - 15.193
+     - 14.891
 
-Both rows come from one run of ``make synth`` on the design with the partition settings,
-step LUTs and control queues triplicated, before the matcher's booking change and the
-voted reset synchronizer described below. Cells and area are counted after Yosys,
-before the buffers of ``repair_design``. Area includes the macros. The slack of a unit
-is the worst slack at its own endpoints, and ``u_apb_split`` has no flip-flop. With four
-engines the design holds about 107 mm2 of cells and macros, of which 80.3 mm2 are SRAM
-macros. The run took 58 minutes of Yosys and 21 minutes of timing for ``pgh_top`` and
-30 minutes in all for ``pgh_ldpc``, on a machine shared with other jobs.
+Both rows come from one run of ``make synth`` on the design with the matcher's credit cap,
+free-grant charge and one long decode per slot, the claim bound of the buffer unit and the
+registered bind pick of the channel ports. Cells and area are counted after Yosys, before
+the buffers of ``repair_design``. Area includes the macros. The slack of a unit is the
+worst slack at its own endpoints, and ``u_apb_split`` has no flip-flop. With four engines
+the design holds about 108 mm2 of cells and macros, of which 80.3 mm2 are SRAM macros. The
+two netlists were built side by side on two cores of a machine shared with other jobs.
+Yosys took 77 minutes for ``pgh_top`` and 39 minutes for ``pgh_ldpc`` (2.5 GB and 1.7 GB
+at most), and the timing of each took 9 minutes.
 
 Both netlists meet 64 MHz at the slow corner before placement, with no failing endpoint.
-The worst path of the engine (0.825 ns) runs from a sign RAM macro (6.6 ns from clock to
+The worst path of the engine (0.914 ns) runs from a sign RAM macro (6.6 ns from clock to
 data at the slow corner) through the SECDED decoder to the ECC event output, where a
 third of the period is budgeted outside. The worst path of the rest of the top
-(0.132 ns) runs inside ``pgh_match`` from the slot control copies (``u_control``)
-through the cost of each committed load and the sum per partition to the booking copies
-(``u_booking``). An earlier run on the same matcher RTL missed there by 0.047 ns at 24
-endpoints, because ABC maps the unit a little differently with the rest of the design.
-The matcher's booking change below removes this path. Triplicating the partition
-settings raised ``u_regs`` from 72,815 to 121,747 cells and from 17,913 to 26,389
+(0.078 ns) runs inside ``pgh_match`` from the deficit copies (``u_deficit``) to the rank
+snapshot, and the next (0.136 ns) from the ladder's admission copies
+(``u_ladder.u_admit.u_admission``) to the matcher's estimate snapshot. The margin is
+thin. An earlier matcher missed by 0.047 ns in the top while it met on its own, because
+ABC maps the unit a little differently with the rest of the design. Triplicating the
+partition settings raised ``u_regs`` from 72,815 to 121,747 cells and from 17,913 to 26,389
 flip-flops, without a failing path.
 
 Before the fixes below the rest of the top missed by 8.938 ns with 21,532 failing
@@ -484,7 +485,7 @@ The following paths were cut, worst first:
   the new register 1.012 ns, and the worst register-to-register path (0.488 ns) runs
   from the deficit copies to the rank snapshot. Paths from the input ports miss by up to
   2.932 ns before and 2.661 ns after, from ``in_flight_i`` with a third of the period
-  taken outside. The top has not been synthesized again since the change.
+  taken outside. In the top the unit meets timing with the margins given above.
 
 Largest blocks
 ~~~~~~~~~~~~~~

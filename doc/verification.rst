@@ -1428,7 +1428,7 @@ checks function and not X.
 
 A build of the whole top with every netlist was not tried. One build of the top-level
 testbench with the RTL takes about 7 GB and 20 CPU-minutes, and the netlists hold about
-1.5 million cells with four engines, so each unit is run on its own. A unit that is not
+1.6 million cells with four engines, so each unit is run on its own. A unit that is not
 named in the results below has not been run.
 
 Results

@@ -1378,6 +1378,9 @@ sets and ignores them, because the netlist was built with those values.
        Icarus Verilog
    * - ``make gate-reset-top``
      - ``pgh_top`` with the netlists of the four engines, from X in Icarus Verilog
+   * - ``make gate-reset-top-tied``
+     - the netlist of ``pgh_top`` with every engine output held low, from X in Icarus
+       Verilog, for a machine without the memory of four engine netlists
    * - ``make gate-flops``
      - chains of SG13G2 flop cells in Verilator against plain registers, 500 cycles
        (every ``gate-top-<unit>`` runs it first)
@@ -1401,6 +1404,10 @@ selects, the TMR mismatch outputs and the synchronized reset. The ladder's ``rea
 is its verdict and not a handshake, so it is not checked. Note that a framing flag
 named first, a data output and an event output are not checked. Only the first BCH
 decoder is placed, because both come from the same RTL with the same parameters.
+
+Where the memory for four engine netlists is not free, ``make gate-reset-top-tied`` puts
+an engine whose outputs are held low in their place. It checks the rest of the top and its own connections from X, but not the engines
+or the paths through them, which ``make gate-reset-units`` covers on their own.
 
 Top-level test on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1434,10 +1441,42 @@ named in the results below has not been run.
 Results
 ~~~~~~~
 
-The last results are below. The netlists are those of the ``make synth-pgh_top`` and
-``make synth-pgh_ldpc`` runs on the commit of the fixes named in the first row.
+The results on the netlists of the ``make synth`` run given in the synthesis chapter are
+below.
 
-.. list-table:: Gate-level results
+.. list-table:: Gate-level results on the current netlists
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``make gate-reset-top-tied``
+     - passed. The 11 control outputs (25 bits) of ``pgh_top`` are known in all 100
+       cycles after reset (1,100 samples). The Icarus compile peaked at 7.3 GB, and the
+       run took 10 minutes (344 CPU-seconds)
+   * - ``make gate-reset-top``
+     - not run. A compile of the engine netlist alone with the same command, run by hand,
+       peaked at 2.6 GB, so the four engines and the rest of the top need about 18 GB,
+       more than the shared machine had free
+   * - ``make gate-flops``
+     - passed, 500 of 500 cycles
+   * - ``make gate-top-pgh_ldpc``
+     - not finished. Built without coverage, Verilator held 5.0 GB after 40 minutes on
+       the four engine netlists inside the RTL top, where an earlier build with
+       coverage held 15.6 GB, and was stopped before it finished. Neither the C++
+       compile nor ``smoke`` ran
+   * - ``make gate-reset-units``
+     - passed. All 13 netlists leave reset with their 76 control outputs (157 bits)
+       known in all 100 cycles (7,600 samples). The Icarus compile peaked at 9.5 GB,
+       and the target took 9 minutes (487 CPU-seconds)
+   * - ``make gate-top-<unit>`` for the units of ``pgh_top``
+     - not run on these netlists
+
+The results on earlier netlists are below. Those are the netlists of the
+``make synth-pgh_top`` and ``make synth-pgh_ldpc`` runs on the commit of the fixes named
+in the first row.
+
+.. list-table:: Gate-level results on earlier netlists
    :header-rows: 1
    :widths: 30 70
 

@@ -1461,10 +1461,10 @@ below.
    * - ``make gate-flops``
      - passed, 500 of 500 cycles
    * - ``make gate-top-pgh_ldpc``
-     - not finished. Built without coverage, Verilator held 5.0 GB after 40 minutes on
-       the four engine netlists inside the RTL top, where an earlier build with
-       coverage held 15.6 GB, and was stopped before it finished. Neither the C++
-       compile nor ``smoke`` ran
+     - not finished. Built without coverage, Verilator held 5.0 GB for 40 minutes on
+       the four engine netlists inside the RTL top and 15.2 GB after 42 minutes, much as
+       an earlier build with coverage did, and was stopped while still verilating at 43
+       minutes. Neither the C++ compile nor ``smoke`` ran
    * - ``make gate-reset-units``
      - passed. All 13 netlists leave reset with their 76 control outputs (157 bits)
        known in all 100 cycles (7,600 samples). The Icarus compile peaked at 9.5 GB,

@@ -68,8 +68,8 @@ GATE_TOP_FLAGS = $(TOP_FLAGS) +define+PGH_SRAM_MACROS +define+PGH_GATE_LEVEL -Wn
 
 gate-top: $(addprefix gate-top-,$(GATE_UNITS))
 
-# Build and run without coverage, so that the points of every cell instance neither enter
-# the merged coverage data nor add to the memory of a netlist build
+# Build and run without coverage, so that the points of every cell instance stay out of
+# the merged coverage data
 $(addprefix gate-top-,$(GATE_UNITS)) $(GATE_BUILD)/flops/passed: COVERAGE_FLAGS :=
 $(addprefix gate-top-,$(GATE_UNITS)) $(GATE_BUILD)/flops/passed: COVERAGE_ARGS :=
 

@@ -3,25 +3,29 @@
 module pgh_ladder
   import pgh_pkg::*;
   import pgh_ladder_pkg::*;
-(
+#(
+    parameter int unsigned Partitions = NumPartitions,
+    parameter int unsigned Channels   = NumChannels,
+    parameter int unsigned Contexts   = NumContexts
+) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
-    input  partition_config_t [NumPartitions-1:0] config_i,
-    input  logic              [NumPartitions-1:0] admit_enable_i,
+    input  partition_config_t [   Partitions-1:0] config_i,
+    input  logic              [   Partitions-1:0] admit_enable_i,
     input  logic                                  scrub_step_i,
     // descriptor heads from the prefetch
-    input  logic              [NumPartitions-1:0] descriptor_valid_i,
-    output logic              [NumPartitions-1:0] descriptor_ready_o,
-    input  descriptor_t       [NumPartitions-1:0] descriptor_i,
+    input  logic              [   Partitions-1:0] descriptor_valid_i,
+    output logic              [   Partitions-1:0] descriptor_ready_o,
+    input  descriptor_t       [   Partitions-1:0] descriptor_i,
     // patrol reads
-    input  logic              [NumPartitions-1:0] patrol_valid_i,
-    output logic              [NumPartitions-1:0] patrol_ready_o,
-    input  channel_t          [NumPartitions-1:0] patrol_channel_i,
-    input  nand_address_t     [NumPartitions-1:0] patrol_address_i,
+    input  logic              [   Partitions-1:0] patrol_valid_i,
+    output logic              [   Partitions-1:0] patrol_ready_o,
+    input  channel_t          [   Partitions-1:0] patrol_channel_i,
+    input  nand_address_t     [   Partitions-1:0] patrol_address_i,
     // patrol budget
-    output logic              [NumPartitions-1:0] patrol_request_o,
-    output cost_t             [NumPartitions-1:0] patrol_cost_o,
-    input  logic              [NumPartitions-1:0] patrol_grant_i,
+    output logic              [   Partitions-1:0] patrol_request_o,
+    output cost_t             [   Partitions-1:0] patrol_cost_o,
+    input  logic              [   Partitions-1:0] patrol_grant_i,
     output logic                                  patrol_take_valid_o,
     output partition_t                            patrol_take_partition_o,
     output logic                                  patrol_refund_valid_o,
@@ -30,7 +34,7 @@ module pgh_ladder
     output logic                                  patrol_result_valid_o,
     output patrol_result_t                        patrol_result_o,
     // read claims and buffer release
-    input  logic              [NumPartitions-1:0] can_claim_i,
+    input  logic              [   Partitions-1:0] can_claim_i,
     output logic                                  claim_valid_o,
     output partition_t                            claim_partition_o,
     output logic                                  cancel_valid_o,
@@ -38,9 +42,9 @@ module pgh_ladder
     output logic                                  release_valid_o,
     output buffer_t                               release_buffer_o,
     // read commands
-    output logic              [  NumChannels-1:0] command_valid_o,
-    input  logic              [  NumChannels-1:0] command_ready_i,
-    output read_command_t     [  NumChannels-1:0] command_o,
+    output logic              [     Channels-1:0] command_valid_o,
+    input  logic              [     Channels-1:0] command_ready_i,
+    output read_command_t     [     Channels-1:0] command_o,
     // events
     input  logic                                  read_done_valid_i,
     output logic                                  read_done_ready_o,
@@ -69,7 +73,7 @@ module pgh_ladder
     input  logic                                  refresh_ready_i,
     output refresh_request_t                      refresh_o,
     // status
-    output logic              [NumPartitions-1:0] in_flight_o,
+    output logic              [   Partitions-1:0] in_flight_o,
     output logic                                  idle_o,
     output logic                                  active_o,
     output ram_event_t        [NumLadderRams-1:0] ram_event_o,
@@ -78,9 +82,21 @@ module pgh_ladder
 
   `include "pgh_assert.svh"
 
-context_entry_t [NumContexts-1:0] entry_d, entry_q;
+  localparam int unsigned HostContexts = Contexts - Partitions;
+  localparam int unsigned PartitionBits = $clog2(Partitions);
+  localparam int unsigned ContextBits = $clog2(Contexts);
+
+  // Check the unit sizes
+  // A queue index is the channel above the partition bits, so the partition count must be a
+  // power of two.
+  if (Partitions != 2 ** PartitionBits || Partitions > NumPartitions || Channels > NumChannels ||
+      Contexts > NumContexts || Contexts <= Partitions) begin : gen_bad_size
+    $error("pgh_ladder: unsupported partition, channel or context count");
+  end
+
+  context_entry_t [Contexts-1:0] entry_d, entry_q;
   logic contexts_active;
-  logic [NumContexts-1:0] entry_mismatch;
+  logic [Contexts-1:0] entry_mismatch;
 
   logic start;
   logic descriptor_init_done;
@@ -90,9 +106,9 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   logic events_mismatch;
   logic queues_busy;
   logic events_busy;
-  logic [NumPartitions-1:0] host_in_flight;
-  logic [NumPartitions-1:0] patrol_free;
-  logic [NumPartitions-1:0] patrol_waiting;
+  logic [Partitions-1:0] host_in_flight;
+  logic [Partitions-1:0] patrol_free;
+  logic [Partitions-1:0] patrol_waiting;
   logic booking_valid;
   partition_t booking_partition;
   logic booked;
@@ -180,15 +196,15 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   // Hold every port until both RAMs are cleared
   assign start = descriptor_init_done && link_init_done;
 
-  for (genvar p = 0; p < NumPartitions; p++) begin : gen_patrol
-    assign patrol_free[p] = (entry_q[NumHostContexts+p].state == ContextFree);
+  for (genvar p = 0; p < Partitions; p++) begin : gen_patrol
+    assign patrol_free[p] = (entry_q[HostContexts+p].state == ContextFree);
     assign in_flight_o[p] = host_in_flight[p] || !patrol_free[p];
 
     // Price the parked step of each patrol context
-    assign patrol_request_o[p] = (entry_q[NumHostContexts+p].state == ContextParked);
+    assign patrol_request_o[p] = (entry_q[HostContexts+p].state == ContextParked);
     assign patrol_waiting[p] = patrol_request_o[p] && patrol_grant_i[p];
     assign patrol_cost_o[p] = max_cost(
-        step_limit(config_i[p].hard_limit, config_i[p].soft_limit, entry_q[NumHostContexts+p].step)
+        step_limit(config_i[p].hard_limit, config_i[p].soft_limit, entry_q[HostContexts+p].step)
     );
   end
 
@@ -196,7 +212,7 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   always_comb begin
     booking_valid = 1'b0;
     booking_partition = '0;
-    for (int unsigned p = 0; p < NumPartitions; p++) begin
+    for (int unsigned p = 0; p < Partitions; p++) begin
       if (!booking_valid && patrol_waiting[p]) begin
         booking_valid = 1'b1;
         booking_partition = partition_t'(p);
@@ -270,7 +286,10 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   // Occupancy is not needed, because a buffered result keeps its context active
   assign unused_counts = ^{done_count, bch_count};
 
-  pgh_ladder_admit u_admit (
+  pgh_ladder_admit #(
+      .Partitions(Partitions),
+      .Contexts  (Contexts)
+  ) u_admit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .config_i          (config_i),
@@ -294,7 +313,11 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .tmr_mismatch_o    (admit_mismatch)
   );
 
-  pgh_ladder_queues u_queues (
+  pgh_ladder_queues #(
+      .Partitions(Partitions),
+      .Channels  (Channels),
+      .Contexts  (Contexts)
+  ) u_queues (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .config_i            (config_i),
@@ -332,7 +355,10 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .tmr_mismatch_o      (queues_mismatch)
   );
 
-  pgh_ladder_events u_events (
+  pgh_ladder_events #(
+      .Partitions(Partitions),
+      .Contexts  (Contexts)
+  ) u_events (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .config_i                  (config_i),
@@ -355,7 +381,7 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
       .admission_ready_o         (admission_ready),
       .admission_i               (admission),
       .booking_valid_i           (booking_valid),
-      .booking_context_i         (context_t'(NumHostContexts) + context_t'(booking_partition)),
+      .booking_context_i         (context_t'(HostContexts) + context_t'(booking_partition)),
       .append_block_i            (append_block),
       .write_valid_o             (write_valid),
       .write_context_o           (write_context),
@@ -423,18 +449,18 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
 
   pgh_ram_1r1w #(
       .Width(NandAddressWidth),
-      .Depth(NumContexts),
+      .Depth(Contexts),
       .SegmentWidth(NandAddressWidth),
       .Scrub(1'b1)
   ) u_descriptor_ram (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .read_request_i (queue_read || event_read),
-      .read_address_i (queue_read ? queue_read_address : event_read_address),
+      .read_address_i (ContextBits'(queue_read ? queue_read_address : event_read_address)),
       .read_data_o    (descriptor_data),
       .read_valid_o   (descriptor_valid),
       .write_request_i(descriptor_write),
-      .write_address_i(descriptor_write_address),
+      .write_address_i(descriptor_write_address[ContextBits-1:0]),
       .write_data_i   (descriptor_write_data),
       .init_done_o    (descriptor_init_done),
       .scrub_step_i   (scrub_step_i),
@@ -450,7 +476,7 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   always_comb begin
     stranded_found  = 1'b0;
     stranded_search = '0;
-    for (int unsigned i = 0; i < NumContexts; i++) begin
+    for (int unsigned i = 0; i < Contexts; i++) begin
       if (!stranded_found && entry_q[i].state == ContextStranded) begin
         stranded_found  = 1'b1;
         stranded_search = context_t'(i);
@@ -480,9 +506,9 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   // Update context entries
   always_comb begin
     entry_d = entry_q;
-    for (int unsigned i = 0; i < NumContexts; i++) begin
+    for (int unsigned i = 0; i < Contexts; i++) begin
       if (strand_valid && entry_q[i].state == ContextQueued && queue_of(
-              entry_q[i].channel, entry_q[i].partition
+              entry_q[i].channel, entry_q[i].partition, PartitionBits
           ) == strand_queue) begin
         entry_d[i].state = ContextStranded;
       end
@@ -492,7 +518,7 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
     end
   end
 
-  for (genvar i = 0; i < NumContexts; i++) begin : gen_entry
+  for (genvar i = 0; i < Contexts; i++) begin : gen_entry
     pgh_tmr_reg #(
         .Width(ContextEntryWidth)
     ) u_entry (
@@ -509,7 +535,7 @@ context_entry_t [NumContexts-1:0] entry_d, entry_q;
   // reach idle while reads and completion records are held back.
   always_comb begin
     contexts_active = 1'b0;
-    for (int unsigned i = 0; i < NumContexts; i++) begin
+    for (int unsigned i = 0; i < Contexts; i++) begin
       if (entry_q[i].state inside {ContextReading, ContextDecoding, ContextChecking,
                                    ContextStranded}) begin
         contexts_active = 1'b1;

@@ -3,33 +3,38 @@
 module pgh_ladder_admit
   import pgh_pkg::*;
   import pgh_ladder_pkg::*;
-(
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  partition_config_t [NumPartitions-1:0] config_i,
-    input  logic              [NumPartitions-1:0] admit_enable_i,
-    input  logic                                  start_i,
-    input  logic              [NumPartitions-1:0] descriptor_valid_i,
-    output logic              [NumPartitions-1:0] descriptor_ready_o,
-    input  descriptor_t       [NumPartitions-1:0] descriptor_i,
-    input  logic              [NumPartitions-1:0] patrol_valid_i,
-    output logic              [NumPartitions-1:0] patrol_ready_o,
-    input  channel_t          [NumPartitions-1:0] patrol_channel_i,
-    input  nand_address_t     [NumPartitions-1:0] patrol_address_i,
-    input  logic              [NumPartitions-1:0] patrol_free_i,
-    output logic                                  admission_valid_o,
-    input  logic                                  admission_ready_i,
-    output admission_t                            admission_o,
-    input  logic                                  retire_valid_i,
-    input  context_t                              retire_context_i,
-    input  partition_t                            retire_partition_i,
-    output logic              [NumPartitions-1:0] host_in_flight_o,
-    output logic                                  tmr_mismatch_o
+#(
+    parameter int unsigned Partitions = NumPartitions,
+    parameter int unsigned Contexts   = NumContexts
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  partition_config_t [Partitions-1:0] config_i,
+    input  logic              [Partitions-1:0] admit_enable_i,
+    input  logic                               start_i,
+    input  logic              [Partitions-1:0] descriptor_valid_i,
+    output logic              [Partitions-1:0] descriptor_ready_o,
+    input  descriptor_t       [Partitions-1:0] descriptor_i,
+    input  logic              [Partitions-1:0] patrol_valid_i,
+    output logic              [Partitions-1:0] patrol_ready_o,
+    input  channel_t          [Partitions-1:0] patrol_channel_i,
+    input  nand_address_t     [Partitions-1:0] patrol_address_i,
+    input  logic              [Partitions-1:0] patrol_free_i,
+    output logic                               admission_valid_o,
+    input  logic                               admission_ready_i,
+    output admission_t                         admission_o,
+    input  logic                               retire_valid_i,
+    input  context_t                           retire_context_i,
+    input  partition_t                         retire_partition_i,
+    output logic              [Partitions-1:0] host_in_flight_o,
+    output logic                               tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
 
-  localparam int unsigned NumRequests = 2 * NumPartitions;
+  localparam int unsigned NumRequests = 2 * Partitions;
+  localparam int unsigned HostContexts = Contexts - Partitions;
+  localparam int unsigned PartitionBits = $clog2(Partitions);
 
   typedef struct packed {
     context_t head;
@@ -37,8 +42,8 @@ module pgh_ladder_admit
     logic [RingCountWidth-1:0] count;
   } ring_t;
 
-  ring_t [NumPartitions-1:0] ring_d, ring_q;
-  logic [NumPartitions-1:0] ring_mismatch;
+  ring_t [Partitions-1:0] ring_d, ring_q;
+  logic [Partitions-1:0] ring_mismatch;
   logic [NumRequests-1:0] request;
   logic [$clog2(NumRequests)-1:0] winner;
   logic winner_valid;
@@ -55,10 +60,10 @@ module pgh_ladder_admit
   logic arbiter_mismatch;
 
   // Collect admission requests
-  for (genvar p = 0; p < NumPartitions; p++) begin : gen_request
+  for (genvar p = 0; p < Partitions; p++) begin : gen_request
     assign request[p] = start_i && admit_enable_i[p] && descriptor_valid_i[p] &&
         (ring_q[p].count < RingCountWidth'(config_i[p].region_size));
-    assign request[NumPartitions+p] = start_i && admit_enable_i[p] && patrol_valid_i[p] &&
+    assign request[Partitions+p] = start_i && admit_enable_i[p] && patrol_valid_i[p] &&
         patrol_free_i[p];
   end
 
@@ -74,8 +79,8 @@ module pgh_ladder_admit
       .tmr_mismatch_o(arbiter_mismatch)
   );
 
-  assign winner_partition = partition_t'(winner[PartitionWidth-1:0]);
-  assign winner_patrol = winner[PartitionWidth];
+  assign winner_partition = partition_t'(winner[PartitionBits-1:0]);
+  assign winner_patrol = winner[PartitionBits];
   assign accept = winner_valid && !held_valid_q;
 
   // Build the admission of the winner
@@ -86,7 +91,7 @@ module pgh_ladder_admit
     winner_admission.partition = winner_partition;
     winner_admission.patrol = winner_patrol;
     if (winner_patrol) begin
-      winner_admission.context_id = context_t'(NumHostContexts) + context_t'(winner_partition);
+      winner_admission.context_id = context_t'(HostContexts) + context_t'(winner_partition);
       winner_admission.channel = patrol_channel_i[winner_partition];
       winner_admission.address = patrol_address_i[winner_partition];
     end else begin
@@ -144,11 +149,11 @@ module pgh_ladder_admit
   end
 
   // Advance ring pointers
-  assign retire_host = retire_valid_i && (retire_context_i < context_t'(NumHostContexts));
+  assign retire_host = retire_valid_i && (retire_context_i < context_t'(HostContexts));
 
   always_comb begin
     ring_d = ring_q;
-    for (int unsigned p = 0; p < NumPartitions; p++) begin
+    for (int unsigned p = 0; p < Partitions; p++) begin
       logic [RingCountWidth-1:0] last;
       last = RingCountWidth'(config_i[p].region_size) - 1'b1;
       if (accept && !winner_patrol && winner_partition == partition_t'(p)) begin
@@ -163,7 +168,7 @@ module pgh_ladder_admit
     end
   end
 
-  for (genvar p = 0; p < NumPartitions; p++) begin : gen_ring
+  for (genvar p = 0; p < Partitions; p++) begin : gen_ring
     pgh_tmr_reg #(
         .Width($bits(ring_t))
     ) u_ring (
@@ -191,7 +196,8 @@ module pgh_ladder_admit
       ring_q[winner_partition].count <= RingCountWidth'(config_i[winner_partition].region_size))
   `PGH_ASSERT(PatrolIsFree, (accept && winner_patrol) |-> patrol_free_i[winner_partition])
   `PGH_ASSERT(ReadyOnlyWhenHeld, admission_ready_i |-> held_valid_q)
-  `PGH_ASSERT(HeldPatrolIsFree, (held_valid_q && held_admission_q.patrol) |->
-                                patrol_free_i[held_admission_q.partition])
+  `PGH_ASSERT(
+      HeldPatrolIsFree,
+      (held_valid_q && held_admission_q.patrol) |-> patrol_free_i[held_admission_q.partition])
 
 endmodule

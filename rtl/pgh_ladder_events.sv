@@ -3,75 +3,81 @@
 module pgh_ladder_events
   import pgh_pkg::*;
   import pgh_ladder_pkg::*;
-(
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  partition_config_t [NumPartitions-1:0] config_i,
-    input  context_entry_t    [  NumContexts-1:0] entry_i,
+#(
+    parameter int unsigned Partitions = NumPartitions,
+    parameter int unsigned Contexts   = NumContexts
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  partition_config_t [Partitions-1:0] config_i,
+    input  context_entry_t    [  Contexts-1:0] entry_i,
     // event sources
-    input  logic                                  error_valid_i,
-    output logic                                  error_ready_o,
-    input  context_t                              error_context_i,
-    input  logic                                  stranded_valid_i,
-    input  context_t                              stranded_context_i,
-    input  logic                                  read_done_valid_i,
-    output logic                                  read_done_ready_o,
-    input  read_done_t                            read_done_i,
-    input  logic              [   NumEngines-1:0] decode_valid_i,
-    output logic              [   NumEngines-1:0] decode_ready_o,
-    input  decode_result_t    [   NumEngines-1:0] decode_i,
-    input  logic              [       NumBch-1:0] bch_valid_i,
-    output logic              [       NumBch-1:0] bch_ready_o,
-    input  bch_result_t       [       NumBch-1:0] bch_i,
-    input  logic                                  admission_valid_i,
-    output logic                                  admission_ready_o,
-    input  admission_t                            admission_i,
-    input  logic                                  booking_valid_i,
-    input  context_t                              booking_context_i,
+    input  logic                               error_valid_i,
+    output logic                               error_ready_o,
+    input  context_t                           error_context_i,
+    input  logic                               stranded_valid_i,
+    input  context_t                           stranded_context_i,
+    input  logic                               read_done_valid_i,
+    output logic                               read_done_ready_o,
+    input  read_done_t                         read_done_i,
+    input  logic              [NumEngines-1:0] decode_valid_i,
+    output logic              [NumEngines-1:0] decode_ready_o,
+    input  decode_result_t    [NumEngines-1:0] decode_i,
+    input  logic              [    NumBch-1:0] bch_valid_i,
+    output logic              [    NumBch-1:0] bch_ready_o,
+    input  bch_result_t       [    NumBch-1:0] bch_i,
+    input  logic                               admission_valid_i,
+    output logic                               admission_ready_o,
+    input  admission_t                         admission_i,
+    input  logic                               booking_valid_i,
+    input  context_t                           booking_context_i,
     // context and queue updates
-    input  logic                                  append_block_i,
-    output logic                                  write_valid_o,
-    output context_t                              write_context_o,
-    output context_entry_t                        write_entry_o,
-    output logic                                  append_valid_o,
-    output queue_t                                append_queue_o,
-    output context_t                              append_context_o,
+    input  logic                               append_block_i,
+    output logic                               write_valid_o,
+    output context_t                           write_context_o,
+    output context_entry_t                     write_entry_o,
+    output logic                               append_valid_o,
+    output queue_t                             append_queue_o,
+    output context_t                           append_context_o,
     // descriptor RAM
-    output logic                                  descriptor_write_o,
-    output context_t                              descriptor_write_address_o,
-    output nand_address_t                         descriptor_write_data_o,
-    input  logic                                  descriptor_busy_i,
-    output logic                                  descriptor_read_o,
-    output context_t                              descriptor_read_address_o,
-    input  logic                                  descriptor_error_i,
-    input  nand_address_t                         descriptor_data_i,
+    output logic                               descriptor_write_o,
+    output context_t                           descriptor_write_address_o,
+    output nand_address_t                      descriptor_write_data_o,
+    input  logic                               descriptor_busy_i,
+    output logic                               descriptor_read_o,
+    output context_t                           descriptor_read_address_o,
+    input  logic                               descriptor_error_i,
+    input  nand_address_t                      descriptor_data_i,
     // outputs
-    output logic                                  ready_valid_o,
-    input  logic                                  ready_ready_i,
-    output read_verdict_t                         ready_o,
-    output logic                                  release_valid_o,
-    output buffer_t                               release_buffer_o,
-    output logic                                  open_valid_o,
-    input  logic                                  open_ready_i,
-    output slot_open_t                            open_o,
-    output logic                                  finish_valid_o,
-    input  logic                                  finish_ready_i,
-    output slot_finish_t                          finish_o,
-    output logic                                  refresh_valid_o,
-    input  logic                                  refresh_ready_i,
-    output refresh_request_t                      refresh_o,
+    output logic                               ready_valid_o,
+    input  logic                               ready_ready_i,
+    output read_verdict_t                      ready_o,
+    output logic                               release_valid_o,
+    output buffer_t                            release_buffer_o,
+    output logic                               open_valid_o,
+    input  logic                               open_ready_i,
+    output slot_open_t                         open_o,
+    output logic                               finish_valid_o,
+    input  logic                               finish_ready_i,
+    output slot_finish_t                       finish_o,
+    output logic                               refresh_valid_o,
+    input  logic                               refresh_ready_i,
+    output refresh_request_t                   refresh_o,
     // patrol accounting
-    output logic                                  booked_o,
-    output logic                                  refund_valid_o,
-    output partition_t                            refund_partition_o,
-    output step_t                                 refund_step_o,
-    output logic                                  patrol_result_valid_o,
-    output patrol_result_t                        patrol_result_o,
-    output logic                                  busy_o,
-    output logic                                  tmr_mismatch_o
+    output logic                               booked_o,
+    output logic                               refund_valid_o,
+    output partition_t                         refund_partition_o,
+    output step_t                              refund_step_o,
+    output logic                               patrol_result_valid_o,
+    output patrol_result_t                     patrol_result_o,
+    output logic                               busy_o,
+    output logic                               tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
+
+  localparam int unsigned HostContexts = Contexts - Partitions;
+  localparam int unsigned PartitionBits = $clog2(Partitions);
 
   localparam int unsigned SourceError = 0;
   localparam int unsigned SourceStranded = 1;
@@ -395,7 +401,7 @@ module pgh_ladder_events
 
     // Park a patrol step until the scrub unit has booked its cost. A relinked step keeps
     // the booking it already holds.
-    target_patrol = (target >= context_t'(NumHostContexts));
+    target_patrol = (target >= context_t'(HostContexts));
     need_park = need_append && target_patrol && source != SourceWidth'(SourceStranded) &&
         source != SourceWidth'(SourceBooking);
     if (need_park) need_append = 1'b0;
@@ -435,7 +441,7 @@ module pgh_ladder_events
   assign write_context_o = target;
   assign write_entry_o = next_entry;
   assign append_valid_o = accept && need_append;
-  assign append_queue_o = queue_of(picked_channel, picked_partition);
+  assign append_queue_o = queue_of(picked_channel, picked_partition, PartitionBits);
   assign append_context_o = target;
 
   // Report patrol bookings, steps that end without a decode, and patrol outcomes
@@ -446,7 +452,7 @@ module pgh_ladder_events
 
   // Report a finish that waits for its refresh address when it leaves, because a lost
   // descriptor word turns it into a memory error
-  assign held_patrol = pending_q.context_id >= context_t'(NumHostContexts);
+  assign held_patrol = pending_q.context_id >= context_t'(HostContexts);
   assign held_leaves = flags_q.refresh_state == RefreshReading;
 
   always_comb begin

@@ -54,8 +54,12 @@ package pgh_ladder_pkg;
     address_t destination;
   } admission_t;
 
-  function automatic queue_t queue_of(input channel_t channel, input partition_t partition);
-    return {channel, partition};
+  // Queue index of a channel and partition
+  function automatic queue_t queue_of(input channel_t channel, input partition_t partition,
+                                      input int unsigned partition_bits);
+    queue_t low_mask;
+    low_mask = ~(queue_t'('1) << partition_bits);
+    return (queue_t'(channel) << partition_bits) | (queue_t'(partition) & low_mask);
   endfunction
 
   function automatic step_t next_step(input step_t step, input logic [2:0] retry_count,

@@ -3,51 +3,59 @@
 module pgh_ladder_queues
   import pgh_pkg::*;
   import pgh_ladder_pkg::*;
-(
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  partition_config_t [NumPartitions-1:0] config_i,
-    input  logic                                  scrub_step_i,
-    input  logic                                  start_i,
-    input  context_entry_t    [  NumContexts-1:0] entry_i,
-    output logic                                  init_done_o,
+#(
+    parameter int unsigned Partitions = NumPartitions,
+    parameter int unsigned Channels   = NumChannels,
+    parameter int unsigned Contexts   = NumContexts
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  partition_config_t [Partitions-1:0] config_i,
+    input  logic                               scrub_step_i,
+    input  logic                               start_i,
+    input  context_entry_t    [  Contexts-1:0] entry_i,
+    output logic                               init_done_o,
     // read claims
-    input  logic              [NumPartitions-1:0] can_claim_i,
-    output logic                                  claim_valid_o,
-    output partition_t                            claim_partition_o,
-    output logic                                  cancel_valid_o,
-    output partition_t                            cancel_partition_o,
+    input  logic              [Partitions-1:0] can_claim_i,
+    output logic                               claim_valid_o,
+    output partition_t                         claim_partition_o,
+    output logic                               cancel_valid_o,
+    output partition_t                         cancel_partition_o,
     // read commands
-    output logic              [  NumChannels-1:0] command_valid_o,
-    input  logic              [  NumChannels-1:0] command_ready_i,
-    output read_command_t     [  NumChannels-1:0] command_o,
+    output logic              [  Channels-1:0] command_valid_o,
+    input  logic              [  Channels-1:0] command_ready_i,
+    output read_command_t     [  Channels-1:0] command_o,
     // appends from the event stage
-    input  logic                                  append_valid_i,
-    input  queue_t                                append_queue_i,
-    input  context_t                              append_context_i,
-    output logic                                  append_block_o,
+    input  logic                               append_valid_i,
+    input  queue_t                             append_queue_i,
+    input  context_t                           append_context_i,
+    output logic                               append_block_o,
     // descriptor RAM read port, shared with the event stage
-    input  logic                                  hold_i,
-    output logic                                  descriptor_read_o,
-    output context_t                              descriptor_address_o,
-    input  logic                                  descriptor_valid_i,
-    input  logic                                  descriptor_error_i,
-    input  nand_address_t                         descriptor_data_i,
+    input  logic                               hold_i,
+    output logic                               descriptor_read_o,
+    output context_t                           descriptor_address_o,
+    input  logic                               descriptor_valid_i,
+    input  logic                               descriptor_error_i,
+    input  nand_address_t                      descriptor_data_i,
     // context updates
-    output logic                                  issue_valid_o,
-    output context_t                              issue_context_o,
-    output logic                                  strand_valid_o,
-    output queue_t                                strand_queue_o,
+    output logic                               issue_valid_o,
+    output context_t                           issue_context_o,
+    output logic                               strand_valid_o,
+    output queue_t                             strand_queue_o,
     // reads that lost their descriptor
-    output logic                                  error_valid_o,
-    input  logic                                  error_ready_i,
-    output context_t                              error_context_o,
-    output logic                                  busy_o,
-    output ram_event_t                            link_event_o,
-    output logic                                  tmr_mismatch_o
+    output logic                               error_valid_o,
+    input  logic                               error_ready_i,
+    output context_t                           error_context_o,
+    output logic                               busy_o,
+    output ram_event_t                         link_event_o,
+    output logic                               tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
+
+  localparam int unsigned Queues = Channels * Partitions;
+  localparam int unsigned PartitionBits = $clog2(Partitions);
+  localparam int unsigned ContextBits = $clog2(Contexts);
 
   typedef struct packed {
     queue_t queue_id;
@@ -64,7 +72,7 @@ module pgh_ladder_queues
     logic stage_valid;
     logic error_valid;
     logic cancel_valid;
-    logic [NumChannels-1:0] command_valid;
+    logic [Channels-1:0] command_valid;
   } flags_t;
 
   typedef struct packed {
@@ -72,25 +80,25 @@ module pgh_ladder_queues
     partition_t partition;
   } lost_read_t;
 
-  queue_state_t [NumQueues-1:0] queue_d, queue_q;
-  logic [NumQueues-1:0] queue_mismatch;
+  queue_state_t [Queues-1:0] queue_d, queue_q;
+  logic [Queues-1:0] queue_mismatch;
   flags_t flags_d, flags_q;
   logic flags_mismatch;
   stage_t stage_d, stage_q;
   logic stage_mismatch;
-  read_command_t [NumChannels-1:0] command_d, command_q;
+  read_command_t [Channels-1:0] command_d, command_q;
   logic command_mismatch;
   lost_read_t lost_read_d, lost_read_q;
   logic lost_read_mismatch;
 
-  logic [NumChannels-1:0] channel_open;
-  logic [NumChannels-1:0][NumPartitions-1:0] eligible;
-  logic [NumChannels-1:0][NumPartitions-1:0] partition_request;
-  logic [NumChannels-1:0] channel_candidates;
-  logic [NumChannels-1:0] channel_request;
-  logic [NumChannels-1:0][PartitionWidth-1:0] channel_choice;
-  logic [NumChannels-1:0] channel_advance;
-  logic [NumChannels-1:0] partition_arbiter_mismatch;
+  logic [Channels-1:0] channel_open;
+  logic [Channels-1:0][Partitions-1:0] eligible;
+  logic [Channels-1:0][Partitions-1:0] partition_request;
+  logic [Channels-1:0] channel_candidates;
+  logic [Channels-1:0] channel_request;
+  logic [Channels-1:0][PartitionWidth-1:0] channel_choice;
+  logic [Channels-1:0] channel_advance;
+  logic [Channels-1:0] partition_arbiter_mismatch;
   logic channel_arbiter_mismatch;
   logic issue_allowed;
   logic choice_valid;
@@ -119,12 +127,12 @@ module pgh_ladder_queues
 
   // Find queue heads that can issue now. Only a head ever claims a read, so a patrol read
   // waiting behind its queue, or for scrub budget before it was queued, counts in no quota.
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_channel
+  for (genvar c = 0; c < Channels; c++) begin : gen_channel
     assign channel_open[c] = command_ready_i[c] && !flags_q.command_valid[c];
 
-    for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition
-      assign eligible[c][p] = queue_q[c*NumPartitions+p].valid &&
-          !queue_q[c*NumPartitions+p].pending && can_claim_i[p] && channel_open[c];
+    for (genvar p = 0; p < Partitions; p++) begin : gen_partition
+      assign eligible[c][p] = queue_q[c*Partitions+p].valid &&
+          !queue_q[c*Partitions+p].pending && can_claim_i[p] && channel_open[c];
     end
 
     // Show the arbiters only the issued read in the cycle of an issue, so that they move
@@ -132,14 +140,14 @@ module pgh_ladder_queues
     always_comb begin
       partition_request[c] = eligible[c];
       if (pop && pick_channel == channel_t'(c)) begin
-        partition_request[c] = NumPartitions'(1) << pick_partition;
+        partition_request[c] = Partitions'(1) << pick_partition;
       end else if (pop) begin
         partition_request[c] = '0;
       end
     end
 
     pgh_ladder_arbiter #(
-        .Width(NumPartitions)
+        .Width(Partitions)
     ) u_partition_arbiter (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -156,10 +164,10 @@ module pgh_ladder_queues
   // Pick one channel per cycle
   assign issue_allowed = start_i && !hold_i && !flags_q.stage_valid && !flags_q.error_valid;
 
-  assign channel_candidates = pop ? (NumChannels'(1) << pick_channel) : channel_request;
+  assign channel_candidates = pop ? (Channels'(1) << pick_channel) : channel_request;
 
   pgh_ladder_arbiter #(
-      .Width(NumChannels)
+      .Width(Channels)
   ) u_channel_arbiter (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -188,7 +196,7 @@ module pgh_ladder_queues
 
   assign {pick_valid, pick_channel, pick_partition} = pick_q;
   assign pop = pick_valid && eligible[pick_channel][pick_partition] && issue_allowed;
-  assign pick_queue = queue_of(pick_channel, pick_partition);
+  assign pick_queue = queue_of(pick_channel, pick_partition, PartitionBits);
   assign pick_context = queue_q[pick_queue].head;
 
   // Claim the read and fetch the head descriptor
@@ -234,14 +242,14 @@ module pgh_ladder_queues
     command_d = command_q;
     lost_read_d = lost_read_q;
 
-    for (int unsigned c = 0; c < NumChannels; c++) begin
+    for (int unsigned c = 0; c < Channels; c++) begin
       if (command_ready_i[c]) flags_d.command_valid[c] = 1'b0;
     end
 
     if (error_ready_i) flags_d.error_valid = 1'b0;
     flags_d.cancel_valid = stage_error;
 
-    flags_d.stage_valid = pop;
+    flags_d.stage_valid  = pop;
     if (flags_q.stage_valid && !stage_error) begin
       flags_d.command_valid[stage_q.channel] = 1'b1;
       command_d[stage_q.channel].context_id = stage_q.context_id;
@@ -298,18 +306,18 @@ module pgh_ladder_queues
   // one cycle for the next head, which the one-read-per-two-cycles issue rate hides.
   pgh_ram_1r1w #(
       .Width($bits(context_t)),
-      .Depth(NumContexts),
+      .Depth(Contexts),
       .SegmentWidth($bits(context_t)),
       .Scrub(1'b1)
   ) u_link_ram (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .read_request_i (link_read),
-      .read_address_i (pick_context),
+      .read_address_i (pick_context[ContextBits-1:0]),
       .read_data_o    (link_data),
       .read_valid_o   (link_valid),
       .write_request_i(link_write),
-      .write_address_i(link_write_address),
+      .write_address_i(link_write_address[ContextBits-1:0]),
       .write_data_i   (append_context_i),
       .init_done_o    (link_init_done),
       .scrub_step_i   (scrub_step_i),
@@ -320,7 +328,7 @@ module pgh_ladder_queues
   assign init_done_o = link_init_done;
 
   // Registers
-  for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
+  for (genvar q = 0; q < Queues; q++) begin : gen_queue
     pgh_tmr_reg #(
         .Width($bits(queue_state_t))
     ) u_queue (
@@ -404,7 +412,7 @@ module pgh_ladder_queues
   `PGH_ASSERT(AppendNewContext, append_valid_i |-> !append_repeats_tail)
   `PGH_ASSERT(NoPopDuringInit, pop |-> init_done_o)
 
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_command_check
+  for (genvar c = 0; c < Channels; c++) begin : gen_command_check
     `PGH_ASSERT_STABLE(CommandStable, command_valid_o[c], command_ready_i[c], command_o[c])
   end
 

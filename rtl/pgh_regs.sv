@@ -3,7 +3,9 @@
 module pgh_regs
   import pgh_pkg::*;
   import pgh_regs_pkg::*;
-(
+#(
+    parameter int unsigned Partitions = NumPartitions
+) (
     input logic clk_i,
     input logic rst_ni,
     // APB4
@@ -32,17 +34,17 @@ module pgh_regs
     input logic [1:0] axi_rresp_i,
     input logic axi_rlast_i,
     // settings and descriptors
-    output partition_config_t [NumPartitions-1:0] config_o,
-    output logic [NumPartitions-1:0] admit_enable_o,
-    input logic [NumPartitions-1:0] in_flight_i,
-    output logic [NumPartitions-1:0] descriptor_valid_o,
-    input logic [NumPartitions-1:0] descriptor_ready_i,
-    output descriptor_t [NumPartitions-1:0] descriptor_o,
-    output completion_ring_t [NumPartitions-1:0] completion_ring_o,
-    input logic [NumPartitions-1:0][15:0] completion_producer_i,
-    input logic [NumPartitions-1:0] completion_written_i,
-    input logic [NumPartitions-1:0] completion_error_i,
-    output logic [NumPartitions-1:0] completion_resume_o,
+    output partition_config_t [Partitions-1:0] config_o,
+    output logic [Partitions-1:0] admit_enable_o,
+    input logic [Partitions-1:0] in_flight_i,
+    output logic [Partitions-1:0] descriptor_valid_o,
+    input logic [Partitions-1:0] descriptor_ready_i,
+    output descriptor_t [Partitions-1:0] descriptor_o,
+    output completion_ring_t [Partitions-1:0] completion_ring_o,
+    input logic [Partitions-1:0][15:0] completion_producer_i,
+    input logic [Partitions-1:0] completion_written_i,
+    input logic [Partitions-1:0] completion_error_i,
+    output logic [Partitions-1:0] completion_resume_o,
     // code table
     output logic table_write_o,
     output logic [TableAddrWidth-1:0] table_address_o,
@@ -53,8 +55,8 @@ module pgh_regs
     input logic busy_i,
     input logic engines_idle_i,
     input logic init_done_i,
-    input logic [NumPartitions-1:0][31:0] engine_cycles_i,
-    input logic signed [NumPartitions-1:0][DeficitWidth:0] rank_i,
+    input logic [Partitions-1:0][31:0] engine_cycles_i,
+    input logic signed [Partitions-1:0][DeficitWidth:0] rank_i,
     output logic scrub_enable_o,
     input logic scrub_step_i,
     output ram_event_t [NumRegsRams-1:0] ram_event_o,
@@ -67,8 +69,13 @@ module pgh_regs
 
   localparam int unsigned IndexWidth = ApbAddrWidth - 2;
   localparam logic [IndexWidth-1:0] PartitionBase = 10'h040;
-  localparam logic [IndexWidth-1:0] PartitionEnd = 10'h140;
-  localparam global_index_t EngineCyclesEnd = RegEngineCycles + global_index_t'(NumPartitions);
+  localparam logic [IndexWidth-1:0] PartitionEnd = PartitionBase + IndexWidth'(32 * Partitions);
+  localparam global_index_t EngineCyclesEnd = RegEngineCycles + global_index_t'(Partitions);
+
+  // Check the partition count
+  if (Partitions != 2 ** $clog2(Partitions) || Partitions > NumPartitions) begin : gen_bad_size
+    $error("pgh_regs: unsupported partition count");
+  end
 
   typedef struct packed {
     logic quiesce;
@@ -122,33 +129,33 @@ module pgh_regs
   logic unused_pprot;
 
   // Partition wiring
-  logic [NumPartitions-1:0] register_write;
-  logic [NumPartitions-1:0][ApbDataWidth-1:0] register_read;
-  logic [NumPartitions-1:0] apply_request;
-  partition_config_t [NumPartitions-1:0] shadow;
-  logic [NumPartitions-1:0] apply_commit;
-  logic [NumPartitions-1:0] apply_refuse;
-  logic [NumPartitions-1:0] fetch_request;
-  address_t [NumPartitions-1:0] fetch_address;
-  logic [NumPartitions-1:0] fetch_grant;
-  logic [NumPartitions-1:0] beat_valid;
+  logic [Partitions-1:0] register_write;
+  logic [Partitions-1:0][ApbDataWidth-1:0] register_read;
+  logic [Partitions-1:0] apply_request;
+  partition_config_t [Partitions-1:0] shadow;
+  logic [Partitions-1:0] apply_commit;
+  logic [Partitions-1:0] apply_refuse;
+  logic [Partitions-1:0] fetch_request;
+  address_t [Partitions-1:0] fetch_address;
+  logic [Partitions-1:0] fetch_grant;
+  logic [Partitions-1:0] beat_valid;
   logic beat_last;
   logic beat_error;
-  logic [NumPartitions-1:0] fetch_pending;
-  logic [NumPartitions-1:0] error_event;
-  logic [NumPartitions-1:0] apply_done;
-  logic [NumPartitions-1:0] partition_mismatch;
+  logic [Partitions-1:0] fetch_pending;
+  logic [Partitions-1:0] error_event;
+  logic [Partitions-1:0] apply_done;
+  logic [Partitions-1:0] partition_mismatch;
   logic apply_mismatch;
   logic fetch_mismatch;
   logic fetch_allowed;
 
   // Prefetch RAM wiring
-  logic [NumPartitions-1:0] store;
-  slot_t [NumPartitions-1:0] store_slot;
-  logic [NumPartitions-1:0] read_request;
-  logic [NumPartitions-1:0] read_urgent;
-  slot_t [NumPartitions-1:0] read_slot;
-  logic [NumPartitions-1:0] read_grant;
+  logic [Partitions-1:0] store;
+  slot_t [Partitions-1:0] store_slot;
+  logic [Partitions-1:0] read_request;
+  logic [Partitions-1:0] read_urgent;
+  slot_t [Partitions-1:0] read_slot;
+  logic [Partitions-1:0] read_grant;
   descriptor_t prefetch_data;
   logic prefetch_valid;
   logic prefetch_data_uncorrectable;
@@ -310,8 +317,8 @@ module pgh_regs
   // Interrupt events
   always_comb begin
     irq_event = '0;
-    irq_event[IrqRecord+:NumPartitions] = completion_written_i;
-    irq_event[IrqError+:NumPartitions] = error_event;
+    irq_event[IrqRecord+:Partitions] = completion_written_i;
+    irq_event[IrqError+:Partitions] = error_event;
     irq_event[IrqTableFault] = table_fault_i && !global_q.table_fault;
     irq_event[IrqApply] = |apply_done;
   end
@@ -342,7 +349,7 @@ module pgh_regs
   assign irq_o = |(irq_q.status & irq_q.enable);
 
   // Partitions
-  for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition
+  for (genvar p = 0; p < Partitions; p++) begin : gen_partition
     pgh_regs_partition u_partition (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
@@ -390,7 +397,9 @@ module pgh_regs
   end
 
   // Apply check
-  pgh_regs_apply u_apply (
+  pgh_regs_apply #(
+      .Partitions(Partitions)
+  ) u_apply (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .request_i     (apply_request),
@@ -402,7 +411,9 @@ module pgh_regs
   );
 
   // Descriptor fetch and prefetch RAM
-  pgh_regs_fetch u_fetch (
+  pgh_regs_fetch #(
+      .Partitions(Partitions)
+  ) u_fetch (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .request_i           (fetch_request),

@@ -2,14 +2,16 @@
 
 module pgh_regs_apply
   import pgh_pkg::*;
-(
+#(
+    parameter int unsigned Partitions = Partitions
+) (
     input logic clk_i,
     input logic rst_ni,
-    input logic [NumPartitions-1:0] request_i,
-    input partition_config_t [NumPartitions-1:0] shadow_i,
-    input partition_config_t [NumPartitions-1:0] active_i,
-    output logic [NumPartitions-1:0] commit_o,
-    output logic [NumPartitions-1:0] refuse_o,
+    input logic [Partitions-1:0] request_i,
+    input partition_config_t [Partitions-1:0] shadow_i,
+    input partition_config_t [Partitions-1:0] active_i,
+    output logic [Partitions-1:0] commit_o,
+    output logic [Partitions-1:0] refuse_o,
     output logic tmr_mismatch_o
 );
 
@@ -34,7 +36,7 @@ module pgh_regs_apply
   logic select_mismatch;
   logic total_mismatch;
   logic [ContextWidth+1:0] candidate_end;
-  logic [NumPartitions-1:0] overlap;
+  logic [Partitions-1:0] overlap;
   iteration_t costly_limit;
   logic [CycleCountWidth+1:0] step_cost;
   logic reserve_refused;
@@ -47,7 +49,7 @@ module pgh_regs_apply
   always_comb begin
     select_d = '0;
     if (!select_q.valid) begin
-      for (int p = NumPartitions - 1; p >= 0; p--) begin
+      for (int p = Partitions - 1; p >= 0; p--) begin
         if (request_i[p]) begin
           select_d.valid = 1'b1;
           select_d.partition = partition_t'(p);
@@ -71,7 +73,7 @@ module pgh_regs_apply
   // Total the active reserves
   always_comb begin
     active_total = '0;
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       active_total = active_total + ReserveSumWidth'(active_i[p].reserve);
     end
   end
@@ -99,7 +101,7 @@ module pgh_regs_apply
   assign candidate_end = (ContextWidth + 2)'(candidate.region_base) +
       (ContextWidth + 2)'(candidate.region_size);
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       overlap[p] = partition_t'(p) != select_q.partition && active_i[p].enable &&
           candidate.region_size != '0 && active_i[p].region_size != '0 &&
           (ContextWidth + 2)'(candidate.region_base) <

@@ -3,14 +3,16 @@
 module pgh_regs_fetch
   import pgh_pkg::*;
   import pgh_regs_pkg::*;
-(
+#(
+    parameter int unsigned Partitions = Partitions
+) (
     input logic clk_i,
     input logic rst_ni,
     // partition requests
-    input logic [NumPartitions-1:0] request_i,
-    input address_t [NumPartitions-1:0] address_i,
-    output logic [NumPartitions-1:0] grant_o,
-    output logic [NumPartitions-1:0] beat_valid_o,
+    input logic [Partitions-1:0] request_i,
+    input address_t [Partitions-1:0] address_i,
+    output logic [Partitions-1:0] grant_o,
+    output logic [Partitions-1:0] beat_valid_o,
     output logic beat_last_o,
     output logic beat_error_o,
     // AXI4 read channels
@@ -28,12 +30,12 @@ module pgh_regs_fetch
     input logic [1:0] axi_rresp_i,
     input logic axi_rlast_i,
     // prefetch RAM
-    input logic [NumPartitions-1:0] store_i,
-    input slot_t [NumPartitions-1:0] store_slot_i,
-    input logic [NumPartitions-1:0] read_request_i,
-    input logic [NumPartitions-1:0] read_urgent_i,
-    input slot_t [NumPartitions-1:0] read_slot_i,
-    output logic [NumPartitions-1:0] read_grant_o,
+    input logic [Partitions-1:0] store_i,
+    input slot_t [Partitions-1:0] store_slot_i,
+    input logic [Partitions-1:0] read_request_i,
+    input logic [Partitions-1:0] read_urgent_i,
+    input slot_t [Partitions-1:0] read_slot_i,
+    output logic [Partitions-1:0] read_grant_o,
     output descriptor_t read_data_o,
     output logic read_valid_o,
     output logic read_uncorrectable_o,
@@ -45,6 +47,9 @@ module pgh_regs_fetch
 
   `include "pgh_assert.svh"
 
+  // Prefetch RAM, one group of slots per partition
+  localparam int unsigned PartitionBits = $clog2(Partitions);
+  localparam int unsigned PrefetchBits = PartitionBits + SlotWidth;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
 
@@ -62,12 +67,12 @@ module pgh_regs_fetch
   logic pick_valid;
   partition_t pick;
   partition_t store_partition;
-  logic [NumPartitions-1:0] read_candidates;
+  logic [Partitions-1:0] read_candidates;
   logic read_pick_valid;
   partition_t read_pick;
   logic ram_write;
-  logic [PrefetchAddressWidth-1:0] ram_write_address;
-  logic [PrefetchAddressWidth-1:0] ram_read_address;
+  logic [PrefetchBits-1:0] ram_write_address;
+  logic [PrefetchBits-1:0] ram_read_address;
   logic ram_uncorrectable;
   logic ram_mismatch;
   logic state_mismatch;
@@ -80,7 +85,7 @@ module pgh_regs_fetch
 
   // Round robin from the partition after the last grant
   pgh_ladder_arbiter #(
-      .Width(NumPartitions)
+      .Width(Partitions)
   ) u_fetch_arbiter (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -145,14 +150,14 @@ module pgh_regs_fetch
   // Store the first beat of a burst in its partition's free slot
   assign store_partition = axi_rid_i[PartitionWidth-1:0];
   assign ram_write = |store_i;
-  assign ram_write_address = {store_partition, store_slot_i[store_partition]};
+  assign ram_write_address = {store_partition[PartitionBits-1:0], store_slot_i[store_partition]};
   assign store_descriptor = decode_descriptor(axi_rdata_i);
 
   // Serve refills after a take first, so that a partition can hand out one per cycle
   assign read_candidates = (|read_urgent_i) ? read_urgent_i : read_request_i;
 
   pgh_ladder_arbiter #(
-      .Width(NumPartitions)
+      .Width(Partitions)
   ) u_read_arbiter (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -168,27 +173,27 @@ module pgh_regs_fetch
     read_grant_o[read_pick] = read_pick_valid;
   end
 
-  assign ram_read_address = {read_pick, read_slot_i[read_pick]};
+  assign ram_read_address = {read_pick[PartitionBits-1:0], read_slot_i[read_pick]};
 
   pgh_ram_1r1w #(
       .Width($bits(descriptor_t)),
-      .Depth(PrefetchWords),
+      .Depth(Partitions * PrefetchDepth),
       .SegmentWidth($bits(descriptor_t)),
       .Scrub(1'b1)
   ) u_ram (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .read_request_i     (read_pick_valid),
-      .read_address_i     (ram_read_address),
-      .read_data_o        (read_data_o),
-      .read_valid_o       (read_valid_o),
-      .write_request_i    (ram_write),
-      .write_address_i    (ram_write_address),
-      .write_data_i       (store_descriptor),
-      .init_done_o        (init_done_o),
-      .scrub_step_i  (scrub_step_i),
-      .event_o       (ram_event_o),
-      .tmr_mismatch_o(ram_mismatch)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_request_i (read_pick_valid),
+      .read_address_i (ram_read_address),
+      .read_data_o    (read_data_o),
+      .read_valid_o   (read_valid_o),
+      .write_request_i(ram_write),
+      .write_address_i(ram_write_address),
+      .write_data_i   (store_descriptor),
+      .init_done_o    (init_done_o),
+      .scrub_step_i   (scrub_step_i),
+      .event_o        (ram_event_o),
+      .tmr_mismatch_o (ram_mismatch)
   );
 
   // Scrub reads also pulse the error flag, so qualify it with a functional read
@@ -198,7 +203,7 @@ module pgh_regs_fetch
       read_arbiter_mismatch || active_mismatch;
 
   `PGH_ASSERT_STABLE(ArStable, axi_arvalid_o, axi_arready_i, {axi_arid_o, axi_araddr_o})
-  `PGH_ASSERT(ReadIdKnown, axi_rvalid_i |-> axi_rid_i < AxiIdWidth'(NumPartitions))
+  `PGH_ASSERT(ReadIdKnown, axi_rvalid_i |-> axi_rid_i < AxiIdWidth'(Partitions))
   `PGH_ASSERT_KNOWN(ReadValidKnown, axi_rvalid_i)
   `PGH_ASSERT_KNOWN(AddressReadyKnown, axi_arready_i)
   `PGH_ASSERT(OneStore, $onehot0(store_i))

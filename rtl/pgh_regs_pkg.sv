@@ -83,9 +83,7 @@ package pgh_regs_pkg;
     logic [15:0] cpl_consumer;
   } ring_t;
 
-  // Prefetch RAM, one group of slots per partition
-  localparam int unsigned PrefetchWords = NumPartitions * PrefetchDepth;
-  localparam int unsigned PrefetchAddressWidth = PartitionWidth + SlotWidth;
+  // Prefetch slot of a partition
   typedef logic [SlotWidth-1:0] slot_t;
 
   // Prefetch queue and fetch bookkeeping

@@ -73,12 +73,11 @@ clear the Metal2 spacing and short violations that followed (see the results).
        ``pgh_top`` and the top's mask for them)
      - 56,195 (57,180 at 26 memories). Most of the unit does not scale with the memories
    * - ``pgh_ladder``
-     - not run
-     - 162,586. The context count comes from the package and has no parameter yet
+     - ``Partitions`` = 2 of 8, ``Channels`` = 2 of 8, ``Contexts`` = 32 of 128
+     - 35,278 (162,586 at the full size)
    * - ``pgh_regs``
-     - not run
-     - 121,747 by ``make synth``. The partition count comes from the package and has no
-       parameter yet
+     - ``Partitions`` = 2 of 8
+     - 37,745 (121,747 at 8 partitions by ``make synth``)
    * - ``pgh_chan``, ``pgh_bch``, ``pgh_cpl``
      - As in ``pgh_top``
      - 51,259, 45,635 and 55,858
@@ -91,9 +90,20 @@ clear the Metal2 spacing and short violations that followed (see the results).
 
 The cell counts are those of the flow's synthesis with the TMR copies and voters, which
 stay separate modules (see below) and make up much of the smaller units. Every unit but
-``pgh_safe`` and the three small ones is therefore above 40,000 cells even when reduced,
-and ``pgh_ldpc`` cannot go below 8 lanes, because the check-node summary is split into 8
-parts of whole lanes.
+``pgh_safe``, ``pgh_ladder``, ``pgh_regs`` and the three small ones is therefore above
+40,000 cells even when reduced, and ``pgh_ldpc`` cannot go below 8 lanes, because the
+check-node summary is split into 8 parts of whole lanes.
+
+The ladder and the register file keep the package widths of context, partition and channel
+numbers at a reduced size, so their ports carry the same fields and only the arrays behind
+them shrink. The last ``Partitions`` contexts of a reduced ladder are its patrol contexts
+and the others are host contexts. A read queue is indexed by the channel above the
+partition bits, so ``Partitions`` must be a power of two. The register file maps the
+register pages of its own partitions only and refuses an access to the others.
+``pgh_top`` sets none of these parameters, so the product build has the package's 8
+partitions, 8 channels and 128 contexts. A reduced ladder selects among 32 contexts where
+the full one selects among 128, so its layout does not time the widest context selects.
+``make sta-pgh_ladder`` times them at the full size.
 
 A memory whose width follows the lanes would fall below the 4,096-bit macro threshold in a
 narrowed unit and be built of flip-flops. ``pgh_ldpc`` and ``pgh_llr`` therefore pass

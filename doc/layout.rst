@@ -74,7 +74,7 @@ clear the Metal2 spacing and short violations that followed (see the results).
      - 56,195 (57,180 at 26 memories). Most of the unit does not scale with the memories
    * - ``pgh_ladder``
      - ``Partitions`` = 2 of 8, ``Channels`` = 2 of 8, ``Contexts`` = 32 of 128
-     - 35,278 (162,586 at the full size)
+     - 36,421 (162,586 at the full size)
    * - ``pgh_regs``
      - ``Partitions`` = 2 of 8
      - 37,745 (121,747 at 8 partitions by ``make synth``)

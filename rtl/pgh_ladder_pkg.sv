@@ -57,9 +57,12 @@ package pgh_ladder_pkg;
   // Queue index of a channel and partition
   function automatic queue_t queue_of(input channel_t channel, input partition_t partition,
                                       input int unsigned partition_bits);
-    queue_t low_mask;
-    low_mask = ~(queue_t'('1) << partition_bits);
-    return (queue_t'(channel) << partition_bits) | (queue_t'(partition) & low_mask);
+    queue_t index;
+    index = queue_t'(channel) << partition_bits;
+    for (int unsigned b = 0; b < PartitionWidth; b++) begin
+      if (b < partition_bits) index[b] = partition[b];
+    end
+    return index;
   endfunction
 
   function automatic step_t next_step(input step_t step, input logic [2:0] retry_count,

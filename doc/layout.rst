@@ -260,11 +260,9 @@ Holding back half of Metal2 (``syn/pnr/fastroute.tcl``) moved global routing on 
 placement (equal cell count and wire length) from 80,686 to 61,169 Metal2 and from 7,336
 to 26,478 Metal4 track segments, with no overflow. At 60 % of the first detailed routing
 iteration this run (``make pnr-pgh_safe``) had 4,795 violations, about half as many as with
-the platform's setting. A complete repeat of it ended the first three detailed routing
-iterations with 12,082, 5,458 and 4,941 violations, against 11,121 after three iterations
-with the platform's setting. Metal2 spacing (3,181) and Metal2 shorts (1,476) are still
-most of them, and each iteration takes about 16 minutes on three cores. The count fell by
-only a tenth in the third iteration, and whether detailed routing converges has not been
-measured, because the run had not finished when these figures were taken, so ``pgh_safe``
-has no row in the table. If it does not converge, the next settings to try are a larger
-Metal2 reserve and cell padding in detailed placement.
+the platform's setting. A complete repeat of it ended its six detailed routing iterations
+with 12,082, 5,458, 4,941, 211, 3 and 0 violations, against 11,121 after three iterations
+with the platform's setting. The first three took about 16 minutes each on three cores.
+Detailed routing of ``pgh_safe`` therefore converges with the Metal2 reserve. The stages
+after routing and the sign-off figures had not been reached when these figures were taken,
+so ``pgh_safe`` has no row in the table yet.

@@ -106,10 +106,16 @@ SOFT_QUOTA_PARTITION = 1
 SOFT_QUOTA_READS = 8
 SOFT_QUOTA_OTHER_READS = 24
 
-# Upset traffic, which goes from a short hard step to a soft step on most pages
-UPSET_HARD_LIMIT = 1
+# Upset traffic, which keeps the engines behind the channels so that every codeword buffer
+# is bound. Pages of the slow class fail a hard step of eight iterations and converge in
+# about five soft iterations.
+UPSET_HARD_LIMIT = 8
+UPSET_SLOW = die.DieClass("slow", drift=40, spread=780)
 UPSET_GOOD_DIE = 0
-UPSET_RING_LOG2 = 2
+UPSET_GOOD_EVERY = 8
+UPSET_RING_LOG2 = 3
+UPSET_QUOTA = 4
+UPSET_RESERVE = 1
 UPSET_CHANNEL_ROUNDS = 4
 
 
@@ -793,32 +799,35 @@ def soft_quota(seed):
 
 
 def upset_traffic(seed, count):
-    """Eight partitions that soft-sense every channel in turn, with a few ordinary reads.
+    """Eight partitions that read every channel in turn, mostly soft senses behind long decodes.
 
     Descriptor n goes to partition n mod 8 and reads channel (n + n // 32) mod 8, so that
     every round of eight descriptors reads each channel once and each partition moves to
-    the next channel after four rounds. Every partition stops its hard step after one
-    iteration and has no retry. Three descriptors in four read a die at the operating
-    point, fail that step and go to a soft step at offset 0, which converges in about two
-    iterations, so that soft reads come as often as the channels allow and from every
-    partition. The others read a good die, which mostly passes the hard step. Rings of
-    four entries keep the published descriptors a few ahead of their completions, so that
-    the testbench can end the traffic when its trials end. A full ring of one partition
-    reads one channel, which takes two reads at a time, so the other two wait in one
-    ladder queue and the link between them is read.
+    the next channel after four rounds. Every partition has no retry. Seven descriptors in
+    eight read a die of the slow class, whose page fails the hard step after eight
+    iterations and converges at the soft step (offset 0), so that soft reads come from
+    every partition. The others read a good die, which passes the hard step.
+
+    A buffer is bound only at the first beat of a read's data and the lowest free buffer is
+    taken, so buffer b is written only while b others are held. A hard step of eight
+    iterations and a soft step of about five take the engines longer than the channels take
+    to bring the pages in, so the reads wait for an engine with their buffers bound and the
+    pool stays close to full. Quotas of four with reserves of one (eight in all) let each
+    partition hold up to three buffers while it senses the next page, and rings of eight
+    entries keep enough reads in flight. The ladder queue of a channel still holds reads of
+    one partition behind each other, so the links between them are read.
     """
     rng = np.random.default_rng(seed)
-    kind, _ = operating_class()
     partitions = even_partitions(8)
     for p in partitions:
         p.weight = int(rng.integers(1, 16))
-        p.quota = 4
-        p.reserve = 2
+        p.quota = UPSET_QUOTA
+        p.reserve = UPSET_RESERVE
         p.ring_log2 = UPSET_RING_LOG2
         p.settings.retry_count = 0
         p.settings.hard_limit = UPSET_HARD_LIMIT
         p.settings.soft_offset = 0
-    die_map = {(c, d): kind for c in range(8) for d in range(NUM_DIES)}
+    die_map = {(c, d): UPSET_SLOW for c in range(8) for d in range(NUM_DIES)}
     for c in range(8):
         die_map[(c, UPSET_GOOD_DIE)] = die.GOOD
     used = set()
@@ -826,7 +835,7 @@ def upset_traffic(seed, count):
     for number in range(count):
         round_number, partition = divmod(number, 8)
         channel = (partition + round_number // UPSET_CHANNEL_ROUNDS) % 8
-        if (partition + round_number) % 4 == 3:
+        if (partition + round_number) % UPSET_GOOD_EVERY == UPSET_GOOD_EVERY - 1:
             die_number = UPSET_GOOD_DIE
         else:
             die_number = int(rng.integers(UPSET_GOOD_DIE + 1, NUM_DIES))

@@ -709,24 +709,30 @@ Upset campaign
 
 The upset campaign runs in the top-level testbench while every channel streams and
 every engine decodes. Scenario ``upset<seed>`` of ``model/write_top_vectors.py`` gives
-eight partitions, each of which stops its hard step after one iteration and has no
+eight partitions, each of which stops its hard step after eight iterations and has no
 retry. Descriptor ``n`` belongs to partition ``n mod 8`` and reads channel
 ``(n + n / 32) mod 8``, so every round of eight descriptors reads each channel once and
-a partition stays on one channel for four rounds. Three descriptors in four read a die
-at the operating point, fail the hard step and go to a soft step at offset 0 that
-converges in about two iterations. The rest read a good die and mostly pass the hard
-step. Soft reads therefore come from every partition and on every channel as often as
-the channels allow, which the merge planes and plane 1 of the codeword buffers need,
-because only soft reads write them. Every record and sector is checked against the
-model as it retires, so a trial that corrupts data fails there.
+a partition stays on one channel for four rounds. Seven descriptors in eight read a die
+of a slow class (noise spread 780), fail the hard step and go to a soft step at offset 0
+that converges in about five iterations. The rest read a good die and pass the hard
+step. Soft reads therefore come from every partition and on every channel, which the
+merge planes and plane 1 of the codeword buffers need, because only soft reads write
+them. Every record and sector is checked against the model as it retires, so a trial
+that corrupts data fails there.
 
-The rings hold four descriptors, so that the testbench publishes only a few ahead of
-the completions. A full ring of one partition reads one channel, which takes two reads
-at a time, so the other two wait in one ladder queue, and the link between them is read
-when the first of them is issued. A queue link is read only when its queue holds two
-reads. Once the last trial has ended, it publishes no more descriptors and
-the run ends when the published ones have completed. Traffic that runs out before the
-last trial ends is a failure.
+A read binds the lowest free codeword buffer at the first beat of its data, so buffer
+``b`` is written only while ``b`` others are held. The long hard step and the soft step
+keep the engines behind the channels, so reads wait for an engine with their buffers
+bound and the pool stays close to full. Every partition has a quota of 4 and a reserve
+of 1, so it can hold three buffers while it senses its next page, and the reserves
+leave eight buffers to be shared.
+
+The rings hold eight descriptors, so that the testbench publishes only a few ahead of
+the completions. The reads of one partition on one channel wait in one ladder queue,
+and the link between two of them is read when the first is issued. A queue link is
+read only when its queue holds two reads. Once the last trial has ended, the testbench
+publishes no more descriptors and the run ends when the published ones have completed.
+Traffic that runs out before the last trial ends is a failure.
 
 At build time ``dv/top/list_upset_targets.py`` elaborates ``pgh_top`` with
 ``verilator --json-only`` and lists every ``pgh_tmr_reg`` and every RAM array, each

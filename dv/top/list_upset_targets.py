@@ -4,6 +4,7 @@
 import argparse
 import json
 import re
+import shlex
 import subprocess
 import sys
 import tempfile
@@ -106,15 +107,17 @@ def main():
     parser.add_argument("output")
     parser.add_argument("--top", default="pgh_top")
     parser.add_argument("--root", default="tb_pgh_top.u_top")
-    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--verilator", default="verilator",
+                        help="Verilator command, which may carry a prefix such as flock")
     arguments = parser.parse_args()
 
     # Elaborate the top and read its instance tree
     with tempfile.TemporaryDirectory() as folder:
         output = Path(folder) / "top.tree.json"
-        command = [arguments.verilator, "--json-only", "--json-only-output", str(output),
-                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", "-f", arguments.file_list,
-                   "--top-module", arguments.top, "--Mdir", folder]
+        command = shlex.split(arguments.verilator) + [
+            "--json-only", "--json-only-output", str(output), "-Wno-fatal", "-Wno-lint",
+            "-Wno-style", "-Irtl", "-f", arguments.file_list, "--top-module", arguments.top,
+            "--Mdir", folder]
         run = subprocess.run(command, capture_output=True, text=True)
         if run.returncode != 0:
             sys.stderr.write(run.stdout + run.stderr)

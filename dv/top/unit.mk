@@ -218,7 +218,7 @@ UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
 $(UPSET_TARGETS): dv/top/list_upset_targets.py model/pgh_model/upset.py rtl/pgh_top.f \
   $(shell cat rtl/pgh_top.f 2>/dev/null)
 	@mkdir -p $(TOP_BUILD)
-	$(PYTHON) dv/top/list_upset_targets.py --verilator $(VERILATOR) rtl/pgh_top.f $@
+	$(PYTHON) dv/top/list_upset_targets.py --verilator "$(VERILATOR)" rtl/pgh_top.f $@
 
 $(TOP_VECTORS)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex
 	@mkdir -p $(TOP_VECTORS)

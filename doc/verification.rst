@@ -874,8 +874,11 @@ are shared out as well.
        100 register flips, the flip after reset and the single-bit trials of half of
        the arrays (``+upset_kinds=registers,singles``, ``+upset_shards=2``), so that
        each of the 103 arrays is covered once. Failures of the known issues named in
-       ``UPSET_KNOWN_ISSUES`` (none at present) print a ``KNOWN ISSUE`` line and a
-       closing count instead of failing the run.
+       ``UPSET_KNOWN_ISSUES`` print a ``KNOWN ISSUE`` line and a closing count instead
+       of failing the run. The list holds ``upper_buffers``, the single-bit trials of
+       codeword buffers 8 to 15, because the traffic binds those buffers only while the
+       pool is nearly full, and a trial on a plane that only soft reads write can end
+       its window unread.
    * - ``upset-full``
      - Seeds 3 to 10, 512 descriptors and 250 register flips each, every array and
        kind in every seed. Not part of ``make test``.

@@ -650,7 +650,7 @@
   function automatic string single_issue(input int array);
     string path = upset_arrays[array];
 
-    // Codeword buffers 8 to 15, which the upset traffic never binds since the short hold
+    // Codeword buffers 8 to 15, which the upset traffic binds only while the pool is nearly full
     for (int buffer = 8; buffer < 16; buffer++)
       if (contains(path, $sformatf(".g_buffer[%0d].", buffer))) return "upper_buffers";
 

@@ -202,7 +202,7 @@ UPSET_FULL_COUNT := 512
 UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
 UPSET_WINDOW := 100000
 UPSET_POLL := 8
-UPSET_KNOWN_ISSUES :=
+UPSET_KNOWN_ISSUES := upper_buffers
 UPSET_KINDS := registers,singles
 UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +upset_poll=$(UPSET_POLL) \
   +verilator+seed+$${test\#upset}

@@ -481,3 +481,31 @@ the fix or the reason for none, and the run that shows it.
      - low
      - None needed. The built rules give 96.3% in the system model.
      - ``model/simulate_isolation.py retries``.
+   * - Partition 0 in soft decode, left alone after the other partitions finish in
+       ``make isolation``, completes one page per about 200,000 cycles, and 3 of its 19
+       descriptors miss the run's budget. The credit cap holds a partition of weight 4
+       to 6,144 cycles, less than one booked soft decode, and long decodes were offered
+       only with credit, so it ran one soft decode at a time on four free engines.
+     - high
+     - A partition whose engines no other backlogged partition may use is offered its
+       long decodes without credit, as free decodes, still one per slot. Partition 0
+       alone then completes a page per about 75,000 cycles.
+     - ``test-match`` (the rules slot run ends with one partition alone),
+       ``model/simulate_isolation.py alone`` and the completion checks of
+       ``make isolation``.
+   * - Clearing ``enable`` in ``random3`` came after partition 1 had fetched all six of
+       its descriptors, so the case checked nothing of the rule and asked for fewer
+       records than descriptors.
+     - low
+     - The testbench publishes the second half of the ring just before it clears
+       ``enable`` and checks that exactly the admitted contexts retire while the ring
+       consumer stays still.
+     - ``random3`` of ``make test-top``.
+   * - The upset traffic never held more than eight codeword buffers at once, so the
+       single-bit errors planted in buffers 8 to 15 were never read.
+     - medium
+     - The upset traffic now reads a slow die on seven reads in eight, whose pages need
+       the soft step, so reads wait for the engines with their buffers bound and the
+       pool fills.
+     - ``make test-upset``. One plane-1 trial of buffer 8 can still end its window
+       unread, listed as ``upper_buffers``.

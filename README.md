@@ -53,12 +53,12 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Safety unit (`pgh_safe`): a saturating counter per TMR source and per RAM, first uncorrectable error, safety interrupts | built, checked against a counter model in its testbench |
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
-| Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (87 of 103 count, codeword buffers 8 to 15 unreached) and the double-bit trials of every RAM kind in `make test` |
-| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists met 64 MHz before placement (engine 0.825 ns, rest of the top 0.132 ns) before the matcher, buffer unit and channel port changes, not run since |
+| Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (102 of 103 counted in the last run, see the known issues) and the double-bit trials of every RAM kind in `make test` |
+| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists meet 64 MHz before placement (engine 0.914 ns, rest of the top 0.078 ns), run before the lone partition rule of the matcher, which `make synth-pgh_match` timed alone |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven, in CI |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of lines and 99.8% of branches, see the measured results | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
-| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, three small units routed and clean before the Metal2 change below, the rest missed or not run, see the known issues |
+| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, `pgh_safe` and three small units routed, reduced sizes set for every unit over 40,000 cells, the rest not laid out, see the known issues |
 
 ## Measured results
 
@@ -79,15 +79,15 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (919 bindings, 917 loads and 881 records checked in `isolation` alone) | `make test` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
 | Register flips that meet a transition of their register | at least 10% per run | 57% and 49% (seeds 1 and 2) over 633 triplicated registers, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
-| RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 87 of 103 (missed, codeword buffers 8 to 15 are never bound by the upset traffic, see the known issues) | `make test-upset` |
+| RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 102 of 103 (missed, the plane-1 trial of codeword buffer 8 ended its window unread in seed 2, see the known issues) | `make test-upset` |
 | RAM kinds whose double-bit error is counted, raises `irq_o` and the first-error registers, and follows the rule of the RAM source table | every kind | 15 of 15 (7 and 8 over seeds 1 and 2) | `make test-upset-doubles` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
-| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.825 ns, no failing endpoint | `make synth` |
-| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 0.132 ns in `pgh_match` (slot control to booking), no failing endpoint, before the booking change below. An earlier run of the same matcher RTL missed by 0.047 ns there | `make synth` |
-| The matcher alone, a third of the period at its ports, worst path between registers | at least 0 ns | 0.488 ns after the committed costs were registered (0.015 ns before, slot control to booking). Paths from `in_flight_i` miss by 2.661 ns with a third of the period taken outside the unit, and met timing in the top run above | `make synth-pgh_match` |
-| Cell and macro area of four engines and the rest of the top, before placement | none given | about 108 mm2 (engine 21.79 mm2 with 238,781 cells, rest of the top 21.11 mm2 with 648,834 cells and 100,144 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.914 ns (sign RAM to the `ram_event_o` port), 3.113 ns between registers, no failing endpoint | `make synth` |
+| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 0.078 ns in `pgh_match` (deficit copy to the rank snapshot), no failing endpoint, before the lone partition rule. The channel ports keep 4.417 ns, the buffer unit 4.894 ns and the ladder 2.869 ns | `make synth` |
+| The matcher alone, a third of the period at its ports, worst path between registers | at least 0 ns | 0.003 ns with the lone partition rule (deficit copy to a rank register). Paths from `in_flight_i` miss by 3.221 ns with a third of the period taken outside the unit, as they did before (2.661 ns), and met timing in the top run above | `make synth-pgh_match` |
+| Cell and macro area of four engines and the rest of the top, before placement | none given | about 108 mm2 (engine 21.80 mm2 with 238,762 cells, rest of the top 21.11 mm2 with 647,700 cells and 99,963 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_rst_sync` 9 cells, setup 9.651 and 10.036 ns, hold 0.554 and 0.176 ns. `pgh_apb_split` 223 cells, setup 3.354 and 4.416 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.314 and 4.791 ns, hold 0.423 and 0.213 ns, recovery 8.999 ns, removal 0.272 ns. The other ten units not finished | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | not measured on 8 idle cores. Under `taskset -c 2-7` beside the 2-core run below, the first pass over every check took more than 65 minutes, about 43 of them before the second top-level build was done. On an idle machine the previous design took 29.5 minutes with one top-level build | `bash .ci/run` |
@@ -152,24 +152,24 @@ and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit and grants at most one long decode per partition and slot. The system model gives 97.4% or more in all five scenarios with these rules, but `make isolation` gives 91.5% (partition 4, window 9), lower than the 93.9% before the change. The cause of this gap was not found. In the top-level run the buffer hold of partition 4 less its read is about 900 cycles, against 1,450 to 6,900 for partitions 1, 2, 3, 5, 6 and 7, so it waits little for an engine once a buffer is ready. That points at its buffer supply rather than at the matcher, but it was not measured. The run now completes every descriptor and passes all its checks (6,277), so it left `TOP_KNOWN_FAILING`. Before, partition 0 alone after the others had finished ran one soft decode at a time, because the cap holds a partition of weight 4 to 6,144 cycles of credit and long decodes were offered only with credit, and it completed 16 of its 19 descriptors. A partition that shares no engine with another backlogged partition is now offered its long decodes without credit as free decodes, and partition 0 then finishes a page per about 75,000 cycles (one per 200,000 before). `make isolation-long` and `make isolation-scenarios` were not run on the new design, and `make isolation-target` stays out of `make test` |
-| Other isolation scenarios | not run on the design with the short hold and the new matcher rules. Before them, missed in three of four. `make isolation-scenarios` gives these lowest shares. With equal weights every partition reaches 96.3% or more, which meets the target. With partition 0 on engines 0 and 1, partitions 2 and 7 get 93.0% and 94.5% (window 3). While partition 4 drains and stays idle from cycle 150,004, partitions 2, 3, 6 and 7 fall to between 83.7% and 89.6% (windows 8 and 9), and partition 4 gets 79.8% in window 20, after it publishes again at cycle 230,004. After partitions 4 and 5 swap weights (applied at cycles 150,004 and 159,084), partition 5 at weight 8 gets 65.3% (window 18), and partitions 2, 3, 6 and 7 get between 74.3% and 90.3%. These figures come from the judging before the top-level runs kept to the windows that the scheduling chapter defines (every partition backlogged throughout the window or not at all), and `make isolation-scenarios` has not been run since |
-| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test` (289, 301, 429 and 688 CPU-seconds on a loaded machine). The upset traffic keeps each partition on one channel for four rounds, so that queue links are read and every codeword buffer is taken. `make upset-full` and `make upset-doubles-full` (512 descriptors per seed) ran on the design before the short hold and were stopped after about an hour on a loaded machine: on seeds 3 to 10, `upset-full` reached 40 to 60 of its 250 register trials per seed and finished the single-bit errors of all 103 arrays on seeds 4 and 7, with one failure, on seed 7, where the drain check of a double-bit trial read the TMR mismatch bit that a register trial beside it had set. That check now reads only the two RAM error bits, and the campaign was not run again. `upset-doubles-full` handled 4 of its 15 kinds on each of seeds 3 to 6 with no failure. Neither has been run on the design with the short hold |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit and grants at most one long decode per partition and slot. The system model gives 97.4% or more in all five scenarios with these rules, but `make isolation` gives 91.5% (partition 4, window 9). The best top-level figure, 93.9% (partition 6, window 3), came from the design before these rules. The cause of the gap between model and top level was not found. In the top-level run the buffer hold of partition 4 less its read is about 900 cycles, against 1,450 to 6,900 for partitions 1, 2, 3, 5, 6 and 7, so it waits little for an engine once a buffer is ready. That points at its buffer supply rather than at the matcher, but it was not measured. One difference not tried in the model is that a top-level descriptor reads a page of eight codewords on one channel. `make isolation-target` stays out of `make test`. Partition 0 left alone after the others finished ran one soft decode at a time, because the cap holds a partition of weight 4 to 6,144 cycles of credit and long decodes were offered only with credit, and it completed 16 of its 19 descriptors within the run's budget. A partition that shares no engine with another backlogged partition is now offered its long decodes without credit, and the run completes every descriptor and passes all its checks |
+| Other isolation scenarios | `make isolation-scenarios` ran on the design before the lone partition rule, which changes nothing while another partition shares an engine, so the judged windows are those of the current design. With equal weights the lowest share is 99.7% (partition 7, window 2), with partition 0 on engines 0 and 1 it is 99.5% (partition 3, window 5), and while partition 4 drains, stays idle and returns it is 97.7% (partition 1, window 19), so these three meet the target. After partitions 4 and 5 swap weights the target is missed: partition 5 at weight 8 gets 57.6% (window 15), partition 7 86.3% and partition 1 89.1%. The equal-weight and masked runs also failed partition 0's completion checks (15 of 16 and 16 of 19 descriptors within the budget), the fault that the lone partition rule fixes, and they were not run again after it. The runs took 1,124, 1,126, 1,196 and 1,184 CPU-seconds |
+| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test` (357 and 391 CPU-seconds for the two seeds of `test-upset` on a loaded machine). The upset traffic keeps each partition on one channel for four rounds, so that queue links are read, and seven reads in eight come from a slow die whose pages fail the hard step and converge at the soft step, so reads wait for the engines with their buffers bound and the pool fills. `make upset-full` and `make upset-doubles-full` (512 descriptors per seed) ran for about an hour on the design before the short hold and were stopped: on seeds 3 to 10, `upset-full` reached 40 to 60 of its 250 register trials per seed and finished the single-bit errors of all 103 arrays on seeds 4 and 7, with one failure, a drain check that read the TMR mismatch bit of a register trial beside it, since fixed. `upset-doubles-full` handled 4 of its 15 kinds on each of seeds 3 to 6 with no failure. Neither has been run on the design with the short hold, because the two take several CPU-hours per seed, more than a session of this machine gives beside the other runs, and `make match-top` was not run either |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
 | Plain control flops left | the partition settings (shadow and active, LUTs included), control FIFO entries, the load, sector and WLAST last flags (voted top bits of their FIFOs), input poison flags, scrub interrupt registers, the APB PREADY and PSLVERR flags, both stages of the reset synchronizer (TMR source 15), the even input beat of each BCH decoder and the matcher's usage cost and committed cost sums are triplicated and counted (`test-regs`, `test-common`, `test-scrub`, `test-bch`, `test-match`). Every register still held once is listed with its reason in the interface specification, section Safety, checked against a flop list of the elaborated top level. The reset synchronizer's flops are in the upset campaign's list, from which its runs draw at random, so a run may not flip them. Their flips are checked in `test-common` |
-| Synthesis timing | `make synth` ran on the design with its settings triplicated, before the matcher's committed costs were registered, the reset synchronizer was voted and the flag queues were merged into their data FIFOs. Both netlists met 64 MHz, the rest of the top by only 0.132 ns on the matcher's booking path, which had missed by 0.047 ns in an earlier run of the same RTL. The booking change removes that path (0.488 ns worst between registers in `make synth-pgh_match`), but the top has not been synthesized again since. Nor has it after the credit cap, the free grant charge and the one long decode per slot were added to the matcher and the claim bound (a sum of eight reserves ahead of the ladder's registered pick) and the registered bind pick to the buffer unit and channel ports, so none of these paths has been timed. The settings triplication raised `pgh_regs` from 72,815 to 121,747 cells. `make synth-cells-pgh_regs` puts 91,974 of its 104,243 cells and 22,800 flip-flops in the eight partition register blocks, which hold the triplicated shadow and active settings and step LUTs. Whether the LUTs could be held in a SECDED RAM instead was not examined, and the other units of `make synth-cells` were not run again. A run of `make synth` takes about 80 minutes for the rest of the top and 30 for the engine |
-| Gate-level checks | started from X in Icarus, all 13 unit netlists of the last `make synth` (engine included) leave reset with their 73 control outputs known (`make gate-reset-units`). Verilator 5.052 simulates the SG13G2 flop cells wrongly (a flop whose D input falls at the clock edge keeps its old value, so a one-cycle pulse is lost at every flop), while Icarus is right. `gate-top-<unit>` therefore uses plain flop models, checked first by `make gate-flops`. The earlier `gate-top` results came from the faulty models and are withdrawn, the `pgh_cpl` failure with them: the `pgh_cpl` netlist matched its RTL at every output for 165,794 cycles of the unit testbench with the plain models (a comparison run by hand, not committed). No `gate-top-<unit>` has been run with the plain models, because each needs a top-level build of about an hour on a shared machine, and `make gate-reset-top` was not run (memory) |
+| Synthesis timing | `make synth` ran on the design with the short hold and the new matcher rules but before the lone partition rule, and both netlists met 64 MHz. The rest of the top keeps only 0.078 ns on the matcher's path from a deficit copy to its rank snapshot, and an earlier matcher missed by 0.047 ns in the top while it met timing alone. `make synth-pgh_match` with the lone partition rule keeps 0.003 ns between registers on a path of the same kind, so a later run of the top may miss there. The rest of the top has not been synthesized with that rule. The settings triplication keeps `pgh_regs` at about 121,700 cells, most of them in the eight partition register blocks, and whether their LUTs could be held in a SECDED RAM was not examined. A run of `make synth` takes about 77 minutes for the rest of the top and 39 for the engine |
+| Gate-level checks | started from X in Icarus, all 13 unit netlists of the last `make synth` leave reset with their 76 control outputs known (`make gate-reset-units`), and so does the rest-of-top netlist with every engine output held low, for 25 output bits over 100 cycles (`make gate-reset-top-tied`), which checks nothing of the engines or the paths through them. `make gate-flops` passes. `make gate-reset-top` with four engine netlists needs about 18 GB and was not run, and `make gate-top-pgh_ldpc` was stopped after 43 minutes of verilation at 15 GB. A run of the rest-of-top netlist with RTL engines needs the top-level testbench to stop reading internal signals that a netlist does not have, and has no target. Verilator 5.052 simulates the SG13G2 flop cells wrongly, so the gate-level Verilator runs use plain flop models, checked by `make gate-flops` |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
-| Matching figure at the top level | `make match-top` was not run after the matcher change (credit cap, free grant charge, one long decode per slot), so its figure is from the matcher before it. It judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
+| Matching figure at the top level | `make match-top` was not run after the matcher changes (credit cap, free grant charge, one long decode per slot, long decodes without credit for a lone partition), so its figure is from the matcher before them. It judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
-| Coverage | a run that fails stops before Verilator writes its coverage file, so the runs listed in `TOP_KNOWN_FAILING` add no coverage, and the report does not expect their files. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The 82 excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
+| Coverage | a run that fails stops before Verilator writes a usable coverage file, so a failed check of any top-level run also fails the coverage report. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
 | CI time | missed after a second attempt. The tests that flip no bit now run on a top-level build without the upset hooks, whose writable signals cost 35 to 38% of every run, and only `memerr`, `tablereload` and the upset runs use the build with them. The two builds are verilated one after the other, because each takes 9 to 12 GB. The second build costs about as much CPU (about 31 CPU-minutes, with no reuse from the compiler cache, because the generated files differ) as the split saves in the runs, so the 2-core time did not improve: a run stopped after 111 minutes with 33 of its 37 top-level runs still to go. The largest generated file of a build compiles alone for several minutes at its end, which no number of cores shortens. A single build with the flips written as generated hierarchical assignments, with no writable signals, would save the second build and the slowdown, an estimated 105 minutes on 2 cores, and was not tried. The five buffer pool tests added here take 648 CPU-seconds, and the isolation run took 828 on the build without hooks (1,128 before, on a quieter machine) |
 | Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. A third run looked for the cause: 2,061 of 3,922 pin slots are used (the west edge full with 915 Metal3 pins), 90% of the 20 um bins are at most 72% full, the power grid is the platform's own, and the flow's stock design routes clean with the same settings. Global routing put 31.8% of Metal2 to use and only 2.9% of Metal4, with 5% of each layer held back, which leaves too little room on Metal2 for the pin access of every cell. `syn/pnr/fastroute.tcl` now holds back half of Metal2, which moved wire from Metal2 to Metal4 and halved the violations at 60% of the first detailed routing iteration (4,795 against 9,272), but that run had not finished when this was written, so the fix is not shown. `pgh_ldpc` did not scale with `Lanes` because its narrowed arrays fell below the fixed 4,096-bit macro threshold and became flip-flops. The RAM wrappers now take a `WidthScale` parameter (1 in the product) that the engine's lane-scaled arrays set to `Circulant / Lanes`, which brings `pgh_ldpc` at 8 lanes from 92,641 to 38,101 cells by Yosys. Counting the TMR copies, the flow's synthesis gives `pgh_ldpc` at `Lanes` 8 51,420 cells and 29 macros, `pgh_llr` at `Lanes` 16 50,557 cells, `pgh_match` at `Channels` 2 and `Engines` 2 57,283, `pgh_scrub` at `NumRams` 8 and `Scrubbed` 8'h07 56,195, and at full size `pgh_chan` 51,259, `pgh_bch` 45,635, `pgh_cpl` 55,858, `pgh_safe` 19,103 and `pgh_ladder` 162,586 (`make pnr-synth-<unit>`), so only `pgh_safe` and the three small units are below 40,000 cells. `pgh_ladder` and `pgh_regs` have no count parameters, so `make pnr` cannot pass. None of these units was laid out. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
@@ -177,7 +177,7 @@ and the design review.
 | A missing last that swallows the next transfer | a transfer without its last beat makes the channel port drop beats up to the next last, which is the last of the next read's transfer. That read never sees its first beat, so its channel hangs. This was so before the short hold as well, and no test covers it |
 | Claim and bind rules of the invariant checker | the checker counts the quota from the read issue and the buffers from the bind. These two rules were not shown to fire on a planted fault |
 | Top-level error checks | `fetcherror` sees both contexts admitted before the error retire before the error state is reached, so retirement in the error state is not exercised. `ENGINE_CYCLES` is compared with a range from the table words read to the booked cost, about 40% wide for two-iteration decodes, which finds a missing or extra decode but not a small miscount. The refresh queue is compared with the model as a set, because its order depends on timing |
-| Clearing `enable` under traffic (`random3`) | the new check fails: partition 1 had already completed all 6 of its records when its `enable` was cleared, and the other partitions wrote no record while it was disabled, so the test's timing does not reach the case it was written for. The run also found no engine-cycle line for partition 0 in its vector file. The three failed checks are listed in `TOP_KNOWN_FAILING` |
-| Codeword buffers 8 to 15 in the single-bit trials | since a buffer is bound only at the first beat of a read's data, the upset traffic never holds more than eight buffers at once, so the single-bit errors planted in buffers 8 to 15 are never read and never counted (`make test-upset`, both seeds). A traffic with reserves of 1 instead of 2 did not reach them either. The trials of these 16 arrays are listed as known issue `upper_buffers`, so 87 of the 103 arrays count. This known-issue entry was checked by verilating the testbench and by a standalone run of its lookup, and `make test-upset` was not run with it |
+| Clearing `enable` under traffic (`random3`) | the case publishes the second half of partition 1's ring just before it clears `enable`, and in the last run one of those descriptors was still unfetched at the clear, so a faster fetch could leave none and fail the case on timing alone. The other partitions wrote their records due at step 0 during the settle that follows the clear, and none was due during the 20,000-cycle hold, so the hold shows nothing about their progress |
+| Codeword buffers 8 to 15 in the single-bit trials | the upset traffic binds these buffers only while the pool is nearly full, and their plane-1 halves are written only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 8 (seed 2) did, and the 15 others counted. Their trials are listed as known issue `upper_buffers` |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
-| Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` within the model's range). In the last `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` failed as listed above |
+| Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` within the model's range). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds) |

@@ -3,7 +3,7 @@
 module pgh_regs_apply
   import pgh_pkg::*;
 #(
-    parameter int unsigned Partitions = Partitions
+    parameter int unsigned Partitions = NumPartitions
 ) (
     input logic clk_i,
     input logic rst_ni,

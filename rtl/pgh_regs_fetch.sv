@@ -4,7 +4,7 @@ module pgh_regs_fetch
   import pgh_pkg::*;
   import pgh_regs_pkg::*;
 #(
-    parameter int unsigned Partitions = Partitions
+    parameter int unsigned Partitions = NumPartitions
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -222,8 +222,20 @@ of a shared machine.
      - 0
      - yes
      - 38
+   * - ``pgh_safe``
+     - 23,704
+     - 0.706
+     - 49.9 %
+     - 0.403 / 6.443
+     - 0.569 / 0.169
+     - 0.711 / 0.491
+     - 0
+     - yes
+     - 139
 
-Every total negative slack above is 0, and no unit has a macro. These three rows were
+Every total negative slack above is 0, and no unit has a macro. The ``pgh_safe`` row
+comes from the run with the Metal2 reserve, whose TMR check found its 41 protected bits
+as 123 copy flops in the synthesized and in the final netlist. The other three rows were
 measured before the Metal2 setting of global routing and the TMR check, and the
 ``pgh_rst_sync`` row before its two stages were triplicated, so ``make pnr`` needs them
 run again. ``pgh_apb_split`` has no flops, so its paths run from port to port. The first
@@ -263,6 +275,5 @@ iteration this run (``make pnr-pgh_safe``) had 4,795 violations, about half as m
 the platform's setting. A complete repeat of it ended its six detailed routing iterations
 with 12,082, 5,458, 4,941, 211, 3 and 0 violations, against 11,121 after three iterations
 with the platform's setting. The first three took about 16 minutes each on three cores.
-Detailed routing of ``pgh_safe`` therefore converges with the Metal2 reserve. The stages
-after routing and the sign-off figures had not been reached when these figures were taken,
-so ``pgh_safe`` has no row in the table yet.
+Detailed routing of ``pgh_safe`` therefore converges with the Metal2 reserve, and the run
+ends with no violation and positive slack at both corners (see Results).

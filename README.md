@@ -58,7 +58,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven, in CI |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of lines and 99.8% of branches, see the measured results | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
-| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, `pgh_safe` and three small units routed, reduced sizes set for every unit over 40,000 cells, the rest not laid out, see the known issues |
+| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, `pgh_safe` and three small units routed clean, reduced sizes set for every unit over 40,000 cells, the other nine units not laid out, see the known issues |
 
 ## Measured results
 
@@ -88,7 +88,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 0.078 ns in `pgh_match` (deficit copy to the rank snapshot), no failing endpoint, before the lone partition rule. The channel ports keep 4.417 ns, the buffer unit 4.894 ns and the ladder 2.869 ns | `make synth` |
 | The matcher alone, a third of the period at its ports, worst path between registers | at least 0 ns | 0.003 ns with the lone partition rule (deficit copy to a rank register). Paths from `in_flight_i` miss by 3.221 ns with a third of the period taken outside the unit, as they did before (2.661 ns), and met timing in the top run above | `make synth-pgh_match` |
 | Cell and macro area of four engines and the rest of the top, before placement | none given | about 108 mm2 (engine 21.80 mm2 with 238,762 cells, rest of the top 21.11 mm2 with 647,700 cells and 99,963 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
-| Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_rst_sync` 9 cells, setup 9.651 and 10.036 ns, hold 0.554 and 0.176 ns. `pgh_apb_split` 223 cells, setup 3.354 and 4.416 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.314 and 4.791 ns, hold 0.423 and 0.213 ns, recovery 8.999 ns, removal 0.272 ns. The other ten units not finished | `make pnr-<unit>` |
+| Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_safe` 23,704 cells, 49.9% of 0.706 mm2, setup 0.403 and 6.443 ns, hold 0.569 and 0.169 ns, recovery 0.711 ns, removal 0.491 ns, 0 violations, 123 of 123 TMR copy flops, 139 minutes on three cores. `pgh_rst_sync` 9 cells, setup 9.651 and 10.036 ns, hold 0.554 and 0.176 ns. `pgh_apb_split` 223 cells, setup 3.354 and 4.416 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.314 and 4.791 ns, hold 0.423 and 0.213 ns, recovery 8.999 ns, removal 0.272 ns. The other nine units not laid out | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | not measured on 8 idle cores. Under `taskset -c 2-7` beside the 2-core run below, the first pass over every check took more than 65 minutes, about 43 of them before the second top-level build was done. On an idle machine the previous design took 29.5 minutes with one top-level build | `bash .ci/run` |
 | `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 100 minutes | missed. With the two top-level builds and before the short hold and the new matcher rules were merged, the run was stopped after 111 minutes with every unit test, lint, elaboration, formal set and mutant done and 4 of the 37 top-level runs finished, while six other cores ran a second CI run. The previous design took 126.8 minutes | `bash .ci/run` |
@@ -171,7 +171,7 @@ and the design review.
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | a run that fails stops before Verilator writes a usable coverage file, so a failed check of any top-level run also fails the coverage report. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
 | CI time | missed after a second attempt. The tests that flip no bit now run on a top-level build without the upset hooks, whose writable signals cost 35 to 38% of every run, and only `memerr`, `tablereload` and the upset runs use the build with them. The two builds are verilated one after the other, because each takes 9 to 12 GB. The second build costs about as much CPU (about 31 CPU-minutes, with no reuse from the compiler cache, because the generated files differ) as the split saves in the runs, so the 2-core time did not improve: a run stopped after 111 minutes with 33 of its 37 top-level runs still to go. The largest generated file of a build compiles alone for several minutes at its end, which no number of cores shortens. A single build with the flips written as generated hierarchical assignments, with no writable signals, would save the second build and the slowdown, an estimated 105 minutes on 2 cores, and was not tried. The five buffer pool tests added here take 648 CPU-seconds, and the isolation run took 828 on the build without hooks (1,128 before, on a quieter machine) |
-| Layout | missed after a second attempt. `make pnr` fails, because 10 of its 13 unit runs have no routed result. `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` route with no DRC violation and positive setup, hold, recovery and removal slack at both corners (`pgh_rst_sync` before it was triplicated). `pgh_safe` was run twice: the second run, on three idle cores, reached detailed routing in 27 minutes with 22,755 cells on a 0.695 mm2 core and positive slack after global routing (0.174 ns setup, 0.207 ns hold), but detailed routing left 11,121 violations after three iterations, nearly all Metal2 spacing and shorts while global routing saw no overflow, and was stopped after 1 hour 46 minutes. A third run looked for the cause: 2,061 of 3,922 pin slots are used (the west edge full with 915 Metal3 pins), 90% of the 20 um bins are at most 72% full, the power grid is the platform's own, and the flow's stock design routes clean with the same settings. Global routing put 31.8% of Metal2 to use and only 2.9% of Metal4, with 5% of each layer held back, which leaves too little room on Metal2 for the pin access of every cell. `syn/pnr/fastroute.tcl` now holds back half of Metal2, which moved wire from Metal2 to Metal4 and halved the violations at 60% of the first detailed routing iteration (4,795 against 9,272), but that run had not finished when this was written, so the fix is not shown. `pgh_ldpc` did not scale with `Lanes` because its narrowed arrays fell below the fixed 4,096-bit macro threshold and became flip-flops. The RAM wrappers now take a `WidthScale` parameter (1 in the product) that the engine's lane-scaled arrays set to `Circulant / Lanes`, which brings `pgh_ldpc` at 8 lanes from 92,641 to 38,101 cells by Yosys. Counting the TMR copies, the flow's synthesis gives `pgh_ldpc` at `Lanes` 8 51,420 cells and 29 macros, `pgh_llr` at `Lanes` 16 50,557 cells, `pgh_match` at `Channels` 2 and `Engines` 2 57,283, `pgh_scrub` at `NumRams` 8 and `Scrubbed` 8'h07 56,195, and at full size `pgh_chan` 51,259, `pgh_bch` 45,635, `pgh_cpl` 55,858, `pgh_safe` 19,103 and `pgh_ladder` 162,586 (`make pnr-synth-<unit>`), so only `pgh_safe` and the three small units are below 40,000 cells. `pgh_ladder` and `pgh_regs` have no count parameters, so `make pnr` cannot pass. None of these units was laid out. KLayout DRC and LVS were not run |
+| Layout | missed after a second attempt. `make pnr` fails, because 9 of its 13 unit runs have no routed result. `pgh_safe` now routes clean at both corners. Its detailed routing had left 11,121 Metal2 spacing and short violations after three iterations, because global routing put 31.8% of Metal2 to use and only 2.9% of Metal4 and left too little Metal2 for the pin access of every cell. `syn/pnr/fastroute.tcl` holds back half of Metal2, and detailed routing then converged in six iterations (12,082, 5,458, 4,941, 211, 3 and 0 violations). `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` routed clean before the Metal2 setting and the TMR check, and were not run again. Every unit over 40,000 cells has a reduced size for its layout run, set in `syn/pnr/config.mk`: `pgh_ldpc` at `Lanes` 8 (51,420 cells and 29 macros by the flow's synthesis), `pgh_llr` at `Lanes` 16 (50,557), `pgh_match` at `Channels` 2 and `Engines` 2 (57,283), `pgh_scrub` at `NumRams` 8 (56,195), `pgh_ladder` at `Partitions` 2, `Channels` 2 and `Contexts` 32 (36,421, 162,586 at full size) and `pgh_regs` at `Partitions` 2 (37,745). `pgh_chan` (51,259), `pgh_bch` (45,635) and `pgh_cpl` (55,858) run at full size (`make pnr-synth-<unit>`). Of these only the ladder and the register file are under 40,000 cells, and none of the nine was laid out, because one layout takes two to three hours on the three cores a session leaves for it. A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded, and no test covers the case |
 | A missing last that swallows the next transfer | a transfer without its last beat makes the channel port drop beats up to the next last, which is the last of the next read's transfer. That read never sees its first beat, so its channel hangs. This was so before the short hold as well, and no test covers it |

@@ -75,9 +75,9 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,272 of 1,272, of which 27 have two possible pairs and the rest one) | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
-| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of 1,521 lines and 99.8% of 1,012 branches, 87 of the 90 bins of the 15 test-plan cover points hit, from the first pass of the last `.ci/run`, in which `test-upset`, `isolation` and `random3` failed and left no coverage file. The three bins not hit (`cp_tmr_flip_transition`) come from the upset runs | `make coverage-report` |
+| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of 1,525 lines and 99.7% of 1,014 branches, and every bin of the 15 test-plan cover points hit, from the last `.ci/run`, in which every top-level run passed | `make coverage-report` |
 | Formal property sets | every task proven | 7 of 7 sets proven (k-induction, depths in the formal chapter) | `make formal` |
-| Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (919 bindings, 917 loads and 881 records checked in `isolation` alone) | `make test` |
+| Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (922 bindings, 922 loads and 884 records checked in `isolation` alone) | `make test` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
 | Register flips that meet a transition of their register | at least 10% per run | 57% and 49% (seeds 1 and 2) over 633 triplicated registers, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
 | RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 102 of 103 (missed, the plane-1 trial of codeword buffer 8 ended its window unread in seed 2, see the known issues) | `make test-upset` |
@@ -91,7 +91,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Cell and macro area of four engines and the rest of the top, before placement | none given | about 108 mm2 (engine 21.80 mm2 with 238,762 cells, rest of the top 21.11 mm2 with 647,700 cells and 99,963 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_safe` 23,704 cells, 49.9% of 0.706 mm2, setup 0.403 and 6.443 ns, hold 0.569 and 0.169 ns, recovery 0.711 ns, removal 0.491 ns, 0 violations, 123 of 123 TMR copy flops, 139 minutes on three cores. `pgh_rst_sync` 9 cells, setup 9.651 and 10.036 ns, hold 0.554 and 0.176 ns. `pgh_apb_split` 223 cells, setup 3.354 and 4.416 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.314 and 4.791 ns, hold 0.423 and 0.213 ns, recovery 8.999 ns, removal 0.272 ns. The other nine units not laid out | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
-| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | not measured on 8 idle cores. Under `taskset -c 2-7` beside the 2-core run below, the first pass over every check took more than 65 minutes, about 43 of them before the second top-level build was done. On an idle machine the previous design took 29.5 minutes with one top-level build | `bash .ci/run` |
+| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | not measured on 8 idle cores. Under `taskset -c 0-5`, beside a top-level build and runs on the other two cores, it passed in 54.4 minutes | `bash .ci/run` |
 | `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 100 minutes | missed. With the two top-level builds and before the short hold and the new matcher rules were merged, the run was stopped after 111 minutes with every unit test, lint, elaboration, formal set and mutant done and 4 of the 37 top-level runs finished, while six other cores ran a second CI run. The previous design took 126.8 minutes | `bash .ci/run` |
 
 The throughput runs use pages at the operating point's bit error rate, where the

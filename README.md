@@ -73,7 +73,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same over 40 judged windows on each of two vector seeds | at least 95% | seed 1 96.8% (partition 4, window 10, met), seed 2 86.9% (partition 4, window 10, missed; partition 7 at 97.5%, the others at 100.2% or more), 40 of 40 windows judged in each, every check passed. Run on the design before the lone partition rule, which changes nothing while another partition shares an engine (1,199 and 1,266 CPU-seconds) | `make isolation-long` |
 | The same in the system model of the scheduler, seeds 1 to 5 | at least 95% | 98.3% (partition 3, seed 4) with the rules built, and 97.4% or more in each of the five scenarios (equal weights 98.5%, engine mask 98.4%, idle and back 97.4%, weight change 98.6%). The top-level run above does not agree with it | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
-| Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,272 of 1,272, of which 27 have two possible pairs and the rest one) | `make match-top` |
+| Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,295 of 1,295, of which 26 have two possible pairs, 1 three and the rest one), and every one of the 53,922 slots accepts exactly the model's engines | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of 1,525 lines and 99.7% of 1,014 branches, and every bin of the 15 test-plan cover points hit, from the last `.ci/run`, in which every top-level run passed | `make coverage-report` |
 | Formal property sets | every task proven | 7 of 7 sets proven (k-induction, depths in the formal chapter) | `make formal` |
@@ -167,7 +167,7 @@ and the design review.
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
-| Matching figure at the top level | `make match-top` was not run after the matcher changes (credit cap, free grant charge, one long decode per slot, long decodes without credit for a lone partition), so its figure is from the matcher before them. It judges 1,272 slots with a request, and only 27 of them have two possible pairs, because the engines are busy most of the time and two rarely free within one slot. Adding `isolation_mask` (seven partitions backlogged, partition 0 masked to engines 0 and 1) raised the count from 383 slots, 16 of them with two pairs. The 98% figure over 100,000 matrices rests on `make test-match` |
+| Matching figure at the top level | `make match-top` judges 1,295 slots with a request, and only 27 of them have more than one possible pair, because the engines are busy most of the time and two rarely free within one slot. The 98% figure over 100,000 matrices rests on `make test-match` |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | a run that fails stops before Verilator writes a usable coverage file, so a failed check of any top-level run also fails the coverage report. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |

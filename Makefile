@@ -87,6 +87,13 @@ checks:
 top-checks:
 	@printf '%s\n' $(filter $(TOP_CHECKS),$(ALL_CHECKS))
 
+# Pass marks of the checks
+# CI asks make for these files rather than for the checks, so that one make -k run tells
+# which checks passed, and only a check without its mark is run again alone.
+CHECK_MARKS := $(BUILD)/ci/pass
+$(addprefix $(CHECK_MARKS)/,$(ALL_CHECKS)): $(CHECK_MARKS)/%: %
+	@mkdir -p $(@D) && touch $@
+
 clean:
 	rm -rf $(BUILD)
 

@@ -57,12 +57,12 @@ package pgh_ladder_pkg;
   // Queue index of a channel and partition
   function automatic queue_t queue_of(input channel_t channel, input partition_t partition,
                                       input int unsigned partition_bits);
-    queue_t index;
-    index = queue_t'(channel) << partition_bits;
-    for (int unsigned b = 0; b < PartitionWidth; b++) begin
-      if (b < partition_bits) index[b] = partition[b];
-    end
-    return index;
+    partition_t kept;
+
+    // Move the used partition bits to the top of their field, so that shifting the pair
+    // down drops the unused ones. An OR of the two fields would leave gates in elaboration.
+    kept = partition << (PartitionWidth - partition_bits);
+    return queue_t'({channel, kept} >> (PartitionWidth - partition_bits));
   endfunction
 
   function automatic step_t next_step(input step_t step, input logic [2:0] retry_count,

@@ -98,8 +98,11 @@ The ladder and the register file keep the package widths of context, partition a
 numbers at a reduced size, so their ports carry the same fields and only the arrays behind
 them shrink. The last ``Partitions`` contexts of a reduced ladder are its patrol contexts
 and the others are host contexts. A read queue is indexed by the channel above the
-partition bits, so ``Partitions`` must be a power of two. The register file maps the
-register pages of its own partitions only and refuses an access to the others.
+partition bits, so ``Partitions`` must be a power of two, and it must be at least 2,
+because the ladder's request selects and the register file's prefetch addresses need a
+partition bit. Both units stop elaboration with an error at any other size. The register
+file maps the register pages of its own partitions only and refuses an access to the
+others.
 ``pgh_top`` sets none of these parameters, so the product build has the package's 8
 partitions, 8 channels and 128 contexts. A reduced ladder selects among 32 contexts where
 the full one selects among 128, so its layout does not time the widest context selects.

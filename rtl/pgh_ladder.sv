@@ -82,15 +82,12 @@ module pgh_ladder
 
   `include "pgh_assert.svh"
 
-  localparam int unsigned HostContexts = Contexts - Partitions;
-  localparam int unsigned PartitionBits = $clog2(Partitions);
-  localparam int unsigned ContextBits = $clog2(Contexts);
+  localparam int unsigned HostContexts = host_contexts_of(Contexts, Partitions);
+  localparam int unsigned PartitionBits = partition_bits_of(Partitions);
+  localparam int unsigned ContextBits = context_bits_of(Contexts);
 
   // Check the unit sizes
-  // A queue index is the channel above the partition bits, so the partition count must be a
-  // power of two.
-  if (Partitions != 2 ** PartitionBits || Partitions > NumPartitions || Channels > NumChannels ||
-      Contexts > NumContexts || Contexts <= Partitions) begin : gen_bad_size
+  if (!size_supported(Partitions, Channels, Contexts)) begin : gen_bad_size
     $error("pgh_ladder: unsupported partition, channel or context count");
   end
 

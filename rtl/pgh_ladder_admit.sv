@@ -33,8 +33,8 @@ module pgh_ladder_admit
   `include "pgh_assert.svh"
 
   localparam int unsigned NumRequests = 2 * Partitions;
-  localparam int unsigned HostContexts = Contexts - Partitions;
-  localparam int unsigned PartitionBits = $clog2(Partitions);
+  localparam int unsigned HostContexts = host_contexts_of(Contexts, Partitions);
+  localparam int unsigned PartitionBits = partition_bits_of(Partitions);
 
   typedef struct packed {
     context_t head;

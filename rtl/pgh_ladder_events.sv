@@ -76,8 +76,8 @@ module pgh_ladder_events
 
   `include "pgh_assert.svh"
 
-  localparam int unsigned HostContexts = Contexts - Partitions;
-  localparam int unsigned PartitionBits = $clog2(Partitions);
+  localparam int unsigned HostContexts = host_contexts_of(Contexts, Partitions);
+  localparam int unsigned PartitionBits = partition_bits_of(Partitions);
 
   localparam int unsigned SourceError = 0;
   localparam int unsigned SourceStranded = 1;

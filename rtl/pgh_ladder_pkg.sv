@@ -54,6 +54,34 @@ package pgh_ladder_pkg;
     address_t destination;
   } admission_t;
 
+  // Sizes of a reduced ladder
+  // A queue index is the channel above the partition bits, so the partition count must be a
+  // power of two. One partition leaves no partition bit, which the request and queue selects
+  // cannot take.
+  function automatic bit size_supported(input int unsigned partitions, input int unsigned channels,
+                                        input int unsigned contexts);
+    return partitions >= 2 && partitions == 2 ** $clog2(partitions) && partitions <= NumPartitions
+        && channels <= NumChannels && contexts <= NumContexts && contexts > partitions;
+  endfunction
+
+  function automatic int unsigned host_contexts_of(input int unsigned contexts,
+                                                   input int unsigned partitions);
+    return contexts - partitions;
+  endfunction
+
+  function automatic int unsigned partition_bits_of(input int unsigned partitions);
+    return $clog2(partitions);
+  endfunction
+
+  function automatic int unsigned context_bits_of(input int unsigned contexts);
+    return $clog2(contexts);
+  endfunction
+
+  function automatic int unsigned queue_count_of(input int unsigned channels,
+                                                 input int unsigned partitions);
+    return channels * partitions;
+  endfunction
+
   // Queue index of a channel and partition
   function automatic queue_t queue_of(input channel_t channel, input partition_t partition,
                                       input int unsigned partition_bits);

@@ -53,9 +53,9 @@ module pgh_ladder_queues
 
   `include "pgh_assert.svh"
 
-  localparam int unsigned Queues = Channels * Partitions;
-  localparam int unsigned PartitionBits = $clog2(Partitions);
-  localparam int unsigned ContextBits = $clog2(Contexts);
+  localparam int unsigned Queues = queue_count_of(Channels, Partitions);
+  localparam int unsigned PartitionBits = partition_bits_of(Partitions);
+  localparam int unsigned ContextBits = context_bits_of(Contexts);
 
   typedef struct packed {
     queue_t queue_id;

@@ -73,7 +73,8 @@ module pgh_regs
   localparam global_index_t EngineCyclesEnd = RegEngineCycles + global_index_t'(Partitions);
 
   // Check the partition count
-  if (Partitions != 2 ** $clog2(Partitions) || Partitions > NumPartitions) begin : gen_bad_size
+  if (Partitions < 2 || Partitions > NumPartitions || (Partitions & (Partitions - 1)) != 0)
+  begin : gen_bad_size
     $error("pgh_regs: unsupported partition count");
   end
 

@@ -53,6 +53,13 @@ module pgh_regs_fetch
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
 
+  // Check the partition count
+  // The prefetch RAM address starts with the partition bits, so one partition is refused.
+  if (Partitions < 2 || Partitions != 2 ** PartitionBits || Partitions > NumPartitions)
+  begin : gen_bad_size
+    $error("pgh_regs_fetch: unsupported partition count");
+  end
+
   typedef struct packed {
     logic valid;
     partition_t partition;

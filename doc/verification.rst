@@ -1019,10 +1019,18 @@ run.
 Mutants
 -------
 
-The mutant table holds one-line RTL faults, drawn with ``shuf`` by
+The mutant table holds one-line RTL faults. Rows M01 to M48 were drawn with ``shuf`` by
 ``dv/mutants/draw.py`` from each unit's own files once the unit's tests passed. Half
 of them change a control operator (comparison, logical operator, constant bit) and
-half a datapath operator (arithmetic, bitwise, shift). These are deliberate test bugs:
+half a datapath operator (arithmetic, bitwise, shift). Rows M49 to M57 were not drawn.
+They were written by hand on the lines of the newer rules: the quota and reserve
+checks of the buffer pool, the cancel of the claim of a read lost to a descriptor
+error, the binding of a buffer at the first beat and its rotating channel order, and
+the matcher's capped partitions, backlog test, long decodes and credit cap. Several of
+them drop a condition or hold a value, which no operator of ``draw.py`` does, so their
+class only says whether they hit control or data. A comment line above them marks
+them in the table, and every reader of the table skips comment lines. These are
+deliberate test bugs:
 ``dv/mutants/run.sh`` applies each to a copy of the repository and runs the unit's
 test there, and a mutant counts as killed only when its test fails, which includes a
 failure reported by the testbench's cycle watchdog. A mutant that does not build or

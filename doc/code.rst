@@ -194,7 +194,9 @@ Pipeline stalls
 The engine reads one table word per cycle, so an iteration takes 304 cycles plus
 stalls. Word ``k`` of a layer is written back ``WritebackLatency + k`` cycles after the
 read of the layer's last word (``WritebackLatency`` is 10 in ``pgh_pkg``), and its
-columns can be read again from the next cycle. A read of a column whose write is still
+columns can be read again from the next cycle. A layer whose write-back has to wait
+for that of the previous layer (interface specification, section Engine shares) writes
+every word back that many cycles later. A read of a column whose write is still
 pending holds the read stream until the write is done.
 
 With the committed table the model counts 0 stall cycles per iteration. Inside each

@@ -505,7 +505,7 @@ registers are at 0x000 and partition ``p`` has its registers at
    * - 0x040 + 4p
      - ``ENGINE_CYCLES[p]``
      - RO
-     - Engine cycles spent on partition p, 32 bits, wrapping
+     - Engine cycles spent on partition p, 32 bits, wrapping (section Engine shares)
 
 .. list-table:: Partition registers (offset from ``0x100 + 0x80 * p``)
    :header-rows: 1
@@ -680,6 +680,61 @@ partition has credit or no other backlogged partition may use any engine of its 
 
 The ``RANK`` register gives the partition's credit less the cost of the decodes it has
 been granted and not finished. The engine scheduling chapter gives the rules in full.
+
+``ENGINE_CYCLES[p]`` grows by one for every engine in every cycle in which that engine
+is busy with a decode of partition ``p``. An engine is busy from the cycle after it
+starts a decode up to and including the cycle in which it sends the result and the
+usage report, so the count of one decode equals the cycles in its usage report. The
+load of a codeword into the engine's input half comes before the start and the unload
+of the hard decisions to BCH comes after the report, and both overlap other decodes,
+so neither is counted. A decode that processes ``L`` layers (the extension layers past
+the iteration limit included), reads ``T`` table words in them and stalls for ``S``
+cycles counts the following cycles, in this order.
+
+.. list-table:: Engine cycles of one decode
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Cycles
+     - Count
+     - What the engine does
+   * - Fetch
+     - 2
+     - Reads the first table words. No word is issued yet.
+   * - Layers
+     - ``T + S``
+     - Issues one table word per cycle. A stall holds the word for one more cycle.
+   * - Result of the last layer
+     - 25
+     - Waits for the check result of the final layer, which arrives 25 cycles after
+       the read of that layer's last word. The words of the next layer that are read
+       meanwhile are dropped.
+   * - Drain
+     - 3
+     - Flushes the pipeline.
+   * - Report
+     - 1
+     - Sends the result and the usage report.
+
+A decode therefore counts ``T + S + 31`` cycles. ``T`` is the sum of the word counts
+of the ``L`` layers in table order, starting again at layer 0 after every iteration
+(17 words, or 16 in layers 8 and 17). With the committed table the read stream never
+stalls, so ``S`` is 0. One iteration counts 335 cycles, and a decode that fails at
+limit 20 counts 6,111.
+
+The 25 cycles hold for the committed table. In general the check result of a layer of
+``n`` words arrives ``n + 8`` cycles after the read of its last word, but not sooner
+than ``n`` cycles after the result of the layer before, because the write-back of one
+layer starts only after that of the previous layer has finished. A layer of 16 words
+after one of 17 therefore waits one cycle, and its result, like that of every other
+layer, arrives 25 cycles after its last read. Its write-back moves by the same cycle,
+which matters for the stall rule of the code chapter (section Pipeline stalls).
+
+A raw job (ladder step 9) counts 68 cycles: 65 cycles that copy the hard decisions of
+the information columns, one pair of columns per cycle, 2 cycles of drain and the
+report. A decode that an uncorrectable memory error stops ends early and counts the
+cycles of its usage report. A read of ``ENGINE_CYCLES[p]`` while a decode of ``p``
+runs includes the cycles that decode has spent so far.
 
 Buffer quotas and reserves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

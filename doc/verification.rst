@@ -310,9 +310,10 @@ Every run checks the channel request rule as well. A request may be taken only w
 fewer than two requests are open on its channel and the final transfer of each open
 one has delivered its first beat in an earlier cycle. Every run that decodes each
 descriptor of its vectors once from a single reset compares ``ENGINE_CYCLES`` of every
-partition with the range that the model gives. The range runs from the table words
-that the partition's decodes read to the booked cost of decodes stopped where the
-model stops them.
+partition, read after the last record, with the model's count. The model counts every
+decode of the partition from its own layers by the rule of the interface specification
+(section Engine shares), and every decode has ended by the time of the read, so the two
+must be equal.
 
 The five buffer pool tests below count a partition's reads from their request at the
 channel port until their buffer is released, which must stay within the quota. They
@@ -550,7 +551,7 @@ yet.
      -
    * - ``ENGINE_CYCLES``
      - ``isolation`` (shares), ``stallsoft`` (growth), every ``test-top`` run from one
-       reset against the model's range
+       reset against the model's count
      -
    * - Throughput, isolation and matching targets
      - ``throughput``, ``isolation``, ``test-match``, ``match-top``

@@ -14,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from pgh_model import bch, die, ladder, scrub  # noqa: E402
 from pgh_model.code import CIRCULANT, CODE_BITS, INFO_BITS, NUM_COLUMNS, Code  # noqa: E402
 from pgh_model.ladder import LadderSettings, Status  # noqa: E402
-from pgh_model.ldpc import DecodeStatus, decode  # noqa: E402
+from pgh_model.ldpc import DecodeStatus, decode, engine_cycles  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE_PATH = ROOT / "dv/tests/cases/pgh_code_table.hex"
@@ -245,9 +245,10 @@ def decode_words(code, layers):
 def run_ladder(code, stored, descriptor, partition, die_map, trace=None, steps=None):
     """Completion of one descriptor on exactly what the die model returns.
 
-    With steps given, every channel read is appended as (step, kind, offset, words, cost):
-    the table words its decode reads and the booked cost of a decode that stops where
-    this one stops, both zero for a read that ends before any decode."""
+    With steps given, every channel read is appended as (step, kind, offset, words, cost,
+    cycles): the table words its decode reads, the booked cost of a decode that stops
+    where this one stops and the engine cycles of the decode, all zero for a read that
+    ends before any decode."""
     s = partition.settings
     address = (descriptor.channel, descriptor.die, descriptor.block, descriptor.page,
                descriptor.codeword)
@@ -271,14 +272,15 @@ def run_ladder(code, stored, descriptor, partition, die_map, trace=None, steps=N
             zeros = int((read == 0).sum())
             if ladder.is_erased(step, zeros, s):
                 if steps is not None:
-                    steps.append((step, int(ladder.read_kind(step)), offset, 0, 0))
+                    steps.append((step, int(ladder.read_kind(step)), offset, 0, 0, 0))
                 return dict(status=Status.ERASED, step=0), np.full(2064, 0xFF, np.uint8)
             llr = lut[read.astype(np.int64)]
 
         # Raw step writes the hard decisions of the channel values
         if step == ladder.STEP_RAW:
             if steps is not None:
-                steps.append((step, int(ladder.read_kind(step)), offset, 0, scrub.max_cost(0)))
+                steps.append((step, int(ladder.read_kind(step)), offset, 0, scrub.max_cost(0),
+                              engine_cycles(code, 0, raw=True)))
             raw = (llr[:SECTOR_BITS] < 0).astype(np.uint8)
             return dict(status=Status.UNCORRECTABLE, step=step), bch.sector_bytes(raw)
 
@@ -286,7 +288,8 @@ def run_ladder(code, stored, descriptor, partition, die_map, trace=None, steps=N
         if steps is not None:
             steps.append((step, int(ladder.read_kind(step)), offset,
                           decode_words(code, result.layers[0]),
-                          scrub.max_cost(int(result.iterations[0]))))
+                          scrub.max_cost(int(result.iterations[0])),
+                          engine_cycles(code, int(result.layers[0]))))
         if result.status[0] == DecodeStatus.CONVERGED:
             outer = bch.decode(result.hard[0][: bch.BITS])
             if trace is not None:
@@ -340,7 +343,7 @@ def patrol_section(scenario, code, rng, used, partitions, lines):
                                             record.get("ldpc", 0), p.settings.refresh_step,
                                             p.settings.refresh_corrected)
             reads = " ".join(f"{kind} {offset} {words} {cost}"
-                             for _, kind, offset, words, cost in steps)
+                             for _, kind, offset, words, cost, _ in steps)
             tail.append(f"walk {patrol.partition} {index} "
                         + " ".join(str(v) for v in address)
                         + f" {int(record['status'])} {record['step']} {record.get('ldpc', 0)} "
@@ -441,7 +444,7 @@ def build(scenario, code, out):
 
     summary = {}
     iterations = []
-    engine_cycles = {p.index: (0, 0) for p in scenario.partitions}
+    spent = {p.index: 0 for p in scenario.partitions}
     for number, d in enumerate(scenario.descriptors):
         p = partitions[d.partition]
         index = counts[d.partition]
@@ -482,9 +485,7 @@ def build(scenario, code, out):
         record, sector = run_ladder(code, stored, d, p, scenario.die_map, trace, steps)
         if d.fault_transfer >= 0 and record["step"] != ladder.STEP_SOFT:
             raise ValueError(f"descriptor {number} never reaches the soft sense of its fault")
-        low, high = engine_cycles.get(d.partition, (0, 0))
-        engine_cycles[d.partition] = (low + sum(words for *_, words, _ in steps),
-                                      high + sum(cost for *_, cost in steps))
+        spent[d.partition] += sum(cycles for *_, cycles in steps)
         if trace is not None:
             report_residuals(scenario.name, number, d, trace, clean, record)
         record.setdefault("iterations", 0)
@@ -526,11 +527,9 @@ def build(scenario, code, out):
         if (number + 1) % PROGRESS_DESCRIPTORS == 0:
             print(f"{scenario.name}: {number + 1} of {len(scenario.descriptors)} descriptors",
                   flush=True)
-    # Engine cycles of every partition's decodes, between the table words they read and
-    # the booked cost of decodes stopped where they stop, 0 to 0 for a partition without
-    # descriptors
-    for partition, (low, high) in sorted(engine_cycles.items()):
-        lines.append(f"engine {partition} {low} {high}")
+    # Engine cycles of every partition's decodes, 0 for a partition without descriptors
+    for partition, cycles in sorted(spent.items()):
+        lines.append(f"engine {partition} {cycles}")
 
     # Blocks that host reads ask to refresh, in no particular order
     if not scenario.patrols:

@@ -55,8 +55,7 @@ package pgh_vector_pkg;
   change_t settings_changes[$];
   refresh_t host_refresh[$];
   bit engine_given[NumPartitions];
-  longint engine_least[NumPartitions];
-  longint engine_most[NumPartitions];
+  longint engine_expected[NumPartitions];
   int format_errors;
 
   function automatic void format_error(input string text);
@@ -161,7 +160,7 @@ package pgh_vector_pkg;
         "engine": begin
           if ($fscanf(fd, "%d", value[0]) != 1 || value[0] < 0 || value[0] >= NumPartitions)
             format_error("bad engine line");
-          else if ($fscanf(fd, "%d %d", engine_least[value[0]], engine_most[value[0]]) != 2)
+          else if ($fscanf(fd, "%d", engine_expected[value[0]]) != 1)
             format_error("bad engine line");
           else engine_given[value[0]] = 1'b1;
         end

@@ -84,7 +84,7 @@
     return 1'b0;
   endfunction
 
-  // Compare ENGINE_CYCLES with the range the model gives for the partition's decodes
+  // Compare ENGINE_CYCLES with the model's count of the partition's decodes
   task automatic check_engine_cycles();
     logic [31:0] value;
     if (!decodes_once(test_name)) return;
@@ -92,10 +92,8 @@
       if (!partition_used[p]) continue;
       read_reg(RegEngineCycles + 12'(4 * p), value);
       check(engine_given[p], $sformatf("vector file gives the engine cycles of partition %0d", p));
-      check_known(longint'(value) >= engine_least[p] && longint'(value) <= engine_most[p],
-                  "engine_cycles", $sformatf(
-                  "partition %0d ENGINE_CYCLES %0d, model %0d to %0d", p, value,
-                  engine_least[p], engine_most[p]));
+      check_known(value == engine_expected[p][31:0], "engine_cycles", $sformatf(
+                  "partition %0d ENGINE_CYCLES %0d, model %0d", p, value, engine_expected[p]));
     end
   endtask
 

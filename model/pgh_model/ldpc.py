@@ -5,7 +5,7 @@ from enum import IntEnum
 
 import numpy as np
 
-from .code import CIRCULANT, EMPTY_COLUMN, INFO_BITS, NUM_LAYERS
+from .code import CIRCULANT, EMPTY_COLUMN, INFO_BITS, INFO_COLUMNS, NUM_LAYERS
 
 MESSAGE_MAX = 31
 APP_MAX = 127
@@ -15,6 +15,14 @@ MAX_EXTENSION = CLEAN_LAYERS_TO_STOP - 1
 WRITEBACK_LATENCY = 10
 COST_PER_ITERATION = 320
 COST_FILL = 64
+
+# Engine cycles of one decode, as ENGINE_CYCLES counts them
+FETCH_CYCLES = 2
+RESULT_CYCLES = 8
+DRAIN_CYCLES = 3
+REPORT_CYCLES = 1
+RAW_PAIRS = INFO_COLUMNS // 2
+RAW_DRAIN_CYCLES = 2
 
 
 class DecodeStatus(IntEnum):
@@ -174,11 +182,51 @@ def stall_cycles(code, latency=WRITEBACK_LATENCY, iterations=3):
     return stalls
 
 
+def engine_cycles(code, layers, raw=False, latency=WRITEBACK_LATENCY):
+    """Busy cycles of one decode that processed the given number of layers.
+
+    Cycle 0 is the start, so the first table word is read in cycle FETCH_CYCLES + 1. The
+    check result of a layer of n words arrives n + RESULT_CYCLES cycles after the read of
+    its last word, and never less than n cycles after the result of the layer before,
+    because the write phases of two layers take the write port one after the other.
+    """
+    if raw:
+        return RAW_PAIRS + RAW_DRAIN_CYCLES + REPORT_CYCLES
+    if layers < 1:
+        raise ValueError(f"a decode processes at least one layer, not {layers}")
+    layer_words = []
+    start = 0
+    for count in code.layer_word_counts:
+        layer_words.append(code.words[start : start + count])
+        start += count
+
+    # Walk the read stream and the write phases layer by layer
+    ready = np.zeros(256, dtype=np.int64)
+    cycle = FETCH_CYCLES
+    result = None
+    for index in range(layers):
+        words = layer_words[index % len(layer_words)]
+        for word in words:
+            cycle = max(cycle + 1, ready[word.column_even], ready[word.column_odd])
+        count = len(words)
+        earliest = cycle + count + RESULT_CYCLES
+        result = earliest if result is None else max(earliest, result + count)
+
+        # A write phase that waits moves the write-back of its columns with it
+        phase = result - count - RESULT_CYCLES
+        for position, word in enumerate(words):
+            for column in (word.column_even, word.column_odd):
+                if column != EMPTY_COLUMN:
+                    ready[column] = phase + latency + position + 1
+    return int(result) + DRAIN_CYCLES + REPORT_CYCLES
+
+
 __all__ = [
     "DecodeResult",
     "DecodeStatus",
     "check_update",
     "decode",
+    "engine_cycles",
     "max_cost",
     "stall_cycles",
 ]

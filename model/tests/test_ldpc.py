@@ -1,11 +1,14 @@
 # Decoder checks
 
+from types import SimpleNamespace
+
 import numpy as np
 import pytest
 
 from pgh_model.code import CIRCULANT, INFO_BITS, INFO_COLUMNS, NUM_COLUMNS, NUM_LAYERS
 from pgh_model.channel import hard_read, random_codewords
-from pgh_model.ldpc import DecodeStatus, check_update, decode, max_cost
+from pgh_model.code import TableWord
+from pgh_model.ldpc import DecodeStatus, check_update, decode, engine_cycles, max_cost, stall_cycles
 import write_ldpc_vectors as vectors
 
 
@@ -195,3 +198,57 @@ def test_case_file_round_trip(code, tmp_path):
 def test_max_cost():
     assert max_cost(0) == 384
     assert max_cost(20) == 6784
+
+
+def small_table(layers):
+    """A table of the given layers, each a list of (even column, odd column) pairs."""
+    words = []
+    for pairs in layers:
+        for position, (even, odd) in enumerate(pairs):
+            words.append(TableWord(int(position == len(pairs) - 1), even, 0, odd, 0))
+    return SimpleNamespace(words=words, layer_word_counts=[len(pairs) for pairs in layers])
+
+
+def test_engine_cycles_of_the_committed_table(code):
+    # Two fetch cycles, 25 cycles to the last layer's result, three to drain and one to report
+    overhead = 2 + 25 + 3 + 1
+    counts = code.layer_word_counts
+    assert stall_cycles(code) == [0, 0, 0]
+    for layers in range(1, 4 * NUM_LAYERS + 1):
+        full, rest = divmod(layers, NUM_LAYERS)
+        words = full * sum(counts) + sum(counts[:rest])
+        assert engine_cycles(code, layers) == words + overhead, f"{layers} layers"
+    assert engine_cycles(code, NUM_LAYERS) == 335
+    assert engine_cycles(code, 20 * NUM_LAYERS) == 6111
+
+
+def test_engine_cycles_of_a_raw_job(code):
+    assert engine_cycles(code, 0, raw=True) == 65 + 2 + 1
+    assert engine_cycles(code, 90, raw=True) == 68
+
+
+def test_engine_cycles_count_stalls():
+    # Layer 1 reads columns 0 and 1 first, which layer 0 writes back 11 cycles after its
+    # last read in cycle 11, so the read stream stalls for 10 cycles
+    first = [(2 * k, 2 * k + 1) for k in range(9)]
+    second = [(2 * k, 2 * k + 1) for k in range(9)]
+    table = small_table([first, second])
+    assert stall_cycles(table, latency=10, iterations=1) == [10]
+    assert engine_cycles(table, 1) == 2 + 9 + (9 + 8) + 3 + 1
+    assert engine_cycles(table, 2) == 2 + 18 + 10 + (9 + 8) + 3 + 1
+
+
+def test_engine_cycles_wait_for_the_write_phase():
+    # A layer of 9 words after one of 10 has its result one cycle late, behind the write
+    # phase of the longer layer
+    longer = [(2 * k, 2 * k + 1) for k in range(10)]
+    shorter = [(2 * k, 2 * k + 1) for k in range(10, 19)]
+    table = small_table([longer, shorter])
+    assert stall_cycles(table, latency=10, iterations=1) == [0]
+    assert engine_cycles(table, 1) == 2 + 10 + (10 + 8) + 3 + 1
+    assert engine_cycles(table, 2) == 2 + 19 + (9 + 8) + 1 + 3 + 1
+
+
+def test_engine_cycles_refuse_an_empty_decode(code):
+    with pytest.raises(ValueError):
+        engine_cycles(code, 0)

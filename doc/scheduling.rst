@@ -280,7 +280,8 @@ already in debt reaches the floor.
 
 The engine-cycle counters (``ENGINE_CYCLES[p]``) are kept apart from the deficits.
 Every cycle, each counter adds the number of engines whose busy output names its
-partition, and it wraps at 32 bits.
+partition, and it wraps at 32 bits. The cycles that one decode adds are listed in the
+interface specification (section Engine shares).
 
 Buffer quotas
 -------------

@@ -177,7 +177,7 @@ and the design review.
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded, and no test covers the case |
 | A missing last that swallows the next transfer | a transfer without its last beat makes the channel port drop beats up to the next last, which is the last of the next read's transfer. That read never sees its first beat, so its channel hangs. This was so before the short hold as well, and no test covers it |
 | Claim and bind rules of the invariant checker | the checker counts the quota from the read issue and the buffers from the bind. These two rules were not shown to fire on a planted fault |
-| Top-level error checks | `fetcherror` sees both contexts admitted before the error retire before the error state is reached, so retirement in the error state is not exercised. `ENGINE_CYCLES` is compared exactly with the model's count of every decode (interface specification, section Engine shares). The exact check passed in 18 of the 20 runs from one reset on a build without coverage (`smoke`, `random1` to `random3`, `quota`, `dead`, `erased`, `stall`, `stallsoft`, `nine`, `erasedretry`, `mix1` to `mix3`, `ringfull`, `recorderror`, `fetcherror` and `quiescefull`), and `throughput8` and `throughput1` were not run with it. The committed table never stalls the read stream, so the stall part of that rule and a write-back that waits longer than one cycle are checked only by the model tests on small tables, never against the engine. The refresh queue is compared with the model as a set, because its order depends on timing |
+| Top-level error checks | `fetcherror` sees both contexts admitted before the error retire before the error state is reached, so retirement in the error state is not exercised. `ENGINE_CYCLES` is compared exactly with the model's count of every decode (interface specification, section Engine shares). The exact check passed in all 20 runs from one reset on a build without coverage (`smoke`, `random1` to `random3`, `quota`, `dead`, `erased`, `stall`, `stallsoft`, `nine`, `erasedretry`, `mix1` to `mix3`, `ringfull`, `recorderror`, `fetcherror`, `quiescefull`, `throughput8` and `throughput1`). The committed table never stalls the read stream, so the stall part of that rule and a write-back that waits longer than one cycle are checked only by the model tests on small tables, never against the engine. The refresh queue is compared with the model as a set, because its order depends on timing |
 | Clearing `enable` under traffic (`random3`) | the case publishes the second half of partition 1's ring just before it clears `enable`, and in the last run one of those descriptors was still unfetched at the clear, so a faster fetch could leave none and fail the case on timing alone. The other partitions wrote their records due at step 0 during the settle that follows the clear, and none was due during the 20,000-cycle hold, so the hold shows nothing about their progress |
 | Codeword buffers 8 to 15 in the single-bit trials | the upset traffic binds these buffers only while the pool is nearly full, and their plane-1 halves are written only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 8 (seed 2) did, and the 15 others counted. Their trials are listed as known issue `upper_buffers` |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |

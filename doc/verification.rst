@@ -56,16 +56,19 @@ at a time within it. Its limit of 300 seconds is CPU time per process rather tha
 time, so a task is not timed out because the machine is loaded. A task that is still
 running after eight times the limit in wall time is stopped and fails too.
 
-The top-level testbench is the longest chain. The Verilator run of each of its two
-builds is one process, and the C++ compile and the simulations of that build wait for
-it. Each Verilator run takes about 9 GB, so the two take turns on a lock file
-(``flock``), the build with the upset hooks first because its runs are the longest. The checks that use these builds are listed in ``TOP_CHECKS`` in the Makefile, and
-``.ci/run`` gives them a second make of their own beside the first. In one make they
-waited for job slots held by unit builds and mutants, up to 12 minutes after the build
-was done. A new top-level run in ``make
-test`` must be added to ``TOP_CHECKS``. Every top-level run prints the CPU time of each
-test beside its result line, and those times are what you need to size the run against
-the CI limits.
+The top-level testbench is the longest chain. Its Verilator run is one process of
+about 9 GB, and the C++ compile and every top-level simulation wait for it. The checks
+that use this build are listed in ``TOP_CHECKS`` in the Makefile, and ``.ci/run`` gives
+them a second make of its own beside the first. In one make they waited for job slots
+held by unit builds and mutants, up to 12 minutes after the build was done. A new
+top-level run in ``make test`` must be added to ``TOP_CHECKS``. Every top-level run
+prints the CPU time of each test beside its result line, and those times are what you
+need to size the run against the CI limits.
+
+Every check leaves a pass mark (``build/ci/pass/<check>``), and both makes run with a
+load limit of one job a core. A check that has no mark after the two makes is run
+again alone, and its result then decides. Such a check is printed as having failed
+beside the other checks, so a failure caused by the load is still seen.
 
 Every top-level run of that make starts as soon as the build is done, so the order of
 its goals does not matter. The twenty short runs of ``test-top`` run at ``nice -n 10``
@@ -75,20 +78,18 @@ the jobs of the first make only, instead of with some thirty processes, and the 
 runs take what is left. On 2 cores the total CPU time decides, and the priority changes
 nothing. The gain on 8 cores was not measured.
 
-The top-level testbench is built twice. The upset hooks need
-``dv/top/tb_upset_public.vlt``, which opens the TMR copies and the RAM words for writing
-by the upset DPI helper, so Verilator evaluates all the logic behind those signals once
-more at the start of every time step (two per clock cycle), whether or not a flip was
-made. A ``perf record`` profile of the coverage build with the hooks puts 35.8% of
-``smoke``, 38.2% of ``throughput8`` and 35.4% of a 30-second sample of ``upset2`` in
-``test-upset-doubles`` in that region (the ``_ico_`` functions). The DPI helper and its
-VPI calls take about 1%. ``make build-top`` therefore builds the testbench without the
-hooks, and ``make build-top-hooks`` builds it with them under ``build/top/hooks``. Only
-the tests named in ``TOP_HOOK_TESTS`` in ``dv/top/unit.mk`` run on the second build: the
-upset seeds, ``tablereload`` and ``memerr``. A test added to ``TOP_TESTS`` or another
-list runs on the build without the hooks unless you also name it there. A test that
-flips a bit on the build without the hooks fails, because the DPI helper finds no
-signal to write.
+The top-level testbench is built once, with the upset writers. The upset DPI helper
+reads the TMR copies and RAM words through VPI, which ``dv/top/tb_upset_public.vlt``
+opens for reading only, and writes them through small writer modules
+(``dv/top/pgh_upset_*_writer*.sv``) that are bound into ``pgh_tmr_copy`` and the two array
+modules and export one DPI function each. Verilator evaluates the logic behind a
+signal that VPI may write once more at the start of every time step, whether or not a
+flip was made, and a ``perf record`` profile of an earlier build that opened these
+signals for writing put 35.8% of ``smoke``, 38.2% of ``throughput8`` and 35.4% of
+``upset2`` there. A write through an exported function sets Verilator's export trigger
+instead, so that logic is evaluated again only in a time step in which a flip was made.
+The writers flip with blocking writes beside the clocked writes of the copy or array,
+which Verilator reports as ``BLKANDNBLK``, waived in the same file for those variables.
 
 The CPU time of one ``.ci/run`` is split as follows. It was taken from every recipe of a
 run of ``.ci/run`` on 6 cores, on the commit that made the mutants make goals, before
@@ -745,10 +746,11 @@ with its TMR or RAM source. The script takes the source numbers from the tables 
 TMR and RAM sources in the interface specification, not from the RTL, and adds for
 each array the outcome of an uncorrectable error and whether the array is scrubbed,
 from ``model/pgh_model/upset.py``. The testbench reads that list and changes stored
-bits by hierarchical name through VPI (``dv/top/tb_upset_dpi.cpp``). Only ``copy_q``
-of ``pgh_tmr_copy``, ``d_i`` of ``pgh_tmr_reg`` and ``words_q`` of the two array
-modules are made public, in ``dv/top/tb_upset_public.vlt``, which only ``make
-build-top-hooks`` reads. The product itself has no injection switch. A flip is made at
+bits by hierarchical name (``dv/top/tb_upset_dpi.cpp``). Only ``copy_q`` of
+``pgh_tmr_copy``, ``d_i`` of ``pgh_tmr_reg`` and ``words_q`` of the two array modules
+are made public, for reading through VPI, in ``dv/top/tb_upset_public.vlt``, and the
+flips are written through the writers that ``dv/top/pgh_upset_*_writer*.sv`` bind into the
+copy and array modules. The product itself has no injection switch. A flip is made at
 a falling clock edge, so it is seen by the next rising edge. Every count is read over
 APB from the safety window.
 

@@ -7,15 +7,12 @@ MATCH_TOP_TESTS := throughput8 random1 mix1 isolation_mask
 
 build-match-top: $(MATCH_TOP_BUILD)/obj/tb_pgh_top
 
-# Build the top testbench with the monitor bound to the matcher core and without the upset
-# hooks, because no scenario here flips a bit
+# Build the top testbench with the monitor bound to the matcher core
 # This file is read before dv/top/unit.mk, so its variables are used in recipes only.
 $(MATCH_TOP_BUILD)/obj/tb_pgh_top: rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) \
-  rtl/pgh_assert.svh $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt \
+  rtl/pgh_assert.svh $(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) $(wildcard dv/top/*.vlt) \
   syn/verilator_waivers.vlt dv/match_top/pgh_match_monitor.sv dv/top/tb_upset_dpi.cpp
-	$(call VERILATE,$(MATCH_TOP_BUILD)/obj,tb_pgh_top,$(TOP_FLAGS) --vpi syn/verilator_waivers.vlt \
-	  dv/top/tb_waivers.vlt -f rtl/pgh_top.f $(TOP_MODELS) dv/top/tb_upset_dpi.cpp $(TOP_CHECKERS) \
-	  dv/top/tb_pgh_top.sv dv/match_top/pgh_match_monitor.sv)
+	$(call VERILATE,$(MATCH_TOP_BUILD)/obj,tb_pgh_top,$(TOP_VERILATOR_ARGS) dv/match_top/pgh_match_monitor.sv)
 
 # Run the scenarios side by side, then judge every slot file
 match-top: build-match-top

@@ -10,9 +10,49 @@
 #include "svdpi.h"
 #include "vpi_user.h"
 
+// Writers exported by the upset writer modules
+extern "C" void upset_write_copy(int first, int second);
+extern "C" void upset_write_word_1p(int word, int first, int second);
+extern "C" void upset_write_word_1r1w(int word, int first, int second);
+
 namespace {
 
 std::unordered_map<std::string, vpiHandle> handles;
+
+// Where a flip of a handle is written: the writer bound beside the copy or array, and the word
+enum class Kind { Copy, Word1p, Word1r1w };
+struct Writer {
+  svScope scope;
+  Kind kind;
+  int word;
+};
+std::unordered_map<vpiHandle, Writer> writers;
+
+// Find the writer of a copy (<copy>.copy_q) or of a word (<array>.words_q[word])
+void add_writer(vpiHandle handle, const std::string& path, int word) {
+  const std::string copy = ".copy_q";
+  const std::string words = ".words_q";
+  auto ends_with = [&path](const std::string& tail) {
+    return path.size() > tail.size() && path.compare(path.size() - tail.size(), tail.size(), tail) == 0;
+  };
+  Writer writer{nullptr, Kind::Copy, word};
+  if (ends_with(copy)) {
+    const std::string parent = path.substr(0, path.size() - copy.size());
+    writer.scope = svGetScopeFromName((parent + ".u_upset_writer").c_str());
+  } else if (ends_with(words)) {
+    const std::string parent = path.substr(0, path.size() - words.size());
+    writer.kind = Kind::Word1p;
+    writer.scope = svGetScopeFromName((parent + ".u_upset_writer_1p").c_str());
+    if (writer.scope == nullptr) {
+      writer.kind = Kind::Word1r1w;
+      writer.scope = svGetScopeFromName((parent + ".u_upset_writer_1r1w").c_str());
+    }
+  } else {
+    return;
+  }
+  if (writer.scope == nullptr) std::fprintf(stderr, "upset: no writer beside %s\n", path.c_str());
+  writers[handle] = writer;
+}
 
 vpiHandle find(const std::string& path, int word) {
   const std::string name = word < 0 ? path : path + "[" + std::to_string(word) + "]";
@@ -20,6 +60,7 @@ vpiHandle find(const std::string& path, int word) {
   if (known != handles.end()) return known->second;
   vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(name.c_str()), nullptr);
   if (handle == nullptr) std::fprintf(stderr, "upset: no signal %s\n", name.c_str());
+  if (handle != nullptr) add_writer(handle, path, word);
   handles[name] = handle;
   return handle;
 }
@@ -39,18 +80,32 @@ Value read(vpiHandle handle) {
   return result;
 }
 
-// Flip a list of bits in one value, rejecting any bit past its width
+// Flip one or two bits of one value through its writer, rejecting any bit past its width
 int flip(vpiHandle handle, const std::vector<int>& bits) {
   if (handle == nullptr) return -1;
   const int width = vpi_get(vpiSize, handle);
-  s_vpi_value value;
-  value.format = vpiVectorVal;
-  vpi_get_value(handle, &value);
   for (int bit : bits) {
     if (bit < 0 || bit >= width) return -1;
   }
-  for (int bit : bits) value.value.vector[bit / 32].aval ^= 1u << (bit % 32);
-  vpi_put_value(handle, &value, nullptr, vpiNoDelay);
+  auto writer = writers.find(handle);
+  if (writer == writers.end() || writer->second.scope == nullptr || bits.empty() || bits.size() > 2) {
+    return -1;
+  }
+  const int first = bits[0];
+  const int second = bits.size() > 1 ? bits[1] : -1;
+  const svScope previous = svSetScope(writer->second.scope);
+  switch (writer->second.kind) {
+    case Kind::Copy:
+      upset_write_copy(first, second);
+      break;
+    case Kind::Word1p:
+      upset_write_word_1p(writer->second.word, first, second);
+      break;
+    case Kind::Word1r1w:
+      upset_write_word_1r1w(writer->second.word, first, second);
+      break;
+  }
+  svSetScope(previous);
   return 0;
 }
 

@@ -7,6 +7,8 @@ TOP_MODELS := dv/top/pgh_die_pkg.sv dv/top/pgh_vector_pkg.sv dv/top/pgh_apb_mast
   dv/top/pgh_axi_memory.sv dv/top/pgh_nand_channel.sv
 TOP_UPSET := dv/top/tb_upset_public.vlt dv/top/tb_upset_dpi.cpp
 TOP_CHECKERS := dv/top/pgh_invariant_checker.sv dv/top/pgh_top_cover.sv
+TOP_WRITERS := dv/top/pgh_upset_copy_writer.sv dv/top/pgh_upset_word_writer_1p.sv \
+  dv/top/pgh_upset_word_writer_1r1w.sv
 TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall ringfull
 TOP_TESTS += tablereload
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
@@ -50,34 +52,24 @@ test-top-models: $(TOP_BUILD)/models/obj/tb_pgh_bfm $(TOP_BUILD)/models/bfm.txt
 	  2>&1 | tee $(TOP_BUILD)/models/sim.log
 	@$(call TOP_RESULT,$(TOP_BUILD)/models/sim.log)
 
-# Two builds of the top testbench
-# The upset hooks open the TMR copies and RAM words for writing, and Verilator then
-# evaluates the logic behind them again at every time step, about a third of each run.
-# Only the tests that flip bits (TOP_HOOK_TESTS, upset seeds included) run on the build
-# with the hooks, every other test runs on the build without them.
-TOP_HOOK_TESTS := tablereload memerr upset%
-TOP_HOOK_BUILD := $(TOP_BUILD)/hooks
+# Top testbench build
+# The upset writers (TOP_WRITERS) are bound into every TMR copy and RAM
+# array, and the upset DPI helper reads those signals through VPI and writes them through
+# the writers, so every test, upset seeds included, runs on the one build.
 TOP_SOURCES := rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) rtl/pgh_assert.svh $(TOP_MODELS) \
-  dv/top/tb_upset_dpi.cpp $(TOP_CHECKERS) dv/top/tb_pgh_top.sv $(wildcard dv/top/*.svh) \
-  dv/top/tb_waivers.vlt syn/verilator_waivers.vlt
+  dv/top/tb_upset_dpi.cpp $(TOP_WRITERS) $(TOP_CHECKERS) dv/top/tb_pgh_top.sv \
+  $(wildcard dv/top/*.svh) dv/top/tb_waivers.vlt dv/top/tb_upset_public.vlt syn/verilator_waivers.vlt
 TOP_VERILATOR_ARGS := $(TOP_FLAGS) --vpi syn/verilator_waivers.vlt dv/top/tb_waivers.vlt \
-  -f rtl/pgh_top.f $(TOP_MODELS) dv/top/tb_upset_dpi.cpp $(TOP_CHECKERS) dv/top/tb_pgh_top.sv
-
-.PHONY: build-top-hooks
+  dv/top/tb_upset_public.vlt -f rtl/pgh_top.f $(TOP_MODELS) dv/top/tb_upset_dpi.cpp \
+  $(TOP_WRITERS) $(TOP_CHECKERS) dv/top/tb_pgh_top.sv
 
 build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
-build-top-hooks: $(TOP_HOOK_BUILD)/obj/tb_pgh_top
-
 # Run one top-level Verilator at a time, because each takes about 9 GB
-$(TOP_BUILD)/obj/tb_pgh_top $(TOP_HOOK_BUILD)/obj/tb_pgh_top: VERILATOR := flock $(TOP_BUILD)/verilate.lock \
-  $(VERILATOR)
+$(TOP_BUILD)/obj/tb_pgh_top: VERILATOR := flock $(TOP_BUILD)/verilate.lock $(VERILATOR)
 
 $(TOP_BUILD)/obj/tb_pgh_top: $(TOP_SOURCES)
 	$(call VERILATE,$(TOP_BUILD)/obj,tb_pgh_top,$(TOP_VERILATOR_ARGS))
-
-$(TOP_HOOK_BUILD)/obj/tb_pgh_top: $(TOP_SOURCES) dv/top/tb_upset_public.vlt
-	$(call VERILATE,$(TOP_HOOK_BUILD)/obj,tb_pgh_top,$(TOP_VERILATOR_ARGS) dv/top/tb_upset_public.vlt)
 
 # Write the vectors of every scenario
 $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex \
@@ -87,16 +79,13 @@ $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/c
 
 # Run tests side by side, one process each, then add up their result lines; the vector
 # folder defaults to $(TOP_VECTORS), further plusargs may name $$test, the log folder
-# defaults to $(TOP_BUILD)/runs, and a fifth argument may prefix each run's command. A test
-# of TOP_HOOK_TESTS runs on the build with the hooks, which its target must depend on. Each
+# defaults to $(TOP_BUILD)/runs, and a fifth argument may prefix each run's command. Each
 # test's CPU time is printed beside its result.
-top_model = $(if $(filter $(TOP_HOOK_TESTS),$(1)),$(TOP_HOOK_BUILD),$(TOP_BUILD))/obj/tb_pgh_top
 
 define TOP_RUN
 	@mkdir -p $(or $(4),$(TOP_BUILD)/runs)
-	@for run in $(foreach test,$(1),$(test):$(call top_model,$(test))); do \
-	  test=$${run%%:*}; model=$${run#*:}; \
-	  ( TIMEFORMAT=%0U; { time { $(5) $$model $(SIM_ARGS) +dir=$(or $(2),$(TOP_VECTORS)) \
+	@for test in $(1); do \
+	  ( TIMEFORMAT=%0U; { time { $(5) $(TOP_BUILD)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(or $(2),$(TOP_VECTORS)) \
 	    +tests=$$test $(3) 2>&1 | tee $(or $(4),$(TOP_BUILD)/runs)/$$test.log | sed "s/^/[$$test] /"; }; } \
 	    2> $(or $(4),$(TOP_BUILD)/runs)/$$test.cpu ) & \
 	done; wait
@@ -117,7 +106,7 @@ endef
 # each, so that the last of them does not end long after the short ones.
 TOP_SHORT_PRIORITY := nice -n 10
 
-test-top: test-top-models build-top-hooks build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_SCENARIOS)))
+test-top: test-top-models build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_SCENARIOS)))
 	$(call TOP_RUN,$(TOP_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES),,$(TOP_SHORT_PRIORITY))
 
 # The error and full-ring tests alone, outside make test
@@ -223,14 +212,14 @@ $(UPSET_FULL)/upset%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tes
 	@mkdir -p $(UPSET_FULL)
 	$(PYTHON) model/write_top_vectors.py upset --seed $* --count $(UPSET_FULL_COUNT) $@
 
-test-upset: build-top-hooks $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
+test-upset: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
 	$(call TOP_RUN,$(addprefix upset,$(UPSET_SEEDS)),,$(UPSET_ARGS) +known_issues=$(UPSET_KNOWN_ISSUES) \
 	  +upset_trials=$(UPSET_TRIALS) +upset_kinds=$(UPSET_KINDS) +upset_shards=2)
 
 UNIT_TESTS += test-upset
 
 # Larger seed count, every array and kind on every seed, outside make test
-upset-full: build-top-hooks $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
+upset-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
 	$(call TOP_RUN,$(addprefix upset,$(UPSET_FULL_SEEDS)),$(UPSET_FULL),$(UPSET_ARGS) \
 	  +known_issues=$(UPSET_FULL_KNOWN_ISSUES) +upset_trials=$(UPSET_FULL_TRIALS))
 
@@ -250,12 +239,12 @@ UPSET_FULL_KNOWN_ISSUES = $(subst $(UPSET_SPACE),$(UPSET_COMMA),$(strip $(UPSET_
 
 .PHONY: test-upset-doubles upset-doubles-full
 
-test-upset-doubles: build-top-hooks $(UPSET_TARGETS) $(foreach seed,$(UPSET_DOUBLE_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
+test-upset-doubles: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_DOUBLE_SEEDS),$(TOP_VECTORS)/upset$(seed).txt)
 	$(call TOP_RUN,$(addprefix upset,$(UPSET_DOUBLE_SEEDS)),,$(UPSET_DOUBLE_ARGS) +upset_shards=2,$(TOP_BUILD)/runs_upset_doubles)
 
 UNIT_TESTS += test-upset-doubles
 
-upset-doubles-full: build-top-hooks $(UPSET_TARGETS) $(foreach seed,$(UPSET_DOUBLE_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
+upset-doubles-full: build-top $(UPSET_TARGETS) $(foreach seed,$(UPSET_DOUBLE_FULL_SEEDS),$(UPSET_FULL)/upset$(seed).txt)
 	$(call TOP_RUN,$(addprefix upset,$(UPSET_DOUBLE_FULL_SEEDS)),$(UPSET_FULL),$(UPSET_DOUBLE_ARGS),$(TOP_BUILD)/runs_upset_doubles_full)
 
 # Patrol at the largest budget beside full playback, with SRAM scrubbing on

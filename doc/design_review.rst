@@ -162,6 +162,72 @@ also listed in the known issues of the README.
      - ``test_matcher.py`` case ``test_refund_after_floor_gives_no_credit``,
        ``test-match`` slot runs against the model.
 
+Review of the channel fault rules
+---------------------------------
+
+The rules for faulty channel streams (framing faults, the response timeout and beats
+that no read expects) were reviewed before their RTL was written by a reviewer who had
+only the requirements, the interface specification and the proposed rules. The first
+proposal failed every open read at a fault and then dropped beats until the channel had
+been quiet for ``CHAN_TIMEOUT`` cycles. The rows below are the faults shown against it and
+the rules that were built instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A hard read misses its last while the next request is still sensing. Both reads
+       fail, the quiet time ends before the second request's data arrives, the next
+       request is sent, and the late transfer is taken as its data. It decodes cleanly,
+       so another page's sector is written with status OK. A sequencer that answers
+       after twice the timeout does the same.
+     - high
+     - Every request carries a 3-bit tag that the sequencer returns on each beat. Only
+       beats with the tag of the receiving read are data. Every other beat is dropped and
+       counted, and a failed read's tag is retired, so its data is dropped whenever it
+       comes. There is no quiet-time drain.
+     - ``test-chan`` cases for a missing last, the late transfer of a timed-out read
+       and beats with a stale tag, and the top-level test ``chanfault``.
+   * - A request is presented and not yet accepted when the read ahead of it fails. The
+       rules neither fail it nor count it as outstanding, so its outcome depends on when
+       the sequencer takes it.
+     - high
+     - A presented request fails with the open reads. It stays presented until it is
+       accepted, and its data is dropped by its retired tag.
+     - ``test-chan`` case with the second request presented at the fault.
+   * - A beat in the cycle a request is accepted, a beat in the timeout cycle, and a
+       fault in the cycle a request is accepted have more than one reading.
+     - medium
+     - A fault takes effect before a beat of the same cycle, a request accepted in the
+       fault cycle fails with it, and a beat is matched only against requests accepted
+       in earlier cycles.
+     - ``test-chan`` cases for a request accepted in the timeout cycle and a first beat
+       in the cycle of its request.
+   * - ``CHAN_TIMEOUT`` is lowered below a running count, and an equality compare never
+       fires until the counter wraps.
+     - medium
+     - The timer compares with greater or equal, and a written value applies to running
+       counts at once.
+     - ``test-chan`` case with the value lowered below a running count, ``test-regs``.
+   * - A sequencer that holds its request ready low, or never answers with the timer
+       off, leaves reads without a verdict and every partition with a read on that
+       channel stalls.
+     - medium
+     - The timer also counts cycles in which a request is presented and not accepted.
+       With ``CHAN_TIMEOUT`` at 0 a silent sequencer still holds its reads, which the
+       specification states, and ``STATUS.idle`` stays clear.
+     - ``test-chan`` cases for a request never accepted and ``CHAN_TIMEOUT`` at 0.
+   * - The old text still said that a missing last drops beats up to the next last and
+       that no beat is accepted without a request, and status 4 did not name timeouts.
+     - low
+     - The section Channel ports and the status table were rewritten for the tag and
+       timer rules.
+     - Read of the interface specification.
+
 Findings of verification
 ------------------------
 

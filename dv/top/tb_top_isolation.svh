@@ -73,9 +73,14 @@
     if (!rst_n) begin
       foreach (used_cycles[p]) used_cycles[p] = 0;
     end else begin
-      // Keep the counts at the edge where the APB target registers its read data, because a
-      // decode still running adds to the monitor until the read returns
-      if (u_top.u_regs.u_apb.respond) read_cycles = used_cycles;
+      // Keep a count at the edge where the APB target registers the read of its ENGINE_CYCLES
+      // word, because a decode still running adds to the monitor until the read returns
+      if (u_top.u_regs.u_apb.respond && !apb_pwrite && apb_paddr >= RegEngineCycles &&
+          apb_paddr < RegEngineCycles + 12'(4 * NumPartitions)) begin
+        int index;
+        index = int'(apb_paddr - RegEngineCycles) / 4;
+        read_cycles[index] = used_cycles[index];
+      end
 
       engines = 0;
       weights = 0;

@@ -859,6 +859,8 @@ module tb_pgh_top;
 
   `include "tb_top_isolation.svh"
 
+  `include "tb_top_breakdown.svh"
+
   `include "tb_top_scrub.svh"
 
   `include "tb_top_upset.svh"

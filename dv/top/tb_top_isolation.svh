@@ -41,6 +41,8 @@
   int windows_judged[NumPartitions];
   int windows_needed;
 
+  bit breakdown_on = 1'b0;
+
   // Scenario progress
   int apply_stage;
   int applies_done;
@@ -96,6 +98,7 @@
         backlogged[p] = partition_used[p] && posted[p] > retired[p];
         if (backlogged[p]) weights += active_weight[p];
       end
+      if (breakdown_on) tally_breakdown((measuring && steps_done > 0) ? steps_done - 1 : -1);
       if (measuring) begin
         for (int p = 0; p < NumPartitions; p++) begin
           if (backlogged[p])
@@ -192,6 +195,8 @@
                p, weight_of(p), partition_words[p][5][3:0], partition_words[p][5][20:16],
                partition_words[p][5][28:24]);
     end
+    clear_breakdown();
+    breakdown_on = 1'b1;
     apply_stage = 0;
     applies_done = 0;
     idle_done = 1'b0;
@@ -289,10 +294,12 @@
     if (kind == "isolation_idle") check(idle_done, "idle partition returned");
 
     // Print one line per window
+    print_breakdown_header();
     for (int w = 0; w < windows; w++) begin
       string line;
       longint delivered = 0;
       bit judged_window = 1'b1;
+      bit judged_partition[NumPartitions] = '{default: 1'b0};
       for (int p = 0; p < NumPartitions; p++) delivered += used_at[w+IsolationSpan][p] - used_at[w][p];
       line = $sformatf("%s: window %2d from cycle %6d, engines %5.1f%% busy, shares", test_name, w,
                        IsolationWarmup + w * IsolationStep,
@@ -322,6 +329,7 @@
         end
         share = real'(used_at[w+IsolationSpan][p] - used_at[w][p]) / fair;
         line = {line, $sformatf(" %6.1f", 100.0 * share)};
+        judged_partition[p] = 1'b1;
         windows_judged[p]++;
         if (share < lowest_share[p]) begin
           lowest_share[p]  = share;
@@ -330,6 +338,7 @@
       end
       if (!judged_window) line = {line, "  (not judged)"};
       $display("%s", line);
+      print_breakdown(w, judged_partition);
     end
     $display("%s: %0d of %0d windows judged", test_name, windows_whole, windows);
 

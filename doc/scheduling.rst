@@ -878,12 +878,254 @@ buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
-1, 2) and judges all of its 10 windows. On the built rules it gives 91.5% (partition
-4, window 9), against 97.4% or more in the system model, and the cause of the gap is
-not known. Every descriptor completes. After the other partitions have finished,
+1, 2) and judges all of its 10 windows. On the built rules it gave 91.5% (partition
+4, window 9), against 97.4% or more in the system model. A later run gives 97.0%
+(section Top-level breakdown). Every descriptor completes. After the other partitions have finished,
 partition 0 completes a page per about 75,000 cycles, and it completed one per 200,000
 cycles before the rule for a lone partition (section Credited and free decodes). ``make throughput`` gives 58.3 corrected
 user bits per cycle overall for eight partitions and 58.6 for one.
+
+Top-level breakdown
+~~~~~~~~~~~~~~~~~~~
+
+Every isolation run prints, below each window line of its report, where the engine
+cycles of that window went. The testbench takes the breakdown every cycle and only
+reads. It uses the top-level nets and three sets of RTL registers: the context states
+of the ladder (``entry_q``), the ready table of the matcher (``table_q``) and the slot
+state of each channel port (``control_q``). The sense windows of a read come from the
+sequencer model. You can extract the table with
+``grep -E '^(#|part|chan|pool) ' build/top/runs/isolation.log``, and its first lines name
+the columns.
+
+.. list-table:: Breakdown records, one per window
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Record
+     - Contents
+   * - ``part``
+     - Per partition: engine cycles received and the fair share, cycles with a ready
+       buffer in the matcher table, cycles backlogged and with credit (rank above zero),
+       the credited cycles split by where the oldest unfinished read stood, the mean and
+       largest claims and bound buffers with the quota and reserve in force, and the
+       reads taken by the channel ports
+   * - ``chan``
+     - Per channel: reads taken from each partition, and the percentage of cycles with a
+       request outstanding in the sequencer, with a sense running, with a beat taken and
+       with a first beat waiting for a buffer
+   * - ``pool``
+     - Mean busy engines, and the mean and lowest number of free buffers
+
+The split places a credited cycle without a ready buffer in one of these states: no
+unfinished read in any context, queued while the partition cannot claim, queued while
+its channel holds another partition's read, queued behind its own read, issued and
+waiting behind the channel's earlier read, sensing, transferring, waiting to bind and
+waiting for the verdict. A credited cycle with a ready buffer counts as ready but not
+granted. A read is unfinished until the matcher grants it, and the oldest is the one
+queued first for its current step.
+
+The run of ``make isolation`` that printed the breakdown met the target, with a lowest
+share of 97.0% (partition 4, window 1), against the 91.5% given in the section Choice,
+which was measured before later changes to the ladder, the register file, the vectors
+and the testbench. Which change moved the figure was not determined. The eight
+sequencer models draw their beat gaps from the simulator's single random stream, so any
+change that alters the order of the draws also changes the traffic, and each run is one
+sample. Partition 4 received 99.8% in window 9 of this run.
+
+.. list-table:: Window 1 of make isolation (engines 99.6% busy, 2.5 buffers free on average)
+   :header-rows: 1
+   :widths: 12 10 10 14 14 12 14 14
+
+   * - Partition
+     - Weight
+     - Share
+     - Cycles over fair share
+     - Ready buffer
+     - Credit
+     - Claims (quota)
+     - Held (reserve)
+   * - 0
+     - 4
+     - 86.6%
+     - -8,213
+     - 98.2%
+     - 910
+     - 2.71 (3)
+     - 2.59 (2)
+   * - 1
+     - 1
+     - 113.5%
+     - 2,063
+     - 94.4%
+     - 7,855
+     - 1.99 (2)
+     - 1.51 (1)
+   * - 2
+     - 2
+     - 104.2%
+     - 1,294
+     - 70.0%
+     - 7,121
+     - 1.96 (2)
+     - 1.16 (1)
+   * - 3
+     - 4
+     - 103.0%
+     - 1,818
+     - 74.1%
+     - 2,564
+     - 2.85 (3)
+     - 1.76 (2)
+   * - 4
+     - 8
+     - 97.0%
+     - -3,686
+     - 43.6%
+     - 15,668
+     - 3.99 (5)
+     - 2.13 (4)
+   * - 5
+     - 1
+     - 112.5%
+     - 1,913
+     - 94.5%
+     - 4,747
+     - 1.97 (2)
+     - 1.44 (1)
+   * - 6
+     - 2
+     - 108.8%
+     - 2,685
+     - 66.9%
+     - 8,579
+     - 1.95 (2)
+     - 1.14 (1)
+   * - 7
+     - 4
+     - 103.5%
+     - 2,124
+     - 76.9%
+     - 3,184
+     - 2.90 (3)
+     - 1.75 (2)
+
+In window 1 partition 4 lacked 3,686 engine cycles and partition 0 lacked 8,213. The
+engines were never idle, so these cycles went to the six other partitions, which
+received 1,294 to 2,685 cycles each above their share (about 400 to 830 of them in
+place of partition 4). Partition 4 had a ready buffer in only 43.6% of the cycles,
+against 94% for the partitions of weight 1, whose buffers wait for an engine with full
+quotas. Whenever partition 4 had no buffer ready, a free engine went to whoever had one.
+Its supply was limited by the channels rather than by the matcher. Every channel had a
+request outstanding in 94% to 100% of the cycles and a first beat waiting for a buffer in
+9% to 20%, and partition 4 was given 15 of the about 44 reads of each channel (117 in
+all, against about 121 for its share). Its claims averaged 3.99 of its quota of 5 and
+its bound buffers 2.13 of its reserve of 4, so a read spent about 1,600 cycles from its
+issue to its binding, about one sense. Partition 4 had credit in 15,668 cycles, and in
+11,377 of them it had no ready buffer. Its oldest unfinished read was then transferring
+in 5,454 cycles, sensing in 1,940, queued behind another partition's read in 1,667,
+blocked by its quota in 1,640 and not yet admitted in 613. The rank of a busy partition
+is at or below zero in most cycles, so the split describes only a small part of the
+window.
+
+.. list-table:: Window 17 of the weight change run, isolation_weight (engines 96.2% busy, 8.0 buffers free on average)
+   :header-rows: 1
+   :widths: 12 10 10 14 14 12 14 14
+
+   * - Partition
+     - Weight
+     - Share
+     - Cycles over fair share
+     - Ready buffer
+     - Credit
+     - Claims (quota)
+     - Held (reserve)
+   * - 0
+     - 4
+     - 105.4%
+     - 3,212
+     - 100.0%
+     - 57
+     - 2.66 (3)
+     - 2.51 (2)
+   * - 1
+     - 1
+     - 253.3%
+     - 22,692
+     - 27.1%
+     - 0
+     - 1.47 (2)
+     - 0.87 (1)
+   * - 2
+     - 2
+     - 160.8%
+     - 17,990
+     - 20.4%
+     - 0
+     - 1.68 (2)
+     - 0.87 (1)
+   * - 3
+     - 4
+     - 76.0%
+     - -14,219
+     - 5.3%
+     - 38,969
+     - 1.39 (3)
+     - 0.66 (2)
+   * - 4
+     - 1
+     - 189.7%
+     - 13,270
+     - 12.2%
+     - 0
+     - 1.01 (2)
+     - 0.51 (1)
+   * - 5
+     - 8
+     - 52.0%
+     - -56,792
+     - 9.5%
+     - 64,557
+     - 1.85 (5)
+     - 0.89 (4)
+   * - 6
+     - 2
+     - 164.9%
+     - 19,207
+     - 19.3%
+     - 0
+     - 1.68 (2)
+     - 0.84 (1)
+   * - 7
+     - 4
+     - 90.9%
+     - -5,363
+     - 8.7%
+     - 36,537
+     - 1.68 (3)
+     - 0.81 (2)
+
+In the weight change run partition 5 reached 52.0% in window 17, after it had taken
+weight 8 from partition 4. It lacked 56,792 engine cycles, and with partitions 3 and 7
+short as well, partitions 1, 2, 4 and 6 received 13,270 to 22,692 cycles each above
+their share, and partition 0 3,212. Partition 5 had credit in 64,557 cycles and no ready
+buffer in 59,792 of them. Its oldest unfinished read was then queued while its channel
+held another partition's read in 30,767 cycles, sensing in 16,330, transferring in
+9,448 and blocked by its quota in 3,154. Neither its quota nor the pool held it back,
+because its claims averaged 1.85 of 5 and 8.0 buffers were free on average. The
+channels did. In this window 54 of the 60 reads of partition 5 went to channels 0, 2, 4
+and 6, which it shares with partitions 3, 4 and 7, and the ladder issues the reads of a
+channel from its partitions in round-robin order, whatever their weight. The even
+channels had a request outstanding in 92% to 100% of the cycles and the odd ones, which
+serve partitions 1, 2, 3 and 6, in 69% to 74%. Its share needs about 115 reads. The
+placement comes from the vectors, which deal descriptors to the channels in turn across
+the partitions that still have some. In the weight change run the partitions run out at
+different points, and while six or two partitions are left each keeps to four channels
+of one parity, and while four are left to two. The vectors of ``make isolation`` do not
+do this within its judged windows, where partition 4 reads 13 to 17 times on every
+channel. The system model spreads every partition's reads over all channels.
+
+This weight change run was started directly on the build, without the
+``+verilator+seed`` and ``+verilator+rand+reset`` arguments that ``make`` passes.
 
 Measured matching quality
 -------------------------

@@ -155,6 +155,8 @@ and the design review.
 |---|---|
 | Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit and grants at most one long decode per partition and slot. The system model gives 97.4% or more in all five scenarios with these rules, but `make isolation` gives 91.5% (partition 4, window 9). The best top-level figure, 93.9% (partition 6, window 3), came from the design before these rules. The cause of the gap between model and top level was not found. In the top-level run the buffer hold of partition 4 less its read is about 900 cycles, against 1,450 to 6,900 for partitions 1, 2, 3, 5, 6 and 7, so it waits little for an engine once a buffer is ready. That points at its buffer supply rather than at the matcher, but it was not measured. One difference not tried in the model is that a top-level descriptor reads a page of eight codewords on one channel. Over 40 judged windows `make isolation-long` meets the target on vector seed 1 (96.8%) and misses it on seed 2 (86.9%, partition 4, window 10). `make isolation-target` stays out of `make test`. Partition 0 left alone after the others finished ran one soft decode at a time, because the cap holds a partition of weight 4 to 6,144 cycles of credit and long decodes were offered only with credit, and it completed 16 of its 19 descriptors within the run's budget. A partition that shares no engine with another backlogged partition is now offered its long decodes without credit, and the run completes every descriptor and passes all its checks |
 | Other isolation scenarios | `make isolation-scenarios` ran on the design before the lone partition rule, which changes nothing while another partition shares an engine, so the judged windows are those of the current design. With equal weights the lowest share is 99.7% (partition 7, window 2), with partition 0 on engines 0 and 1 it is 99.5% (partition 3, window 5), and while partition 4 drains, stays idle and returns it is 97.7% (partition 1, window 19), so these three meet the target. After partitions 4 and 5 swap weights the target is missed: partition 5 at weight 8 gets 57.6% (window 15), partition 7 86.3% and partition 1 89.1%. The equal-weight and masked runs also failed partition 0's completion checks (15 of 16 and 16 of 19 descriptors within the budget), the fault that the lone partition rule fixes. With the rule the masked run passed all 6,284 of its checks in `make match-top`, and the equal-weight run was not repeated. The runs took 1,124, 1,126, 1,196 and 1,184 CPU-seconds |
+| Channel placement in the weight change vectors | `model/write_top_vectors.py` deals the descriptors of partitions 1 to 7 to the channels in turn across the partitions that still have some. With the swapped counts of `isolation_weight`, six, four or two partitions are left for long stretches, so each keeps to four or two channels, and the ladder issues the reads of a channel round-robin whatever the weight. In window 17 partition 5 (weight 8) had 54 of its 60 reads on channels 0, 2, 4 and 6, which had a request outstanding in 92% to 100% of the cycles against 69% to 74% for the odd channels, and it received 52.0% of its share. The scenario therefore measures this placement as much as the scheduler. The vectors were not changed (engine scheduling chapter, section Top-level breakdown) |
+| One random stream for the sequencer models | every `pgh_nand_channel` and the AXI memory model seed `$urandom` with their own values, but Verilator keeps one random state per simulation, so the last seed wins and all of them draw their gaps and stalls from one stream in evaluation order. Any change of the testbench or the design that moves the order or number of draws changes the traffic, and a top-level isolation figure is one sample. `make isolation` gave 97.0% (partition 4, window 1) on the design of this README after it had given 91.5% on an earlier one, and which change moved it was not found |
 | Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test` (357 and 391 CPU-seconds for the two seeds of `test-upset` on a loaded machine). The upset traffic keeps each partition on one channel for four rounds, so that queue links are read, and seven reads in eight come from a slow die whose pages fail the hard step and converge at the soft step, so reads wait for the engines with their buffers bound and the pool fills. `make upset-full` and `make upset-doubles-full` (512 descriptors per seed) ran for about an hour on the design before the short hold and were stopped: on seeds 3 to 10, `upset-full` reached 40 to 60 of its 250 register trials per seed and finished the single-bit errors of all 103 arrays on seeds 4 and 7, with one failure, a drain check that read the TMR mismatch bit of a register trial beside it, since fixed. `upset-doubles-full` handled 4 of its 15 kinds on each of seeds 3 to 6 with no failure. Neither has been run on the design with the short hold, because the two take several CPU-hours per seed, more than a session of this machine gives beside the other runs |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |

@@ -1010,7 +1010,7 @@ sample. Partition 4 received 99.8% in window 9 of this run.
      - 1.75 (2)
 
 In window 1 partition 4 lacked 3,686 engine cycles and partition 0 lacked 8,213. The
-engines were never idle, so these cycles went to the six other partitions, which
+engines were busy in 99.6% of the cycles, so these cycles went to the six other partitions, which
 received 1,294 to 2,685 cycles each above their share (about 400 to 830 of them in
 place of partition 4). Partition 4 had a ready buffer in only 43.6% of the cycles,
 against 94% for the partitions of weight 1, whose buffers wait for an engine with full
@@ -1022,7 +1022,8 @@ all, against about 121 for its share). Its claims averaged 3.99 of its quota of 
 its bound buffers 2.13 of its reserve of 4, so a read spent about 1,600 cycles from its
 issue to its binding, about one sense. Partition 4 had credit in 15,668 cycles, and in
 11,377 of them it had no ready buffer. Its oldest unfinished read was then transferring
-in 5,454 cycles, sensing in 1,940, queued behind another partition's read in 1,667,
+in 5,454 cycles, sensing in 1,940, queued while its channel held another partition's
+read in 1,667,
 blocked by its quota in 1,640 and not yet admitted in 613. The rank of a busy partition
 is at or below zero in most cycles, so the split describes only a small part of the
 window.
@@ -1122,7 +1123,8 @@ the partitions that still have some. In the weight change run the partitions run
 different points, and while six or two partitions are left each keeps to four channels
 of one parity, and while four are left to two. The vectors of ``make isolation`` do not
 do this within its judged windows, where partition 4 reads 13 to 17 times on every
-channel. The system model spreads every partition's reads over all channels.
+channel. The system model gives the contexts of each partition to the channels in turn,
+so it spreads every partition over all of them.
 
 This weight change run was started directly on the build, without the
 ``+verilator+seed`` and ``+verilator+rand+reset`` arguments that ``make`` passes.

@@ -1126,8 +1126,9 @@ do this within its judged windows, where partition 4 reads 13 to 17 times on eve
 channel. The system model gives the contexts of each partition to the channels in turn,
 so it spreads every partition over all of them.
 
-This weight change run was started directly on the build, without the
-``+verilator+seed`` and ``+verilator+rand+reset`` arguments that ``make`` passes.
+The weight change run was started directly on the build, once with the
+``+verilator+seed+1 +verilator+rand+reset+2`` arguments that ``make`` passes and once
+without them, and both runs printed the same tables.
 
 Measured matching quality
 -------------------------

@@ -13,6 +13,7 @@ from pgh_model.matcher import Rules  # noqa: E402
 from pgh_model.schedule import (  # noqa: E402
     BIN, LOSS_CAUSES, NUM_PARTITIONS, WARMUP, WINDOW, WINDOW_STEP, Change, PartitionSetup,
     Scenario, lowest_shares, simulate, window_losses)
+from pgh_model.vector_run import decode_reads, read_vectors, run_vectors  # noqa: E402
 
 WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
 HEAVY_WEIGHTS = [1, 5, 1, 1, 1, 1, 1, 1]
@@ -22,6 +23,11 @@ DECODE_CYCLES = 1200
 NUM_BUFFERS = 16
 NUM_ENGINES = 4
 TARGET = 0.95
+
+# Windows of the top-level isolation tests
+VECTOR_WINDOWS = {"isolation_idle": 30, "isolation_weight": 30}
+VECTOR_DEFAULT_WINDOWS = 10
+TABLE_HEADER = "# Model of the top-level run, driven by {vectors}"
 
 
 def supply(weights, masks):
@@ -77,6 +83,83 @@ def report_alone(system):
           flush=True)
 
 
+def read_table(path):
+    """Part records of a breakdown table, keyed by window and partition."""
+    rows = {}
+    for line in Path(path).read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0] != "part":
+            continue
+        rows[(int(fields[2]), int(fields[3]))] = fields
+    return rows
+
+
+def lowest_judged(rows):
+    judged = [(float(f[6]), w, p) for (w, p), f in rows.items() if p != 0 and f[5] == "1"]
+    return min(judged) if judged else None
+
+
+def compare_tables(model, top):
+    """Print the judged shares of both tables side by side and return the largest difference."""
+    largest = 0.0
+    windows = sorted({w for w, _ in model} & {w for w, _ in top})
+    print("  window  " + " ".join(f"  p{p} model/top" for p in range(1, NUM_PARTITIONS)))
+    for w in windows:
+        cells = []
+        for p in range(1, NUM_PARTITIONS):
+            m, t = model.get((w, p)), top.get((w, p))
+            if m is None or t is None or m[5] != "1" or t[5] != "1":
+                cells.append("          -   ")
+                continue
+            difference = float(m[6]) - float(t[6])
+            largest = max(largest, abs(difference))
+            cells.append(f"{float(m[6]):6.1f}/{float(t[6]):5.1f} ")
+        print(f"  {w:6d}  " + " ".join(cells))
+    return largest
+
+
+def run_vector_files(args):
+    failed = 0
+    for path in args.vectors:
+        begun = time.time()
+        vectors = read_vectors(path)
+        test = vectors.name
+        print(f"{test}: {sum(len(d) for d in vectors.descriptors.values())} descriptors "
+              f"from {path}", flush=True)
+        decode_reads(vectors, path.with_suffix(".reads.json"),
+                     progress=lambda text: print(f"{test}: {text}", flush=True))
+        windows = VECTOR_WINDOWS.get(test, VECTOR_DEFAULT_WINDOWS)
+        system = run_vectors(vectors, windows, args.rules, test=test)
+        lines = system.table(windows)
+        print(f"{test}: {windows} windows run, {time.time() - begun:.1f} s", flush=True)
+        out = args.tables / f"model_{test}.txt"
+        out.parent.mkdir(parents=True, exist_ok=True)
+        out.write_text("\n".join([TABLE_HEADER.format(vectors=path)] + lines) + "\n")
+        print(f"{test}: breakdown written to {out}", flush=True)
+        model = read_table(out)
+        lowest = lowest_judged(model)
+        if lowest is None:
+            print(f"{test}: no judged window")
+            failed += 1
+            continue
+        print(f"{test}: model lowest share {lowest[0]:.1f}% (partition {lowest[2]}, "
+              f"window {lowest[1]})", flush=True)
+        top_path = args.tables / f"top_{test}.txt"
+        if not top_path.exists():
+            print(f"{test}: no top-level table {top_path}, nothing compared")
+            continue
+        top = read_table(top_path)
+        largest = compare_tables(model, top)
+        top_lowest = lowest_judged(top)
+        print(f"{test}: top-level lowest share {top_lowest[0]:.1f}% (partition {top_lowest[2]}, "
+              f"window {top_lowest[1]}), lowest differs by {lowest[0] - top_lowest[0]:+.1f} "
+              f"points, largest window difference {largest:.1f} points", flush=True)
+        if abs(lowest[0] - top_lowest[0]) > 1.0 or largest > 2.0:
+            failed += 1
+    print(f"{failed} vector runs outside one point of the lowest or two points of any share")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Weighted engine shares with partition 0 in soft decode")
     parser.add_argument("scenarios", nargs="*",
@@ -90,7 +173,13 @@ def main():
                         help="print the loss of every judged partition in every judged window")
     parser.add_argument("--rules", default="", type=Rules.parse,
                         help="rules beyond those built, for example short_hold,round_bonus=16")
+    parser.add_argument("--vectors", nargs="+", type=Path,
+                        help="drive the model from top-level vector files instead of scenarios")
+    parser.add_argument("--tables", type=Path, default=Path("build/top/isolation"),
+                        help="folder for model_<test>.txt, compared with top_<test>.txt there")
     args = parser.parse_args()
+    if args.vectors:
+        return run_vector_files(args)
 
     failed = 0
     for name in args.scenarios:

@@ -1,0 +1,185 @@
+# Vector-driven system model checks
+
+import json
+
+import write_top_vectors as writer
+from pgh_model.ladder import LadderSettings
+from pgh_model.matcher import STEP_RAW, STEP_SOFT
+from pgh_model.vector_run import (
+    FIRST_BEAT_DELAY,
+    NUM_PARTITIONS,
+    SENSE_CYCLES,
+    SPAN,
+    STATE_COLUMNS,
+    TRANSFER_BEATS,
+    WARMUP,
+    WINDOW_STEP,
+    VectorDescriptor,
+    VectorPartition,
+    Vectors,
+    VectorSystem,
+    decode_reads,
+    ladder_partition,
+    read_vectors,
+)
+
+WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
+RESERVES = [2, 1, 1, 2, 4, 1, 1, 2]
+PART_FIELDS = 30
+
+
+def register_words(p, weight=1, quota=2, reserve=1, contexts=16, hard=20, soft=20):
+    partition = writer.Partition(index=p, region_base=16 * p, region_size=contexts,
+                                 weight=weight, quota=quota, reserve=reserve, ring_log2=4,
+                                 settings=writer.standard_settings(hard_limit=hard,
+                                                                   soft_limit=soft))
+    return partition.registers()
+
+
+def synthetic_vectors(count=40, soft_every=0):
+    """Every partition on every channel, hard reads of 1,200 table words, some soft ones."""
+    partitions, descriptors = {}, {}
+    for p in range(NUM_PARTITIONS):
+        partitions[p] = VectorPartition(p, register_words(
+            p, WEIGHTS[p], RESERVES[p] + 1, RESERVES[p], 4 if p == 0 else 16,
+            8 if p == 0 else 20, 60 if p == 0 else 20))
+        items = []
+        for k in range(count):
+            d = VectorDescriptor(p, k, (k + p) % 8, 0, k, 0, 0, 0, 0)
+            if soft_every and p == 0 and k % soft_every == 0:
+                d.reads = [(0, 0, 2432), (STEP_SOFT, 1, 18240), (STEP_RAW, 0, 0)]
+            else:
+                d.reads = [(0, 0, 1200)]
+            items.append(d)
+        descriptors[p] = items
+    return Vectors("isolation", partitions, descriptors, {}, {})
+
+
+def test_register_words_round_trip():
+    words = register_words(3, weight=4, quota=3, reserve=2, contexts=16, hard=20, soft=60)
+    partition = VectorPartition(3, words)
+    assert (partition.weight, partition.quota, partition.reserve) == (4, 3, 2)
+    assert (partition.mask, partition.contexts, partition.ring_entries) == (0xF, 16, 16)
+    assert (partition.hard_limit, partition.soft_limit) == (20, 60)
+    rebuilt = ladder_partition(writer, LadderSettings, partition)
+    assert rebuilt.registers()[6:] == words[6:]
+
+
+def test_vector_file_is_read(tmp_path):
+    words = register_words(0, weight=4, quota=3, reserve=2, contexts=4, hard=8, soft=60)
+    dword1 = 0x0001 | (5 << 16) | (3 << 20) | (7 << 24)
+    dword2 = 17 | (9 << 16)
+    path = tmp_path / "isolation.txt"
+    path.write_text("\n".join([
+        "scenario isolation 480000",
+        "die 5 7 600 1400",
+        "partition 0 " + " ".join(f"{w:08x}" for w in words),
+        "page 5 7 17 9 3",
+        "ffff",
+        f"descriptor 0 0 01000000 {dword1:08x} {dword2:08x} 0",
+        "expect 2 9 0 0 0 1",
+        "sector none",
+        "engine 0 20672 22000",
+        "end",
+    ]) + "\n")
+    vectors = read_vectors(path)
+    print(f"read {path.name}: {vectors.descriptors[0][0]}")
+    assert vectors.name == "isolation"
+    assert vectors.dies == {(5, 7): (600, 1400)}
+    d, = vectors.descriptors[0]
+    assert (d.channel, d.die, d.block, d.page, d.codeword) == (5, 7, 17, 9, 3)
+    assert (d.status, d.step, d.stored) == (2, 9, "ffff")
+    assert vectors.engine_range == {0: (20672, 22000)}
+
+    # Reads kept beside the vectors are taken back without a decode
+    cache = tmp_path / "isolation.reads.json"
+    cache.write_text(json.dumps({"0": [[[0, 0, 2432], [8, 1, 18240], [9, 0, 0]]]}))
+    decode_reads(vectors, cache)
+    assert d.reads == [(0, 0, 2432), (8, 1, 18240), (9, 0, 0)]
+
+
+def test_channel_and_buffer_timing():
+    system = VectorSystem(synthetic_vectors(soft_every=1))
+    issued, bound, final = [], [], []
+    take = system.issue
+    start = system.start_transfer
+
+    # Follow every issue and transfer start
+    def watch_issue(c, time):
+        done = take(c, time)
+        if done:
+            issued.append((c, time, system.requests[c][-1]))
+        return done
+
+    def watch_start(c, end, order):
+        before = list(system.transfers[c])
+        done = start(c, end, order)
+        if done and before[0][1] == 0:
+            bound.append(before[0][0])
+        if done and before[0][1] == len(before[0][0].due) - 1:
+            final.append((c, before[0][0].final_beat))
+        return done
+
+    system.issue = watch_issue
+    system.start_transfer = watch_start
+    system.run(120_000)
+    print(f"{len(issued)} reads issued, {len(bound)} bound")
+    assert len(issued) > 250 and bound
+
+    # Senses run one at a time from the issue, and a soft read binds at its center transfer
+    for read in bound:
+        assert read.due[0] >= read.issued + SENSE_CYCLES
+        assert read.bound >= read.due[0]
+        if read.soft and read.final_beat >= 0:
+            assert read.due[1:] == [read.due[0] + SENSE_CYCLES, read.due[0] + 2 * SENSE_CYCLES]
+            assert read.final_beat >= read.due[2] + FIRST_BEAT_DELAY
+    assert any(read.soft for read in bound)
+
+    # A channel takes a request only after the final first beat of every earlier one
+    for c, time, read in issued:
+        earlier = [r for c2, _, r in issued if c2 == c and r.issued < read.issued]
+        assert len([r for r in earlier if r.final_beat < 0 or r.final_beat >= time]) == 0
+        assert len([r for r in earlier
+                    if r.final_beat + TRANSFER_BEATS > time]) < 2
+
+
+def test_quota_and_pool_hold_in_vector_run():
+    system = VectorSystem(synthetic_vectors())
+    worst = [0] * NUM_PARTITIONS
+    measure = system.measure
+
+    def watch(ranks, backlog, granted):
+        for p in range(NUM_PARTITIONS):
+            worst[p] = max(worst[p], system.pool.claimed[p])
+            assert system.pool.held[p] <= system.pool.claimed[p]
+        assert system.pool.free >= 0
+        measure(ranks, backlog, granted)
+
+    system.measure = watch
+    system.run(100_000)
+    print(f"most reads claimed per partition {worst}")
+    assert worst == [r + 1 for r in RESERVES]
+
+
+def test_breakdown_lines_follow_the_format():
+    system = VectorSystem(synthetic_vectors(count=200, soft_every=3))
+    windows = 2
+    system.run((WARMUP // WINDOW_STEP + windows + SPAN - 1) * WINDOW_STEP)
+    lines = system.table(windows)
+    parts = [line.split() for line in lines if line.startswith("part ")]
+    channels = [line.split() for line in lines if line.startswith("chan ")]
+    pools = [line.split() for line in lines if line.startswith("pool ")]
+    print(f"{len(parts)} part, {len(channels)} chan and {len(pools)} pool lines")
+    assert len(parts) == windows * NUM_PARTITIONS
+    assert len(channels) == windows * 8 and len(pools) == windows
+    assert all(len(fields) == PART_FIELDS for fields in parts)
+    assert all(len(fields) == 16 for fields in channels)
+    for fields in parts:
+        received, fair, credit, starved = (int(fields[k]) for k in (7, 8, 11, 12))
+        states = [int(v) for v in fields[13:13 + len(STATE_COLUMNS)]]
+        assert fields[5] == "1"
+        assert abs(float(fields[6]) - 100.0 * received / fair) < 0.1
+        assert starved == sum(states) <= credit
+    engine_cycles = sum(int(fields[7]) for fields in parts[:NUM_PARTITIONS])
+    fair_cycles = sum(int(fields[8]) for fields in parts[:NUM_PARTITIONS])
+    assert abs(engine_cycles - fair_cycles) < 1e-4 * engine_cycles

@@ -13,6 +13,7 @@ from pgh_model.matcher import Rules  # noqa: E402
 from pgh_model.schedule import (  # noqa: E402
     BIN, LOSS_CAUSES, NUM_PARTITIONS, WARMUP, WINDOW, WINDOW_STEP, Change, PartitionSetup,
     Scenario, lowest_shares, simulate, window_losses)
+from pgh_model.schedule import RETIRE_CYCLES  # noqa: E402
 from pgh_model.vector_run import decode_reads, read_vectors, run_vectors  # noqa: E402
 
 WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
@@ -84,10 +85,17 @@ def report_alone(system):
 
 
 def read_table(path):
+    return read_table_lines(Path(path).read_text().splitlines())
+
+
+def read_table_lines(lines):
     """Part records of a breakdown table, keyed by window and partition."""
     rows = {}
-    for line in Path(path).read_text().splitlines():
+    for line in lines:
         fields = line.split()
+        # Run logs prefix every line with the test name
+        if len(fields) > 1 and fields[0].endswith(":"):
+            fields = fields[1:]
         if not fields or fields[0] != "part":
             continue
         rows[(int(fields[2]), int(fields[3]))] = fields
@@ -118,6 +126,15 @@ def compare_tables(model, top):
     return largest
 
 
+def top_table(args, test):
+    for path in (args.tables / f"top_{test}.txt", args.top / f"{test}.log"):
+        if path.exists():
+            rows = read_table(path)
+            if rows:
+                return path, rows
+    return None, None
+
+
 def run_vector_files(args):
     failed = 0
     for path in args.vectors:
@@ -129,34 +146,50 @@ def run_vector_files(args):
         decode_reads(vectors, path.with_suffix(".reads.json"),
                      progress=lambda text: print(f"{test}: {text}", flush=True))
         windows = VECTOR_WINDOWS.get(test, VECTOR_DEFAULT_WINDOWS)
-        system = run_vectors(vectors, windows, args.rules, test=test)
-        lines = system.table(windows)
-        print(f"{test}: {windows} windows run, {time.time() - begun:.1f} s", flush=True)
-        out = args.tables / f"model_{test}.txt"
-        out.parent.mkdir(parents=True, exist_ok=True)
-        out.write_text("\n".join([TABLE_HEADER.format(vectors=path)] + lines) + "\n")
-        print(f"{test}: breakdown written to {out}", flush=True)
-        model = read_table(out)
-        lowest = lowest_judged(model)
-        if lowest is None:
-            print(f"{test}: no judged window")
+
+        # Run every retirement time, and keep the table of the first
+        lowest = []
+        for n, retire in enumerate(args.retire_cycles):
+            system = run_vectors(vectors, windows, args.rules, test=test, retire_cycles=retire)
+            lines = system.table(windows)
+            rows = read_table_lines(lines)
+            low = lowest_judged(rows)
+            if low is None:
+                print(f"{test}: no judged window with retirement after {retire} cycles")
+                failed += 1
+                continue
+            lowest.append(low)
+            print(f"{test}: retirement after {retire} cycles, model lowest share {low[0]:.1f}% "
+                  f"(partition {low[2]}, window {low[1]}), {time.time() - begun:.1f} s", flush=True)
+            if n == 0:
+                model = rows
+                out = args.tables / f"model_{test}.txt"
+                out.parent.mkdir(parents=True, exist_ok=True)
+                header = TABLE_HEADER.format(vectors=path) + f", retirement after {retire} cycles"
+                out.write_text("\n".join([header] + lines) + "\n")
+                print(f"{test}: breakdown written to {out}", flush=True)
+        if not lowest:
+            continue
+        if len(lowest) > 1:
+            print(f"{test}: model lowest share from {min(lowest)[0]:.1f}% to "
+                  f"{max(lowest)[0]:.1f}% over {len(lowest)} retirement times", flush=True)
+
+        # Compare the first table with the top-level one
+        top_path, top = top_table(args, test)
+        if top is None:
+            print(f"{test}: no top-level table in {args.tables} or {args.top}, not compared")
             failed += 1
             continue
-        print(f"{test}: model lowest share {lowest[0]:.1f}% (partition {lowest[2]}, "
-              f"window {lowest[1]})", flush=True)
-        top_path = args.tables / f"top_{test}.txt"
-        if not top_path.exists():
-            print(f"{test}: no top-level table {top_path}, nothing compared")
-            continue
-        top = read_table(top_path)
         largest = compare_tables(model, top)
         top_lowest = lowest_judged(top)
         print(f"{test}: top-level lowest share {top_lowest[0]:.1f}% (partition {top_lowest[2]}, "
-              f"window {top_lowest[1]}), lowest differs by {lowest[0] - top_lowest[0]:+.1f} "
-              f"points, largest window difference {largest:.1f} points", flush=True)
-        if abs(lowest[0] - top_lowest[0]) > 1.0 or largest > 2.0:
+              f"window {top_lowest[1]}) in {top_path}, lowest differs by "
+              f"{lowest[0][0] - top_lowest[0]:+.1f} points, largest window difference "
+              f"{largest:.1f} points", flush=True)
+        if abs(lowest[0][0] - top_lowest[0]) > 1.0 or largest > 2.0:
             failed += 1
-    print(f"{failed} vector runs outside one point of the lowest or two points of any share")
+    print(f"{failed} vector runs not compared, or outside one point of the lowest or two points "
+          "of any share")
     return 1 if failed else 0
 
 
@@ -177,6 +210,11 @@ def main():
                         help="drive the model from top-level vector files instead of scenarios")
     parser.add_argument("--tables", type=Path, default=Path("build/top/isolation"),
                         help="folder for model_<test>.txt, compared with top_<test>.txt there")
+    parser.add_argument("--top", type=Path, default=Path("build/top/runs"),
+                        help="folder of the top-level run logs, used without top_<test>.txt")
+    parser.add_argument("--retire-cycles", default=[RETIRE_CYCLES],
+                        type=lambda text: [int(v) for v in text.split(",")],
+                        help="cycles from decode end to retirement, several separated by commas")
     args = parser.parse_args()
     if args.vectors:
         return run_vector_files(args)

@@ -166,6 +166,15 @@ isolation-scenarios: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(IS
 isolation-fixed: build-top $(TOP_VECTORS)/isolation_fixed.txt
 	$(call TOP_RUN,$(ISOLATION_FIGURES))
 
+# The system model driven by the vectors of two isolation runs, compared with their breakdown
+# tables, outside make test
+ISOLATION_MODEL := isolation isolation_weight
+.PHONY: isolation-model
+
+isolation-model: $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_MODEL)))
+	$(PYTHON) model/simulate_isolation.py --vectors $^ --tables $(TOP_BUILD)/isolation \
+	  --top $(TOP_BUILD)/runs
+
 # The weighted scenario over 40 windows on two seeds, judged as isolation-target, outside make
 # test
 ISOLATION_LONG_SEEDS := 1 2

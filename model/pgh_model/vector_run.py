@@ -102,6 +102,7 @@ class Vectors:
     descriptors: dict
     dies: dict
     engine_range: dict
+    path: Path = None
 
 
 def read_vectors(path, keep_pages=True):
@@ -145,20 +146,24 @@ def read_vectors(path, keep_pages=True):
             engine_range[int(fields[1])] = (int(fields[2]), int(fields[3]))
     for p in descriptors:
         descriptors[p].sort(key=lambda d: d.index)
-    return Vectors(name, partitions, descriptors, dies, engine_range)
+    return Vectors(name, partitions, descriptors, dies, engine_range, Path(path))
 
 
 def decode_reads(vectors, cache=None, progress=None):
     """Channel reads of every descriptor, as (step, soft, table words), from the model's ladder.
 
     The decode of a whole run takes minutes, so the reads are kept in a JSON file beside the
-    vectors and read back when the file is newer than the vectors.
+    vectors and read back while the file is newer than the vectors.
     """
-    if cache is not None and Path(cache).exists():
+    fresh = (cache is not None and Path(cache).exists()
+             and (vectors.path is None
+                  or Path(cache).stat().st_mtime >= Path(vectors.path).stat().st_mtime))
+    if fresh:
         saved = json.loads(Path(cache).read_text())
         for p, items in vectors.descriptors.items():
             for d, reads in zip(items, saved[str(p)]):
                 d.reads = [tuple(r) for r in reads]
+        check_words(vectors)
         return
 
     # Import the ladder of the vector writer only when decoding
@@ -191,9 +196,18 @@ def decode_reads(vectors, cache=None, progress=None):
             done += 1
             if progress and done % 200 == 0:
                 progress(f"decoded {done} descriptors")
+    check_words(vectors)
     if cache is not None:
         Path(cache).write_text(json.dumps(
             {str(p): [d.reads for d in items] for p, items in vectors.descriptors.items()}))
+
+
+def check_words(vectors):
+    """The table words of every partition's reads must add up to the low end of its engine line."""
+    for p, (low, _) in vectors.engine_range.items():
+        words = sum(r[2] for d in vectors.descriptors.get(p, []) for r in d.reads)
+        if words != low:
+            raise ValueError(f"partition {p} reads {words} table words, the vectors give {low}")
 
 
 def ladder_partition(writer, settings_class, partition):
@@ -320,8 +334,9 @@ class WindowCounts:
 class VectorSystem:
     """The matcher, buffer pool, engines, ladder and channels of the top-level run, slot by slot."""
 
-    def __init__(self, vectors, rules=Rules(), seed=1, test=None):
+    def __init__(self, vectors, rules=Rules(), seed=1, test=None, retire_cycles=RETIRE_CYCLES):
         self.vectors = vectors
+        self.retire_cycles = retire_cycles
         self.test = test or vectors.name
         self.rules = rules
         self.rng = np.random.default_rng(seed)
@@ -542,7 +557,7 @@ class VectorSystem:
             self.queue_read(context)
             return
         context.read = None
-        self.post(self.cycle + RETIRE_CYCLES, "finished", context)
+        self.post(self.cycle + self.retire_cycles, "finished", context)
 
     # Contexts retire in descriptor order, so a finished one waits for every older one
     def retire(self, p):
@@ -745,7 +760,7 @@ class VectorSystem:
         return lines
 
 
-def run_vectors(vectors, windows, rules=Rules(), seed=1, test=None):
-    system = VectorSystem(vectors, rules, seed, test)
+def run_vectors(vectors, windows, rules=Rules(), seed=1, test=None, retire_cycles=RETIRE_CYCLES):
+    system = VectorSystem(vectors, rules, seed, test, retire_cycles)
     system.run((WARMUP // WINDOW_STEP + windows + SPAN - 1) * WINDOW_STEP)
     return system

@@ -879,11 +879,70 @@ buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
 1, 2) and judges all of its 10 windows. On the built rules it gives 91.5% (partition
-4, window 9), against 97.4% or more in the system model, and the cause of the gap is
-not known. Every descriptor completes. After the other partitions have finished,
+4, window 9), against 97.4% or more in the system model. The gap comes from the
+retirement of contexts in descriptor order, which the scenarios leave out (section
+Top-level runs in the model). Every descriptor completes. After the other partitions have finished,
 partition 0 completes a page per about 75,000 cycles, and it completed one per 200,000
 cycles before the rule for a lone partition (section Credited and free decodes). ``make throughput`` gives 58.3 corrected
 user bits per cycle overall for eight partitions and 58.6 for one.
+
+Top-level runs in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scenarios above spread the reads of every context over the channels in turn, draw
+iteration counts at random and free a context as soon as its last decode ends. You can
+instead drive the model (``model/pgh_model/vector_run.py``) from the vector file of a
+top-level run, which it reads as the testbench does::
+
+    make isolation-model
+
+This runs ``python3 model/simulate_isolation.py --vectors`` on the vectors of
+``isolation`` and ``isolation_weight`` and takes a few seconds per run once the reads are
+decoded. The first run decodes every descriptor with the model's ladder and decoder on its
+stored page (about 2 and 4 CPU-minutes) and keeps the reads in a ``.reads.json`` file beside
+the vectors. The table words of the decodes must add up to the vector file's engine line
+of every partition. The model then follows the rules below.
+
+.. list-table:: Vector-driven system model
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Rule
+   * - Settings
+     - Weight, mask, quota, reserve, limits and number of host contexts from the
+       partition lines
+   * - Descriptors
+     - In ring order, each on its own channel. The testbench publishes up to 16 past the
+       last record it has read, 20 cycles after the record, and the block admits a
+       descriptor 40 cycles after it is published
+   * - Reads and decodes
+     - Every channel read of every descriptor in ladder order, a decode taking its table
+       words plus 40 cycles, a raw job none
+   * - Read issue
+     - Per channel round-robin among partitions whose oldest queued read may claim,
+       taken once every open request has delivered the first beat of its final transfer
+   * - Sequencer
+     - One sense of 1,600 cycles at a time from the request, three for a soft read, and
+       transfers of 1,184 beats without gaps in request order, the first beat two cycles
+       after it is presented
+   * - Buffers
+     - Claimed at the issue, bound at the first beat of the first transfer (the center
+       transfer of a soft read), one channel after another from a rotating pointer. A
+       raised reserve waits as the buffer unit does
+   * - Verdict and load
+     - The verdict 24 cycles after the last beat, the load ending 160 cycles after its
+       slot
+   * - Retirement
+     - In descriptor order, 1,200 cycles after the last decode (``--retire-cycles``)
+   * - Weight change
+     - Partition 4 takes the settings of partition 5 from cycle 150,000 after its
+       contexts have drained, and then partition 5 those of partition 4
+
+The model writes the breakdown of the top-level tables, line for line, to
+``build/top/isolation/model_<test>.txt``. When ``top_<test>.txt`` is in the same folder, or
+the run log in ``build/top/runs``, it prints the judged shares of both side by side and
+fails unless the lowest shares are within one point and every judged share within two.
 
 Measured matching quality
 -------------------------

@@ -159,8 +159,10 @@ def run_vector_files(args):
                 failed += 1
                 continue
             lowest.append(low)
-            print(f"{test}: retirement after {retire} cycles, model lowest share {low[0]:.1f}% "
-                  f"(partition {low[2]}, window {low[1]}), {time.time() - begun:.1f} s", flush=True)
+            judged = len({w for (w, _), fields in rows.items() if fields[5] == "1"})
+            print(f"{test}: retirement after {retire} cycles, {judged} of {windows} windows "
+                  f"judged, model lowest share {low[0]:.1f}% (partition {low[2]}, window "
+                  f"{low[1]}), {time.time() - begun:.1f} s", flush=True)
             if n == 0:
                 model = rows
                 out = args.tables / f"model_{test}.txt"

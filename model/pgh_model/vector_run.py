@@ -23,9 +23,9 @@ FIRST_BEAT_DELAY = 2
 OUTSTANDING_READS = 2
 SOFT_TRANSFERS = 3
 
-# Ring refill by the testbench's collect loop and the descriptor fetch
-REFILL_CYCLES = 60
-RING_ENTRIES = 16
+# Ring refill by the testbench's collect loop, then the descriptor fetch
+POST_CYCLES = 20
+FETCH_CYCLES = 40
 
 WARMUP = 50_000
 WINDOW = 100_000
@@ -360,6 +360,7 @@ class VectorSystem:
         self.retired = [0] * NUM_PARTITIONS
         self.posted = [min(len(vectors.descriptors.get(p, [])), self.ring[p])
                        for p in range(NUM_PARTITIONS)]
+        self.fetched = list(self.posted)
         self.admit_paused = [False] * NUM_PARTITIONS
         self.buffers = {}
 
@@ -395,7 +396,7 @@ class VectorSystem:
     def admit(self, p):
         items = self.vectors.descriptors.get(p, [])
         while (not self.admit_paused[p] and len(self.live[p]) < self.region[p]
-               and self.admitted[p] < self.posted[p]):
+               and self.admitted[p] < self.fetched[p]):
             d = items[self.admitted[p]]
             self.admitted[p] += 1
             context = ReadContext(p, d.channel, d)
@@ -549,6 +550,10 @@ class VectorSystem:
             p, = data
             count = len(self.vectors.descriptors.get(p, []))
             self.posted[p] = min(count, self.retired[p] + self.ring[p])
+            self.post(self.event_time + FETCH_CYCLES, "fetched", p, self.posted[p])
+        elif kind == "fetched":
+            p, posted = data
+            self.fetched[p] = max(self.fetched[p], posted)
             self.admit(p)
 
     def next_step(self, context):
@@ -564,7 +569,7 @@ class VectorSystem:
         while self.live[p] and self.live[p][0].finished:
             self.live[p].pop(0)
             self.retired[p] += 1
-            self.post(self.event_time + REFILL_CYCLES, "posted", p)
+            self.post(self.event_time + POST_CYCLES, "posted", p)
         self.admit(p)
 
     # Swap the weights of partitions 4 and 5 as the isolation_weight test does

@@ -28,6 +28,10 @@ TARGET = 0.95
 # Windows of the top-level isolation tests
 VECTOR_WINDOWS = {"isolation_idle": 30, "isolation_weight": 30}
 VECTOR_DEFAULT_WINDOWS = 10
+MEAN_COLUMNS = (("share", 6), ("received", 7), ("ready", 9), ("credit", 11), ("starved", 12),
+                ("admit", 13), ("quota", 14), ("other", 15), ("own", 16), ("behind", 17),
+                ("sense", 18), ("xfer", 19), ("bind", 20), ("verdict", 21),
+                ("ready_wait", 22), ("claim_avg", 23), ("held_avg", 25), ("reads", 29))
 TABLE_HEADER = "# Model of the top-level run, driven by {vectors}"
 
 
@@ -123,6 +127,17 @@ def compare_tables(model, top):
             largest = max(largest, abs(difference))
             cells.append(f"{float(m[6]):6.1f}/{float(t[6]):5.1f} ")
         print(f"  {w:6d}  " + " ".join(cells))
+
+    # Mean breakdown per partition over the windows of both tables
+    print("  partition  table " + " ".join(f"{name:>9s}" for name, _ in MEAN_COLUMNS))
+    for p in range(NUM_PARTITIONS):
+        for name, rows in (("model", model), ("top", top)):
+            values = [[float(rows[(w, p)][k]) for _, k in MEAN_COLUMNS]
+                      for w in windows if (w, p) in rows]
+            if not values:
+                continue
+            means = [sum(column) / len(column) for column in zip(*values)]
+            print(f"  {p:9d}  {name:5s} " + " ".join(f"{v:9.1f}" for v in means))
     return largest
 
 
@@ -168,7 +183,11 @@ def run_vector_files(args):
                 out = args.tables / f"model_{test}.txt"
                 out.parent.mkdir(parents=True, exist_ok=True)
                 header = TABLE_HEADER.format(vectors=path) + f", retirement after {retire} cycles"
-                out.write_text("\n".join([header] + lines) + "\n")
+                holds = system.hold_lines()
+                for line in holds:
+                    print(f"{test}: {line}")
+                out.write_text("\n".join([header] + [f"# {line}" for line in holds] + lines)
+                               + "\n")
                 print(f"{test}: breakdown written to {out}", flush=True)
         if not lowest:
             continue

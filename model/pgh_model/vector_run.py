@@ -283,6 +283,7 @@ class Read:
     started: int = 0
     final_beat: int = -1
     bound: int = -1
+    ready_at: int = -1
     buffer: int = -1
     state: str = "queued"
 
@@ -381,6 +382,8 @@ class VectorSystem:
         self.touched = {}
         self.fair = {}
         self.settings_at = {}
+        self.holds = [[0, 0, 0] for _ in range(NUM_PARTITIONS)]
+        self.measured_end = 1 << 62
         self.weight_now = [s.weight for s in parts]
         self.applying = [False] * NUM_PARTITIONS
         self.apply_stage = 0
@@ -525,12 +528,18 @@ class VectorSystem:
         elif kind == "verdict":
             read, = data
             read.state = "ready"
+            read.ready_at = self.event_time
             self.buffers[read.buffer] = read
             context = read.context
             self.matcher.add_ready(read.buffer, context.channel, context.partition, 0, read.step)
         elif kind == "loaded":
             e, read, limit, credited = data
             self.pool.release(read.buffer, Release.LOAD_END)
+            if WARMUP <= self.event_time < self.measured_end:
+                hold = self.holds[read.context.partition]
+                hold[0] += 1
+                hold[1] += self.event_time - read.bound
+                hold[2] += read.ready_at - read.bound
             self.engines[e].loading = False
             self.engines[e].waiting.append((read, limit, credited))
             self.start_decode(e)
@@ -728,6 +737,15 @@ class VectorSystem:
             w += 1
         return rows
 
+    def hold_lines(self):
+        """Mean buffer hold from the bind to the load end, and its part up to the verdict."""
+        lines = []
+        for p, (count, hold, read) in enumerate(self.holds):
+            if count:
+                lines.append(f"partition {p} buffer hold {hold // count} cycles on average "
+                             f"(read {read // count}) over {count} loads")
+        return lines
+
     # Breakdown in the format of the top-level tables
     def table(self, windows_wanted=None):
         lines = []
@@ -767,5 +785,6 @@ class VectorSystem:
 
 def run_vectors(vectors, windows, rules=Rules(), seed=1, test=None, retire_cycles=RETIRE_CYCLES):
     system = VectorSystem(vectors, rules, seed, test, retire_cycles)
-    system.run((WARMUP // WINDOW_STEP + windows + SPAN - 1) * WINDOW_STEP)
+    system.measured_end = (WARMUP // WINDOW_STEP + windows + SPAN - 1) * WINDOW_STEP
+    system.run(system.measured_end)
     return system

@@ -118,6 +118,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make isolation-long` | the isolation target run over 40 judged windows on each of two vector seeds, failing while any partition misses 95% (not part of `make test`) |
 | `make isolation-scenarios` | equal weights, engine mask, idle partition and weight change (not part of `make test`) |
 | `make isolation-fixed` | the isolation run with every quota 4 and reserve 2, printed as a figure (not part of `make test`) |
+| `make isolation-model` | the system model driven by the vectors of `isolation` and `isolation_weight`, compared with their breakdown tables when the top-level runs have written them (model only, not part of `make test`) |
 | `make test-upset` | the register flips and the single-bit errors of every RAM array, on two seeds (part of `make test`) |
 | `make upset-full` | the whole upset campaign with the double-bit trials, on eight seeds (not part of `make test`) |
 | `make test-upset-doubles`, `make upset-doubles-full` | the double-bit RAM trials alone, each RAM kind once over seeds 1 and 2 (part of `make test`), and every kind on each of seeds 3 to 6 with 512 descriptors (not part of `make test`) |

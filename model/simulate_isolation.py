@@ -88,6 +88,10 @@ def report_alone(system):
           flush=True)
 
 
+def numbers(text):
+    return [int(v) for v in text.split(",")]
+
+
 def read_table(path):
     return read_table_lines(Path(path).read_text().splitlines())
 
@@ -165,7 +169,9 @@ def run_vector_files(args):
         # Run every retirement time, and keep the table of the first
         lowest = []
         for n, retire in enumerate(args.retire_cycles):
-            system = run_vectors(vectors, windows, args.rules, test=test, retire_cycles=retire)
+            system = run_vectors(vectors, windows, args.rules, test=test, retire_cycles=retire,
+                                 in_order=not args.retire_any, contexts=args.contexts,
+                                 rings=args.rings)
             lines = system.table(windows)
             rows = read_table_lines(lines)
             low = lowest_judged(rows)
@@ -233,9 +239,14 @@ def main():
                         help="folder for model_<test>.txt, compared with top_<test>.txt there")
     parser.add_argument("--top", type=Path, default=Path("build/top/runs"),
                         help="folder of the top-level run logs, used without top_<test>.txt")
-    parser.add_argument("--retire-cycles", default=[RETIRE_CYCLES],
-                        type=lambda text: [int(v) for v in text.split(",")],
+    parser.add_argument("--retire-cycles", default=[RETIRE_CYCLES], type=numbers,
                         help="cycles from decode end to retirement, several separated by commas")
+    parser.add_argument("--retire-any", action="store_true",
+                        help="retire a context as soon as it finishes, not in descriptor order")
+    parser.add_argument("--contexts", type=numbers, default=None,
+                        help="host contexts of partitions 0 to 7 instead of those of the vectors")
+    parser.add_argument("--rings", type=numbers, default=None,
+                        help="ring entries of partitions 0 to 7 instead of those of the vectors")
     args = parser.parse_args()
     if args.vectors:
         return run_vector_files(args)

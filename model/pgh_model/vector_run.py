@@ -335,9 +335,11 @@ class WindowCounts:
 class VectorSystem:
     """The matcher, buffer pool, engines, ladder and channels of the top-level run, slot by slot."""
 
-    def __init__(self, vectors, rules=Rules(), seed=1, test=None, retire_cycles=RETIRE_CYCLES):
+    def __init__(self, vectors, rules=Rules(), seed=1, test=None, retire_cycles=RETIRE_CYCLES,
+                 in_order=True, contexts=None, rings=None):
         self.vectors = vectors
         self.retire_cycles = retire_cycles
+        self.in_order = in_order
         self.test = test or vectors.name
         self.rules = rules
         self.rng = np.random.default_rng(seed)
@@ -345,8 +347,8 @@ class VectorSystem:
         self.used = [p in vectors.descriptors and bool(vectors.descriptors[p]) for p in range(NUM_PARTITIONS)]
         self.settings = [PartitionSettings(s.mask, s.weight, s.hard_limit, s.soft_limit)
                          for s in parts]
-        self.region = [s.contexts for s in parts]
-        self.ring = [s.ring_entries for s in parts]
+        self.region = list(contexts) if contexts else [s.contexts for s in parts]
+        self.ring = list(rings) if rings else [s.ring_entries for s in parts]
         self.matcher = SlotMatcher(self.settings, rules=rules)
         self.pool = ReservePool([s.quota for s in parts], [s.reserve for s in parts])
         self.engines = [Engine() for _ in range(NUM_ENGINES)]
@@ -575,8 +577,10 @@ class VectorSystem:
 
     # Contexts retire in descriptor order, so a finished one waits for every older one
     def retire(self, p):
-        while self.live[p] and self.live[p][0].finished:
-            self.live[p].pop(0)
+        while any(c.finished for c in self.live[p]):
+            if self.in_order and not self.live[p][0].finished:
+                break
+            self.live[p].remove(next(c for c in self.live[p] if c.finished))
             self.retired[p] += 1
             self.post(self.event_time + POST_CYCLES, "posted", p)
         self.admit(p)
@@ -783,8 +787,9 @@ class VectorSystem:
         return lines
 
 
-def run_vectors(vectors, windows, rules=Rules(), seed=1, test=None, retire_cycles=RETIRE_CYCLES):
-    system = VectorSystem(vectors, rules, seed, test, retire_cycles)
+def run_vectors(vectors, windows, rules=Rules(), seed=1, test=None, retire_cycles=RETIRE_CYCLES,
+                **options):
+    system = VectorSystem(vectors, rules, seed, test, retire_cycles, **options)
     system.measured_end = (WARMUP // WINDOW_STEP + windows + SPAN - 1) * WINDOW_STEP
     system.run(system.measured_end)
     return system

@@ -183,3 +183,28 @@ def test_breakdown_lines_follow_the_format():
     engine_cycles = sum(int(fields[7]) for fields in parts[:NUM_PARTITIONS])
     fair_cycles = sum(int(fields[8]) for fields in parts[:NUM_PARTITIONS])
     assert abs(engine_cycles - fair_cycles) < 1e-4 * engine_cycles
+
+
+def test_contexts_retire_in_descriptor_order():
+    # Partition 1 starts with a soft read, so its later hard reads finish first
+    vectors = synthetic_vectors(count=40)
+    vectors.descriptors[1][0].reads = [(0, 0, 2432), (STEP_SOFT, 1, 18240), (STEP_RAW, 0, 0)]
+    ordered = VectorSystem(vectors)
+    order = []
+    retire = ordered.retire
+
+    def watch(p):
+        before = ordered.retired[p]
+        retire(p)
+        if p == 1:
+            order.extend(range(before, ordered.retired[p]))
+
+    ordered.retire = watch
+    ordered.run(60_000)
+    loose = VectorSystem(synthetic_vectors(count=40), in_order=False)
+    loose.vectors.descriptors[1][0].reads = vectors.descriptors[1][0].reads
+    loose.run(60_000)
+    print(f"partition 1 retired {ordered.retired[1]} in order, {loose.retired[1]} in any order")
+    assert order == list(range(ordered.retired[1]))
+    assert all(not c.finished for c in ordered.live[1][:1])
+    assert loose.retired[1] > ordered.retired[1]

@@ -944,6 +944,64 @@ The model writes the breakdown of the top-level tables, line for line, to
 the run log in ``build/top/runs``, it prints the judged shares of both side by side and
 fails unless the lowest shares are within one point and every judged share within two.
 
+.. list-table:: Lowest judged share, vector-driven model over retirement times of 1,000 to 1,400 cycles in steps of 50 (make isolation-model with --retire-cycles), against the top level (make isolation and make isolation-scenarios)
+   :header-rows: 1
+   :widths: 28 18 27 27
+
+   * - Run and partition
+     - Top level
+     - Model, retirement in descriptor order
+     - Model, retirement in any order (``--retire-any``)
+   * - ``isolation``, partition 4
+     - 91.5% (window 9)
+     - 84.3% to 96.0%, median 91.1%
+     - 98.5% to 100.1%
+   * - ``isolation``, partition 0 (not judged against the target)
+     - 68.5%
+     - 67.9% to 75.0%
+     - 63.8% to 67.8%
+   * - ``isolation``, partition 7
+     - 98.3%
+     - 98.5% to 105.1%
+     - 99.7% to 101.1%
+   * - ``isolation_weight``, partition 5 at weight 8
+     - 57.6% (window 15)
+     - 54.6% to 69.5% where judged
+     - 68.8% to 77.7%
+
+Partition 4 is the lowest in every run of ``isolation`` in the model, as at the top level,
+and the other judged partitions stay at 95.8% or more. The difference that explains the
+gap is the retirement of contexts in descriptor order. A partition's ring holds 16
+descriptors and each of partitions 1 to 7 has 16 host contexts, so a context whose read
+waits frees nothing until it completes, and every later context that has finished waits
+with it. In the model 6.4 of partition 4's 16 contexts hold a finished descriptor on
+average (retirement after 1,200 cycles). The read that holds them waits in its channel
+queue for 3,571 cycles on average and up to 18,099, because each channel issues
+round-robin among partitions and a partition's quota goes to whichever of its reads
+finds its channel free first. Partition 4 then runs short of reads. Its buffers wait only
+480 cycles from the verdict to the end of their load, against 1,100 to 7,800 for the
+other partitions, which is the pattern of the top-level buffer holds. Retired in any
+order, the same vectors give 98.5% or more, the figure of the scenarios.
+
+The weight change has a second cause in its vectors. The vector writer hands out
+channels from one counter over the partitions that still have descriptors to place, so
+once four of them are left each gets two channels. Descriptors 200 to 299 of partition 5
+are all on channels 3 and 7, and those of partition 4 on channels 2 and 6. With the
+channels of every partition spread over all eight (``--spread-channels``), partition 5
+reaches 72.0% to 98.5% in the model. Its windows are also the ones that the model judges
+least, from 1 to 8 of 30, because a burst of retirements can empty a partition's ring for
+a moment, and a window with such a moment is not judged.
+
+The agreement within one point of the lowest share and two points of every share was not
+reached. The model is deterministic but sensitive to its timing, and the lowest share of
+``isolation`` moves by up to 11.7 points between retirement times 50 cycles apart, so a
+single top-level run can be matched window by window only by a model that is exact to a
+few cycles. The retirement time itself is not specified, and 1,200 cycles is an estimate
+of the BCH decode and the sector write. With host contexts by weight (4, 8, 12, 16, 32,
+8, 12 and 16, which leaves 12 of the 120 contexts unused) and 32-entry rings for
+partitions 1 to 7 (``--contexts`` and ``--rings``), ``isolation`` gives 92.8% to 99.8%
+in the model.
+
 Measured matching quality
 -------------------------
 

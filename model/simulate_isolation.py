@@ -165,6 +165,10 @@ def run_vector_files(args):
         decode_reads(vectors, path.with_suffix(".reads.json"),
                      progress=lambda text: print(f"{test}: {text}", flush=True))
         windows = VECTOR_WINDOWS.get(test, VECTOR_DEFAULT_WINDOWS)
+        if args.spread_channels:
+            for p, items in vectors.descriptors.items():
+                for d in items:
+                    d.channel = (d.index + p) % 8
 
         # Run every retirement time, and keep the table of the first
         lowest = []
@@ -241,6 +245,8 @@ def main():
                         help="folder of the top-level run logs, used without top_<test>.txt")
     parser.add_argument("--retire-cycles", default=[RETIRE_CYCLES], type=numbers,
                         help="cycles from decode end to retirement, several separated by commas")
+    parser.add_argument("--spread-channels", action="store_true",
+                        help="move descriptor k of partition p to channel (k + p) mod 8")
     parser.add_argument("--retire-any", action="store_true",
                         help="retire a context as soon as it finishes, not in descriptor order")
     parser.add_argument("--contexts", type=numbers, default=None,

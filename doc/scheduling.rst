@@ -936,8 +936,9 @@ of every partition. The model then follows the rules below.
    * - Retirement
      - In descriptor order, 1,200 cycles after the last decode (``--retire-cycles``)
    * - Weight change
-     - Partition 4 takes the settings of partition 5 from cycle 150,000 after its
-       contexts have drained, and then partition 5 those of partition 4
+     - From cycle 150,000 after the first doorbell, partition 4 applies the settings of
+       partition 5 once its contexts have drained, and then partition 5 those of
+       partition 4
 
 The model writes the breakdown of the top-level tables, line for line, to
 ``build/top/isolation/model_<test>.txt``. When ``top_<test>.txt`` is in the same folder, or
@@ -988,9 +989,9 @@ channels from one counter over the partitions that still have descriptors to pla
 once four of them are left each gets two channels. Descriptors 200 to 299 of partition 5
 are all on channels 3 and 7, and those of partition 4 on channels 2 and 6. With the
 channels of every partition spread over all eight (``--spread-channels``), partition 5
-reaches 72.0% to 98.5% in the model. Its windows are also the ones that the model judges
-least, from 1 to 8 of 30, because a burst of retirements can empty a partition's ring for
-a moment, and a window with such a moment is not judged.
+reaches 72.0% to 98.5% in the model. The model judges only 1 to 8 of the 30 windows of
+this run, because a burst of retirements can empty a partition's ring for a moment, and
+a window with such a moment is not judged.
 
 The agreement within one point of the lowest share and two points of every share was not
 reached. The model is deterministic but sensitive to its timing, and the lowest share of

@@ -879,9 +879,9 @@ buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
 1, 2) and judges all of its 10 windows. On the built rules it gives 91.5% (partition
-4, window 9), against 97.4% or more in the system model. The gap comes from the
-retirement of contexts in descriptor order, which the scenarios leave out (section
-Top-level runs in the model). Every descriptor completes. After the other partitions have finished,
+4, window 9), against 97.4% or more in the system model, and a later run with the
+breakdown of the testbench gave 97.0%. What the scenarios leave out is the retirement of
+contexts in descriptor order (section Top-level runs in the model). Every descriptor completes. After the other partitions have finished,
 partition 0 completes a page per about 75,000 cycles, and it completed one per 200,000
 cycles before the rule for a lone partition (section Credited and free decodes). ``make throughput`` gives 58.3 corrected
 user bits per cycle overall for eight partitions and 58.6 for one.
@@ -945,63 +945,121 @@ The model writes the breakdown of the top-level tables, line for line, to
 the run log in ``build/top/runs``, it prints the judged shares of both side by side and
 fails unless the lowest shares are within one point and every judged share within two.
 
-.. list-table:: Lowest judged share, vector-driven model over retirement times of 1,000 to 1,400 cycles in steps of 50 (make isolation-model with --retire-cycles), against the top level (make isolation and make isolation-scenarios)
+The top-level tables compared here come from ``make isolation`` and the
+``isolation_weight`` run of ``make isolation-scenarios``, with the breakdown added to the
+testbench. That ``isolation`` run gave 97.0% (partition 4, window 1), not the 91.5% of the
+earlier run, and ``isolation_weight`` gave 52.0% (partition 5, window 17).
+
+.. list-table:: Mean breakdown of partition 4 per window of isolation (cycles unless said), top level against the model with retirement after 1,200 cycles (make isolation-model, with --retire-any for the last column)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Item
+     - Top level
+     - Model, retirement in descriptor order
+     - Model, retirement in any order
+   * - Share
+     - 99.6%
+     - 93.2%
+     - 101.7%
+   * - Cycles with a ready buffer
+     - 49,614
+     - 29,207
+     - 83,909
+   * - Backlogged with credit
+     - 11,266
+     - 22,483
+     - 252
+   * - Starved (credit, no ready buffer)
+     - 7,593
+     - 18,275
+     - 16
+   * - Of these, no descriptor admitted
+     - 613
+     - 763
+     - 0
+   * - Queued, blocked by quota
+     - 1,585
+     - 2,872
+     - 16
+   * - Queued behind another partition's read
+     - 1,684
+     - 3,206
+     - 0
+   * - Sensing and transferring
+     - 3,671
+     - 11,233
+     - 0
+   * - Reads claimed, buffers held (mean)
+     - 4.2, 2.3
+     - 3.7, 1.9
+     - 4.9, 2.9
+   * - Reads issued
+     - 120.5
+     - 110.7
+     - 120.3
+
+The top level lies between the two models. Its partition 4 is starved for 7,593 cycles per
+window, 613 of them with no descriptor admitted, and in the model only retirement in
+descriptor order starves it. The difference between the scenarios and the top level is
+therefore the retirement of contexts in descriptor order, which the scenarios leave out.
+A partition's ring holds 16 descriptors and each of partitions 1 to 7 has 16 host
+contexts, so a context whose read waits frees nothing until it completes, and every later
+context that has finished waits with it. In the model 6.4 of partition 4's 16 contexts
+hold a descriptor whose decodes have ended, on average. The read that holds them waits in
+its channel queue for 3,571 cycles on average and up to 18,099, because each channel
+issues round-robin among partitions and a partition's quota goes to whichever of its
+reads finds its channel free first. The model overstates the effect, since it starves
+partition 4 2.4 times as long as the top level does.
+
+.. list-table:: Lowest judged share against the top level (make isolation-model, retirement times of 1,000 to 1,400 cycles in steps of 50 with --retire-cycles)
    :header-rows: 1
    :widths: 28 18 27 27
 
    * - Run and partition
      - Top level
      - Model, retirement in descriptor order
-     - Model, retirement in any order (``--retire-any``)
+     - Model, retirement in any order
    * - ``isolation``, partition 4
-     - 91.5% (window 9)
-     - 84.3% to 96.0%, median 91.1%
+     - 97.0% (window 1)
+     - 84.3% to 96.0%
      - 98.5% to 100.1%
    * - ``isolation``, partition 0 (not judged against the target)
-     - 68.5%
+     - 67.9%
      - 67.9% to 75.0%
      - 63.8% to 67.8%
-   * - ``isolation``, partition 7
-     - 98.3%
-     - 98.5% to 105.1%
-     - 99.7% to 101.1%
    * - ``isolation_weight``, partition 5 at weight 8
-     - 57.6% (window 15)
+     - 52.0% (window 17)
      - 54.6% to 69.5% where judged
      - 68.8% to 77.7%
-
-Partition 4 is the lowest in every run of ``isolation`` in the model, as at the top level,
-and the other judged partitions stay at 95.8% or more. The difference that explains the
-gap is the retirement of contexts in descriptor order. A partition's ring holds 16
-descriptors and each of partitions 1 to 7 has 16 host contexts, so a context whose read
-waits frees nothing until it completes, and every later context that has finished waits
-with it. In the model 6.4 of partition 4's 16 contexts hold a finished descriptor on
-average (retirement after 1,200 cycles). The read that holds them waits in its channel
-queue for 3,571 cycles on average and up to 18,099, because each channel issues
-round-robin among partitions and a partition's quota goes to whichever of its reads
-finds its channel free first. Partition 4 then runs short of reads. Its buffers wait only
-480 cycles from the verdict to the end of their load, against 1,100 to 7,800 for the
-other partitions, which is the pattern of the top-level buffer holds. Retired in any
-order, the same vectors give 98.5% or more, the figure of the scenarios.
 
 The weight change has a second cause in its vectors. The vector writer hands out
 channels from one counter over the partitions that still have descriptors to place, so
 once four of them are left each gets two channels. Descriptors 200 to 299 of partition 5
-are all on channels 3 and 7, and those of partition 4 on channels 2 and 6. With the
-channels of every partition spread over all eight (``--spread-channels``), partition 5
-reaches 72.0% to 98.5% in the model. The model judges only 1 to 8 of the 30 windows of
-this run, because a burst of retirements can empty a partition's ring for a moment, and
-a window with such a moment is not judged.
+are all on channels 3 and 7, and those of partition 4 on channels 2 and 6. Here the two
+breakdowns agree. Partition 5 is starved for 27,964 cycles per window at the top level and
+24,934 in the model, of which 11,097 and 9,513 are spent queued behind another
+partition's read, and it claims 2.3 reads on average in both. With the channels of every
+partition spread over all eight (``--spread-channels``), partition 5 reaches 72.0% to
+98.5% in the model. The model judges only 1 to 8 of the 30 windows of this run, against
+11 at the top level, because a burst of retirements can empty a partition's ring for a
+moment, and a window with such a moment is not judged.
 
 The agreement within one point of the lowest share and two points of every share was not
-reached. The model is deterministic but sensitive to its timing, and the lowest share of
+reached. The closest for ``isolation`` is retirement in descriptor order after 600 cycles,
+with a lowest share of 96.3% (0.7 points below the top level) but single windows up to
+10.5 points apart. Retirement in any order after 1,200 cycles gives 99.1% (2.1 points
+above) and windows at most 7.8 points apart, 2.6 points on average (root mean square).
+For ``isolation_weight`` the lowest share is 10.7 points above the top level and the
+windows judged by both are at most 8.0 points apart. The largest differences are in the
+partitions of weight 1, whose share in a window moves by about 8 points with a single
+decode. The model is deterministic but sensitive to its timing, and the lowest share of
 ``isolation`` moves by up to 11.7 points between retirement times 50 cycles apart, so a
-single top-level run can be matched window by window only by a model that is exact to a
-few cycles. The retirement time itself is not specified, and 1,200 cycles is an estimate
-of the BCH decode and the sector write. With host contexts by weight (4, 8, 12, 16, 32,
-8, 12 and 16, which leaves 12 of the 120 contexts unused) and 32-entry rings for
-partitions 1 to 7 (``--contexts`` and ``--rings``), ``isolation`` gives 92.8% to 99.8%
-in the model.
+single run can be matched window by window only by a model that is exact to a few
+cycles. The retirement time itself is not specified. With host contexts by weight (4, 8,
+12, 16, 32, 8, 12 and 16, which leaves 12 of the 120 contexts unused) and 32-entry rings
+for partitions 1 to 7 (``--contexts`` and ``--rings``), ``isolation`` gives 92.8% to
+99.8% in the model.
 
 Measured matching quality
 -------------------------

@@ -891,7 +891,7 @@ Top-level runs in the model
 
 The scenarios above spread the reads of every context over the channels in turn, draw
 iteration counts at random and free a context as soon as its last decode ends. You can
-instead drive the model (``model/pgh_model/vector_run.py``) from the vector file of a
+instead drive the model (``model/isolation_vectors.py``) from the vector file of a
 top-level run, which it reads as the testbench does::
 
     make isolation-model

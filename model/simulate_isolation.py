@@ -14,7 +14,7 @@ from pgh_model.schedule import (  # noqa: E402
     BIN, LOSS_CAUSES, NUM_PARTITIONS, WARMUP, WINDOW, WINDOW_STEP, Change, PartitionSetup,
     Scenario, lowest_shares, simulate, window_losses)
 from pgh_model.schedule import RETIRE_CYCLES  # noqa: E402
-from pgh_model.vector_run import decode_reads, read_vectors, run_vectors  # noqa: E402
+from isolation_vectors import decode_reads, read_vectors, run_vectors  # noqa: E402
 
 WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
 HEAVY_WEIGHTS = [1, 5, 1, 1, 1, 1, 1, 1]

@@ -5,7 +5,7 @@ import json
 import write_top_vectors as writer
 from pgh_model.ladder import LadderSettings
 from pgh_model.matcher import STEP_RAW, STEP_SOFT
-from pgh_model.vector_run import (
+from isolation_vectors import (
     FIRST_BEAT_DELAY,
     NUM_PARTITIONS,
     SENSE_CYCLES,

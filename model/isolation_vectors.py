@@ -8,10 +8,10 @@ from pathlib import Path
 
 import numpy as np
 
-from .matcher import DECISION_PERIOD, NUM_ENGINES, STEP_RAW, STEP_SOFT, PartitionSettings, \
+from pgh_model.matcher import DECISION_PERIOD, NUM_ENGINES, STEP_RAW, PartitionSettings, \
     Rules, SlotMatcher
-from .quota import NUM_BUFFERS, BufferPool, Release
-from .schedule import DECODE_FILL, LOAD_CYCLES, RETIRE_CYCLES, VERDICT_CYCLES, Engine
+from pgh_model.quota import BufferPool, Release
+from pgh_model.schedule import DECODE_FILL, LOAD_CYCLES, RETIRE_CYCLES, VERDICT_CYCLES, Engine
 
 NUM_CHANNELS = 8
 NUM_PARTITIONS = 8
@@ -168,9 +168,9 @@ def decode_reads(vectors, cache=None, progress=None):
 
     # Import the ladder of the vector writer only when decoding
     import write_top_vectors as writer
-    from . import die
-    from .code import CIRCULANT, CODE_BITS, Code
-    from .ladder import LadderSettings
+    from pgh_model import die
+    from pgh_model.code import CIRCULANT, CODE_BITS, Code
+    from pgh_model.ladder import LadderSettings
 
     code = Code.from_file(writer.TABLE_PATH)
     die_map = {key: die.DieClass("vector", drift, spread)

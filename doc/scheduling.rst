@@ -879,8 +879,9 @@ buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
 1, 2) and judges all of its 10 windows. On the built rules it gives 91.5% (partition
-4, window 9), against 97.4% or more in the system model, and a later run with the
-breakdown of the testbench gave 97.0%. What the scenarios leave out is the retirement of
+4, window 9), against 97.4% or more in the system model. That figure was measured on
+an earlier design, and the current design gave 97.0% in a run with the breakdown of the
+testbench. What the scenarios leave out is the retirement of
 contexts in descriptor order (section Top-level runs in the model). Every descriptor completes. After the other partitions have finished,
 partition 0 completes a page per about 75,000 cycles, and it completed one per 200,000
 cycles before the rule for a lone partition (section Credited and free decodes). ``make throughput`` gives 58.3 corrected
@@ -947,8 +948,9 @@ fails unless the lowest shares are within one point and every judged share withi
 
 The top-level tables compared here come from ``make isolation`` and the
 ``isolation_weight`` run of ``make isolation-scenarios``, with the breakdown added to the
-testbench. That ``isolation`` run gave 97.0% (partition 4, window 1), not the 91.5% of the
-earlier run, and ``isolation_weight`` gave 52.0% (partition 5, window 17).
+testbench, both on the current design. That ``isolation`` run gave 97.0% (partition 4,
+window 1), not the 91.5% of an earlier design, and ``isolation_weight`` gave 52.0%
+(partition 5, window 17).
 
 .. list-table:: Mean breakdown of partition 4 per window of isolation (cycles unless said), top level against the model with retirement after 1,200 cycles (make isolation-model, with --retire-any for the last column)
    :header-rows: 1

@@ -154,7 +154,7 @@ and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit and grants at most one long decode per partition and slot. The system model gives 97.4% or more in all five scenarios with these rules, but `make isolation` gives 91.5% (partition 4, window 9). The best top-level figure, 93.9% (partition 6, window 3), came from the design before these rules. A later run of the same test with a breakdown added to the testbench gave 97.0% (partition 4, window 1), with partition 4 starved for 7,593 cycles per window. Driven from the vectors of the run (`make isolation-model`), the system model gives partition 4 84.3% to 96.0% over retirement times of 1,000 to 1,400 cycles, and 98.5% or more when contexts may retire in any order. Contexts retire in descriptor order, and a read that waits in its channel queue holds back every later context of its 16, so partition 4 runs short of reads (engine scheduling chapter, section Top-level runs in the model). The model overstates this starvation 2.4 times and does not match single windows of the top-level run within two points. Over 40 judged windows `make isolation-long` meets the target on vector seed 1 (96.8%) and misses it on seed 2 (86.9%, partition 4, window 10). `make isolation-target` stays out of `make test`. Partition 0 left alone after the others finished ran one soft decode at a time, because the cap holds a partition of weight 4 to 6,144 cycles of credit and long decodes were offered only with credit, and it completed 16 of its 19 descriptors within the run's budget. A partition that shares no engine with another backlogged partition is now offered its long decodes without credit, and the run completes every descriptor and passes all its checks |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit and grants at most one long decode per partition and slot. The system model gives 97.4% or more in all five scenarios with these rules, but `make isolation` gives 91.5% (partition 4, window 9). The best top-level figure, 93.9% (partition 6, window 3), came from the design before these rules. The 91.5% was measured on an earlier design. The current design gave 97.0% (partition 4, window 1) in a run with a breakdown added to the testbench, with partition 4 starved for 7,593 cycles per window. Driven from the vectors of the run (`make isolation-model`), the system model gives partition 4 84.3% to 96.0% over retirement times of 1,000 to 1,400 cycles, and 98.5% or more when contexts may retire in any order. Contexts retire in descriptor order, and a read that waits in its channel queue holds back every later context of its 16, so partition 4 runs short of reads (engine scheduling chapter, section Top-level runs in the model). The model overstates this starvation 2.4 times and does not match single windows of the top-level run within two points. Over 40 judged windows `make isolation-long` meets the target on vector seed 1 (96.8%) and misses it on seed 2 (86.9%, partition 4, window 10). `make isolation-target` stays out of `make test`. Partition 0 left alone after the others finished ran one soft decode at a time, because the cap holds a partition of weight 4 to 6,144 cycles of credit and long decodes were offered only with credit, and it completed 16 of its 19 descriptors within the run's budget. A partition that shares no engine with another backlogged partition is now offered its long decodes without credit, and the run completes every descriptor and passes all its checks |
 | Channels of the weight change vectors | `model/write_top_vectors.py` hands out channels from one counter over the partitions that still have descriptors to place, so in `isolation_weight` descriptors 200 to 299 of partition 5 are all on channels 3 and 7 and those of partition 4 on channels 2 and 6. Partition 5 at weight 8 cannot be fed from two channels. With every partition's channels spread over all eight the model gives partition 5 72.0% to 98.5% instead of 54.6% to 69.5%. The top-level run with the breakdown gave partition 5 52.0% (window 17), starved for 27,964 cycles per window against 24,934 in the model. The vectors are unchanged, so `make isolation-scenarios` still measures the weight change with them |
 | Other isolation scenarios | `make isolation-scenarios` ran on the design before the lone partition rule, which changes nothing while another partition shares an engine, so the judged windows are those of the current design. With equal weights the lowest share is 99.7% (partition 7, window 2), with partition 0 on engines 0 and 1 it is 99.5% (partition 3, window 5), and while partition 4 drains, stays idle and returns it is 97.7% (partition 1, window 19), so these three meet the target. After partitions 4 and 5 swap weights the target is missed: partition 5 at weight 8 gets 57.6% (window 15), partition 7 86.3% and partition 1 89.1%. The equal-weight and masked runs also failed partition 0's completion checks (15 of 16 and 16 of 19 descriptors within the budget), the fault that the lone partition rule fixes. With the rule the masked run passed all 6,284 of its checks in `make match-top`, and the equal-weight run was not repeated. The runs took 1,124, 1,126, 1,196 and 1,184 CPU-seconds |
 | Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test` (357 and 391 CPU-seconds for the two seeds of `test-upset` on a loaded machine). The upset traffic keeps each partition on one channel for four rounds, so that queue links are read, and seven reads in eight come from a slow die whose pages fail the hard step and converge at the soft step, so reads wait for the engines with their buffers bound and the pool fills. `make upset-full` and `make upset-doubles-full` (512 descriptors per seed) ran for about an hour on the design before the short hold and were stopped: on seeds 3 to 10, `upset-full` reached 40 to 60 of its 250 register trials per seed and finished the single-bit errors of all 103 arrays on seeds 4 and 7, with one failure, a drain check that read the TMR mismatch bit of a register trial beside it, since fixed. `upset-doubles-full` handled 4 of its 15 kinds on each of seeds 3 to 6 with no failure. Neither has been run on the design with the short hold, because the two take several CPU-hours per seed, more than a session of this machine gives beside the other runs |

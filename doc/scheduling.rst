@@ -880,8 +880,11 @@ buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
 1, 2) and judges all of its 10 windows. On the built rules it gave 91.5% (partition
-4, window 9), against 97.4% or more in the system model. A later run gives 97.0%
-(section Top-level breakdown). Every descriptor completes. After the other partitions have finished,
+4, window 9) on an earlier design, against 97.4% or more in the system model, and the
+current design gave 97.0% in a run with the breakdown of the testbench (section
+Top-level breakdown). What the scenarios leave out is the retirement of contexts in
+descriptor order (section Top-level runs in the model). Every descriptor completes.
+After the other partitions have finished,
 partition 0 completes a page per about 75,000 cycles, and it completed one per 200,000
 cycles before the rule for a lone partition (section Credited and free decodes). ``make throughput`` gives 58.3 corrected
 user bits per cycle overall for eight partitions and 58.6 for one.
@@ -1130,6 +1133,182 @@ so it spreads every partition over all of them.
 The weight change run was started directly on the build, once with the
 ``+verilator+seed+1 +verilator+rand+reset+2`` arguments that ``make`` passes and once
 without them, and both runs printed the same tables.
+
+Top-level runs in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scenarios above spread the reads of every context over the channels in turn, draw
+iteration counts at random and free a context as soon as its last decode ends. You can
+instead drive the model (``model/isolation_vectors.py``) from the vector file of a
+top-level run, which it reads as the testbench does::
+
+    make isolation-model
+
+This runs ``python3 model/simulate_isolation.py --vectors`` on the vectors of
+``isolation`` and ``isolation_weight`` and takes a few seconds per run once the reads are
+decoded. The first run decodes every descriptor with the model's ladder and decoder on its
+stored page (about 2 and 4 CPU-minutes) and keeps the reads in a ``.reads.json`` file beside
+the vectors. The table words of the decodes must add up to the vector file's engine line
+of every partition. The model then follows the rules below.
+
+.. list-table:: Vector-driven system model
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Rule
+   * - Settings
+     - Weight, mask, quota, reserve, limits and number of host contexts from the
+       partition lines
+   * - Descriptors
+     - In ring order, each on its own channel. The testbench publishes up to 16 past the
+       last record it has read, 20 cycles after the record, and the block admits a
+       descriptor 40 cycles after it is published
+   * - Reads and decodes
+     - Every channel read of every descriptor in ladder order, a decode taking its table
+       words plus 40 cycles, a raw job none
+   * - Read issue
+     - Per channel round-robin among partitions whose oldest queued read may claim,
+       taken once every open request has delivered the first beat of its final transfer
+   * - Sequencer
+     - One sense of 1,600 cycles at a time from the request, three for a soft read, and
+       transfers of 1,184 beats without gaps in request order, the first beat two cycles
+       after it is presented
+   * - Buffers
+     - Claimed at the issue, bound at the first beat of the first transfer (the center
+       transfer of a soft read), one channel after another from a rotating pointer. A
+       raised reserve waits as the buffer unit does
+   * - Verdict and load
+     - The verdict 24 cycles after the last beat, the load ending 160 cycles after its
+       slot
+   * - Retirement
+     - In descriptor order, 1,200 cycles after the last decode (``--retire-cycles``)
+   * - Weight change
+     - From cycle 150,000 after the first doorbell, partition 4 applies the settings of
+       partition 5 once its contexts have drained, and then partition 5 those of
+       partition 4
+
+The model writes the breakdown of the top-level tables, line for line, to
+``build/top/isolation/model_<test>.txt``. When ``top_<test>.txt`` is in the same folder, or
+the run log in ``build/top/runs``, it prints the judged shares of both side by side and
+fails unless the lowest shares are within one point and every judged share within two.
+
+The top-level tables compared here come from ``make isolation`` and the
+``isolation_weight`` run of ``make isolation-scenarios``, with the breakdown added to the
+testbench, both on the current design. That ``isolation`` run gave 97.0% (partition 4,
+window 1), not the 91.5% of an earlier design, and ``isolation_weight`` gave 52.0%
+(partition 5, window 17).
+
+.. list-table:: Mean breakdown of partition 4 per window of isolation (cycles unless said), top level against the model with retirement after 1,200 cycles (make isolation-model, with --retire-any for the last column)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Item
+     - Top level
+     - Model, retirement in descriptor order
+     - Model, retirement in any order
+   * - Share
+     - 99.6%
+     - 93.2%
+     - 101.7%
+   * - Cycles with a ready buffer
+     - 49,614
+     - 29,207
+     - 83,909
+   * - Backlogged with credit
+     - 11,266
+     - 22,483
+     - 252
+   * - Starved (credit, no ready buffer)
+     - 7,593
+     - 18,275
+     - 16
+   * - Of these, no descriptor admitted
+     - 613
+     - 763
+     - 0
+   * - Queued, blocked by quota
+     - 1,585
+     - 2,872
+     - 16
+   * - Queued behind another partition's read
+     - 1,684
+     - 3,206
+     - 0
+   * - Sensing and transferring
+     - 3,671
+     - 11,233
+     - 0
+   * - Reads claimed, buffers held (mean)
+     - 4.2, 2.3
+     - 3.7, 1.9
+     - 4.9, 2.9
+   * - Reads issued
+     - 120.5
+     - 110.7
+     - 120.3
+
+The top level lies between the two models. Its partition 4 is starved for 7,593 cycles per
+window, 613 of them with no descriptor admitted, and in the model only retirement in
+descriptor order starves it. The difference between the scenarios and the top level is
+therefore the retirement of contexts in descriptor order, which the scenarios leave out.
+A partition's ring holds 16 descriptors and each of partitions 1 to 7 has 16 host
+contexts, so a context whose read waits frees nothing until it completes, and every later
+context that has finished waits with it. In the model 6.4 of partition 4's 16 contexts
+hold a descriptor whose decodes have ended, on average. The read that holds them waits in
+its channel queue for 3,571 cycles on average and up to 18,099, because each channel
+issues round-robin among partitions and a partition's quota goes to whichever of its
+reads finds its channel free first. The model overstates the effect, since it starves
+partition 4 2.4 times as long as the top level does.
+
+.. list-table:: Lowest judged share against the top level (make isolation-model, retirement times of 1,000 to 1,400 cycles in steps of 50 with --retire-cycles)
+   :header-rows: 1
+   :widths: 28 18 27 27
+
+   * - Run and partition
+     - Top level
+     - Model, retirement in descriptor order
+     - Model, retirement in any order
+   * - ``isolation``, partition 4
+     - 97.0% (window 1)
+     - 84.3% to 96.0%
+     - 98.5% to 100.1%
+   * - ``isolation``, partition 0 (not judged against the target)
+     - 67.9%
+     - 67.9% to 75.0%
+     - 63.8% to 67.8%
+   * - ``isolation_weight``, partition 5 at weight 8
+     - 52.0% (window 17)
+     - 54.6% to 69.5% where judged
+     - 68.8% to 77.7%
+
+The weight change has a second cause in its vectors. The vector writer hands out
+channels from one counter over the partitions that still have descriptors to place, so
+once four of them are left each gets two channels. Descriptors 200 to 299 of partition 5
+are all on channels 3 and 7, and those of partition 4 on channels 2 and 6. Here the two
+breakdowns agree. Partition 5 is starved for 27,964 cycles per window at the top level and
+24,934 in the model, of which 11,097 and 9,513 are spent queued behind another
+partition's read, and it claims 2.3 reads on average in both. With the channels of every
+partition spread over all eight (``--spread-channels``), partition 5 reaches 72.0% to
+98.5% in the model. The model judges only 1 to 8 of the 30 windows of this run, against
+11 at the top level, because a burst of retirements can empty a partition's ring for a
+moment, and a window with such a moment is not judged.
+
+The agreement within one point of the lowest share and two points of every share was not
+reached. The closest for ``isolation`` is retirement in descriptor order after 600 cycles,
+with a lowest share of 96.3% (0.7 points below the top level) but single windows up to
+10.5 points apart. Retirement in any order after 1,200 cycles gives 99.1% (2.1 points
+above) and windows at most 7.8 points apart, 2.6 points on average (root mean square).
+For ``isolation_weight`` the lowest share is 10.7 points above the top level and the
+windows judged by both are at most 8.0 points apart. The largest differences are in the
+partitions of weight 1, whose share in a window moves by about 8 points with a single
+decode. The model is deterministic but sensitive to its timing, and the lowest share of
+``isolation`` moves by up to 11.7 points between retirement times 50 cycles apart, so a
+single run can be matched window by window only by a model that is exact to a few
+cycles. The retirement time itself is not specified. With host contexts by weight (4, 8,
+12, 16, 32, 8, 12 and 16, which leaves 12 of the 120 contexts unused) and 32-entry rings
+for partitions 1 to 7 (``--contexts`` and ``--rings``), ``isolation`` gives 92.8% to
+99.8% in the model.
 
 Measured matching quality
 -------------------------

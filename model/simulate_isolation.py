@@ -13,6 +13,8 @@ from pgh_model.matcher import Rules  # noqa: E402
 from pgh_model.schedule import (  # noqa: E402
     BIN, LOSS_CAUSES, NUM_PARTITIONS, WARMUP, WINDOW, WINDOW_STEP, Change, PartitionSetup,
     Scenario, lowest_shares, simulate, window_losses)
+from pgh_model.schedule import RETIRE_CYCLES  # noqa: E402
+from isolation_vectors import decode_reads, read_vectors, run_vectors  # noqa: E402
 
 WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
 HEAVY_WEIGHTS = [1, 5, 1, 1, 1, 1, 1, 1]
@@ -22,6 +24,15 @@ DECODE_CYCLES = 1200
 NUM_BUFFERS = 16
 NUM_ENGINES = 4
 TARGET = 0.95
+
+# Windows of the top-level isolation tests
+VECTOR_WINDOWS = {"isolation_idle": 30, "isolation_weight": 30}
+VECTOR_DEFAULT_WINDOWS = 10
+MEAN_COLUMNS = (("share", 6), ("received", 7), ("ready", 9), ("credit", 11), ("starved", 12),
+                ("admit", 13), ("quota", 14), ("other", 15), ("own", 16), ("behind", 17),
+                ("sense", 18), ("xfer", 19), ("bind", 20), ("verdict", 21),
+                ("ready_wait", 22), ("claim_avg", 23), ("held_avg", 25), ("reads", 29))
+TABLE_HEADER = "# Model of the top-level run, driven by {vectors}"
 
 
 def supply(weights, masks):
@@ -77,6 +88,142 @@ def report_alone(system):
           flush=True)
 
 
+def numbers(text):
+    return [int(v) for v in text.split(",")]
+
+
+def read_table(path):
+    return read_table_lines(Path(path).read_text().splitlines())
+
+
+def read_table_lines(lines):
+    """Part records of a breakdown table, keyed by window and partition."""
+    rows = {}
+    for line in lines:
+        fields = line.split()
+        # Run logs prefix every line with the test name
+        if len(fields) > 1 and fields[0].endswith(":"):
+            fields = fields[1:]
+        if not fields or fields[0] != "part":
+            continue
+        rows[(int(fields[2]), int(fields[3]))] = fields
+    return rows
+
+
+def lowest_judged(rows):
+    judged = [(float(f[6]), w, p) for (w, p), f in rows.items() if p != 0 and f[5] == "1"]
+    return min(judged) if judged else None
+
+
+def compare_tables(model, top):
+    """Print the judged shares of both tables side by side and return the largest difference."""
+    largest = 0.0
+    windows = sorted({w for w, _ in model} & {w for w, _ in top})
+    print("  window  " + " ".join(f"  p{p} model/top" for p in range(1, NUM_PARTITIONS)))
+    for w in windows:
+        cells = []
+        for p in range(1, NUM_PARTITIONS):
+            m, t = model.get((w, p)), top.get((w, p))
+            if m is None or t is None or m[5] != "1" or t[5] != "1":
+                cells.append("          -   ")
+                continue
+            difference = float(m[6]) - float(t[6])
+            largest = max(largest, abs(difference))
+            cells.append(f"{float(m[6]):6.1f}/{float(t[6]):5.1f} ")
+        print(f"  {w:6d}  " + " ".join(cells))
+
+    # Mean breakdown per partition over the windows of both tables
+    print("  partition  table " + " ".join(f"{name:>9s}" for name, _ in MEAN_COLUMNS))
+    for p in range(NUM_PARTITIONS):
+        for name, rows in (("model", model), ("top", top)):
+            values = [[float(rows[(w, p)][k]) for _, k in MEAN_COLUMNS]
+                      for w in windows if (w, p) in rows]
+            if not values:
+                continue
+            means = [sum(column) / len(column) for column in zip(*values)]
+            print(f"  {p:9d}  {name:5s} " + " ".join(f"{v:9.1f}" for v in means))
+    return largest
+
+
+def top_table(args, test):
+    for path in (args.tables / f"top_{test}.txt", args.top / f"{test}.log"):
+        if path.exists():
+            rows = read_table(path)
+            if rows:
+                return path, rows
+    return None, None
+
+
+def run_vector_files(args):
+    failed = 0
+    for path in args.vectors:
+        begun = time.time()
+        vectors = read_vectors(path)
+        test = vectors.name
+        print(f"{test}: {sum(len(d) for d in vectors.descriptors.values())} descriptors "
+              f"from {path}", flush=True)
+        decode_reads(vectors, path.with_suffix(".reads.json"),
+                     progress=lambda text: print(f"{test}: {text}", flush=True))
+        windows = VECTOR_WINDOWS.get(test, VECTOR_DEFAULT_WINDOWS)
+        if args.spread_channels:
+            for p, items in vectors.descriptors.items():
+                for d in items:
+                    d.channel = (d.index + p) % 8
+
+        # Run every retirement time, and keep the table of the first
+        lowest = []
+        for n, retire in enumerate(args.retire_cycles):
+            system = run_vectors(vectors, windows, args.rules, test=test, retire_cycles=retire,
+                                 in_order=not args.retire_any, contexts=args.contexts,
+                                 rings=args.rings)
+            lines = system.table(windows)
+            rows = read_table_lines(lines)
+            low = lowest_judged(rows)
+            if low is None:
+                print(f"{test}: no judged window with retirement after {retire} cycles")
+                failed += 1
+                continue
+            lowest.append(low)
+            judged = len({w for (w, _), fields in rows.items() if fields[5] == "1"})
+            print(f"{test}: retirement after {retire} cycles, {judged} of {windows} windows "
+                  f"judged, model lowest share {low[0]:.1f}% (partition {low[2]}, window "
+                  f"{low[1]}), {time.time() - begun:.1f} s", flush=True)
+            if n == 0:
+                model = rows
+                out = args.tables / f"model_{test}.txt"
+                out.parent.mkdir(parents=True, exist_ok=True)
+                header = TABLE_HEADER.format(vectors=path) + f", retirement after {retire} cycles"
+                holds = system.hold_lines()
+                for line in holds:
+                    print(f"{test}: {line}")
+                out.write_text("\n".join([header] + [f"# {line}" for line in holds] + lines)
+                               + "\n")
+                print(f"{test}: breakdown written to {out}", flush=True)
+        if not lowest:
+            continue
+        if len(lowest) > 1:
+            print(f"{test}: model lowest share from {min(lowest)[0]:.1f}% to "
+                  f"{max(lowest)[0]:.1f}% over {len(lowest)} retirement times", flush=True)
+
+        # Compare the first table with the top-level one
+        top_path, top = top_table(args, test)
+        if top is None:
+            print(f"{test}: no top-level table in {args.tables} or {args.top}, not compared")
+            failed += 1
+            continue
+        largest = compare_tables(model, top)
+        top_lowest = lowest_judged(top)
+        print(f"{test}: top-level lowest share {top_lowest[0]:.1f}% (partition {top_lowest[2]}, "
+              f"window {top_lowest[1]}) in {top_path}, lowest differs by "
+              f"{lowest[0][0] - top_lowest[0]:+.1f} points, largest window difference "
+              f"{largest:.1f} points", flush=True)
+        if abs(lowest[0][0] - top_lowest[0]) > 1.0 or largest > 2.0:
+            failed += 1
+    print(f"{failed} vector runs not compared, or outside one point of the lowest or two points "
+          "of any share")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Weighted engine shares with partition 0 in soft decode")
     parser.add_argument("scenarios", nargs="*",
@@ -90,7 +237,25 @@ def main():
                         help="print the loss of every judged partition in every judged window")
     parser.add_argument("--rules", default="", type=Rules.parse,
                         help="rules beyond those built, for example short_hold,round_bonus=16")
+    parser.add_argument("--vectors", nargs="+", type=Path,
+                        help="drive the model from top-level vector files instead of scenarios")
+    parser.add_argument("--tables", type=Path, default=Path("build/top/isolation"),
+                        help="folder for model_<test>.txt, compared with top_<test>.txt there")
+    parser.add_argument("--top", type=Path, default=Path("build/top/runs"),
+                        help="folder of the top-level run logs, used without top_<test>.txt")
+    parser.add_argument("--retire-cycles", default=[RETIRE_CYCLES], type=numbers,
+                        help="cycles from decode end to retirement, several separated by commas")
+    parser.add_argument("--spread-channels", action="store_true",
+                        help="move descriptor k of partition p to channel (k + p) mod 8")
+    parser.add_argument("--retire-any", action="store_true",
+                        help="retire a context as soon as it finishes, not in descriptor order")
+    parser.add_argument("--contexts", type=numbers, default=None,
+                        help="host contexts of partitions 0 to 7 instead of those of the vectors")
+    parser.add_argument("--rings", type=numbers, default=None,
+                        help="ring entries of partitions 0 to 7 instead of those of the vectors")
     args = parser.parse_args()
+    if args.vectors:
+        return run_vector_files(args)
 
     failed = 0
     for name in args.scenarios:

@@ -28,6 +28,11 @@ SECTOR_BEATS = 129
 NUM_PARTITIONS = 8
 NUM_DIES = 8
 FAULT_NONE, FAULT_FLAG, FAULT_SHORT, FAULT_LONG = 0, 1, 2, 3
+FAULT_NO_LAST, FAULT_EXTRA_LAST, FAULT_STOP, FAULT_STOP_RESUME = 4, 5, 6, 7
+FAULT_SILENT, FAULT_WRONG_TAG, FAULT_STALE_TAG = 8, 9, 10
+# A stale tag repeats a finished transfer, which the port drops, so its read completes normally
+FAILING_FAULTS = {FAULT_FLAG, FAULT_SHORT, FAULT_LONG, FAULT_NO_LAST, FAULT_EXTRA_LAST,
+                  FAULT_STOP, FAULT_STOP_RESUME, FAULT_SILENT, FAULT_WRONG_TAG}
 PROGRESS_DESCRIPTORS = 500
 
 # Retry offsets that walk the threshold down towards a worn die
@@ -97,6 +102,26 @@ SCRUB_REFRESH_BLOCKS = 3
 
 # Buffer pool cases. Every partition reads every channel, two of them soft-sense a damaged
 # die, and more reads can be open than there are buffers
+# Channel faults, one kind per channel and partition, read by position on the channel.
+# Channel 5 senses its damaged die 1 softly and cuts the low transfer of one soft sense
+# short. Channel 4 gets its stray beats once its first three records are written.
+CHANFAULT_READS = 7
+CHANFAULT_PLAN = {
+    0: (0, {1: FAULT_NO_LAST}),
+    1: (2, {1: FAULT_STOP_RESUME}),
+    2: (0, {1: FAULT_SILENT, 4: FAULT_STOP}),
+    3: (0, {1: FAULT_EXTRA_LAST}),
+    4: (0, {5: FAULT_STALE_TAG}),
+    5: (0, {1: (FAULT_SHORT, 1)}),
+    6: (0, {1: FAULT_WRONG_TAG}),
+    7: (0, {}),
+}
+CHANFAULT_SOFT_CHANNEL = 5
+CHANFAULT_SOFT_DIE = 1
+CHANFAULT_SOFT_POSITIONS = (1, 3)
+CHANFAULT_STRAY = (4, 4, 3, 40)
+CHANFAULT_SLACK_CYCLES = 150_000
+
 POOL_PARTITIONS = 8
 POOL_PER_PARTITION = 12
 POOL_CONTEXTS = 8
@@ -199,6 +224,8 @@ class Scenario:
     changes: list = field(default_factory=list)
     every_step: int = 0
     patrols: list = field(default_factory=list)
+    fault_records: bool = False
+    strays: list = field(default_factory=list)
 
 
 @dataclass
@@ -253,7 +280,8 @@ def run_ladder(code, stored, descriptor, partition, die_map, trace=None, steps=N
                descriptor.codeword)
     if malformed(descriptor):
         return dict(status=Status.DESCRIPTOR_ERROR, step=0), None
-    if descriptor.fault != FAULT_NONE and descriptor.fault_transfer < 0:
+    failing = descriptor.fault in FAILING_FAULTS
+    if failing and descriptor.fault_transfer < 0:
         return dict(status=Status.CHANNEL_ERROR, step=0), None
 
     step = ladder.STEP_HARD
@@ -262,7 +290,7 @@ def run_ladder(code, stored, descriptor, partition, die_map, trace=None, steps=N
         lut = np.array(partition.lut[step], dtype=np.int16)
         if ladder.read_kind(step) == ladder.ReadKind.SOFT:
             # A failed transfer of the soft sense ends the read at this step
-            if descriptor.fault != FAULT_NONE:
+            if failing:
                 return dict(status=Status.CHANNEL_ERROR, step=step), None
             center, low, high = die.soft_sense(stored, offset, *address, die_map=die_map)
             llr = lut[2 * (low == high).astype(np.int64) + center]
@@ -523,6 +551,8 @@ def build(scenario, code, out):
         if reasons:
             key = (d.partition, d.channel, d.die, d.block)
             scenario.refresh[key] = scenario.refresh.get(key, 0) | reasons
+        if scenario.fault_records:
+            lines += fault_records(code, stored, d, p, scenario.die_map, steps)
         if (number + 1) % PROGRESS_DESCRIPTORS == 0:
             print(f"{scenario.name}: {number + 1} of {len(scenario.descriptors)} descriptors",
                   flush=True)
@@ -538,6 +568,8 @@ def build(scenario, code, out):
             lines.append(f"hostrefresh {partition} {channel} {die_number} {block} {reasons}")
         if scenario.refresh:
             print(f"{scenario.name}: {len(scenario.refresh)} blocks to refresh", flush=True)
+    for channel, partition, after, beats in scenario.strays:
+        lines.append(f"stray {channel} {partition} {after} {beats}")
     patrol_lines = patrol_section(scenario, code, rng, used, partitions, lines)
     lines.append("end")
     lines += patrol_lines
@@ -549,6 +581,24 @@ def build(scenario, code, out):
     print(f"{scenario.name}: {len(scenario.descriptors)} descriptors ({text})", flush=True)
     if iterations:
         print(f"{scenario.name}: mean iterations of OK reads {np.mean(iterations):.2f}", flush=True)
+
+
+def fault_records(code, stored, d, partition, die_map, steps):
+    """Record of the descriptor for a channel fault at each of its channel reads.
+
+    The reads are those of the run without the descriptor's own fault, because a fault on
+    a neighbouring read can end this descriptor at any read it would have sent."""
+    if malformed(d):
+        return []
+    if d.fault in FAILING_FAULTS:
+        steps = []
+        run_ladder(code, stored, replace(d, fault=FAULT_NONE, fault_transfer=-1), partition,
+                   die_map, None, steps)
+    lines = []
+    for read, (step, *_) in enumerate(steps):
+        refresh = int(ladder.needs_refresh(Status.CHANNEL_ERROR, step, 0, partition.settings))
+        lines.append(f"chanfail {read} {int(Status.CHANNEL_ERROR)} {step} 0 0 0 {refresh}")
+    return lines
 
 
 def report_residuals(name, number, d, trace, clean, record):
@@ -724,6 +774,29 @@ def full_ring(seed):
         descriptors.append(Descriptor(1, *random_address(rng, used, 2 * (number % 3), 4)))
         descriptors.append(Descriptor(2, *random_address(rng, used, 2 * (number % 3) + 2, 5)))
     return Scenario("ringfull", seed, [held, other], descriptors)
+
+
+def channel_faults(seed):
+    rng = np.random.default_rng(seed)
+    partitions = even_partitions(8)
+    used = set()
+    descriptors = []
+    for position in range(CHANFAULT_READS):
+        for channel, (die_number, faults) in sorted(CHANFAULT_PLAN.items()):
+            if channel == CHANFAULT_SOFT_CHANNEL and position in CHANFAULT_SOFT_POSITIONS:
+                die_number = CHANFAULT_SOFT_DIE
+            d = Descriptor(channel, *random_address(rng, used, channel, die_number))
+            fault = faults.get(position, FAULT_NONE)
+            if isinstance(fault, tuple):
+                d.fault, d.fault_transfer = fault
+            else:
+                d.fault = fault
+            descriptors.append(d)
+    scenario = Scenario("chanfault", seed, partitions, descriptors,
+                        slack_cycles=CHANFAULT_SLACK_CYCLES)
+    scenario.fault_records = True
+    scenario.strays = [CHANFAULT_STRAY]
+    return scenario
 
 
 def operating_class():
@@ -1146,7 +1219,8 @@ def bfm_reads(code, out, seed):
 def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
-                        "nine, erasedretry, softreset, mix, fullpool, softquota, throughput8, throughput1, isolation, "
+                        "nine, erasedretry, softreset, mix, fullpool, softquota, chanfault, "
+                        "throughput8, throughput1, isolation, "
                         "isolation_<variant>, upset, scrub, bfm or bch-search")
     parser.add_argument("output", type=Path)
     parser.add_argument("--seed", type=int, default=1)
@@ -1175,6 +1249,7 @@ def main():
         "fullpool": lambda: full_pool(arguments.seed),
         "softquota": lambda: soft_quota(arguments.seed),
         "scrub": lambda: scrub_playback(arguments.seed, arguments.per_channel),
+        "chanfault": lambda: channel_faults(arguments.seed),
     }
     for name in ISOLATION_WINDOWS:
         builders[name] = lambda name=name: isolation(name, arguments.seed)

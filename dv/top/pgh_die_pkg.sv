@@ -18,6 +18,19 @@ package pgh_die_pkg;
   localparam int FaultFlag = 1;
   localparam int FaultShort = 2;
   localparam int FaultLong = 3;
+  localparam int FaultNoLast = 4;
+  localparam int FaultExtraLast = 5;
+  localparam int FaultStop = 6;
+  localparam int FaultStopResume = 7;
+  localparam int FaultSilent = 8;
+  localparam int FaultWrongTag = 9;
+  localparam int FaultStaleTag = 10;
+
+  // Channel faults as the port sees them
+  localparam int CauseFraming = 1;
+  localparam int CauseTimeout = 2;
+  localparam int RequestTagWidth = 3;
+  localparam int ChanTimeoutReset = 32'h010000;
 
   typedef logic [CodeBits-1:0] codeword_t;
 
@@ -33,6 +46,32 @@ package pgh_die_pkg;
   int gap_percent[NumChannels] = '{default: 10};
   int channel_outstanding[NumChannels];
   bit request_ready_high = 1'b0;
+
+  // Channel fault settings and the faults each channel model saw
+  typedef struct {
+    int channel;
+    int cause;
+    longint at;
+    int reads;
+  } channel_fault_t;
+
+  typedef struct {
+    int fault;
+    int channel;
+    logic [31:0] word;
+    logic kind;
+    int ordinal;
+    bit presented;
+  } faulted_read_t;
+
+  int chan_timeout = ChanTimeoutReset;
+  int stray_beats[NumChannels];
+  channel_fault_t channel_faults[$];
+  faulted_read_t faulted_reads[$];
+  int dropped_runs[NumChannels];
+  int dropped_beats[NumChannels];
+  int timeouts_seen[NumChannels];
+  int framings_seen[NumChannels];
 
   function automatic logic [31:0] fmix32(input logic [31:0] value);
     logic [31:0] h;
@@ -84,6 +123,19 @@ package pgh_die_pkg;
     page_image.delete();
     fault_kind.delete();
     fault_transfer.delete();
+  endfunction
+
+  // Forget the channel faults of an earlier run
+  function automatic void clear_channel_faults();
+    channel_faults.delete();
+    faulted_reads.delete();
+    foreach (dropped_runs[c]) begin
+      dropped_runs[c] = 0;
+      dropped_beats[c] = 0;
+      timeouts_seen[c] = 0;
+      framings_seen[c] = 0;
+      stray_beats[c] = 0;
+    end
   endfunction
 
   // Read a codeword at up to three thresholds

@@ -38,7 +38,10 @@ module pgh_invariant_checker
     input logic                                  axi_wlast_i,
     input logic                                  axi_bvalid_i,
     input logic                                  axi_bready_i,
-    input logic              [              1:0] axi_bresp_i
+    input logic              [              1:0] axi_bresp_i,
+    input logic              [  NumChannels-1:0] chan_req_valid_i,
+    input logic              [  NumChannels-1:0] chan_req_ready_i,
+    input nand_request_t     [  NumChannels-1:0] chan_req_i
 );
 
   localparam int RecordBytes = 16;
@@ -452,6 +455,49 @@ module pgh_invariant_checker
     end
   end
 
+  // Channel reads from their request to their verdict, oldest first on each channel
+  typedef struct {
+    nand_request_t request;
+    longint issued;
+  } open_read_t;
+
+  open_read_t open_reads_q[NumChannels][$];
+  longint cycle_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (open_reads_q[c]) open_reads_q[c].delete();
+      cycle_q = 0;
+    end else begin
+      cycle_q++;
+      for (int c = 0; c < NumChannels; c++)
+        if (chan_req_valid_i[c] && chan_req_ready_i[c])
+          open_reads_q[c].push_back('{request: chan_req_i[c], issued: cycle_q});
+      if (ready_valid_i && ready_ready_i) begin
+        // A read that never reached its channel also gets a verdict
+        if (open_reads_q[ready_i.channel].size() != 0)
+          void'(open_reads_q[ready_i.channel].pop_front());
+      end
+    end
+  end
+
+  // Reads sent to a channel that have no verdict yet
+  function automatic int reads_without_verdict();
+    int total = 0;
+    foreach (open_reads_q[c]) total += open_reads_q[c].size();
+    return total;
+  endfunction
+
+  function automatic void show_open_reads();
+    foreach (open_reads_q[c])
+      foreach (open_reads_q[c][k])
+        $display("  channel %0d read of die %0d block %0d page %0d codeword %0d, kind %0d, %s %0d",
+                 c, open_reads_q[c][k].request.address.die, open_reads_q[c][k].request.address.block,
+                 open_reads_q[c][k].request.address.page,
+                 open_reads_q[c][k].request.address.codeword, open_reads_q[c][k].request.kind,
+                 "sent in cycle", open_reads_q[c][k].issued);
+  endfunction
+
   // Descriptors admitted since reset that have no record yet
   function automatic int open_descriptors();
     int total = 0;
@@ -529,5 +575,8 @@ bind pgh_top pgh_invariant_checker u_invariant_checker (
     .axi_wlast_i        (axi_wlast_o),
     .axi_bvalid_i       (axi_bvalid_i),
     .axi_bready_i       (axi_bready_o),
-    .axi_bresp_i        (axi_bresp_i)
+    .axi_bresp_i        (axi_bresp_i),
+    .chan_req_valid_i   (chan_req_valid_o),
+    .chan_req_ready_i   (chan_req_ready_i),
+    .chan_req_i         (chan_req_o)
 );

@@ -46,6 +46,25 @@ package pgh_vector_pkg;
     logic [31:0] words[NumPartitionWords];
   } change_t;
 
+  // Record of a read that a channel fault ends, one per channel read of a descriptor
+  typedef struct {
+    int status;
+    int step;
+    int iterations;
+    int ldpc;
+    int bch;
+    int refresh;
+  } fault_record_t;
+
+  typedef struct {
+    int channel;
+    int partition;
+    int after;
+    int beats;
+  } stray_t;
+
+  localparam int MaxReadsPerDescriptor = 16;
+
   string scenario_name;
   int slack_cycles;
   bit partition_used[NumPartitions];
@@ -54,6 +73,8 @@ package pgh_vector_pkg;
   read_case_t read_cases[$];
   change_t settings_changes[$];
   refresh_t host_refresh[$];
+  fault_record_t fault_records[int];
+  stray_t strays[$];
   bit engine_given[NumPartitions];
   longint engine_least[NumPartitions];
   longint engine_most[NumPartitions];
@@ -101,12 +122,16 @@ package pgh_vector_pkg;
     read_case_t read_item;
     change_t change;
     refresh_t refresh;
+    fault_record_t outcome;
+    stray_t stray;
     string marker;
 
     descriptors.delete();
     read_cases.delete();
     settings_changes.delete();
     host_refresh.delete();
+    fault_records.delete();
+    strays.delete();
     foreach (engine_given[p]) engine_given[p] = 1'b0;
     clear_pages();
     set_default_dies();
@@ -212,6 +237,19 @@ package pgh_vector_pkg;
             if ($fscanf(fd, "%h", item.sector[m]) != 1) format_error("short sector");
           end
           descriptors[$] = item;
+        end
+        "chanfail": begin
+          if ($fscanf(fd, "%d %d %d %d %d %d %d", value[0], outcome.status, outcome.step,
+                      outcome.iterations, outcome.ldpc, outcome.bch, outcome.refresh) != 7
+              || value[0] < 0 || value[0] >= MaxReadsPerDescriptor || descriptors.size() == 0)
+            format_error("bad chanfail line");
+          else fault_records[MaxReadsPerDescriptor*(descriptors.size()-1)+value[0]] = outcome;
+        end
+        "stray": begin
+          if ($fscanf(fd, "%d %d %d %d", stray.channel, stray.partition, stray.after, stray.beats)
+              != 4)
+            format_error("bad stray line");
+          strays.push_back(stray);
         end
         "read": begin
           read_item.address = scan_address(fd, read_item.channel);

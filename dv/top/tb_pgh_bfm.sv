@@ -12,6 +12,8 @@ module tb_pgh_bfm;
     int beats;
     bit error;
     longint finished;
+    logic [RequestTagWidth-1:0] tag;
+    longint started;
   } transfer_record_t;
 
   logic clk = 1'b0;
@@ -41,6 +43,7 @@ module tb_pgh_bfm;
   logic [NumChannels-1:0][ChannelBeatWidth-1:0] data;
   logic [NumChannels-1:0] data_last;
   logic [NumChannels-1:0] data_error;
+  logic [NumChannels-1:0][RequestTagWidth-1:0] data_tag;
   transfer_record_t received[NumChannels][$];
   int ready_percent = 80;
 
@@ -60,7 +63,8 @@ module tb_pgh_bfm;
         .data_ready_i(data_ready[c]),
         .data_o      (data[c]),
         .data_last_o (data_last[c]),
-        .data_error_o(data_error[c])
+        .data_error_o(data_error[c]),
+        .data_tag_o  (data_tag[c])
     );
 
     always @(posedge clk or negedge rst_n) begin
@@ -71,6 +75,10 @@ module tb_pgh_bfm;
         data_ready[c] <= 1'b0;
       end else begin
         if (data_valid[c] && data_ready[c]) begin
+          if (current.beats == 0) begin
+            current.tag = data_tag[c];
+            current.started = cycle;
+          end
           if (current.beats < BeatsPerCodeword)
             current.bits[current.beats*ChannelBeatWidth+:ChannelBeatWidth] = data[c];
           current.beats++;
@@ -375,6 +383,122 @@ module tb_pgh_bfm;
     end
   endtask
 
+  // Send one request and return the tag that its beats must carry
+  task automatic tagged_request(input int channel, input int block, input int kind,
+                                output logic [RequestTagWidth-1:0] tag, output longint accepted);
+    nand_address_t address;
+    address = '0;
+    address.block = BlockWidth'(block);
+    if (kind != FaultNone) fault_kind[address_word(channel, address)] = kind;
+    request(channel, address, 1'b0, 5'd0, accepted);
+    tag = req[channel][RequestTagWidth-1:0];
+  endtask
+
+  function automatic logic [31:0] block_word(input int channel, input int block);
+    nand_address_t address;
+    address = '0;
+    address.block = BlockWidth'(block);
+    return address_word(channel, address);
+  endfunction
+
+  // Fault modes of the channel model and its view of the port
+  task automatic test_fault_modes();
+    localparam int C = 3;
+    logic [RequestTagWidth-1:0] tag;
+    logic [RequestTagWidth-1:0] second_tag;
+    longint accepted;
+    longint stopped;
+    transfer_record_t item;
+    int faults;
+    int runs;
+    $display("test fault_modes");
+    clear_channel_faults();
+    chan_timeout = 2000;
+    received[C].delete();
+
+    // Tag echo, missing last and extra last
+    tagged_request(C, 1, FaultNone, tag, accepted);
+    wait_transfers(C, 1);
+    item = received[C].pop_front();
+    check(item.beats == BeatsPerCodeword && item.tag == tag, $sformatf(
+          "tag %0d echoed on a clean transfer, got %0d", tag, item.tag));
+    tagged_request(C, 2, FaultNoLast, tag, accepted);
+    tagged_request(C, 3, FaultNone, second_tag, accepted);
+    wait_transfers(C, 1);
+    item = received[C].pop_front();
+    check(item.beats == 2 * BeatsPerCodeword, $sformatf(
+          "missing last joins two transfers, %0d beats", item.beats));
+    check(channel_faults.size() == 1 && channel_faults[0].cause == CauseFraming
+          && channel_faults[0].reads == 2 && dropped_runs[C] == 1, $sformatf(
+          "missing last fails both reads and drops one run, %0d faults, %0d runs",
+          channel_faults.size(), dropped_runs[C]));
+    tagged_request(C, 4, FaultExtraLast, tag, accepted);
+    wait_transfers(C, 2);
+    item = received[C].pop_front();
+    check(item.beats == 501 && received[C][0].beats == BeatsPerCodeword - 501, $sformatf(
+          "extra last splits the transfer at %0d beats", item.beats));
+    received[C].delete();
+    check(framings_seen[C] == 2 && dropped_runs[C] == 2, "extra last is one framing fault");
+
+    // A silent request times out and is abandoned
+    faults = channel_faults.size();
+    tagged_request(C, 5, FaultSilent, tag, accepted);
+    repeat (1990) @(posedge clk);
+    check(channel_faults.size() == faults, "no timeout before its count");
+    repeat (510) @(posedge clk);
+    check(received[C].size() == 0 && gen_channel[C].current.beats == 0,
+          "silent request sends no beat");
+    check(channel_faults.size() == faults + 1 && channel_faults[faults].cause == CauseTimeout
+          && faulted_reads[$].word == block_word(C, 5), "silent request times out");
+    check(channel_outstanding[C] == 0, "silent request abandoned at the timeout");
+
+    // A stop without resume drops the rest of its transfer
+    tagged_request(C, 6, FaultStop, tag, accepted);
+    repeat (1600 + 400 + 2500) @(posedge clk);
+    check(gen_channel[C].current.beats == 300 && received[C].size() == 0, $sformatf(
+          "stop after 300 beats, %0d received", gen_channel[C].current.beats));
+    check(timeouts_seen[C] == 2 && channel_outstanding[C] == 0, "stopped transfer abandoned");
+    gen_channel[C].current.beats = 0;
+
+    // A stop with resume sends its late beats after the timeout
+    runs = dropped_runs[C];
+    tagged_request(C, 7, FaultStopResume, tag, accepted);
+    while (gen_channel[C].current.beats < 300) @(posedge clk);
+    stopped = cycle;
+    wait_transfers(C, 1);
+    item = received[C].pop_front();
+    check(item.beats == BeatsPerCodeword && item.finished - stopped >= 3000, $sformatf(
+          "resumed transfer ends %0d cycles after its stop", item.finished - stopped));
+    check(timeouts_seen[C] == 3 && dropped_runs[C] == runs + 1, "late beats are one dropped run");
+
+    // Wrong and stale tags
+    tagged_request(C, 8, FaultWrongTag, tag, accepted);
+    wait_transfers(C, 1);
+    item = received[C].pop_front();
+    check(item.tag == (tag ^ 3'd4), $sformatf("wrong tag %0d for request tag %0d", item.tag, tag));
+    repeat (2100) @(posedge clk);
+    check(timeouts_seen[C] == 4, "wrong tag ends in a timeout");
+    runs = dropped_runs[C];
+    tagged_request(C, 9, FaultStaleTag, tag, accepted);
+    wait_transfers(C, 2);
+    check(received[C][0].tag == tag && received[C][1].tag == tag
+          && received[C][1].bits == received[C][0].bits && dropped_runs[C] == runs + 1,
+          "stale tag repeats the transfer, dropped once");
+    received[C].delete();
+
+    // Stray beats under the last tag, with nothing outstanding, after a clean transfer ends
+    // the dropped run
+    tagged_request(C, 10, FaultNone, tag, accepted);
+    wait_transfers(C, 1);
+    received[C].delete();
+    stray_beats[C] = 10;
+    wait_transfers(C, 1);
+    item = received[C].pop_front();
+    check(item.beats == 10 && item.tag == tag && dropped_runs[C] == runs + 2, $sformatf(
+          "%0d stray beats under tag %0d", item.beats, item.tag));
+    chan_timeout = ChanTimeoutReset;
+  endtask
+
   // Reset drops a transfer in flight
   task automatic test_channel_reset();
     nand_address_t address;
@@ -500,6 +624,7 @@ module tb_pgh_bfm;
     test_reads();
     test_outstanding();
     test_faults();
+    test_fault_modes();
     test_channel_reset();
     check(u_memory.violations == 0, "no AXI protocol violation");
     $display("%0d passed, %0d failed", passed, failed);

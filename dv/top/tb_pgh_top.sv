@@ -124,6 +124,7 @@ module tb_pgh_top;
   logic [NumChannels-1:0][ChannelBeatWidth-1:0] chan_data;
   logic [NumChannels-1:0] chan_data_last;
   logic [NumChannels-1:0] chan_data_error;
+  logic [NumChannels-1:0][RequestTagWidth-1:0] chan_data_tag;
   logic irq;
 
   pgh_top u_top (
@@ -243,7 +244,8 @@ module tb_pgh_top;
         .data_ready_i(chan_data_ready[c]),
         .data_o      (chan_data[c]),
         .data_last_o (chan_data_last[c]),
-        .data_error_o(chan_data_error[c])
+        .data_error_o(chan_data_error[c]),
+        .data_tag_o  (chan_data_tag[c])
     );
   end
 
@@ -302,6 +304,13 @@ module tb_pgh_top;
           u_top.u_invariant_checker.open_descriptors()));
     check(u_top.u_invariant_checker.buffers_held() == 0, $sformatf(
           "%0d buffers still held after the last record", u_top.u_invariant_checker.buffers_held()));
+  endtask
+
+  // Channel reads still waiting for their verdict at the end of a run
+  task automatic check_open_reads();
+    int open = u_top.u_invariant_checker.reads_without_verdict();
+    if (open != 0) u_top.u_invariant_checker.show_open_reads();
+    check(open == 0, $sformatf("%0d channel reads sent without a verdict", open));
   endtask
 
   task automatic check(input bit condition, input string text);
@@ -702,6 +711,7 @@ module tb_pgh_top;
     check_channel_requests();
     if (finished) check_engine_cycles();
     check_invariants(finished && test_name != "scrub");
+    if (test_name != "scrub") check_open_reads();
     reset_accepts = 0;
     stray_requests = 0;
     u_memory.violations = 0;
@@ -874,6 +884,8 @@ module tb_pgh_top;
   `include "tb_top_errors.svh"
 
   `include "tb_top_pool.svh"
+
+  `include "tb_top_chanfault.svh"
 
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
@@ -1065,6 +1077,8 @@ module tb_pgh_top;
         run_wait_quiesce({directory, "/fullpool.txt"});
       end else if (names[t] == "waitdisable") begin
         run_wait_disable({directory, "/fullpool.txt"});
+      end else if (names[t] == "chanfault") begin
+        run_chanfault(path);
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
       end else if (names[t].substr(0, 4) == "upset") begin

@@ -27,6 +27,10 @@ TOP_TESTS += $(TOP_ERROR_TESTS)
 TOP_POOL_TESTS := fullpool softquota waitreset waitquiesce waitdisable
 TOP_TESTS += $(TOP_POOL_TESTS)
 TOP_SCENARIOS += fullpool softquota
+
+# Channel faults on seven channels beside one clean channel
+TOP_TESTS += chanfault
+TOP_SCENARIOS += chanfault
 TOP_KNOWN_ISSUES :=
 
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'

@@ -330,3 +330,99 @@ order, and ``error_rate(die_class, offset_index)`` gives the exact error rate of
 class table. ``die_map`` replaces the default population and ``seed`` the global
 seed. The model tests in ``model/tests/test_die.py`` check the worked example and
 compare measured error rates with the table.
+
+NAND channel sequencer model
+----------------------------
+
+``dv/top/pgh_nand_channel.sv`` plays one channel's sequencer in the top-level
+testbench and in the model self-test (``make test-top-models``). It accepts a request
+while fewer than two of its own are open, senses the addressed codeword through the die
+model and returns one transfer of 1,184 beats for a hard read or three for a soft
+sense. Senses follow one another, each 1,600 cycles after the later of the request and
+the previous sense, so the next page is sensed while the current one is transferred.
+Every beat carries the tag of its request (``data_tag_o``, the three least significant
+bits of the request). ``gap_percent[c]`` in ``pgh_die_pkg`` leaves a cycle idle with that
+chance before each beat, and ``request_ready_high`` holds the request ready high and
+leaves the limit of two requests to the block.
+
+Fault modes
+~~~~~~~~~~~
+
+A fault is planted on a NAND address. The vector file names it with a ``fault`` line,
+or a ``softfault`` line that also names the transfer of a soft sense, and the model
+applies it once, to the first request of that address. A test can also fill
+``fault_kind`` and ``fault_transfer`` itself.
+
+.. list-table:: Channel model fault kinds
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Kind
+     - Name
+     - What the transfer does
+   * - 1
+     - ``FaultFlag``
+     - ``chan_data_error_i`` on beat 501
+   * - 2
+     - ``FaultShort``
+     - early last, the transfer ends at beat 600
+   * - 3
+     - ``FaultLong``
+     - 1,200 beats, with the last on beat 1,200
+   * - 4
+     - ``FaultNoLast``
+     - 1,184 beats without a last, then the next transfer
+   * - 5
+     - ``FaultExtraLast``
+     - a second last on beat 501 of a full transfer
+   * - 6
+     - ``FaultStop``
+     - stops after 300 beats and abandons the request at the port's timeout
+   * - 7
+     - ``FaultStopResume``
+     - stops after 300 beats and sends the rest 1.5 times ``CHAN_TIMEOUT`` later, after
+       the timeout
+   * - 8
+     - ``FaultSilent``
+     - never answers the request and abandons it at the port's timeout
+   * - 9
+     - ``FaultWrongTag``
+     - the transfer carries its request's tag with bit 2 inverted
+   * - 10
+     - ``FaultStaleTag``
+     - the final transfer is sent twice, the copy under the same, by then retired, tag
+
+Stray beats are asked for by the test. Write a count into ``stray_beats[c]``, and the
+model sends that many beats, the last with a last flag, as soon as it has no request
+open, no transfer queued and no request presented. The beats carry the tag of the most
+recent request, which the port does not give out again for seven requests. The model
+clears ``stray_beats[c]`` when the run starts.
+
+The model of the port's view
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Beside the sequencer, the model follows the channel rules of the interface
+specification (section Channel ports) to predict what the port makes of every beat. The
+prediction uses only the ports and ``chan_timeout``, which the test sets to the value
+it writes into ``CHAN_TIMEOUT``. The rules coded are these:
+
+* A beat is data when its tag is that of the oldest request that the port still waits
+  for. Any other beat is dropped, and each run of dropped beats counts once. A run ends
+  at the next beat taken as data or at a fault.
+* A data beat with a last before beat 1,184, or beat 1,184 without a last, is a framing
+  fault.
+* The timer is cleared in a cycle with an accepted request or beat. It counts a cycle
+  in which a request is waited for and no beat is presented, or a request is presented
+  and not accepted. A count at ``chan_timeout`` is a timeout fault.
+* At a fault every request the port waits for fails, a request accepted in the fault
+  cycle included, and so does a request presented and not yet accepted. Its data is
+  dropped whenever it comes.
+
+At each fault the model appends an entry to ``channel_faults`` (channel, cause, time
+and the number of reads) and one entry per failed read to ``faulted_reads``. A read is
+named by its address word, its kind and its ordinal among the requests of that address,
+and whether its request was still presented. The test matches the ordinal with the
+descriptor's channel reads in the model, which gives the step at which the read ends.
+``framings_seen[c]``, ``timeouts_seen[c]``, ``dropped_runs[c]`` and ``dropped_beats[c]``
+count the faults and dropped beats of each channel, so their sum is the value that
+``CHANNEL_FAULT[c]`` must hold. ``clear_channel_faults()`` clears all of them.

@@ -457,6 +457,22 @@ the five alone.
        descriptors it had admitted, admit no more and show no context in flight, while
        every other partition completes, and after ``enable`` is set again every
        descriptor must complete.
+   * - ``chanfault``
+     - Eight partitions, each reading seven pages on its own channel with
+       ``CHAN_TIMEOUT`` at 8,192 cycles (about five senses). Channel 0 drops the last of
+       its second read, channel 1 stops in its second read and sends the rest after the
+       timeout, channel 2 never answers its second read and stops in its fifth, channel
+       3 sends an extra last in its second read, channel 5 ends the low transfer of a
+       soft sense early and channel 6 returns a wrong tag. Channel 4 gets 40 stray beats
+       once its first three records are written, with the rest of its ring published
+       only then, and later repeats a finished transfer under its stale tag. Channel 7
+       is clean. Every read that the channel model finds outstanding or presented at a
+       fault must complete as channel error at its step, with the record fields that
+       the model gives for that read, and every other record, on every channel, must
+       equal the model's. ``CHANNEL_FAULT[c]`` must equal the faults and dropped runs
+       that the channel model predicts, ``SAFE_IRQ_STATUS[3]`` must be set after the
+       faults and clear before them, and both must clear. The channel request rule is
+       not judged in this test, because it follows last flags and not tags.
 
 Requirements and their tests
 ----------------------------
@@ -499,6 +515,12 @@ yet.
      - ``erased`` (hard reads, a failed centre and a failed low transfer of a soft
        sense), ``test-chan``
      -
+   * - Channel faults (framing, timeout, dropped beats), the reads they end,
+       ``CHAN_TIMEOUT``, ``CHANNEL_FAULT``, ``SAFE_IRQ_STATUS[3]``
+     - ``chanfault``, channel model self-test in ``test-top-models``
+     - ``CHAN_TIMEOUT`` of 0, a new value while a timer counts, a timeout while a read
+       waits for a buffer, saturation of ``CHANNEL_FAULT``, ``irq_o`` from bit 3, a
+       memory error and a channel fault on one read
    * - Two requests per channel, next request after the first beat of the final transfer
      - request check in every top-level run, ``random1`` (channel model's ready held
        high), ``test-chan``
@@ -617,7 +639,9 @@ result line, so a violation fails the test.
 
 At the end of every run in which each descriptor completed, the testbench also checks
 that no admitted descriptor lacks its record and that no read is still claimed, bound
-or not. The
+or not. At the end of every run but ``scrub-playback``, finished or not, it also checks
+that every request that a sequencer accepted has had its verdict on the ready port, and
+it lists the reads that have not, with their channel, address and request cycle. The
 buffer check is left out of ``scrub-playback``, because patrol reads keep their
 buffers busy after the last host record. Descriptors and buffers are forgotten at
 every reset of the block, since a reset drops parked contexts. The checker does not

@@ -406,17 +406,21 @@ specification (section Channel ports) to predict what the port makes of every be
 prediction uses only the ports and ``chan_timeout``, which the test sets to the value
 it writes into ``CHAN_TIMEOUT``. The rules coded are these:
 
-* A beat is data when its tag is that of the oldest request that the port still waits
-  for. Any other beat is dropped, and each run of dropped beats counts once. A run ends
-  at the next beat taken as data or at a fault.
+* A beat is data when its tag is that of the oldest live read whose request was
+  accepted in an earlier cycle. Any other beat is dropped. A run of dropped beats counts
+  once, and it ends at the next beat taken as data or at a dropped beat with another tag.
 * A data beat with a last before beat 1,184, or beat 1,184 without a last, is a framing
   fault.
-* The timer is cleared in a cycle with an accepted request or beat. It counts a cycle
-  in which a request is waited for and no beat is presented, or a request is presented
-  and not accepted. A count at ``chan_timeout`` is a timeout fault.
-* At a fault every request the port waits for fails, a request accepted in the fault
-  cycle included, and so does a request presented and not yet accepted. Its data is
+* The timer is cleared in a cycle with an accepted request, a beat taken as data or no
+  live read, where a presented request counts as live unless it failed. It holds while a
+  beat of the oldest live read waits, and it counts in every other cycle, dropped beats
+  included. A timeout is taken at the start of the first cycle whose count is at or above
+  ``chan_timeout``, before the beat of that cycle.
+* At a fault every request that the port waits for fails, and so does a request that is
+  presented in the fault cycle, whether or not the sequencer accepts it then. Its data is
   dropped whenever it comes.
+* The port may hold its ready low only for a beat of the oldest live read. Every other
+  cycle with a beat and a low ready adds to ``stalled_drops[c]``.
 
 At each fault the model appends an entry to ``channel_faults`` (channel, cause, time
 and the number of reads) and one entry per failed read to ``faulted_reads``. A read is
@@ -424,5 +428,5 @@ named by its address word, its kind and its ordinal among the requests of that a
 and whether its request was still presented. The test matches the ordinal with the
 descriptor's channel reads in the model, which gives the step at which the read ends.
 ``framings_seen[c]``, ``timeouts_seen[c]``, ``dropped_runs[c]`` and ``dropped_beats[c]``
-count the faults and dropped beats of each channel, so their sum is the value that
-``CHANNEL_FAULT[c]`` must hold. ``clear_channel_faults()`` clears all of them.
+count the faults and dropped beats of each channel, and the sum of the first three is
+the value that ``CHANNEL_FAULT[c]`` must hold. ``clear_channel_faults()`` clears all of them.

@@ -470,7 +470,8 @@ the five alone.
        fault must complete as channel error at its step, with the record fields that
        the model gives for that read, and every other record, on every channel, must
        equal the model's. ``CHANNEL_FAULT[c]`` must equal the faults and dropped runs
-       that the channel model predicts, ``SAFE_IRQ_STATUS[3]`` must be set after the
+       that the channel model predicts, no port may hold its ready low for a beat that
+       it must drop, ``SAFE_IRQ_STATUS[3]`` must be set after the
        faults and clear before them, and both must clear. The channel request rule is
        not judged in this test, because it follows last flags and not tags.
 

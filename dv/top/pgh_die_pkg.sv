@@ -72,6 +72,7 @@ package pgh_die_pkg;
   int dropped_beats[NumChannels];
   int timeouts_seen[NumChannels];
   int framings_seen[NumChannels];
+  int stalled_drops[NumChannels];
 
   function automatic logic [31:0] fmix32(input logic [31:0] value);
     logic [31:0] h;
@@ -134,6 +135,7 @@ package pgh_die_pkg;
       dropped_beats[c] = 0;
       timeouts_seen[c] = 0;
       framings_seen[c] = 0;
+      stalled_drops[c] = 0;
       stray_beats[c] = 0;
     end
   endfunction

@@ -76,6 +76,7 @@ module pgh_nand_channel
   port_request_t port_requests[$];
   int timer;
   bit in_run;
+  logic [RequestTagWidth-1:0] run_tag;
   bit presented_failed;
 
   initial void'($urandom(Seed + Channel));
@@ -176,14 +177,16 @@ module pgh_nand_channel
     end
   endtask
 
-  // Judge a beat the port took: data of its oldest request, or dropped
-  function automatic int port_beat();
+  // Judge a beat the port took: data of its oldest live read, or dropped
+  function automatic int port_beat(output bit taken);
     bit last_early;
     bit last_missing;
-    if (port_requests.size() == 0 || data_tag_o != port_requests[0].tag) begin
+    taken = port_requests.size() > 0 && data_tag_o == port_requests[0].tag;
+    if (!taken) begin
       dropped_beats[Channel]++;
-      if (!in_run) dropped_runs[Channel]++;
-      in_run = 1'b1;
+      if (!in_run || data_tag_o != run_tag) dropped_runs[Channel]++;
+      in_run  = 1'b1;
+      run_tag = data_tag_o;
       return 0;
     end
     in_run = 1'b0;
@@ -197,8 +200,14 @@ module pgh_nand_channel
     return 0;
   endfunction
 
+  // Whether the beat on the bus belongs to the oldest live read, which may wait for a buffer
+  function automatic bit oldest_waits();
+    return data_valid_o && !data_ready_i && port_requests.size() > 0
+        && data_tag_o == port_requests[0].tag;
+  endfunction
+
   // Fail every read the port waits for, and give up the ones this sequencer abandoned
-  function automatic void take_fault(input int cause);
+  function automatic void take_fault(input int cause, input bit presented);
     channel_fault_t fault;
     faulted_read_t read;
     bit failed[int];
@@ -218,7 +227,7 @@ module pgh_nand_channel
       faulted_reads.push_back(read);
       fault.reads++;
     end
-    if (req_valid_i && !req_ready_o) begin
+    if (presented) begin
       read.word = address_word(Channel, req_i.address);
       read.kind = req_i.kind;
       read.ordinal = request_count.exists(read.word) ? request_count[read.word] : 0;
@@ -229,7 +238,6 @@ module pgh_nand_channel
     end
     port_requests.delete();
     timer = 0;
-    in_run = 1'b0;
     if (cause == CauseTimeout) timeouts_seen[Channel]++;
     else framings_seen[Channel]++;
     channel_faults.push_back(fault);
@@ -305,6 +313,7 @@ module pgh_nand_channel
       port_requests.delete();
       timer = 0;
       in_run = 1'b0;
+      run_tag = '0;
       presented_failed = 1'b0;
       req_ready_o <= 1'b0;
       data_valid_o <= 1'b0;
@@ -315,12 +324,23 @@ module pgh_nand_channel
     end else begin
       automatic bit beat_taken = data_valid_o && data_ready_i;
       automatic bit request_taken = req_valid_i && req_ready_o;
+      automatic bit data_beat = 1'b0;
+      automatic bit hold = oldest_waits();
+      automatic bit faulted = 1'b0;
       automatic int cause = 0;
       cycle++;
 
+      // A timeout comes before any beat of its cycle
+      if (chan_timeout > 0 && timer >= chan_timeout) begin
+        take_fault(CauseTimeout, req_valid_i && !presented_failed);
+        faulted = 1'b1;
+        hold = 1'b0;
+      end
+      if (data_valid_o && !data_ready_i && !hold) stalled_drops[Channel]++;
+
       // Retire the beat just taken
       if (beat_taken) begin
-        cause = port_beat();
+        cause = port_beat(data_beat);
         beat++;
         if (beat == transfers[0].beats) begin
           if (transfers[0].closes_request) outstanding--;
@@ -331,13 +351,15 @@ module pgh_nand_channel
       end
 
       if (request_taken) accept(req_i);
+      if (cause != 0) begin
+        take_fault(cause, req_valid_i && !request_taken && !presented_failed);
+        faulted = 1'b1;
+      end
 
       // Response timer of the port
-      if (request_taken || beat_taken) timer = 0;
-      else if ((port_requests.size() > 0 && !data_valid_o) || (req_valid_i && !req_ready_o))
-        timer++;
-      if (cause == 0 && chan_timeout > 0 && timer >= chan_timeout) cause = CauseTimeout;
-      if (cause != 0) take_fault(cause);
+      if (faulted || request_taken || data_beat) timer = 0;
+      else if (port_requests.size() == 0 && !(req_valid_i && !presented_failed)) timer = 0;
+      else if (!hold) timer++;
 
       // Resume a stopped transfer after its pause
       if (paused && resume_at >= 0 && cycle >= resume_at) paused = 1'b0;

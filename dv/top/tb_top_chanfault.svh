@@ -107,6 +107,9 @@
         check(dropped_runs[c] >= dropped, $sformatf(
               "channel %0d dropped %0d runs of beats, at least %0d planned", c, dropped_runs[c],
               dropped));
+      check(stalled_drops[c] == 0, $sformatf(
+            "channel %0d held ready low for %0d cycles on a beat it had to drop", c,
+            stalled_drops[c]));
       read_reg(RegChannelFault + 12'(4 * c), value);
       check(value == 32'(total), $sformatf("CHANNEL_FAULT[%0d] reads %0d, model %0d", c, value,
                                            total));

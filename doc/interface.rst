@@ -258,7 +258,8 @@ for every status other than OK.
      - Malformed descriptor, nothing read or written
    * - 4
      - Channel error
-     - Sequencer error flag or wrong transfer length, no sector written
+     - Sequencer error flag, or a channel fault (framing, timeout or stray beat) while
+       the read was outstanding, no sector written
    * - 5
      - Bus error
      - A write response of the sector carried an error
@@ -352,12 +353,66 @@ of every earlier request has been accepted. The sequencer can therefore sense th
 while the current one is transferred, and never holds two requests that both wait for
 a sense.
 
-A transfer with ``chan_data_error_i`` on any beat, a last before beat 1,184 or no
-last on beat 1,184 fails the read with status channel error. After a missing last the
-block drops beats up to and including the next last. A soft sense whose center or low
-transfer fails still receives all three transfers before it completes. Data of a
-failed transfer is never written into any buffer, and the next transfer is received
-normally. The block accepts no data beat for which it has no request outstanding.
+A transfer ends at its last flag or at beat 1,184, whichever comes first. A beat with
+``chan_data_error_i`` fails its read with status channel error and leaves the framing
+intact, so the next transfer is received normally. A soft sense whose center or low
+transfer carries the flag still receives all three transfers before it completes. A
+failed read is never decoded, and its verdict releases its buffer.
+
+Channel faults
+~~~~~~~~~~~~~~
+
+The port protects itself against a sequencer that breaks the framing, stops or sends
+data nobody asked for. Each of the events below is a channel fault.
+
+.. list-table:: Channel faults
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Fault
+     - Condition
+   * - Framing
+     - A last flag before beat 1,184 of a transfer (early or extra last), or no last flag
+       on beat 1,184 (missing last)
+   * - Timeout
+     - The response timer of the channel reaches ``CHAN_TIMEOUT``
+   * - Stray beat
+     - A beat is presented while the channel has no request outstanding and the port is
+       not draining. The port accepts the beat and drops it.
+
+A request is outstanding from the cycle in which the sequencer accepts it
+(``chan_req_valid_o`` and ``chan_req_ready_i`` high) until the cycle in which the last
+beat of its final transfer is accepted, or until a fault. Each channel has its own
+response timer. The timer is cleared in the cycle a request is accepted and in every
+cycle a beat is accepted. It counts every cycle in which the channel has at least one
+request outstanding and ``chan_data_valid_i`` is low. A beat that is presented but not
+accepted, for example while the port waits to bind a buffer, holds the timer. The
+timeout is taken in the cycle of the ``CHAN_TIMEOUT``-th count, so a request accepted
+in cycle ``t`` that never sees a beat times out in cycle ``t + CHAN_TIMEOUT``. A
+``CHAN_TIMEOUT`` of 0 disables the timer.
+
+Every fault has the same outcome. Each read outstanding on the channel at the fault
+completes with status channel error at its current ladder step and is not retried,
+however many transfers a soft sense has received. The port then drains. From the cycle
+after the fault it holds ``chan_data_ready_o`` high and drops every beat until
+``chan_data_valid_i`` has been low for ``CHAN_TIMEOUT`` consecutive cycles, or for 16
+cycles while ``CHAN_TIMEOUT`` is 0. The rest of a misframed transfer and any beat that
+arrives after a timeout are dropped by the drain, and a beat dropped by the drain is not
+a new fault. While the sequencer keeps streaming, the channel stays in the drain.
+
+The port sends no request while it drains. Reads that the ladder has issued to the
+channel but whose request the sequencer has not accepted are not affected, and they are
+sent after the drain and complete normally. A request offered at the fault is withdrawn,
+so ``chan_req_valid_o`` falls in the cycle after the fault, and the port offers the same
+request again in the cycle after the last quiet cycle of the drain. Apart from this case
+``chan_req_valid_o`` stays high until the sequencer accepts the request. A read that
+follows a faulty transfer on the same channel therefore either fails with it, when its
+request was accepted before or in the cycle of the fault, or completes normally after
+the drain.
+
+Every fault counts once in ``CHANNEL_FAULT[c]`` of its channel and sets
+``SAFE_IRQ_STATUS.channel_fault`` (section Safety). A draining port counts as an
+outstanding channel transfer for ``STATUS.idle``.
 
 Buffer binding
 ~~~~~~~~~~~~~~
@@ -383,8 +438,11 @@ A read binds before any of its beats is checked, so a read that fails on the cha
 holds its buffer until its failure verdict releases it. A read whose descriptor word
 cannot be read at issue never reaches a channel, and its place in the quota is
 returned two cycles after the issue. Every other read binds at its first beat, whatever
-its status turns out to be. Neither ``PART_CONTROL.enable`` nor
-``CONTROL.quiesce`` stops a bind, so every issued read binds, transfers and finishes.
+its status turns out to be. A read that a channel fault ends before its first beat binds
+a buffer for its verdict alone, and the verdict releases that buffer and with it the
+read's place in the quota. This bind waits like a first beat while no buffer may be
+bound. Neither ``PART_CONTROL.enable`` nor
+``CONTROL.quiesce`` stops a bind, so every issued read binds and finishes.
 A waiting transfer counts as an outstanding channel transfer for ``STATUS.idle``, and
 it ends only when a buffer is released at the end of an engine load or by a verdict.
 After a code table fault no load ends, so reload the table before you wait for
@@ -502,6 +560,11 @@ registers are at 0x000 and partition ``p`` has its registers at
      - WO
      - [0] commit, sets ``table_loaded``; [1] unload, clears it. A write with
        ``commit`` set gets ``PSLVERR`` while ``engines_idle`` is clear
+   * - 0x020
+     - ``CHAN_TIMEOUT``
+     - RW
+     - [23:0] response timeout of every channel port in cycles, 0 disables the timer.
+       Reset value 0x010000 (1.024 ms)
    * - 0x040 + 4p
      - ``ENGINE_CYCLES[p]``
      - RO
@@ -793,7 +856,7 @@ bit is set whose enable bit is set as well, in any of the three pairs.
      - Refresh request queued or dropped, RAM scrub late
    * - ``SAFE_IRQ_STATUS``
      - ``SAFE_IRQ_ENABLE``
-     - TMR mismatch, ECC corrected, ECC uncorrectable
+     - TMR mismatch, ECC corrected, ECC uncorrectable, channel fault
 
 Status bits are set by their event and cleared by writing 1. An event in the same
 cycle as the clearing write leaves the bit set. Enable bits only mask ``irq_o``, so a
@@ -812,7 +875,8 @@ It covers the settings of every partition as well, both the shadow settings that
 write and the active settings that an apply takes, soft-step LUTs included. It also
 covers the registers that carry a context, a buffer or an address between stages: the
 ladder's event outputs, read commands and held admission and the entries of its read
-and BCH result queues, the channel ports' read requests and zero counts, the framing
+and BCH result queues, the channel ports' read requests and zero counts, response timers, drain state and
+outstanding counts, the ``CHAN_TIMEOUT`` setting, the framing
 flags of the codeword loads and of the corrected sectors and AXI write beats, the
 engines' decode results and the memory error flag of their input reads, the BCH
 decoders' error lists and correction masks, the code table words on their way to the
@@ -903,6 +967,10 @@ error registers, which keep the source, bank and word address of the first
 uncorrectable error until you write ``FIRST_ERROR``. When several memories fail in the
 same cycle, the lowest bank of the lowest source is kept.
 
+The unit also counts the channel faults of each channel port (section Channel faults).
+Every fault adds one to ``CHANNEL_FAULT[c]`` and sets bit 3 of ``SAFE_IRQ_STATUS``. It
+does not touch the first error registers.
+
 .. list-table:: Safety registers (window at 0xC00)
    :header-rows: 1
    :widths: 12 24 10 54
@@ -914,7 +982,7 @@ same cycle, the lowest bank of the lowest source is kept.
    * - 0xC00
      - ``SAFE_IRQ_STATUS``
      - W1C
-     - [0] TMR mismatch, [1] ECC corrected, [2] ECC uncorrectable
+     - [0] TMR mismatch, [1] ECC corrected, [2] ECC uncorrectable, [3] channel fault
    * - 0xC04
      - ``SAFE_IRQ_ENABLE``
      - RW
@@ -932,6 +1000,10 @@ same cycle, the lowest bank of the lowest source is kept.
      - ``SOURCES``
      - RO
      - [7:0] TMR sources (16), [15:8] RAM sources (59)
+   * - 0xC20 + 4c
+     - ``CHANNEL_FAULT[c]``
+     - RO
+     - [15:0] channel faults of channel c (0 to 7), saturating, any write clears
    * - 0xC40 + 4s
      - ``TMR_COUNT[s]``
      - RC
@@ -1367,6 +1439,16 @@ The cases below are the ones where two requests can meet on one address or resou
    * - Doorbell of a disabled or failed partition
      - The index is recorded. Nothing is fetched until the partition is enabled and
        not in its error state.
+   * - Request accepted by the sequencer in the cycle of a channel fault
+     - The read is outstanding at the fault and completes with channel error.
+   * - Beat presented in the cycle in which the sequencer accepts a request, with no
+       earlier request outstanding on the channel
+     - The port holds ``chan_data_ready_o`` low in that cycle, so the beat is not a
+       stray beat. It is taken as the first beat of the new read once a buffer is bound.
+   * - ``CHAN_TIMEOUT`` written while a timer counts or a port drains
+     - Every port compares with the new value from the next cycle. A timer already at or
+       above it times out at its next count, and a drain already quiet for that long ends
+       in its next quiet cycle.
    * - Record write error of a partition in the cycle of the write that clears its
        error
      - The partition stays in its error state and its retirement stays stopped, so

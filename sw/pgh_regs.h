@@ -16,6 +16,7 @@
 #define PGH_TABLE_INDEX 0x014u
 #define PGH_TABLE_DATA 0x018u
 #define PGH_TABLE_CONTROL 0x01Cu
+#define PGH_CHAN_TIMEOUT 0x020u
 #define PGH_ENGINE_CYCLES(p) (0x040u + 4u * (uint32_t)(p))
 
 #define PGH_NUM_PARTITIONS 8u
@@ -75,6 +76,7 @@
 #define PGH_FIRST_ERROR 0xC08u
 #define PGH_FIRST_ERROR_ADDRESS 0xC0Cu
 #define PGH_SOURCES 0xC10u
+#define PGH_CHANNEL_FAULT(c) (0xC20u + 4u * (uint32_t)(c))
 #define PGH_TMR_COUNT(s) (0xC40u + 4u * (uint32_t)(s))
 #define PGH_ECC_CORRECTED(r) (0xD00u + 4u * (uint32_t)(r))
 #define PGH_ECC_UNCORRECTABLE(r) (0xE00u + 4u * (uint32_t)(r))
@@ -84,7 +86,8 @@
 #define PGH_SAFE_IRQ_TMR (1u << 0)
 #define PGH_SAFE_IRQ_ECC_CORRECTED (1u << 1)
 #define PGH_SAFE_IRQ_ECC_UNCORRECTABLE (1u << 2)
-#define PGH_SAFE_IRQ_ALL 0x7u
+#define PGH_SAFE_IRQ_CHANNEL_FAULT (1u << 3)
+#define PGH_SAFE_IRQ_ALL 0xFu
 
 /* FIRST_ERROR and FIRST_ERROR_ADDRESS */
 #define PGH_FIRST_ERROR_SOURCE_MASK 0xFFu
@@ -136,6 +139,12 @@
 #define PGH_TABLE_DATA_MASK 0x7FFFFFFFu
 #define PGH_TABLE_COMMIT (1u << 0)
 #define PGH_TABLE_UNLOAD (1u << 1)
+
+/* CHAN_TIMEOUT, in cycles of the 64 MHz clock, 0 disables the timer */
+#define PGH_CHAN_TIMEOUT_MASK 0x00FFFFFFu
+#define PGH_CHAN_TIMEOUT_RESET 0x00010000u
+#define PGH_CHAN_DRAIN_MIN 16u
+#define PGH_NUM_CHANNELS 8u
 
 /* Ring registers */
 #define PGH_RING_BASE_ALIGN 32u

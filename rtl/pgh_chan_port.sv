@@ -16,6 +16,7 @@ module pgh_chan_port
     input  logic          [ChannelBeatWidth-1:0] data_i,
     input  logic                                 data_last_i,
     input  logic                                 data_error_i,
+    input  logic          [ChanTimeoutWidth-1:0] timeout_i,
     output logic                                 bind_request_o,
     output partition_t                           bind_partition_o,
     input  logic                                 bind_grant_i,
@@ -26,6 +27,7 @@ module pgh_chan_port
     input  logic                                 done_pop_i,
     output read_done_t                           done_o,
     output logic                                 idle_o,
+    output logic                                 fault_o,
     output ram_event_t                           ram_event_o,
     output logic                                 tmr_mismatch_o
 );
@@ -67,6 +69,8 @@ module pgh_chan_port
     transfer_e             transfer;
     logic [BeatWidth-1:0]  beat;
     logic                  drop;
+    logic                  orphan;
+    logic                  fault;
     logic                  channel_error;
     logic                  memory_error;
     logic                  epoch;
@@ -82,6 +86,11 @@ module pgh_chan_port
   } control_t;
 
   typedef struct packed {
+    logic [ChanTimeoutWidth-1:0] response;
+    logic [ChanTimeoutWidth-1:0] quiet;
+  } timer_t;
+
+  typedef struct packed {
     nand_request_t                  request;
     logic [1:0][ZeroCountWidth-1:0] slot_zeros;
     logic [ZeroCountWidth-1:0]      zeros;
@@ -89,6 +98,7 @@ module pgh_chan_port
 
   control_t control_d, control_q;
   held_t held_d, held_q;
+  timer_t timer_d, timer_q;
 
   logic [ShiftBits-1:0] shift_d, shift_q;
   logic [Circulant-1:0] column_data_d, column_data_q;
@@ -98,14 +108,17 @@ module pgh_chan_port
   column_t merge_address;
   logic commanded_buffer;
   logic merge_read_valid, merge_uncorrectable;
-  logic merge_mismatch, control_mismatch, held_mismatch;
+  logic merge_mismatch, control_mismatch, held_mismatch, timer_mismatch;
   logic [Circulant-1:0] merge_read_data;
 
   logic receive_slot, tail_slot, receiving, sensing;
   buffer_t   receive_buffer;
   transfer_e final_transfer;
   logic accept_command, request_fire, accept_beat;
-  logic beat_error, keep_beat, transfer_end, finish;
+  logic read_beat, stray_beat, at_count, keep_beat, transfer_end, finish;
+  logic framing_fault, timeout_fault, fault, drain_end, counting;
+  logic [CountWidth-1:0] open_reads, bound_reads;
+  logic [ChanTimeoutWidth-1:0] quiet_limit;
   logic memory_error_now;
   logic [ZeroCountWidth-1:0] beat_zeros, zeros_total;
   logic [LaneBeatWidth-1:0] lane_beat;
@@ -118,20 +131,23 @@ module pgh_chan_port
     end
   end
 
+  // Locate the receiving and free slots
   always_comb begin
-    control_d = control_q;
-    held_d = held_q;
-    shift_d = shift_q;
-    column_data_d = column_data_q;
-
-    // Locate the receiving and free slots
     receive_slot = control_q.head ^ control_q.finished[0];
     tail_slot = control_q.head ^ control_q.used[0];
     receive_buffer = control_q.slot[receive_slot].buffer;
-    receiving = control_q.requested > control_q.finished;
+    receiving = (control_q.requested > control_q.finished) && !control_q.orphan;
     final_transfer = (control_q.slot[receive_slot].kind == ReadSoft) ? TransferHigh :
         TransferCenter;
     lane_beat = control_q.beat[LaneBeatWidth-1:0];
+  end
+
+  always_comb begin
+    control_d = control_q;
+    held_d = held_q;
+    timer_d = timer_q;
+    shift_d = shift_q;
+    column_data_d = column_data_q;
 
     // Take the next command only once no request is left sensing. Its read counts in the
     // partition quota from its issue, and the sequencer cannot start the next sense before
@@ -140,24 +156,50 @@ module pgh_chan_port
         (control_q.requested != control_q.finished + CountWidth'(control_q.streaming));
 
     // Handshakes
+    // With nothing owed every beat is taken as a stray beat, except in the cycle a request
+    // is accepted. That beat waits and becomes the first beat of the new read.
     command_ready_o = control_q.running && (control_q.used < CountWidth'(MaxOutstandingReads)) &&
         !sensing;
     accept_command = command_valid_i && command_ready_o;
-    request_fire = control_q.request_valid && req_ready_i;
+    request_fire = req_valid_o && req_ready_i;
     data_ready_o = control_q.running && receiving && control_q.bound;
+    if (control_q.drop || (!receiving && !request_fire)) data_ready_o = control_q.running;
     accept_beat = data_valid_i && data_ready_o;
 
     // Classify the beat
     memory_error_now = merge_read_valid && merge_uncorrectable &&
         (control_q.return_epoch == control_q.epoch);
-    beat_error = data_error_i || (data_last_i != (control_q.beat == LastBeat));
-    keep_beat = accept_beat && !control_q.drop && !beat_error && !control_q.channel_error &&
-        !control_q.memory_error;
-    transfer_end = accept_beat && data_last_i;
+    read_beat = accept_beat && !control_q.drop && receiving;
+    stray_beat = accept_beat && !control_q.drop && !receiving;
+    at_count = control_q.beat == LastBeat;
+    framing_fault = read_beat && (data_last_i != at_count);
+    transfer_end = read_beat && data_last_i && at_count;
     finish = transfer_end && (control_q.transfer == final_transfer);
+    keep_beat = read_beat && !framing_fault && !data_error_i && !control_q.channel_error &&
+        !control_q.memory_error;
     zeros_total = held_q.zeros;
-    if (accept_beat && !control_q.drop && control_q.transfer == TransferCenter) begin
+    if (read_beat && control_q.transfer == TransferCenter) begin
       zeros_total = held_q.zeros + beat_zeros;
+    end
+
+    // Time the sequencer's answer and the quiet line of a drain
+    counting = receiving && !data_valid_i;
+    timeout_fault = counting && (timeout_i != '0) &&
+        ({1'b0, timer_q.response} + 1'b1 >= {1'b0, timeout_i});
+    quiet_limit = (timeout_i == '0) ? ChanTimeoutWidth'(DrainQuietMin) : timeout_i;
+    drain_end = control_q.drop && !data_valid_i &&
+        ({1'b0, timer_q.quiet} + 1'b1 >= {1'b0, quiet_limit});
+    fault = framing_fault || timeout_fault || stray_beat;
+
+    if (!receiving || request_fire || accept_beat || fault) begin
+      timer_d.response = '0;
+    end else if (counting) begin
+      timer_d.response = timer_q.response + 1'b1;
+    end
+    if (!control_q.drop || data_valid_i || drain_end) begin
+      timer_d.quiet = '0;
+    end else begin
+      timer_d.quiet = timer_q.quiet + 1'b1;
     end
 
     // Assemble the column block
@@ -185,21 +227,18 @@ module pgh_chan_port
     end
 
     // Track errors and the beat position
-    if (accept_beat && !control_q.drop && beat_error) begin
+    if (read_beat && data_error_i) begin
       control_d.channel_error = 1'b1;
     end
     if (memory_error_now) begin
       control_d.memory_error = 1'b1;
     end
-    if (accept_beat) begin
+    if (read_beat) begin
       held_d.zeros = zeros_total;
-      if (data_last_i) begin
+      if (transfer_end) begin
         control_d.beat = '0;
-        control_d.drop = 1'b0;
         control_d.transfer = transfer_e'(control_q.transfer + 2'd1);
-      end else if (!control_q.drop && control_q.beat == LastBeat) begin
-        control_d.drop = 1'b1;
-      end else if (!control_q.drop) begin
+      end else begin
         control_d.beat = control_q.beat + BeatWidth'(1);
       end
     end
@@ -213,7 +252,7 @@ module pgh_chan_port
     end
 
     // Note the first beat of the final transfer
-    if (accept_beat && control_q.transfer == final_transfer) begin
+    if (read_beat && control_q.transfer == final_transfer) begin
       control_d.streaming = 1'b1;
     end
 
@@ -227,7 +266,7 @@ module pgh_chan_port
       control_d.epoch = !control_q.epoch;
       held_d.zeros = '0;
       held_d.slot_zeros[receive_slot] = zeros_total;
-      if (control_q.channel_error || (!control_q.drop && beat_error)) begin
+      if (control_q.channel_error || data_error_i) begin
         control_d.slot[receive_slot].status = ReadChannelError;
       end else if (control_q.memory_error || memory_error_now) begin
         control_d.slot[receive_slot].status = ReadMemoryError;
@@ -235,6 +274,48 @@ module pgh_chan_port
         control_d.slot[receive_slot].status = ReadOk;
       end
     end
+
+    // Fail every read owed at a fault
+    // Only the receiving read can hold a buffer. A read without one is kept as the orphan
+    // until a bind gives its verdict a buffer to release, because the ladder releases the
+    // buffer named in every failed completion.
+    open_reads = control_q.requested + CountWidth'(request_fire) - control_q.finished;
+    bound_reads = CountWidth'(control_q.bound);
+    if (fault && receiving) begin
+      control_d.streaming = 1'b0;
+      control_d.bound = 1'b0;
+      control_d.transfer = TransferCenter;
+      control_d.beat = '0;
+      control_d.channel_error = 1'b0;
+      control_d.memory_error = 1'b0;
+      control_d.epoch = !control_q.epoch;
+      control_d.orphan = open_reads > bound_reads;
+      held_d.zeros = '0;
+      if (control_q.bound) begin
+        control_d.slot[receive_slot].status = ReadChannelError;
+        held_d.slot_zeros[receive_slot] = '0;
+      end
+    end
+
+    // Give the orphan its verdict once it holds a buffer
+    if (control_q.orphan && bind_grant_i) begin
+      control_d.bound = 1'b0;
+      control_d.orphan = 1'b0;
+      control_d.slot[receive_slot].status = ReadChannelError;
+      held_d.slot_zeros[receive_slot] = '0;
+    end
+
+    // Start the drain at a fault and end it after the quiet cycles
+    case ({fault, drain_end})
+      2'b10: begin
+        control_d.drop = 1'b1;
+      end
+      2'b01: begin
+        control_d.drop = 1'b0;
+      end
+      default: ;
+    endcase
+    control_d.fault = fault;
 
     // Take a command and issue its request
     if (request_fire) begin
@@ -254,6 +335,12 @@ module pgh_chan_port
     control_d.used = control_q.used + CountWidth'(accept_command) - CountWidth'(done_pop_i);
     control_d.requested = control_q.requested + CountWidth'(request_fire) - CountWidth'(done_pop_i);
     control_d.finished = control_q.finished + CountWidth'(finish) - CountWidth'(done_pop_i);
+    if (fault && receiving) begin
+      control_d.finished = control_d.finished + bound_reads;
+    end
+    if (control_q.orphan && bind_grant_i) begin
+      control_d.finished = control_d.finished + CountWidth'(1);
+    end
     control_d.head = control_q.head ^ done_pop_i;
     control_d.running = merge_init_done;
   end
@@ -266,6 +353,17 @@ module pgh_chan_port
       .d_i       (control_d),
       .q_o       (control_q),
       .mismatch_o(control_mismatch)
+  );
+
+  // Hold the response and drain timers
+  pgh_tmr_reg #(
+      .Width($bits(timer_t))
+  ) u_timer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (timer_d),
+      .q_o       (timer_q),
+      .mismatch_o(timer_mismatch)
   );
 
   // Hold the request and zero counts
@@ -321,7 +419,7 @@ module pgh_chan_port
   );
 
   assign merge_uncorrectable = ram_event_o.uncorrectable;
-  assign tmr_mismatch_o = control_mismatch || held_mismatch || merge_mismatch;
+  assign tmr_mismatch_o = control_mismatch || held_mismatch || timer_mismatch || merge_mismatch;
 
   // Column writes into the codeword buffer
   assign write_valid_o = control_q.column_valid && (control_q.column_transfer != TransferLow);
@@ -330,13 +428,13 @@ module pgh_chan_port
   assign write_o.plane = control_q.column_transfer == TransferHigh;
   assign write_o.data = write_o.plane ? ~(column_data_q ^ low_q) : column_data_q;
 
-  // Ask for a buffer while the first beat of a read waits
-  assign bind_request_o = control_q.running && (control_q.requested > control_q.finished) &&
-      !control_q.bound && data_valid_i;
+  // Ask for a buffer while the first beat of a read waits, or for the verdict of the orphan
+  assign bind_request_o = control_q.running &&
+      ((receiving && !control_q.bound && data_valid_i) || control_q.orphan);
   assign bind_partition_o = control_q.slot[control_q.head ^ control_q.finished[0]].partition;
 
   // Request and completion outputs
-  assign req_valid_o = control_q.request_valid;
+  assign req_valid_o = control_q.request_valid && !control_q.drop;
   assign req_o = held_q.request;
   assign done_valid_o = control_q.finished != '0;
   assign done_o.context_id = control_q.slot[control_q.head].context_id;
@@ -344,7 +442,8 @@ module pgh_chan_port
   assign done_o.buffer = control_q.slot[control_q.head].buffer;
   assign done_o.status = control_q.slot[control_q.head].status;
   assign done_o.zero_count = held_q.slot_zeros[control_q.head];
-  assign idle_o = control_q.used == '0;
+  assign idle_o = (control_q.used == '0) && !control_q.drop;
+  assign fault_o = control_q.fault;
 
   // Slot invariants
   // Buffer held by a read in flight
@@ -361,12 +460,26 @@ module pgh_chan_port
   `PGH_ASSERT(PopOnlyFinished_A, done_pop_i |-> done_valid_o)
 
   // Handshakes
-  `PGH_ASSERT_STABLE(RequestStable_A, req_valid_o, req_ready_i, req_o)
+  `PGH_ASSERT(RequestStable_A,
+              (req_valid_o && !req_ready_i && !fault) |=> (req_valid_o && $stable(req_o)))
   `PGH_ASSERT_STABLE(CommandStable_A, command_valid_i, command_ready_o, command_i)
-  `PGH_ASSERT(DataOwed_A, data_ready_o |-> receiving)
+  `PGH_ASSERT(FirstBeatWaits_A, (request_fire && !receiving && !control_q.drop) |-> !data_ready_o)
   `PGH_ASSERT(BindRequested_A, bind_grant_i |-> bind_request_o)
   `PGH_ASSERT(BoundWhileReceiving_A, control_q.bound |-> receiving)
-  `PGH_ASSERT(BeatBound_A, accept_beat |-> control_q.bound)
+  `PGH_ASSERT(BeatBound_A, read_beat |-> control_q.bound)
+
+  // Faults, timers and the drain
+  `PGH_ASSERT(NoRequestWhileDraining_A, control_q.drop |-> !req_valid_o)
+  `PGH_ASSERT(DrainOwesNothing_A, control_q.drop |-> !receiving)
+  `PGH_ASSERT(TimerStopped_A, !receiving |-> timer_q.response == '0)
+  `PGH_ASSERT(TimerCountsOwed_A, (timer_d.response > timer_q.response) |-> counting)
+  `PGH_ASSERT(QuietOnlyInDrain_A, !control_q.drop |-> timer_q.quiet == '0)
+  `PGH_ASSERT(OrphanAlone_A,
+              control_q.orphan |->
+                  (!control_q.request_valid &&
+                   control_q.requested == control_q.finished + CountWidth'(1)))
+  `PGH_ASSERT(OneUnboundAtFault_A, (fault && receiving) |-> open_reads <= bound_reads + 1'b1)
+  `PGH_ASSERT(FaultWithoutBind_A, !((framing_fault || timeout_fault) && bind_grant_i))
 
   // Buffer and merge plane writes
   `PGH_ASSERT(ColumnInRange_A, write_valid_o |-> write_o.column < column_t'(NumColumns))
@@ -374,5 +487,51 @@ module pgh_chan_port
   `PGH_ASSERT(MergeSingleAccess_A, !(merge_write && control_q.fetch))
   `PGH_ASSERT(WriteCommandedBuffer_A, write_valid_o |-> commanded_buffer)
   `PGH_ASSERT_KNOWN(WriteValidKnown_A, write_valid_o)
+  `PGH_ASSERT_KNOWN(FaultKnown_A, fault_o)
+
+`ifndef SYNTHESIS
+  // Keep the sent reads apart from the slot counts, to check one verdict per sent read
+  typedef struct packed {
+    context_t context_id;
+    step_t    step;
+  } sent_read_t;
+
+  sent_read_t [MaxOutstandingReads-1:0] sent_q;
+  int unsigned sent_count_q;
+  sent_read_t sent_now;
+
+  assign sent_now.context_id = control_q.slot[control_q.head ^ control_q.requested[0]].context_id;
+  assign sent_now.step = control_q.slot[control_q.head ^ control_q.requested[0]].step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+      sent_count_q <= 0;
+    end else begin
+      automatic sent_read_t [MaxOutstandingReads:0] queue = {sent_now, sent_q};
+      automatic int unsigned count = sent_count_q;
+      if (done_pop_i && count > 0) begin
+        for (int unsigned index = 0; index < MaxOutstandingReads - 1; index++) begin
+          queue[index] = queue[index+1];
+        end
+        count--;
+      end
+      if (request_fire && count < MaxOutstandingReads) begin
+        queue[count] = sent_now;
+        count++;
+      end
+      sent_q <= queue[MaxOutstandingReads-1:0];
+      sent_count_q <= count;
+    end
+  end
+
+  `PGH_ASSERT(VerdictForSentRead_A,
+              done_pop_i |->
+                  (sent_count_q > 0 && done_o.context_id == sent_q[0].context_id &&
+                   done_o.step == sent_q[0].step))
+  `PGH_ASSERT(SentWithinLimit_A, !(request_fire && sent_count_q == MaxOutstandingReads &&
+                                    !done_pop_i))
+  `PGH_ASSERT(NoVerdictOwedWhenIdle_A, (control_q.used == '0) |-> sent_count_q == 0)
+`endif
 
 endmodule

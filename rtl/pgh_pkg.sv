@@ -77,6 +77,11 @@ package pgh_pkg;
   localparam int unsigned UnloadBeats = InfoBits / UnloadWidth;
   localparam int unsigned ZeroCountWidth = 15;
 
+  // Channel response timer
+  localparam int unsigned ChanTimeoutWidth = 24;
+  localparam logic [ChanTimeoutWidth-1:0] ChanTimeoutReset = 24'h01_0000;
+  localparam int unsigned DrainQuietMin = 16;
+
   // AXI4 manager
   localparam int unsigned AxiAddrWidth = 32;
   localparam int unsigned AxiDataWidth = 128;

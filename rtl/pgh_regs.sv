@@ -58,6 +58,7 @@ module pgh_regs
     input logic [Partitions-1:0][31:0] engine_cycles_i,
     input logic signed [Partitions-1:0][DeficitWidth:0] rank_i,
     output logic scrub_enable_o,
+    output logic [ChanTimeoutWidth-1:0] chan_timeout_o,
     input logic scrub_step_i,
     output ram_event_t [NumRegsRams-1:0] ram_event_o,
     output logic tmr_mismatch_o,
@@ -125,6 +126,9 @@ module pgh_regs
   logic table_mismatch;
   logic apb_mismatch;
   logic table_accept;
+  logic [ChanTimeoutWidth-1:0] chan_timeout_d;
+  logic [ChanTimeoutWidth-1:0] chan_timeout_q;
+  logic chan_timeout_mismatch;
   logic idle;
   logic unused_pprot;
 
@@ -195,7 +199,7 @@ module pgh_regs
   always_comb begin
     mapped = 1'b0;
     if (global_hit) begin
-      mapped = global_index <= RegTableControl ||
+      mapped = global_index <= RegChanTimeout ||
           (global_index >= RegEngineCycles && global_index < EngineCyclesEnd);
     end else if (partition_hit) begin
       mapped = partition_index <= RegPatrolPages;
@@ -231,6 +235,7 @@ module pgh_regs
       RegIrqStatus: global_read[IrqBits-1:0] = irq_q.status;
       RegIrqEnable: global_read[IrqBits-1:0] = irq_q.enable;
       RegTableIndex: global_read[TableAddrWidth-1:0] = table_q.index;
+      RegChanTimeout: global_read[ChanTimeoutWidth-1:0] = chan_timeout_q;
       default: begin
         if (global_index >= RegEngineCycles && global_index < EngineCyclesEnd) begin
           global_read = engine_cycles_i[global_index-RegEngineCycles];
@@ -301,6 +306,22 @@ module pgh_regs
       .mismatch_o(table_mismatch)
   );
 
+  // Channel response timeout
+  assign chan_timeout_d = (global_write && global_index == RegChanTimeout) ?
+      wdata[ChanTimeoutWidth-1:0] : chan_timeout_q;
+
+  pgh_tmr_reg #(
+      .Width     (ChanTimeoutWidth),
+      .ResetValue(ChanTimeoutReset)
+  ) u_chan_timeout (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (chan_timeout_d),
+      .q_o       (chan_timeout_q),
+      .mismatch_o(chan_timeout_mismatch)
+  );
+
+  assign chan_timeout_o = chan_timeout_q;
   assign table_write_o = table_q.write;
   assign table_address_o = table_q.address;
   assign table_data_o = table_q.data;
@@ -312,7 +333,8 @@ module pgh_regs
 
   // Gather the TMR mismatches of the unit
   assign tmr_mismatch_o = global_mismatch || apply_mismatch || fetch_mismatch ||
-      (|partition_mismatch) || table_mismatch || irq_mismatch || apb_mismatch;
+      (|partition_mismatch) || table_mismatch || irq_mismatch || apb_mismatch ||
+      chan_timeout_mismatch;
 
   // Interrupt events
   always_comb begin

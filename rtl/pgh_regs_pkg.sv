@@ -17,6 +17,7 @@ package pgh_regs_pkg;
   localparam global_index_t RegTableIndex = 6'd5;
   localparam global_index_t RegTableData = 6'd6;
   localparam global_index_t RegTableControl = 6'd7;
+  localparam global_index_t RegChanTimeout = 6'd8;
   localparam global_index_t RegEngineCycles = 6'd16;
 
   // Partition register word indices

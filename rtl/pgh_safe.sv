@@ -18,6 +18,7 @@ module pgh_safe
     // events
     input  logic       [      NumTmrSources-1:0] tmr_mismatch_i,
     input  ram_event_t [       NumRamEvents-1:0] ram_event_i,
+    input  logic       [        NumChannels-1:0] channel_fault_i,
     output logic                                 irq_o
 );
 
@@ -35,15 +36,17 @@ module pgh_safe
   localparam logic [IndexWidth-1:0] RegFirstError = 8'h02;
   localparam logic [IndexWidth-1:0] RegFirstErrorAddress = 8'h03;
   localparam logic [IndexWidth-1:0] RegSources = 8'h04;
+  localparam logic [IndexWidth-1:0] RegChannelFault = 8'h08;
   localparam logic [IndexWidth-1:0] RegTmrCount = 8'h10;
   localparam logic [IndexWidth-1:0] RegEccCorrected = 8'h40;
   localparam logic [IndexWidth-1:0] RegEccUncorrectable = 8'h80;
 
   // Interrupt bits
-  localparam int unsigned IrqBits = 3;
+  localparam int unsigned IrqBits = 4;
   localparam int unsigned IrqTmr = 0;
   localparam int unsigned IrqCorrected = 1;
   localparam int unsigned IrqUncorrectable = 2;
+  localparam int unsigned IrqChannelFault = 3;
 
   if (NumTmrSources > MaxTmrSources || NumRamSources > MaxRamSources) begin : gen_bad_sources
     $error("pgh_safe: more sources than the register map holds");
@@ -88,6 +91,7 @@ module pgh_safe
   counter_t tmr_count_q[NumTmrSources];
   counter_t corrected_count_q[NumRamSources];
   counter_t uncorrectable_count_q[NumRamSources];
+  counter_t channel_fault_count_q[NumChannels];
 
   // Add events to a saturating counter
   function automatic counter_t saturate(input counter_t counter, input increment_t events);
@@ -119,6 +123,9 @@ module pgh_safe
 
   always_comb begin
     mapped = index <= RegSources;
+    if (index >= RegChannelFault && index < RegChannelFault + IndexWidth'(NumChannels)) begin
+      mapped = 1'b1;
+    end
     if (index >= RegTmrCount && index < RegTmrCount + IndexWidth'(NumTmrSources)) begin
       mapped = 1'b1;
     end
@@ -151,6 +158,11 @@ module pgh_safe
         read_data[15:8] = 8'(NumRamSources);
       end
       default: begin
+        for (int unsigned c = 0; c < NumChannels; c++) begin
+          if (index == RegChannelFault + IndexWidth'(c)) begin
+            read_data[CounterWidth-1:0] = channel_fault_count_q[c];
+          end
+        end
         for (int unsigned s = 0; s < NumTmrSources; s++) begin
           if (index == RegTmrCount + IndexWidth'(s)) read_data[CounterWidth-1:0] = tmr_count_q[s];
         end
@@ -207,6 +219,7 @@ module pgh_safe
     irq_event[IrqTmr] = |tmr_events;
     irq_event[IrqCorrected] = |corrected_increment;
     irq_event[IrqUncorrectable] = any_uncorrectable;
+    irq_event[IrqChannelFault] = |channel_fault_i;
   end
 
   // Update the interrupt and first-error state, keeping the events of a clearing write's cycle
@@ -246,11 +259,19 @@ module pgh_safe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s < NumTmrSources; s++) tmr_count_q[s] <= '0;
+      for (int unsigned c = 0; c < NumChannels; c++) channel_fault_count_q[c] <= '0;
       for (int unsigned r = 0; r < NumRamSources; r++) begin
         corrected_count_q[r] <= '0;
         uncorrectable_count_q[r] <= '0;
       end
     end else begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        channel_fault_count_q[c] <= saturate(
+            (write_enable && index == RegChannelFault + IndexWidth'(c)) ? '0 :
+            channel_fault_count_q[c],
+            increment_t'(channel_fault_i[c])
+        );
+      end
       for (int unsigned s = 0; s < NumTmrSources; s++) begin
         tmr_count_q[s] <= saturate(
             (write_enable && index == RegTmrCount + IndexWidth'(s)) ? '0 : tmr_count_q[s],
@@ -274,6 +295,7 @@ module pgh_safe
   // Event rules
   `PGH_ASSERT_KNOWN(TmrEventsKnown, tmr_mismatch_i)
   `PGH_ASSERT_KNOWN(IrqKnown, irq_o)
+  `PGH_ASSERT_KNOWN(ChannelFaultKnown, channel_fault_i)
   `PGH_ASSERT(OwnSourceFromInside, !tmr_mismatch_i[TmrSafe])
 
 endmodule

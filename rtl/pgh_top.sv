@@ -86,6 +86,8 @@ module pgh_top
   logic scrub_step;
   logic ladder_active;
   logic chan_idle;
+  logic [ChanTimeoutWidth-1:0] chan_timeout;
+  logic [NumChannels-1:0] chan_fault;
   logic cpl_idle;
   logic busy;
 
@@ -323,6 +325,7 @@ module pgh_top
     .engine_cycles_i      (engine_cycles),
     .rank_i               (rank),
     .scrub_enable_o       (scrub_enable),
+    .chan_timeout_o       (chan_timeout),
     .scrub_step_i         (scrub_step),
     .ram_event_o          (ram_events[RamEventRegs+:NumRegsRams]),
     .tmr_mismatch_o       (tmr_events[TmrRegs]),
@@ -463,6 +466,7 @@ module pgh_top
     .chan_data_i        (chan_data_i),
     .chan_data_last_i   (chan_data_last_i),
     .chan_data_error_i  (chan_data_error_i),
+    .timeout_i          (chan_timeout),
     .can_bind_i         (can_bind),
     .bind_valid_o       (bind_valid),
     .bind_partition_o   (bind_partition),
@@ -473,6 +477,7 @@ module pgh_top
     .done_ready_i       (read_done_ready),
     .done_o             (read_done),
     .idle_o             (chan_idle),
+    .fault_o            (chan_fault),
     .ram_event_o        (ram_events[RamEventChan+:NumChanRams]),
     .tmr_mismatch_o     (tmr_events[TmrChan])
   );
@@ -686,6 +691,7 @@ module pgh_top
     .apb_pslverr_o (apb_window_pslverr[ApbWindowSafe]),
     .tmr_mismatch_i(tmr_events),
     .ram_event_i   (ram_events),
+    .channel_fault_i(chan_fault),
     .irq_o         (safe_irq)
   );
 

@@ -8,6 +8,9 @@ module tb_pgh_chan
   localparam int unsigned WatchdogCycles = 700_000;
   localparam int unsigned MemoryErrorChannel = 5;
   localparam int unsigned MemoryErrorColumn = 37;
+  localparam int unsigned DirectedChannel = 2;
+  localparam int unsigned DirectedTimeout = 300;
+  localparam int unsigned TrafficTimeout = 5000;
 
   // Read scenarios
   typedef enum int {
@@ -34,6 +37,10 @@ module tb_pgh_chan
     buffer_t buffer;
     bit [NumColumns-1:0] written[2];
     read_status_e expected_status;
+    read_status_e observed_status;
+    bit completed;
+    bit failed;
+    longint unsigned sent_cycle;
     int zero_count;
   endclass
 
@@ -61,6 +68,8 @@ module tb_pgh_chan
   logic done_ready;
   read_done_t done;
   logic idle;
+  logic [NumChannels-1:0] fault;
+  logic [ChanTimeoutWidth-1:0] chan_timeout;
   logic ecc_corrected;
   logic ecc_uncorrectable;
   ram_event_t [NumChanRams-1:0] ram_event;
@@ -80,6 +89,7 @@ module tb_pgh_chan
       .chan_data_i        (data),
       .chan_data_last_i   (data_last),
       .chan_data_error_i  (data_error),
+      .timeout_i          (chan_timeout),
       .can_bind_i         (can_bind),
       .bind_valid_o       (bind_valid),
       .bind_partition_o   (bind_partition),
@@ -90,6 +100,7 @@ module tb_pgh_chan
       .done_ready_i       (done_ready),
       .done_o             (done),
       .idle_o             (idle),
+      .fault_o            (fault),
       .ram_event_o        (ram_event),
       .tmr_mismatch_o     (tmr_mismatch)
   );
@@ -135,6 +146,26 @@ module tb_pgh_chan
   int bind_waits = 0;
   int wait_cycles = 0;
   read_item pending_request[NumChannels][$];
+  read_item sent[NumChannels][$];
+  read_item open_reads[NumChannels][$];
+  read_item orphan[NumChannels][$];
+  int model_beat[NumChannels];
+  int model_transfer[NumChannels];
+  int model_timer[NumChannels];
+  bit model_drain[NumChannels];
+  int model_quiet[NumChannels];
+  bit model_fault[NumChannels];
+  bit offer_after_drain[NumChannels];
+  int faults_expected[NumChannels];
+  int faults_seen[NumChannels];
+  longint unsigned fault_cycle[NumChannels];
+  longint unsigned last_beat_cycle[NumChannels];
+  longint unsigned drain_end_cycle[NumChannels];
+  int framing_faults = 0;
+  int timeout_faults = 0;
+  int stray_faults = 0;
+  int drained_beats = 0;
+  int orphan_binds = 0;
   read_item owed[NumChannels][$];
   read_item active[NumChannels][$];
 
@@ -321,8 +352,146 @@ module tb_pgh_chan
 
   // Ask for a buffer as a port does, for the round-robin bound
   function automatic bit wants_bind(input int channel);
-    return owed[channel].size() != 0 && !owed[channel][0].bound && data_valid[channel] &&
-        can_bind[(channel + partition_offset) % NumPartitions];
+    bit waiting;
+    waiting = orphan[channel].size() != 0 ||
+        (open_reads[channel].size() != 0 && !open_reads[channel][0].bound && data_valid[channel]);
+    return waiting && can_bind[(channel + partition_offset) % NumPartitions];
+  endfunction
+
+  // Model the framing, timeout, stray-beat and drain rules of one channel
+  // The model sees the handshakes of the cycle before the clock edge. It keeps its own list of
+  // the reads whose requests were accepted and whose verdict is still open.
+  function automatic int quiet_cycles();
+    return (chan_timeout == '0) ? 16 : int'(chan_timeout);
+  endfunction
+
+  function automatic void model_channel(input int channel);
+    bit request_taken = req_valid[channel] && req_ready[channel];
+    bit beat_taken = data_valid[channel] && data_ready[channel];
+    bit fault_now = 1'b0;
+    read_item item;
+
+    // Check the fault pulse of the cycle before
+    check(fault[channel] == model_fault[channel], $sformatf(
+          "channel %0d fault output %0d, model %0d", channel, fault[channel],
+          model_fault[channel]));
+    if (fault[channel]) begin
+      faults_seen[channel]++;
+      fault_cycle[channel] = cycle - 1;
+    end
+
+    if (model_drain[channel]) begin
+      // Drain until the line has been quiet long enough
+      check(data_ready[channel], $sformatf("channel %0d not ready while draining", channel));
+      check(!req_valid[channel], $sformatf("channel %0d request while draining", channel));
+      if (beat_taken) drained_beats++;
+      if (data_valid[channel]) begin
+        model_quiet[channel] = 0;
+      end else begin
+        model_quiet[channel]++;
+        if (model_quiet[channel] >= quiet_cycles()) begin
+          model_drain[channel] = 1'b0;
+          model_quiet[channel] = 0;
+          drain_end_cycle[channel] = cycle;
+          offer_after_drain[channel] = pending_request[channel].size() != 0;
+        end
+      end
+    end else begin
+      if (offer_after_drain[channel]) begin
+        check(req_valid[channel], $sformatf("channel %0d request not offered after the drain",
+                                            channel));
+        offer_after_drain[channel] = 1'b0;
+      end
+
+      if (open_reads[channel].size() == 0) begin
+        // A beat with nothing owed is stray, unless a request is taken in its cycle
+        if (data_valid[channel] && request_taken) begin
+          check(!data_ready[channel], $sformatf(
+                "channel %0d took a beat in the cycle of its first request", channel));
+        end else if (data_valid[channel]) begin
+          check(data_ready[channel], $sformatf("channel %0d refused a stray beat", channel));
+          fault_now = 1'b1;
+          stray_faults++;
+        end
+      end else if (beat_taken) begin
+        // Frame by the last flag and the beat count
+        item = open_reads[channel][0];
+        model_timer[channel] = 0;
+        model_beat[channel]++;
+        last_beat_cycle[channel] = cycle;
+        if (data_last[channel] != (model_beat[channel] == BeatsPerCodeword)) begin
+          fault_now = 1'b1;
+          framing_faults++;
+        end else if (data_last[channel]) begin
+          model_beat[channel] = 0;
+          model_transfer[channel]++;
+          if (model_transfer[channel] == item.transfers) begin
+            void'(open_reads[channel].pop_front());
+            model_transfer[channel] = 0;
+          end
+        end
+      end else if (!data_valid[channel]) begin
+        // Count the cycles without an answer
+        model_timer[channel]++;
+        if (chan_timeout != '0 && model_timer[channel] >= int'(chan_timeout)) begin
+          fault_now = 1'b1;
+          timeout_faults++;
+        end
+      end
+
+      if (request_taken) begin
+        if (sent[channel].size() == 0) begin
+          check(1'b0, $sformatf("channel %0d request taken with no read sent", channel));
+        end else begin
+          item = sent[channel].pop_front();
+          item.sent_cycle = cycle;
+          open_reads[channel].push_back(item);
+        end
+        model_timer[channel] = 0;
+      end
+
+      // Fail every open read and start the drain
+      if (fault_now) begin
+        foreach (open_reads[channel][index]) begin
+          item = open_reads[channel][index];
+          item.failed = 1'b1;
+          item.expected_status = ReadChannelError;
+          if (!item.bound) orphan[channel].push_back(item);
+        end
+        check(orphan[channel].size() <= 1, $sformatf("channel %0d has %0d reads without a buffer",
+                                                     channel, orphan[channel].size()));
+        open_reads[channel].delete();
+        model_beat[channel] = 0;
+        model_transfer[channel] = 0;
+        model_timer[channel] = 0;
+        model_drain[channel] = 1'b1;
+        model_quiet[channel] = 0;
+        faults_expected[channel]++;
+      end
+    end
+    model_fault[channel] = fault_now;
+  endfunction
+
+  function automatic void reset_model();
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      sent[channel].delete();
+      open_reads[channel].delete();
+      orphan[channel].delete();
+      model_beat[channel] = 0;
+      model_transfer[channel] = 0;
+      model_timer[channel] = 0;
+      model_drain[channel] = 1'b0;
+      model_quiet[channel] = 0;
+      model_fault[channel] = 1'b0;
+      offer_after_drain[channel] = 1'b0;
+    end
+  endfunction
+
+  function automatic bit any_drain();
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (model_drain[channel]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -333,7 +502,10 @@ module tb_pgh_chan
         bind_passes[channel] = 0;
       end
       last_pick = -1;
+      reset_model();
     end else begin
+      for (int channel = 0; channel < NumChannels; channel++) model_channel(channel);
+
       // A channel that could bind is passed over by at most seven picks of other channels.
       // The pick in flight is left out of the next pick, so that pick does not count.
       if (dut.bind_q.valid) begin
@@ -363,15 +535,22 @@ module tb_pgh_chan
         check(can_bind[bind_partition], $sformatf("bind for partition %0d while refused",
                                                    bind_partition));
         check(!pool_busy[bind_buffer], $sformatf("buffer %0d bound twice", bind_buffer));
-        if (owed[channel].size() == 0) begin
+        if (orphan[channel].size() != 0) begin
+          // A read failed before its first beat binds for its verdict alone
+          automatic read_item item = orphan[channel].pop_front();
+          check(item.failed && !item.bound, $sformatf("channel %0d orphan bind", channel));
+          item.bound = 1'b1;
+          item.buffer = bind_buffer;
+          orphan_binds++;
+        end else if (open_reads[channel].size() == 0) begin
           check(1'b0, $sformatf("bind for channel %0d with no read owed", channel));
         end else begin
-          check(!owed[channel][0].bound && owed[channel][0].delivered[0] == 0 &&
-                    data_valid[channel],
+          automatic read_item item = open_reads[channel][0];
+          check(!item.bound && item.delivered[0] == 0 && data_valid[channel],
                 $sformatf("channel %0d binds other than at the first beat of a read", channel));
-          if (owed[channel][0].soft_read) soft_binds++;
-          owed[channel][0].bound  = 1'b1;
-          owed[channel][0].buffer = bind_buffer;
+          if (item.soft_read) soft_binds++;
+          item.bound  = 1'b1;
+          item.buffer = bind_buffer;
         end
         pool_busy[bind_buffer] <= 1'b1;
       end
@@ -406,6 +585,7 @@ module tb_pgh_chan
                 item.command.request
                 ));
           owed[channel].push_back(item);
+          sent[channel].push_back(item);
           outstanding[channel]++;
           check(outstanding[channel] <= MaxOutstandingReads, $sformatf(
                 "channel %0d has %0d requests outstanding", channel, outstanding[channel]));
@@ -424,6 +604,13 @@ module tb_pgh_chan
       @(negedge clk);
       if (owed[channel].size() == 0) continue;
       item = owed[channel][0];
+
+      // Skip a read that a fault failed before its data, as a sequencer that was reset would
+      if (item.failed) begin
+        void'(owed[channel].pop_front());
+        outstanding[channel]--;
+        continue;
+      end
       repeat ($urandom_range(0, 60)) @(negedge clk);
       for (int transfer = 0; transfer < item.transfers; transfer++) begin
         for (int beat = 0; beat < item.length[transfer]; beat++) begin
@@ -449,8 +636,8 @@ module tb_pgh_chan
             end
             @(negedge clk);
           end
-          check(item.bound, $sformatf("channel %0d took a beat before its buffer was bound",
-                                      channel));
+          check(item.bound || item.failed, $sformatf(
+                "channel %0d took a beat before its buffer was bound", channel));
           if (waited) bind_waits++;
           item.delivered[transfer] = beat + 1;
           @(negedge clk);
@@ -526,6 +713,8 @@ module tb_pgh_chan
         check(1'b0, $sformatf("completion for context %0d with no read", done.context_id));
       end else begin
         item = active[channel].pop_front();
+        item.completed = 1'b1;
+        item.observed_status = done.status;
         check(
             done.context_id == item.command.context_id && done.step == item.command.step &&
               item.bound && done.buffer == item.buffer,
@@ -538,8 +727,7 @@ module tb_pgh_chan
               item.expected_status.name()
               ));
         statuses_seen[done.status]++;
-        // Beats dropped after a missing last add no zeros
-        if (item.expected_status == ReadOk || item.length[0] > BeatsPerCodeword) begin
+        if (item.expected_status == ReadOk) begin
           check(
               done.zero_count == ZeroCountWidth'(item.zero_count), $sformatf(
               "channel %0d zero count %0d, expected %0d", channel, done.zero_count, item.zero_count
@@ -619,7 +807,10 @@ module tb_pgh_chan
   function automatic int sensing_reads(input int channel);
     int total = 0;
     foreach (owed[channel][index])
-      if (owed[channel][index].delivered[owed[channel][index].transfers-1] == 0) total++;
+      if (!owed[channel][index].failed &&
+          owed[channel][index].delivered[owed[channel][index].transfers-1] == 0) begin
+        total++;
+      end
     return total;
   endfunction
 
@@ -663,10 +854,131 @@ module tb_pgh_chan
     data_error = '0;
   endtask
 
+  task automatic wait_drains();
+    while (any_drain()) @(negedge clk);
+  endtask
+
   task automatic expect_idle(input string phase);
+    wait_drains();
     repeat (4) @(negedge clk);
     #2;
     check(idle, $sformatf("idle after %s", phase));
+  endtask
+
+  function automatic int total_faults(input bit seen);
+    int total = 0;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      total += seen ? faults_seen[channel] : faults_expected[channel];
+    end
+    return total;
+  endfunction
+
+  // Offer one command and wait until the port takes it
+  task automatic offer_command(input read_item item);
+    automatic int channel = item.channel;
+    @(negedge clk);
+    command_valid[channel] = 1'b1;
+    command[channel] = item.command;
+    forever begin
+      #1;
+      if (command_ready[channel]) break;
+      @(negedge clk);
+    end
+    pending_request[channel].push_back(item);
+    active[channel].push_back(item);
+    @(negedge clk);
+    command_valid[channel] = 1'b0;
+  endtask
+
+  // Accept the next request of a channel, with ready held high until it comes
+  task automatic take_request(input int channel);
+    read_item item;
+    forever begin
+      @(negedge clk);
+      req_ready[channel] = 1'b1;
+      #1;
+      if (req_valid[channel]) break;
+    end
+    item = pending_request[channel].pop_front();
+    check(req[channel] == item.command.request, $sformatf("channel %0d directed request payload",
+                                                          channel));
+    sent[channel].push_back(item);
+    @(negedge clk);
+    req_ready[channel] = 1'b0;
+  endtask
+
+  // Present beats of one transfer, with a last flag on beat last_at and on beat extra_last
+  task automatic send_beats(input read_item item, input int transfer, input int count,
+                            input int last_at, input int extra_last, input int start = 0);
+    automatic int channel = item.channel;
+    for (int beat = start; beat < start + count; beat++) begin
+      data_valid[channel] = 1'b1;
+      data[channel] = (beat < item.length[transfer]) ? item.data[transfer][beat] :
+          ChannelBeatWidth'($urandom);
+      data_last[channel] = (beat == last_at) || (beat == extra_last);
+      data_error[channel] = 1'b0;
+      forever begin
+        #1;
+        if (data_ready[channel]) break;
+        @(negedge clk);
+      end
+      if (beat < item.length[transfer]) item.delivered[transfer] = beat + 1;
+      @(negedge clk);
+    end
+    data_valid[channel] = 1'b0;
+    data_last[channel]  = 1'b0;
+  endtask
+
+  // Present beats that belong to no read
+  task automatic send_junk(input int channel, input int count);
+    for (int beat = 0; beat < count; beat++) begin
+      data_valid[channel] = 1'b1;
+      data[channel] = ChannelBeatWidth'($urandom);
+      data_last[channel] = (beat == count - 1);
+      forever begin
+        #1;
+        if (data_ready[channel]) break;
+        @(negedge clk);
+      end
+      @(negedge clk);
+    end
+    data_valid[channel] = 1'b0;
+    data_last[channel]  = 1'b0;
+  endtask
+
+  // Read one codeword normally from command to last beat
+  task automatic normal_read(input int channel, input bit soft_read, output read_item item);
+    item = make_read(channel, soft_read, Good);
+    offer_command(item);
+    take_request(channel);
+    for (int transfer = 0; transfer < item.transfers; transfer++) begin
+      send_beats(item, transfer, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+    end
+  endtask
+
+  // Wait for every verdict of a channel and the end of its drain
+  task automatic settle(input int channel);
+    while (active[channel].size() != 0 || model_drain[channel]) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Check the outcome of one directed case
+  task automatic expect_case(input string name, input read_item reads[$],
+                             input read_status_e statuses[$], input int faults_before,
+                             input int channel, input int faults_added);
+    foreach (reads[index]) begin
+      check(reads[index].completed, $sformatf("%s: read %0d has no verdict", name, index));
+      check(reads[index].observed_status == statuses[index], $sformatf(
+            "%s: read %0d status %s, expected %s", name, index,
+            reads[index].observed_status.name(), statuses[index].name()));
+    end
+    check(faults_seen[channel] == faults_before + faults_added, $sformatf(
+          "%s: %0d faults, expected %0d", name, faults_seen[channel] - faults_before,
+          faults_added));
+    check(pool_busy == '0, $sformatf("%s: buffers %h still bound", name, pool_busy));
+    $display("[%0d] %s: %0d reads, %0d faults", cycle, name, reads.size(),
+             faults_seen[channel] - faults_before);
   endtask
 
   initial begin
@@ -681,6 +993,7 @@ module tb_pgh_chan
     data_error = '0;
     done_ready = 1'b0;
     bind_gate = '1;
+    chan_timeout = ChanTimeoutWidth'(TrafficTimeout);
     for (int channel = 0; channel < NumChannels; channel++) begin
       max_outstanding[channel] = 0;
       outstanding[channel] = 0;
@@ -706,16 +1019,29 @@ module tb_pgh_chan
     expect_idle("phase 1");
 
     // Offer beats while nothing is owed
-    $display("[%0d] phase 2: beats offered with nothing owed", cycle);
-    @(negedge clk);
-    data_valid = '1;
-    data_last  = '1;
-    repeat (20) begin
-      #1;
-      check(data_ready == '0, "beat accepted with nothing owed");
+    $display("[%0d] phase 2: stray beats on every channel with nothing owed", cycle);
+    begin
+      int faults_before[NumChannels];
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        faults_before[channel] = faults_seen[channel];
+      end
       @(negedge clk);
+      data_valid = '1;
+      data_last  = '1;
+      repeat (20) begin
+        #1;
+        check(data_ready == '1, "stray beat refused");
+        @(negedge clk);
+      end
+      clear_ports();
+      wait_drains();
+      repeat (2) @(negedge clk);
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        check(faults_seen[channel] == faults_before[channel] + 1, $sformatf(
+              "channel %0d counted %0d faults for one stray burst", channel,
+              faults_seen[channel] - faults_before[channel]));
+      end
     end
-    clear_ports();
 
     // Share three buffers among eight channels, with partitions refused at random
     $display("[%0d] phase 3: transfers wait for a buffer", cycle);
@@ -846,6 +1172,225 @@ module tb_pgh_chan
     check(mismatch_cycles == 2, $sformatf(
           "%0d mismatch cycles after two upsets, expected 2", mismatch_cycles));
     expect_idle("phase 7");
+
+    // Directed channel faults on one channel, with a short timeout
+    $display("[%0d] phase 8: channel faults on channel %0d, CHAN_TIMEOUT %0d", cycle,
+             DirectedChannel, DirectedTimeout);
+    chan_timeout = ChanTimeoutWidth'(DirectedTimeout);
+    req_ready = '0;
+    done_ready = 1'b1;
+    begin
+      automatic int channel = DirectedChannel;
+      read_item first, second, third;
+      int faults_start;
+      longint unsigned stop_cycle;
+
+      // Missing last, then ordinary reads whose first beats must arrive
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      offer_command(first);
+      take_request(channel);
+      send_beats(first, 0, BeatsPerCodeword + 24, BeatsPerCodeword + 23, -1);
+      normal_read(channel, 1'b0, second);
+      check(second.sent_cycle > drain_end_cycle[channel], "missing last: request during drain");
+      normal_read(channel, 1'b1, third);
+      settle(channel);
+      expect_case("missing last", '{first, second, third}, '{ReadChannelError, ReadOk, ReadOk},
+                  faults_start, channel, 1);
+
+      // Early last
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      offer_command(first);
+      take_request(channel);
+      send_beats(first, 0, 500, 499, -1);
+      normal_read(channel, 1'b0, second);
+      settle(channel);
+      expect_case("early last", '{first, second}, '{ReadChannelError, ReadOk}, faults_start, channel, 1);
+
+      // Extra last in the middle of a full transfer
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      offer_command(first);
+      take_request(channel);
+      send_beats(first, 0, BeatsPerCodeword, BeatsPerCodeword - 1, 600);
+      normal_read(channel, 1'b0, second);
+      settle(channel);
+      expect_case("extra last", '{first, second}, '{ReadChannelError, ReadOk}, faults_start, channel, 1);
+
+      // Sequencer stops in mid-transfer
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      offer_command(first);
+      take_request(channel);
+      send_beats(first, 0, 700, -1, -1);
+      stop_cycle = last_beat_cycle[channel];
+      while (faults_seen[channel] == faults_start) @(negedge clk);
+      check(fault_cycle[channel] == stop_cycle + DirectedTimeout, $sformatf(
+            "stop: timeout %0d cycles after the last beat, expected %0d",
+            fault_cycle[channel] - stop_cycle, DirectedTimeout));
+      normal_read(channel, 1'b0, second);
+      settle(channel);
+      expect_case("stop in mid-transfer", '{first, second}, '{ReadChannelError, ReadOk},
+                  faults_start, channel, 1);
+
+      // Request never answered, so the read binds for its verdict only
+      faults_start = faults_seen[channel];
+      begin
+        int binds_before;
+        binds_before = orphan_binds;
+        first = make_read(channel, 1'b0, Good);
+        offer_command(first);
+        take_request(channel);
+        while (faults_seen[channel] == faults_start) @(negedge clk);
+        check(fault_cycle[channel] == first.sent_cycle + DirectedTimeout, $sformatf(
+              "no answer: timeout %0d cycles after the request, expected %0d",
+              fault_cycle[channel] - first.sent_cycle, DirectedTimeout));
+        normal_read(channel, 1'b1, second);
+        settle(channel);
+        check(orphan_binds == binds_before + 1, "no answer: read bound for its verdict");
+      end
+      expect_case("no answer", '{first, second}, '{ReadChannelError, ReadOk}, faults_start, channel, 1);
+
+      // Stray beats with nothing owed, a second burst inside the drain
+      faults_start = faults_seen[channel];
+      @(negedge clk);
+      send_junk(channel, 5);
+      repeat (DirectedTimeout / 2) @(negedge clk);
+      send_junk(channel, 3);
+      normal_read(channel, 1'b0, second);
+      settle(channel);
+      expect_case("stray beats", '{second}, '{ReadOk}, faults_start, channel, 1);
+
+      // Whole transfer delivered after its timeout
+      faults_start = faults_seen[channel];
+      begin
+        int drained_before;
+        drained_before = drained_beats;
+        first = make_read(channel, 1'b0, Good);
+        offer_command(first);
+        take_request(channel);
+        repeat (DirectedTimeout + 10) @(negedge clk);
+        send_beats(first, 0, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
+        normal_read(channel, 1'b0, second);
+        settle(channel);
+        check(drained_beats == drained_before + BeatsPerCodeword, $sformatf(
+              "late transfer: %0d beats drained", drained_beats - drained_before));
+      end
+      expect_case("beats after a timeout", '{first, second}, '{ReadChannelError, ReadOk},
+                  faults_start, channel, 1);
+
+      // Timeout in each transfer of a soft sense
+      for (int stopped = 0; stopped < Transfers; stopped++) begin
+        faults_start = faults_seen[channel];
+        first = make_read(channel, 1'b1, Good);
+        offer_command(first);
+        take_request(channel);
+        for (int transfer = 0; transfer < stopped; transfer++) begin
+          send_beats(first, transfer, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
+        end
+        send_beats(first, stopped, 300 + 100 * stopped, -1, -1);
+        while (faults_seen[channel] == faults_start) @(negedge clk);
+        normal_read(channel, 1'b1, second);
+        settle(channel);
+        expect_case($sformatf("soft sense stopped in transfer %0d", stopped), '{first, second},
+                    '{ReadChannelError, ReadOk}, faults_start, channel, 1);
+      end
+
+      // Fault while two requests are outstanding
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      second = make_read(channel, 1'b1, Good);
+      offer_command(first);
+      take_request(channel);
+      fork
+        send_beats(first, 0, 900, 899, -1);
+        begin
+          offer_command(second);
+          take_request(channel);
+        end
+      join
+      check(second.sent_cycle < last_beat_cycle[channel], "two owed: second request taken late");
+      normal_read(channel, 1'b0, third);
+      settle(channel);
+      expect_case("two outstanding", '{first, second, third},
+                  '{ReadChannelError, ReadChannelError, ReadOk}, faults_start, channel, 1);
+
+      // Request accepted in the cycle of a timeout
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      second = make_read(channel, 1'b0, Good);
+      offer_command(first);
+      take_request(channel);
+      send_beats(first, 0, 100, -1, -1);
+      offer_command(second);
+      stop_cycle = last_beat_cycle[channel];
+      while (cycle != stop_cycle + DirectedTimeout) @(negedge clk);
+      req_ready[channel] = 1'b1;
+      #1;
+      check(req_valid[channel], "timeout meets request: request not offered");
+      void'(pending_request[channel].pop_front());
+      sent[channel].push_back(second);
+      @(negedge clk);
+      req_ready[channel] = 1'b0;
+      normal_read(channel, 1'b0, third);
+      settle(channel);
+      check(second.sent_cycle == fault_cycle[channel], "timeout meets request: cycles differ");
+      expect_case("request in the timeout cycle", '{first, second, third},
+                  '{ReadChannelError, ReadChannelError, ReadOk}, faults_start, channel, 1);
+
+      // First beat presented in the cycle its request is accepted
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      offer_command(first);
+      fork
+        take_request(channel);
+        begin
+          @(negedge clk);
+          send_beats(first, 0, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
+        end
+      join
+      settle(channel);
+      expect_case("beat in the request cycle", '{first}, '{ReadOk}, faults_start, channel, 0);
+
+      // A disabled timer waits for ever, and a drain lasts 16 quiet cycles
+      chan_timeout = '0;
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      offer_command(first);
+      take_request(channel);
+      repeat (4 * DirectedTimeout) @(negedge clk);
+      send_beats(first, 0, 400, -1, -1);
+      repeat (4 * DirectedTimeout) @(negedge clk);
+      send_beats(first, 0, BeatsPerCodeword - 400, BeatsPerCodeword - 1, -1, 400);
+      settle(channel);
+      expect_case("CHAN_TIMEOUT 0, slow sequencer", '{first}, '{ReadOk}, faults_start, channel, 0);
+
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      second = make_read(channel, 1'b0, Good);
+      offer_command(first);
+      take_request(channel);
+      fork
+        send_beats(first, 0, 200, 199, -1);
+        offer_command(second);
+      join
+      check(pending_request[channel].size() == 1, "disabled timer: second request not waiting");
+      take_request(channel);
+      check(second.sent_cycle == fault_cycle[channel] + 17, $sformatf(
+            "disabled timer: request %0d cycles after the fault, expected 17",
+            second.sent_cycle - fault_cycle[channel]));
+      send_beats(second, 0, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
+      settle(channel);
+      expect_case("CHAN_TIMEOUT 0, early last", '{first, second}, '{ReadChannelError, ReadOk},
+                  faults_start, channel, 1);
+      chan_timeout = ChanTimeoutWidth'(DirectedTimeout);
+    end
+    check(total_faults(1'b1) == total_faults(1'b0), $sformatf(
+          "%0d faults counted, model %0d", total_faults(1'b1), total_faults(1'b0)));
+    $display("[%0d] phase 8 done: %0d framing, %0d timeout and %0d stray faults, %0d beats drained",
+             cycle, framing_faults, timeout_faults, stray_faults, drained_beats);
+    expect_idle("phase 8");
 
     $display("[%0d] finished: %0d column writes checked", cycle, writes_checked);
     $display("%0d passed, %0d failed", passed, failed);

@@ -16,6 +16,7 @@ module pgh_chan
     input  logic          [NumChannels-1:0][ChannelBeatWidth-1:0] chan_data_i,
     input  logic          [NumChannels-1:0]                       chan_data_last_i,
     input  logic          [NumChannels-1:0]                       chan_data_error_i,
+    input  logic          [NumChannels-1:0][ RequestTagWidth-1:0] chan_data_tag_i,
     input  logic          [ChanTimeoutWidth-1:0]                  timeout_i,
     input  logic          [NumPartitions-1:0]                     can_bind_i,
     output logic                                                  bind_valid_o,
@@ -27,7 +28,7 @@ module pgh_chan
     input  logic                                                  done_ready_i,
     output read_done_t                                            done_o,
     output logic                                                  idle_o,
-    output logic          [NumChannels-1:0]                       fault_o,
+    output logic          [NumChannels-1:0][                 1:0] fault_count_o,
     output ram_event_t [NumChanRams-1:0] ram_event_o,
     output logic                                                  tmr_mismatch_o
 );
@@ -77,6 +78,7 @@ module pgh_chan
         .data_i             (chan_data_i[channel]),
         .data_last_i        (chan_data_last_i[channel]),
         .data_error_i       (chan_data_error_i[channel]),
+        .data_tag_i         (chan_data_tag_i[channel]),
         .timeout_i          (timeout_i),
         .bind_request_o     (bind_request[channel]),
         .bind_partition_o   (bind_partition[channel]),
@@ -88,7 +90,7 @@ module pgh_chan
         .done_pop_i         (port_done_pop[channel]),
         .done_o             (port_done[channel]),
         .idle_o             (port_idle[channel]),
-        .fault_o            (fault_o[channel]),
+        .fault_count_o      (fault_count_o[channel]),
         .ram_event_o        (ram_event_o[channel]),
         .tmr_mismatch_o     (port_mismatch[channel])
     );

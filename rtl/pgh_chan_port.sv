@@ -16,6 +16,7 @@ module pgh_chan_port
     input  logic          [ChannelBeatWidth-1:0] data_i,
     input  logic                                 data_last_i,
     input  logic                                 data_error_i,
+    input  logic          [ RequestTagWidth-1:0] data_tag_i,
     input  logic          [ChanTimeoutWidth-1:0] timeout_i,
     output logic                                 bind_request_o,
     output partition_t                           bind_partition_o,
@@ -27,7 +28,7 @@ module pgh_chan_port
     input  logic                                 done_pop_i,
     output read_done_t                           done_o,
     output logic                                 idle_o,
-    output logic                                 fault_o,
+    output logic          [                 1:0] fault_count_o,
     output ram_event_t                           ram_event_o,
     output logic                                 tmr_mismatch_o
 );
@@ -42,6 +43,8 @@ module pgh_chan_port
   localparam logic [LaneBeatWidth-1:0] FirstLaneBeat = '0;
   localparam logic [LaneBeatWidth-1:0] LastLaneBeat = '1;
 
+  typedef logic [RequestTagWidth-1:0] tag_t;
+
   typedef enum logic [1:0] {
     TransferCenter = 2'd0,
     TransferLow    = 2'd1,
@@ -54,6 +57,7 @@ module pgh_chan_port
     partition_t   partition;
     buffer_t      buffer;
     read_kind_e   kind;
+    tag_t         tag;
     read_status_e status;
   } slot_t;
 
@@ -64,13 +68,16 @@ module pgh_chan_port
     logic [CountWidth-1:0] requested;
     logic [CountWidth-1:0] finished;
     logic                  request_valid;
+    logic                  request_dead;
+    tag_t                  tag_next;
     logic                  streaming;
     logic                  bound;
     transfer_e             transfer;
     logic [BeatWidth-1:0]  beat;
     logic                  drop;
+    tag_t                  drop_tag;
     logic                  orphan;
-    logic                  fault;
+    logic [1:0]            fault_count;
     logic                  channel_error;
     logic                  memory_error;
     logic                  epoch;
@@ -86,11 +93,6 @@ module pgh_chan_port
   } control_t;
 
   typedef struct packed {
-    logic [ChanTimeoutWidth-1:0] response;
-    logic [ChanTimeoutWidth-1:0] quiet;
-  } timer_t;
-
-  typedef struct packed {
     nand_request_t                  request;
     logic [1:0][ZeroCountWidth-1:0] slot_zeros;
     logic [ZeroCountWidth-1:0]      zeros;
@@ -98,7 +100,7 @@ module pgh_chan_port
 
   control_t control_d, control_q;
   held_t held_d, held_q;
-  timer_t timer_d, timer_q;
+  logic [ChanTimeoutWidth-1:0] timer_d, timer_q;
 
   logic [ShiftBits-1:0] shift_d, shift_q;
   logic [Circulant-1:0] column_data_d, column_data_q;
@@ -115,10 +117,10 @@ module pgh_chan_port
   buffer_t   receive_buffer;
   transfer_e final_transfer;
   logic accept_command, request_fire, accept_beat;
-  logic read_beat, stray_beat, at_count, keep_beat, transfer_end, finish;
-  logic framing_fault, timeout_fault, fault, drain_end, counting;
-  logic [CountWidth-1:0] open_reads, bound_reads;
-  logic [ChanTimeoutWidth-1:0] quiet_limit;
+  logic tag_match, live, bind_wait, data_beat, drop_beat, run_start;
+  logic at_count, keep_beat, transfer_end, finish;
+  logic framing_fault, timeout_fault, fault, counting;
+  logic [CountWidth-1:0] failing_reads, bound_reads;
   logic memory_error_now;
   logic [ZeroCountWidth-1:0] beat_zeros, zeros_total;
   logic [LaneBeatWidth-1:0] lane_beat;
@@ -140,6 +142,15 @@ module pgh_chan_port
     final_transfer = (control_q.slot[receive_slot].kind == ReadSoft) ? TransferHigh :
         TransferCenter;
     lane_beat = control_q.beat[LaneBeatWidth-1:0];
+
+    // Time the answer of the live reads
+    // A presented request counts as well, and a beat of the receiving read that waits for its
+    // buffer holds the timer. The compare uses the registered count, so a timeout takes effect
+    // before a beat of the same cycle.
+    live = receiving || (control_q.request_valid && !control_q.request_dead);
+    tag_match = data_tag_i == control_q.slot[receive_slot].tag;
+    bind_wait = data_valid_i && receiving && tag_match && !control_q.bound;
+    timeout_fault = live && (timeout_i != '0) && (timer_q >= timeout_i);
   end
 
   always_comb begin
@@ -156,50 +167,39 @@ module pgh_chan_port
         (control_q.requested != control_q.finished + CountWidth'(control_q.streaming));
 
     // Handshakes
-    // With nothing owed every beat is taken as a stray beat, except in the cycle a request
-    // is accepted. That beat waits and becomes the first beat of the new read.
+    // Every beat that is not the receiving read's is taken at once and dropped.
     command_ready_o = control_q.running && (control_q.used < CountWidth'(MaxOutstandingReads)) &&
         !sensing;
     accept_command = command_valid_i && command_ready_o;
-    request_fire = req_valid_o && req_ready_i;
+    request_fire = control_q.request_valid && req_ready_i;
     data_ready_o = control_q.running && receiving && control_q.bound;
-    if (control_q.drop || (!receiving && !request_fire)) data_ready_o = control_q.running;
+    if (!(receiving && tag_match) || timeout_fault) data_ready_o = control_q.running;
     accept_beat = data_valid_i && data_ready_o;
 
     // Classify the beat
     memory_error_now = merge_read_valid && merge_uncorrectable &&
         (control_q.return_epoch == control_q.epoch);
-    read_beat = accept_beat && !control_q.drop && receiving;
-    stray_beat = accept_beat && !control_q.drop && !receiving;
+    data_beat = accept_beat && receiving && tag_match && !timeout_fault;
+    drop_beat = accept_beat && !data_beat;
+    run_start = drop_beat && (!control_q.drop || data_tag_i != control_q.drop_tag);
     at_count = control_q.beat == LastBeat;
-    framing_fault = read_beat && (data_last_i != at_count);
-    transfer_end = read_beat && data_last_i && at_count;
+    framing_fault = data_beat && (data_last_i != at_count);
+    transfer_end = data_beat && data_last_i && at_count;
     finish = transfer_end && (control_q.transfer == final_transfer);
-    keep_beat = read_beat && !framing_fault && !data_error_i && !control_q.channel_error &&
+    keep_beat = data_beat && !framing_fault && !data_error_i && !control_q.channel_error &&
         !control_q.memory_error;
+    fault = framing_fault || timeout_fault;
     zeros_total = held_q.zeros;
-    if (read_beat && control_q.transfer == TransferCenter) begin
+    if (data_beat && control_q.transfer == TransferCenter) begin
       zeros_total = held_q.zeros + beat_zeros;
     end
 
-    // Time the sequencer's answer and the quiet line of a drain
-    counting = receiving && !data_valid_i;
-    timeout_fault = counting && (timeout_i != '0) &&
-        ({1'b0, timer_q.response} + 1'b1 >= {1'b0, timeout_i});
-    quiet_limit = (timeout_i == '0) ? ChanTimeoutWidth'(DrainQuietMin) : timeout_i;
-    drain_end = control_q.drop && !data_valid_i &&
-        ({1'b0, timer_q.quiet} + 1'b1 >= {1'b0, quiet_limit});
-    fault = framing_fault || timeout_fault || stray_beat;
-
-    if (!receiving || request_fire || accept_beat || fault) begin
-      timer_d.response = '0;
-    end else if (counting) begin
-      timer_d.response = timer_q.response + 1'b1;
-    end
-    if (!control_q.drop || data_valid_i || drain_end) begin
-      timer_d.quiet = '0;
-    end else begin
-      timer_d.quiet = timer_q.quiet + 1'b1;
+    // Count, clear or hold the timer
+    counting = live && !data_beat && !bind_wait;
+    if (!live || request_fire || data_beat || fault) begin
+      timer_d = '0;
+    end else if (counting && timer_q != '1) begin
+      timer_d = timer_q + 1'b1;
     end
 
     // Assemble the column block
@@ -227,13 +227,13 @@ module pgh_chan_port
     end
 
     // Track errors and the beat position
-    if (read_beat && data_error_i) begin
+    if (data_beat && data_error_i) begin
       control_d.channel_error = 1'b1;
     end
     if (memory_error_now) begin
       control_d.memory_error = 1'b1;
     end
-    if (read_beat) begin
+    if (data_beat) begin
       held_d.zeros = zeros_total;
       if (transfer_end) begin
         control_d.beat = '0;
@@ -252,7 +252,7 @@ module pgh_chan_port
     end
 
     // Note the first beat of the final transfer
-    if (read_beat && control_q.transfer == final_transfer) begin
+    if (data_beat && control_q.transfer == final_transfer) begin
       control_d.streaming = 1'b1;
     end
 
@@ -275,13 +275,14 @@ module pgh_chan_port
       end
     end
 
-    // Fail every read owed at a fault
+    // Fail every read of the channel at a fault
     // Only the receiving read can hold a buffer. A read without one is kept as the orphan
     // until a bind gives its verdict a buffer to release, because the ladder releases the
-    // buffer named in every failed completion.
-    open_reads = control_q.requested + CountWidth'(request_fire) - control_q.finished;
+    // buffer named in every failed completion. A presented request stays presented, and the
+    // data of every failed read is dropped by its retired tag.
+    failing_reads = control_q.used - control_q.finished;
     bound_reads = CountWidth'(control_q.bound);
-    if (fault && receiving) begin
+    if (fault) begin
       control_d.streaming = 1'b0;
       control_d.bound = 1'b0;
       control_d.transfer = TransferCenter;
@@ -289,7 +290,7 @@ module pgh_chan_port
       control_d.channel_error = 1'b0;
       control_d.memory_error = 1'b0;
       control_d.epoch = !control_q.epoch;
-      control_d.orphan = open_reads > bound_reads;
+      control_d.orphan = failing_reads > bound_reads;
       held_d.zeros = '0;
       if (control_q.bound) begin
         control_d.slot[receive_slot].status = ReadChannelError;
@@ -305,37 +306,48 @@ module pgh_chan_port
       held_d.slot_zeros[receive_slot] = '0;
     end
 
-    // Start the drain at a fault and end it after the quiet cycles
-    case ({fault, drain_end})
+    // Count each run of dropped beats once, a run ending at a new tag or a taken beat
+    case ({drop_beat, data_beat})
       2'b10: begin
         control_d.drop = 1'b1;
+        control_d.drop_tag = data_tag_i;
       end
       2'b01: begin
         control_d.drop = 1'b0;
       end
       default: ;
     endcase
-    control_d.fault = fault;
+    control_d.fault_count = 2'(fault) + 2'(run_start);
 
-    // Take a command and issue its request
+    // Take a command and issue its request with the next tag
     if (request_fire) begin
       control_d.request_valid = 1'b0;
+      control_d.request_dead  = 1'b0;
+    end else if (fault && control_q.request_valid) begin
+      control_d.request_dead = 1'b1;
     end
     if (accept_command) begin
       control_d.request_valid = 1'b1;
+      control_d.tag_next = control_q.tag_next + 1'b1;
       held_d.request = command_i.request;
+      held_d.request.tag = control_q.tag_next;
       control_d.slot[tail_slot].context_id = command_i.context_id;
       control_d.slot[tail_slot].step = command_i.step;
       control_d.slot[tail_slot].partition = command_i.partition;
       control_d.slot[tail_slot].kind = command_i.request.kind;
+      control_d.slot[tail_slot].tag = control_q.tag_next;
       control_d.slot[tail_slot].status = ReadOk;
     end
 
     // Update the slot counts
+    // A fault counts every read it fails as requested, a presented one included, so the
+    // later acceptance of a failed request changes no count.
     control_d.used = control_q.used + CountWidth'(accept_command) - CountWidth'(done_pop_i);
-    control_d.requested = control_q.requested + CountWidth'(request_fire) - CountWidth'(done_pop_i);
+    control_d.requested = control_q.requested +
+        CountWidth'(request_fire && !control_q.request_dead) - CountWidth'(done_pop_i);
     control_d.finished = control_q.finished + CountWidth'(finish) - CountWidth'(done_pop_i);
-    if (fault && receiving) begin
+    if (fault) begin
+      control_d.requested = control_q.used - CountWidth'(done_pop_i);
       control_d.finished = control_d.finished + bound_reads;
     end
     if (control_q.orphan && bind_grant_i) begin
@@ -355,9 +367,9 @@ module pgh_chan_port
       .mismatch_o(control_mismatch)
   );
 
-  // Hold the response and drain timers
+  // Hold the response timer
   pgh_tmr_reg #(
-      .Width($bits(timer_t))
+      .Width(ChanTimeoutWidth)
   ) u_timer (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -429,12 +441,11 @@ module pgh_chan_port
   assign write_o.data = write_o.plane ? ~(column_data_q ^ low_q) : column_data_q;
 
   // Ask for a buffer while the first beat of a read waits, or for the verdict of the orphan
-  assign bind_request_o = control_q.running &&
-      ((receiving && !control_q.bound && data_valid_i) || control_q.orphan);
+  assign bind_request_o = control_q.running && ((bind_wait && !timeout_fault) || control_q.orphan);
   assign bind_partition_o = control_q.slot[control_q.head ^ control_q.finished[0]].partition;
 
   // Request and completion outputs
-  assign req_valid_o = control_q.request_valid && !control_q.drop;
+  assign req_valid_o = control_q.request_valid;
   assign req_o = held_q.request;
   assign done_valid_o = control_q.finished != '0;
   assign done_o.context_id = control_q.slot[control_q.head].context_id;
@@ -442,8 +453,8 @@ module pgh_chan_port
   assign done_o.buffer = control_q.slot[control_q.head].buffer;
   assign done_o.status = control_q.slot[control_q.head].status;
   assign done_o.zero_count = held_q.slot_zeros[control_q.head];
-  assign idle_o = (control_q.used == '0) && !control_q.drop;
-  assign fault_o = control_q.fault;
+  assign idle_o = (control_q.used == '0) && !control_q.request_valid;
+  assign fault_count_o = control_q.fault_count;
 
   // Slot invariants
   // Buffer held by a read in flight
@@ -455,31 +466,32 @@ module pgh_chan_port
   `PGH_ASSERT(OutstandingLimit_A, control_q.used <= CountWidth'(MaxOutstandingReads))
   `PGH_ASSERT(RequestedWithinUsed_A, control_q.requested <= control_q.used)
   `PGH_ASSERT(FinishedWithinRequested_A, control_q.finished <= control_q.requested)
-  `PGH_ASSERT(RequestPending_A, control_q.request_valid == (control_q.requested != control_q.used))
+  `PGH_ASSERT(RequestPending_A,
+              (control_q.request_valid && !control_q.request_dead) ==
+                  (control_q.requested != control_q.used))
   `PGH_ASSERT(StreamingReceives_A, control_q.streaming |-> receiving)
   `PGH_ASSERT(PopOnlyFinished_A, done_pop_i |-> done_valid_o)
 
   // Handshakes
-  `PGH_ASSERT(RequestStable_A,
-              (req_valid_o && !req_ready_i && !fault) |=> (req_valid_o && $stable(req_o)))
+  `PGH_ASSERT_STABLE(RequestStable_A, req_valid_o, req_ready_i, req_o)
   `PGH_ASSERT_STABLE(CommandStable_A, command_valid_i, command_ready_o, command_i)
-  `PGH_ASSERT(FirstBeatWaits_A, (request_fire && !receiving && !control_q.drop) |-> !data_ready_o)
   `PGH_ASSERT(BindRequested_A, bind_grant_i |-> bind_request_o)
   `PGH_ASSERT(BoundWhileReceiving_A, control_q.bound |-> receiving)
-  `PGH_ASSERT(BeatBound_A, read_beat |-> control_q.bound)
+  `PGH_ASSERT(BeatBound_A, data_beat |-> control_q.bound)
 
-  // Faults, timers and the drain
-  `PGH_ASSERT(NoRequestWhileDraining_A, control_q.drop |-> !req_valid_o)
-  `PGH_ASSERT(DrainOwesNothing_A, control_q.drop |-> !receiving)
-  `PGH_ASSERT(TimerStopped_A, !receiving |-> timer_q.response == '0)
-  `PGH_ASSERT(TimerCountsOwed_A, (timer_d.response > timer_q.response) |-> counting)
-  `PGH_ASSERT(QuietOnlyInDrain_A, !control_q.drop |-> timer_q.quiet == '0)
+  // Faults, tags and the timer
+  `PGH_ASSERT(DeadRequestPresented_A, control_q.request_dead |-> control_q.request_valid)
+  `PGH_ASSERT(NoLiveReadAfterFault_A, fault |=> !receiving)
+  `PGH_ASSERT(TimerStopped_A, !live |-> timer_q == '0)
+  `PGH_ASSERT(TimerCountsLive_A, (timer_d > timer_q) |-> counting)
   `PGH_ASSERT(OrphanAlone_A,
               control_q.orphan |->
-                  (!control_q.request_valid &&
+                  (!(control_q.request_valid && !control_q.request_dead) &&
                    control_q.requested == control_q.finished + CountWidth'(1)))
-  `PGH_ASSERT(OneUnboundAtFault_A, (fault && receiving) |-> open_reads <= bound_reads + 1'b1)
-  `PGH_ASSERT(FaultWithoutBind_A, !((framing_fault || timeout_fault) && bind_grant_i))
+  `PGH_ASSERT(OneUnboundAtFault_A, fault |-> failing_reads <= bound_reads + 1'b1)
+  `PGH_ASSERT(FaultWithoutBind_A, !(fault && bind_grant_i))
+  `PGH_ASSERT(ErrorOnlyOnData_A, (control_d.channel_error && !control_q.channel_error) |->
+                                     data_beat)
 
   // Buffer and merge plane writes
   `PGH_ASSERT(ColumnInRange_A, write_valid_o |-> write_o.column < column_t'(NumColumns))
@@ -487,10 +499,10 @@ module pgh_chan_port
   `PGH_ASSERT(MergeSingleAccess_A, !(merge_write && control_q.fetch))
   `PGH_ASSERT(WriteCommandedBuffer_A, write_valid_o |-> commanded_buffer)
   `PGH_ASSERT_KNOWN(WriteValidKnown_A, write_valid_o)
-  `PGH_ASSERT_KNOWN(FaultKnown_A, fault_o)
+  `PGH_ASSERT_KNOWN(FaultKnown_A, fault_count_o)
 
 `ifndef SYNTHESIS
-  // Keep the sent reads apart from the slot counts, to check one verdict per sent read
+  // Keep the reads taken by the port apart from the slot counts, to check one verdict each
   typedef struct packed {
     context_t context_id;
     step_t    step;
@@ -500,8 +512,8 @@ module pgh_chan_port
   int unsigned sent_count_q;
   sent_read_t sent_now;
 
-  assign sent_now.context_id = control_q.slot[control_q.head ^ control_q.requested[0]].context_id;
-  assign sent_now.step = control_q.slot[control_q.head ^ control_q.requested[0]].step;
+  assign sent_now.context_id = command_i.context_id;
+  assign sent_now.step = command_i.step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,7 +528,7 @@ module pgh_chan_port
         end
         count--;
       end
-      if (request_fire && count < MaxOutstandingReads) begin
+      if (accept_command && count < MaxOutstandingReads) begin
         queue[count] = sent_now;
         count++;
       end
@@ -529,7 +541,7 @@ module pgh_chan_port
               done_pop_i |->
                   (sent_count_q > 0 && done_o.context_id == sent_q[0].context_id &&
                    done_o.step == sent_q[0].step))
-  `PGH_ASSERT(SentWithinLimit_A, !(request_fire && sent_count_q == MaxOutstandingReads &&
+  `PGH_ASSERT(SentWithinLimit_A, !(accept_command && sent_count_q == MaxOutstandingReads &&
                                     !done_pop_i))
   `PGH_ASSERT(NoVerdictOwedWhenIdle_A, (control_q.used == '0) |-> sent_count_q == 0)
 `endif

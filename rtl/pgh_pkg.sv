@@ -77,10 +77,10 @@ package pgh_pkg;
   localparam int unsigned UnloadBeats = InfoBits / UnloadWidth;
   localparam int unsigned ZeroCountWidth = 15;
 
-  // Channel response timer
+  // Channel response timer and request tags
   localparam int unsigned ChanTimeoutWidth = 24;
   localparam logic [ChanTimeoutWidth-1:0] ChanTimeoutReset = 24'h01_0000;
-  localparam int unsigned DrainQuietMin = 16;
+  localparam int unsigned RequestTagWidth = 3;
 
   // AXI4 manager
   localparam int unsigned AxiAddrWidth = 32;
@@ -224,6 +224,7 @@ package pgh_pkg;
     nand_address_t address;
     read_kind_e kind;
     offset_t offset;
+    logic [RequestTagWidth-1:0] tag;
   } nand_request_t;
 
   // Per-partition LUT of one step, indexed by {strong, center}

@@ -18,7 +18,7 @@ module pgh_safe
     // events
     input  logic       [      NumTmrSources-1:0] tmr_mismatch_i,
     input  ram_event_t [       NumRamEvents-1:0] ram_event_i,
-    input  logic       [        NumChannels-1:0] channel_fault_i,
+    input  logic       [        NumChannels-1:0][1:0] channel_fault_i,
     output logic                                 irq_o
 );
 

@@ -56,6 +56,7 @@ module pgh_top
   input  logic [NumChannels-1:0][ChannelBeatWidth-1:0] chan_data_i,
   input  logic [NumChannels-1:0]                       chan_data_last_i,
   input  logic [NumChannels-1:0]                       chan_data_error_i,
+  input  logic [NumChannels-1:0][RequestTagWidth-1:0]  chan_data_tag_i,
   // Interrupt
   output logic                                         irq_o
 );
@@ -87,7 +88,7 @@ module pgh_top
   logic ladder_active;
   logic chan_idle;
   logic [ChanTimeoutWidth-1:0] chan_timeout;
-  logic [NumChannels-1:0] chan_fault;
+  logic [NumChannels-1:0][1:0] chan_fault;
   logic cpl_idle;
   logic busy;
 
@@ -466,6 +467,7 @@ module pgh_top
     .chan_data_i        (chan_data_i),
     .chan_data_last_i   (chan_data_last_i),
     .chan_data_error_i  (chan_data_error_i),
+    .chan_data_tag_i    (chan_data_tag_i),
     .timeout_i          (chan_timeout),
     .can_bind_i         (can_bind),
     .bind_valid_o       (bind_valid),
@@ -477,7 +479,7 @@ module pgh_top
     .done_ready_i       (read_done_ready),
     .done_o             (read_done),
     .idle_o             (chan_idle),
-    .fault_o            (chan_fault),
+    .fault_count_o      (chan_fault),
     .ram_event_o        (ram_events[RamEventChan+:NumChanRams]),
     .tmr_mismatch_o     (tmr_events[TmrChan])
   );

@@ -10,7 +10,7 @@ module tb_pgh_chan
   localparam int unsigned MemoryErrorColumn = 37;
   localparam int unsigned DirectedChannel = 2;
   localparam int unsigned DirectedTimeout = 300;
-  localparam int unsigned TrafficTimeout = 5000;
+  localparam int unsigned TrafficTimeout = 20000;
 
   // Read scenarios
   typedef enum int {
@@ -38,7 +38,9 @@ module tb_pgh_chan
     bit [NumColumns-1:0] written[2];
     read_status_e expected_status;
     read_status_e observed_status;
+    logic [RequestTagWidth-1:0] tag;
     bit completed;
+    int bad_writes;
     bit failed;
     longint unsigned sent_cycle;
     int zero_count;
@@ -68,7 +70,8 @@ module tb_pgh_chan
   logic done_ready;
   read_done_t done;
   logic idle;
-  logic [NumChannels-1:0] fault;
+  logic [NumChannels-1:0][1:0] fault_count;
+  logic [NumChannels-1:0][RequestTagWidth-1:0] data_tag;
   logic [ChanTimeoutWidth-1:0] chan_timeout;
   logic ecc_corrected;
   logic ecc_uncorrectable;
@@ -89,6 +92,7 @@ module tb_pgh_chan
       .chan_data_i        (data),
       .chan_data_last_i   (data_last),
       .chan_data_error_i  (data_error),
+      .chan_data_tag_i    (data_tag),
       .timeout_i          (chan_timeout),
       .can_bind_i         (can_bind),
       .bind_valid_o       (bind_valid),
@@ -100,7 +104,7 @@ module tb_pgh_chan
       .done_ready_i       (done_ready),
       .done_o             (done),
       .idle_o             (idle),
-      .fault_o            (fault),
+      .fault_count_o      (fault_count),
       .ram_event_o        (ram_event),
       .tmr_mismatch_o     (tmr_mismatch)
   );
@@ -152,19 +156,19 @@ module tb_pgh_chan
   int model_beat[NumChannels];
   int model_transfer[NumChannels];
   int model_timer[NumChannels];
-  bit model_drain[NumChannels];
-  int model_quiet[NumChannels];
-  bit model_fault[NumChannels];
-  bit offer_after_drain[NumChannels];
+  bit model_dead[NumChannels];
+  bit model_drop[NumChannels];
+  logic [RequestTagWidth-1:0] model_drop_tag[NumChannels];
+  int model_count[NumChannels];
+  int next_tag[NumChannels];
   int faults_expected[NumChannels];
   int faults_seen[NumChannels];
   longint unsigned fault_cycle[NumChannels];
   longint unsigned last_beat_cycle[NumChannels];
-  longint unsigned drain_end_cycle[NumChannels];
   int framing_faults = 0;
   int timeout_faults = 0;
-  int stray_faults = 0;
-  int drained_beats = 0;
+  int drop_runs = 0;
+  int dropped_beats = 0;
   int orphan_binds = 0;
   read_item owed[NumChannels][$];
   read_item active[NumChannels][$];
@@ -282,6 +286,25 @@ module tb_pgh_chan
     flip_merge_bit(MemoryErrorColumn, 1);
   endtask
 
+  // Number the requests of a channel in the order the port takes their commands
+  function automatic void take_tag(input read_item item);
+    item.tag = RequestTagWidth'(next_tag[item.channel]);
+    next_tag[item.channel] = (next_tag[item.channel] + 1) % (1 << RequestTagWidth);
+  endfunction
+
+  function automatic nand_request_t expected_request(input read_item item);
+    nand_request_t request = item.command.request;
+    request.tag = item.tag;
+    return request;
+  endfunction
+
+  // Count the reads of a channel that the sequencer still owes data
+  function automatic int live_owed(input int channel);
+    int total = 0;
+    foreach (owed[channel][index]) if (!owed[channel][index].failed) total++;
+    return total;
+  endfunction
+
   // Issue reads to one channel
   task automatic generate_reads(input int channel, input int count, input bit directed,
                                 input bit at_once);
@@ -320,6 +343,7 @@ module tb_pgh_chan
       end
       check(pending_request[channel].size() == 0 && sensing_reads(channel) == 0, $sformatf(
             "channel %0d took a command while a request was still sensing", channel));
+      take_tag(item);
       pending_request[channel].push_back(item);
       active[channel].push_back(item);
       @(negedge clk);
@@ -358,118 +382,116 @@ module tb_pgh_chan
     return waiting && can_bind[(channel + partition_offset) % NumPartitions];
   endfunction
 
-  // Model the framing, timeout, stray-beat and drain rules of one channel
+  // Model the framing, timeout and tag rules of one channel
   // The model sees the handshakes of the cycle before the clock edge. It keeps its own list of
   // the reads whose requests were accepted and whose verdict is still open.
-  function automatic int quiet_cycles();
-    return (chan_timeout == '0) ? 16 : int'(chan_timeout);
-  endfunction
-
   function automatic void model_channel(input int channel);
     bit request_taken = req_valid[channel] && req_ready[channel];
     bit beat_taken = data_valid[channel] && data_ready[channel];
-    bit fault_now = 1'b0;
+    bit presented_live = req_valid[channel] && !model_dead[channel];
+    bit live = open_reads[channel].size() != 0 || presented_live;
+    bit matching, data_now, waiting, fault_now, run_now;
     read_item item;
 
-    // Check the fault pulse of the cycle before
-    check(fault[channel] == model_fault[channel], $sformatf(
-          "channel %0d fault output %0d, model %0d", channel, fault[channel],
-          model_fault[channel]));
-    if (fault[channel]) begin
-      faults_seen[channel]++;
+    // Check the fault count of the cycle before
+    check(fault_count[channel] == 2'(model_count[channel]), $sformatf(
+          "channel %0d fault count %0d, model %0d", channel, fault_count[channel],
+          model_count[channel]));
+    if (fault_count[channel] != '0) begin
+      faults_seen[channel] += int'(fault_count[channel]);
       fault_cycle[channel] = cycle - 1;
     end
 
-    if (model_drain[channel]) begin
-      // Drain until the line has been quiet long enough
-      check(data_ready[channel], $sformatf("channel %0d not ready while draining", channel));
-      check(!req_valid[channel], $sformatf("channel %0d request while draining", channel));
-      if (beat_taken) drained_beats++;
-      if (data_valid[channel]) begin
-        model_quiet[channel] = 0;
-      end else begin
-        model_quiet[channel]++;
-        if (model_quiet[channel] >= quiet_cycles()) begin
-          model_drain[channel] = 1'b0;
-          model_quiet[channel] = 0;
-          drain_end_cycle[channel] = cycle;
-          offer_after_drain[channel] = pending_request[channel].size() != 0;
-        end
-      end
-    end else begin
-      if (offer_after_drain[channel]) begin
-        check(req_valid[channel], $sformatf("channel %0d request not offered after the drain",
-                                            channel));
-        offer_after_drain[channel] = 1'b0;
-      end
+    // Time out on the count of earlier cycles, before any beat of this cycle
+    fault_now = live && chan_timeout != '0 && model_timer[channel] >= int'(chan_timeout);
+    if (fault_now) timeout_faults++;
 
-      if (open_reads[channel].size() == 0) begin
-        // A beat with nothing owed is stray, unless a request is taken in its cycle
-        if (data_valid[channel] && request_taken) begin
-          check(!data_ready[channel], $sformatf(
-                "channel %0d took a beat in the cycle of its first request", channel));
-        end else if (data_valid[channel]) begin
-          check(data_ready[channel], $sformatf("channel %0d refused a stray beat", channel));
-          fault_now = 1'b1;
-          stray_faults++;
-        end
-      end else if (beat_taken) begin
-        // Frame by the last flag and the beat count
-        item = open_reads[channel][0];
-        model_timer[channel] = 0;
-        model_beat[channel]++;
-        last_beat_cycle[channel] = cycle;
-        if (data_last[channel] != (model_beat[channel] == BeatsPerCodeword)) begin
-          fault_now = 1'b1;
-          framing_faults++;
-        end else if (data_last[channel]) begin
-          model_beat[channel] = 0;
-          model_transfer[channel]++;
-          if (model_transfer[channel] == item.transfers) begin
-            void'(open_reads[channel].pop_front());
-            model_transfer[channel] = 0;
-          end
-        end
-      end else if (!data_valid[channel]) begin
-        // Count the cycles without an answer
-        model_timer[channel]++;
-        if (chan_timeout != '0 && model_timer[channel] >= int'(chan_timeout)) begin
-          fault_now = 1'b1;
-          timeout_faults++;
-        end
+    // Take the beat of the oldest live read, drop every other
+    matching = !fault_now && open_reads[channel].size() != 0 &&
+        data_tag[channel] == open_reads[channel][0].tag;
+    data_now = matching && beat_taken;
+    waiting = matching && data_valid[channel] && !data_ready[channel];
+    if (waiting) check(!open_reads[channel][0].bound, $sformatf(
+          "channel %0d held a beat of a bound read", channel));
+    if (data_valid[channel] && !matching) begin
+      check(data_ready[channel], $sformatf("channel %0d refused a beat to drop", channel));
+    end
+    run_now = 1'b0;
+    if (beat_taken && !data_now) begin
+      dropped_beats++;
+      if (!model_drop[channel] || data_tag[channel] != model_drop_tag[channel]) begin
+        run_now = 1'b1;
+        drop_runs++;
       end
-
-      if (request_taken) begin
-        if (sent[channel].size() == 0) begin
-          check(1'b0, $sformatf("channel %0d request taken with no read sent", channel));
-        end else begin
-          item = sent[channel].pop_front();
-          item.sent_cycle = cycle;
-          open_reads[channel].push_back(item);
-        end
-        model_timer[channel] = 0;
-      end
-
-      // Fail every open read and start the drain
-      if (fault_now) begin
-        foreach (open_reads[channel][index]) begin
-          item = open_reads[channel][index];
-          item.failed = 1'b1;
-          item.expected_status = ReadChannelError;
-          if (!item.bound) orphan[channel].push_back(item);
-        end
-        check(orphan[channel].size() <= 1, $sformatf("channel %0d has %0d reads without a buffer",
-                                                     channel, orphan[channel].size()));
-        open_reads[channel].delete();
+      model_drop[channel] = 1'b1;
+      model_drop_tag[channel] = data_tag[channel];
+    end
+    if (data_now) begin
+      model_drop[channel] = 1'b0;
+      item = open_reads[channel][0];
+      model_beat[channel]++;
+      last_beat_cycle[channel] = cycle;
+      if (data_last[channel] != (model_beat[channel] == BeatsPerCodeword)) begin
+        fault_now = 1'b1;
+        framing_faults++;
+      end else if (data_last[channel]) begin
         model_beat[channel] = 0;
-        model_transfer[channel] = 0;
-        model_timer[channel] = 0;
-        model_drain[channel] = 1'b1;
-        model_quiet[channel] = 0;
-        faults_expected[channel]++;
+        model_transfer[channel]++;
+        if (model_transfer[channel] == item.transfers) begin
+          void'(open_reads[channel].pop_front());
+          model_transfer[channel] = 0;
+        end
       end
     end
-    model_fault[channel] = fault_now;
+
+    // Count, clear or hold the timer
+    if (!live || request_taken || data_now || fault_now) begin
+      model_timer[channel] = 0;
+    end else if (!waiting) begin
+      model_timer[channel]++;
+    end
+
+    // Accept a request, a failed one without a read to receive
+    if (request_taken) begin
+      if (sent[channel].size() == 0) begin
+        check(1'b0, $sformatf("channel %0d request taken with no read sent", channel));
+      end else begin
+        item = sent[channel].pop_front();
+        item.sent_cycle = cycle;
+        if (model_dead[channel]) begin
+          check(item.failed, $sformatf("channel %0d failed request not failed", channel));
+        end else begin
+          open_reads[channel].push_back(item);
+        end
+      end
+      model_dead[channel] = 1'b0;
+    end
+
+    // Fail every read accepted or presented, and keep the presented request
+    if (fault_now) begin
+      if (req_valid[channel] && !request_taken && !model_dead[channel]) begin
+        if (pending_request[channel].size() == 0) begin
+          check(1'b0, $sformatf("channel %0d presents a request with no command", channel));
+        end else begin
+          open_reads[channel].push_back(pending_request[channel][0]);
+        end
+        model_dead[channel] = 1'b1;
+      end
+      foreach (open_reads[channel][index]) begin
+        item = open_reads[channel][index];
+        item.failed = 1'b1;
+        item.expected_status = ReadChannelError;
+        if (!item.bound) orphan[channel].push_back(item);
+      end
+      check(orphan[channel].size() <= 1, $sformatf("channel %0d has %0d reads without a buffer",
+                                                   channel, orphan[channel].size()));
+      open_reads[channel].delete();
+      model_beat[channel] = 0;
+      model_transfer[channel] = 0;
+      model_timer[channel] = 0;
+    end
+    model_count[channel] = int'(fault_now) + int'(run_now);
+    faults_expected[channel] += model_count[channel];
   endfunction
 
   function automatic void reset_model();
@@ -480,19 +502,14 @@ module tb_pgh_chan
       model_beat[channel] = 0;
       model_transfer[channel] = 0;
       model_timer[channel] = 0;
-      model_drain[channel] = 1'b0;
-      model_quiet[channel] = 0;
-      model_fault[channel] = 1'b0;
-      offer_after_drain[channel] = 1'b0;
+      model_dead[channel] = 1'b0;
+      model_drop[channel] = 1'b0;
+      model_drop_tag[channel] = '0;
+      model_count[channel] = 0;
+      next_tag[channel] = 0;
     end
   endfunction
 
-  function automatic bit any_drain();
-    for (int channel = 0; channel < NumChannels; channel++) begin
-      if (model_drain[channel]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -546,7 +563,8 @@ module tb_pgh_chan
           check(1'b0, $sformatf("bind for channel %0d with no read owed", channel));
         end else begin
           automatic read_item item = open_reads[channel][0];
-          check(!item.bound && item.delivered[0] == 0 && data_valid[channel],
+          check(!item.bound && model_beat[channel] == 0 && model_transfer[channel] == 0 &&
+                    data_valid[channel],
                 $sformatf("channel %0d binds other than at the first beat of a read", channel));
           if (item.soft_read) soft_binds++;
           item.bound  = 1'b1;
@@ -578,19 +596,19 @@ module tb_pgh_chan
           check(1'b0, $sformatf("channel %0d request without a command", channel));
         end else begin
           item = pending_request[channel].pop_front();
-          check(req[channel] == item.command.request, $sformatf(
+          check(req[channel] == expected_request(item), $sformatf(
                 "channel %0d request payload %h, expected %h",
                 channel,
                 req[channel],
-                item.command.request
+                expected_request(item)
                 ));
           owed[channel].push_back(item);
           sent[channel].push_back(item);
           outstanding[channel]++;
-          check(outstanding[channel] <= MaxOutstandingReads, $sformatf(
-                "channel %0d has %0d requests outstanding", channel, outstanding[channel]));
-          if (outstanding[channel] > max_outstanding[channel]) begin
-            max_outstanding[channel] = outstanding[channel];
+          check(live_owed(channel) <= MaxOutstandingReads, $sformatf(
+                "channel %0d has %0d live requests outstanding", channel, live_owed(channel)));
+          if (live_owed(channel) > max_outstanding[channel]) begin
+            max_outstanding[channel] = live_owed(channel);
           end
         end
       end
@@ -620,6 +638,7 @@ module tb_pgh_chan
             repeat ($urandom_range(1, 4)) @(negedge clk);
           end
           data_valid[channel] = 1'b1;
+          data_tag[channel] = item.tag;
           data[channel] = item.data[transfer][beat];
           data_last[channel] = (beat == item.length[transfer] - 1);
           data_error[channel] = (beat == item.error_beat[transfer]);
@@ -678,23 +697,23 @@ module tb_pgh_chan
           end else if (column >= NumColumns) begin
             check(1'b0, $sformatf("channel %0d wrote column %0d", channel, column));
           end else if (!write[channel].plane) begin
-            if (owner.written[0][column] || owner.delivered[0] < (column + 1) * BeatsPerColumn ||
-                write[channel].data != column_of(
-                    owner, 0, column
-                )) begin
-              check(1'b0, $sformatf("channel %0d plane 0 column %0d", channel, column));
+            // A misframed read may write shifted data, so data faults count against the read
+            // and fail the test only if it completes as OK
+            check(!owner.written[0][column], $sformatf("channel %0d plane 0 column %0d twice",
+                                                       channel, column));
+            if (owner.delivered[0] < (column + 1) * BeatsPerColumn ||
+                write[channel].data != column_of(owner, 0, column)) begin
+              owner.bad_writes++;
             end
             owner.written[0][column] = 1'b1;
           end else begin
-            if (!owner.soft_read || owner.written[1][column] ||
-                owner.delivered[1] < BeatsPerCodeword ||
+            check(owner.soft_read && !owner.written[1][column], $sformatf(
+                  "channel %0d plane 1 column %0d twice or of a hard read", channel, column));
+            if (owner.delivered[1] < BeatsPerCodeword ||
                 owner.delivered[2] < (column + 1) * BeatsPerColumn ||
-                write[channel].data != ~(column_of(
-                    owner, 1, column
-                ) ^ column_of(
-                    owner, 2, column
-                ))) begin
-              check(1'b0, $sformatf("channel %0d plane 1 column %0d", channel, column));
+                write[channel].data != ~(column_of(owner, 1, column) ^
+                                         column_of(owner, 2, column))) begin
+              owner.bad_writes++;
             end
             owner.written[1][column] = 1'b1;
           end
@@ -734,6 +753,8 @@ module tb_pgh_chan
               ));
         end
         if (item.expected_status == ReadOk) begin
+          check(item.bad_writes == 0, $sformatf("channel %0d read %0d wrote %0d wrong columns",
+                                                channel, item.sequence_number, item.bad_writes));
           check(&item.written[0], $sformatf("channel %0d plane 0 incomplete", channel));
           if (item.soft_read) begin
             check(&item.written[1], $sformatf("channel %0d plane 1 incomplete", channel));
@@ -854,12 +875,7 @@ module tb_pgh_chan
     data_error = '0;
   endtask
 
-  task automatic wait_drains();
-    while (any_drain()) @(negedge clk);
-  endtask
-
   task automatic expect_idle(input string phase);
-    wait_drains();
     repeat (4) @(negedge clk);
     #2;
     check(idle, $sformatf("idle after %s", phase));
@@ -884,6 +900,7 @@ module tb_pgh_chan
       if (command_ready[channel]) break;
       @(negedge clk);
     end
+    take_tag(item);
     pending_request[channel].push_back(item);
     active[channel].push_back(item);
     @(negedge clk);
@@ -900,8 +917,8 @@ module tb_pgh_chan
       if (req_valid[channel]) break;
     end
     item = pending_request[channel].pop_front();
-    check(req[channel] == item.command.request, $sformatf("channel %0d directed request payload",
-                                                          channel));
+    check(req[channel] == expected_request(item), $sformatf(
+          "channel %0d directed request payload", channel));
     sent[channel].push_back(item);
     @(negedge clk);
     req_ready[channel] = 1'b0;
@@ -913,6 +930,7 @@ module tb_pgh_chan
     automatic int channel = item.channel;
     for (int beat = start; beat < start + count; beat++) begin
       data_valid[channel] = 1'b1;
+      data_tag[channel] = item.tag;
       data[channel] = (beat < item.length[transfer]) ? item.data[transfer][beat] :
           ChannelBeatWidth'($urandom);
       data_last[channel] = (beat == last_at) || (beat == extra_last);
@@ -930,9 +948,10 @@ module tb_pgh_chan
   endtask
 
   // Present beats that belong to no read
-  task automatic send_junk(input int channel, input int count);
+  task automatic send_junk(input int channel, input int count, input int tag);
     for (int beat = 0; beat < count; beat++) begin
       data_valid[channel] = 1'b1;
+      data_tag[channel] = RequestTagWidth'(tag);
       data[channel] = ChannelBeatWidth'($urandom);
       data_last[channel] = (beat == count - 1);
       forever begin
@@ -957,9 +976,9 @@ module tb_pgh_chan
     end
   endtask
 
-  // Wait for every verdict of a channel and the end of its drain
+  // Wait for every verdict of a channel
   task automatic settle(input int channel);
-    while (active[channel].size() != 0 || model_drain[channel]) @(negedge clk);
+    while (active[channel].size() != 0) @(negedge clk);
     repeat (4) @(negedge clk);
   endtask
 
@@ -989,6 +1008,7 @@ module tb_pgh_chan
     req_ready = '0;
     data_valid = '0;
     data = '0;
+    data_tag = '0;
     data_last = '0;
     data_error = '0;
     done_ready = 1'b0;
@@ -1034,7 +1054,6 @@ module tb_pgh_chan
         @(negedge clk);
       end
       clear_ports();
-      wait_drains();
       repeat (2) @(negedge clk);
       for (int channel = 0; channel < NumChannels; channel++) begin
         check(faults_seen[channel] == faults_before[channel] + 1, $sformatf(
@@ -1185,18 +1204,17 @@ module tb_pgh_chan
       int faults_start;
       longint unsigned stop_cycle;
 
-      // Missing last, then ordinary reads whose first beats must arrive
+      // Missing last, the rest of the transfer dropped, then ordinary reads
       faults_start = faults_seen[channel];
       first = make_read(channel, 1'b0, Good);
       offer_command(first);
       take_request(channel);
       send_beats(first, 0, BeatsPerCodeword + 24, BeatsPerCodeword + 23, -1);
       normal_read(channel, 1'b0, second);
-      check(second.sent_cycle > drain_end_cycle[channel], "missing last: request during drain");
       normal_read(channel, 1'b1, third);
       settle(channel);
       expect_case("missing last", '{first, second, third}, '{ReadChannelError, ReadOk, ReadOk},
-                  faults_start, channel, 1);
+                  faults_start, channel, 2);
 
       // Early last
       faults_start = faults_seen[channel];
@@ -1206,7 +1224,8 @@ module tb_pgh_chan
       send_beats(first, 0, 500, 499, -1);
       normal_read(channel, 1'b0, second);
       settle(channel);
-      expect_case("early last", '{first, second}, '{ReadChannelError, ReadOk}, faults_start, channel, 1);
+      expect_case("early last", '{first, second}, '{ReadChannelError, ReadOk}, faults_start,
+                  channel, 1);
 
       // Extra last in the middle of a full transfer
       faults_start = faults_seen[channel];
@@ -1216,7 +1235,8 @@ module tb_pgh_chan
       send_beats(first, 0, BeatsPerCodeword, BeatsPerCodeword - 1, 600);
       normal_read(channel, 1'b0, second);
       settle(channel);
-      expect_case("extra last", '{first, second}, '{ReadChannelError, ReadOk}, faults_start, channel, 1);
+      expect_case("extra last", '{first, second}, '{ReadChannelError, ReadOk}, faults_start,
+                  channel, 2);
 
       // Sequencer stops in mid-transfer
       faults_start = faults_seen[channel];
@@ -1226,9 +1246,9 @@ module tb_pgh_chan
       send_beats(first, 0, 700, -1, -1);
       stop_cycle = last_beat_cycle[channel];
       while (faults_seen[channel] == faults_start) @(negedge clk);
-      check(fault_cycle[channel] == stop_cycle + DirectedTimeout, $sformatf(
+      check(fault_cycle[channel] == stop_cycle + DirectedTimeout + 1, $sformatf(
             "stop: timeout %0d cycles after the last beat, expected %0d",
-            fault_cycle[channel] - stop_cycle, DirectedTimeout));
+            fault_cycle[channel] - stop_cycle, DirectedTimeout + 1));
       normal_read(channel, 1'b0, second);
       settle(channel);
       expect_case("stop in mid-transfer", '{first, second}, '{ReadChannelError, ReadOk},
@@ -1243,42 +1263,75 @@ module tb_pgh_chan
         offer_command(first);
         take_request(channel);
         while (faults_seen[channel] == faults_start) @(negedge clk);
-        check(fault_cycle[channel] == first.sent_cycle + DirectedTimeout, $sformatf(
+        check(fault_cycle[channel] == first.sent_cycle + DirectedTimeout + 1, $sformatf(
               "no answer: timeout %0d cycles after the request, expected %0d",
-              fault_cycle[channel] - first.sent_cycle, DirectedTimeout));
+              fault_cycle[channel] - first.sent_cycle, DirectedTimeout + 1));
         normal_read(channel, 1'b1, second);
         settle(channel);
         check(orphan_binds == binds_before + 1, "no answer: read bound for its verdict");
       end
-      expect_case("no answer", '{first, second}, '{ReadChannelError, ReadOk}, faults_start, channel, 1);
+      expect_case("no answer", '{first, second}, '{ReadChannelError, ReadOk}, faults_start,
+                  channel, 1);
 
-      // Stray beats with nothing owed, a second burst inside the drain
-      faults_start = faults_seen[channel];
-      @(negedge clk);
-      send_junk(channel, 5);
-      repeat (DirectedTimeout / 2) @(negedge clk);
-      send_junk(channel, 3);
-      normal_read(channel, 1'b0, second);
-      settle(channel);
-      expect_case("stray beats", '{second}, '{ReadOk}, faults_start, channel, 1);
-
-      // Whole transfer delivered after its timeout
+      // Request presented and never accepted, then accepted with its data dropped
       faults_start = faults_seen[channel];
       begin
-        int drained_before;
-        drained_before = drained_beats;
+        longint unsigned presented;
         first = make_read(channel, 1'b0, Good);
         offer_command(first);
+        presented = cycle;
+        while (faults_seen[channel] == faults_start) @(negedge clk);
+        check(fault_cycle[channel] == presented + DirectedTimeout, $sformatf(
+              "not accepted: timeout %0d cycles after the request was presented, expected %0d",
+              fault_cycle[channel] - presented, DirectedTimeout));
+        repeat (DirectedTimeout * 2) @(negedge clk);
+        check(req_valid[channel], "not accepted: failed request no longer presented");
+        check(faults_seen[channel] == faults_start + 1, "not accepted: failed request timed out twice");
         take_request(channel);
-        repeat (DirectedTimeout + 10) @(negedge clk);
         send_beats(first, 0, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
         normal_read(channel, 1'b0, second);
         settle(channel);
-        check(drained_beats == drained_before + BeatsPerCodeword, $sformatf(
-              "late transfer: %0d beats drained", drained_beats - drained_before));
       end
-      expect_case("beats after a timeout", '{first, second}, '{ReadChannelError, ReadOk},
-                  faults_start, channel, 1);
+      expect_case("request not accepted", '{first, second}, '{ReadChannelError, ReadOk},
+                  faults_start, channel, 2);
+
+      // Stray beats with nothing owed, counted once per run
+      faults_start = faults_seen[channel];
+      @(negedge clk);
+      send_junk(channel, 5, 5);
+      repeat (DirectedTimeout / 2) @(negedge clk);
+      send_junk(channel, 3, 5);
+      send_junk(channel, 2, 6);
+      normal_read(channel, 1'b0, second);
+      send_junk(channel, 1, 6);
+      settle(channel);
+      expect_case("stray beats", '{second}, '{ReadOk}, faults_start, channel, 3);
+
+      // Late transfer of a timed-out read ahead of the next read's data
+      // Dropped beats do not hold the timer, so with a timeout shorter than the late transfer
+      // the next read times out too, and its own data is dropped after it.
+      for (int longer = 0; longer < 2; longer++) begin
+        faults_start = faults_seen[channel];
+        first = make_read(channel, 1'b0, Good);
+        second = make_read(channel, 1'b0, Good);
+        offer_command(first);
+        take_request(channel);
+        while (faults_seen[channel] == faults_start) @(negedge clk);
+        if (longer) chan_timeout = ChanTimeoutWidth'(2 * BeatsPerCodeword);
+        offer_command(second);
+        take_request(channel);
+        send_beats(first, 0, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
+        send_beats(second, 0, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
+        settle(channel);
+        chan_timeout = ChanTimeoutWidth'(DirectedTimeout);
+        if (longer) begin
+          expect_case("beats after a timeout", '{first, second}, '{ReadChannelError, ReadOk},
+                      faults_start, channel, 2);
+        end else begin
+          expect_case("beats after a timeout, next read timed out", '{first, second},
+                      '{ReadChannelError, ReadChannelError}, faults_start, channel, 4);
+        end
+      end
 
       // Timeout in each transfer of a soft sense
       for (int stopped = 0; stopped < Transfers; stopped++) begin
@@ -1297,7 +1350,7 @@ module tb_pgh_chan
                     '{ReadChannelError, ReadOk}, faults_start, channel, 1);
       end
 
-      // Fault while two requests are outstanding
+      // Fault while two requests are outstanding, the second one's data dropped later
       faults_start = faults_seen[channel];
       first = make_read(channel, 1'b0, Good);
       second = make_read(channel, 1'b1, Good);
@@ -1311,10 +1364,29 @@ module tb_pgh_chan
         end
       join
       check(second.sent_cycle < last_beat_cycle[channel], "two owed: second request taken late");
+      send_beats(second, 0, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
       normal_read(channel, 1'b0, third);
       settle(channel);
       expect_case("two outstanding", '{first, second, third},
-                  '{ReadChannelError, ReadChannelError, ReadOk}, faults_start, channel, 1);
+                  '{ReadChannelError, ReadChannelError, ReadOk}, faults_start, channel, 2);
+
+      // Fault while the second request is presented
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      second = make_read(channel, 1'b0, Good);
+      offer_command(first);
+      take_request(channel);
+      fork
+        send_beats(first, 0, 900, 899, -1);
+        offer_command(second);
+      join
+      check(req_valid[channel], "presented at fault: request withdrawn");
+      take_request(channel);
+      send_beats(second, 0, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
+      normal_read(channel, 1'b0, third);
+      settle(channel);
+      expect_case("presented at fault", '{first, second, third},
+                  '{ReadChannelError, ReadChannelError, ReadOk}, faults_start, channel, 2);
 
       // Request accepted in the cycle of a timeout
       faults_start = faults_seen[channel];
@@ -1325,10 +1397,10 @@ module tb_pgh_chan
       send_beats(first, 0, 100, -1, -1);
       offer_command(second);
       stop_cycle = last_beat_cycle[channel];
-      while (cycle != stop_cycle + DirectedTimeout) @(negedge clk);
+      while (cycle != stop_cycle + DirectedTimeout + 1) @(negedge clk);
       req_ready[channel] = 1'b1;
       #1;
-      check(req_valid[channel], "timeout meets request: request not offered");
+      check(req_valid[channel], "timeout meets request: request not presented");
       void'(pending_request[channel].pop_front());
       sent[channel].push_back(second);
       @(negedge clk);
@@ -1338,6 +1410,16 @@ module tb_pgh_chan
       check(second.sent_cycle == fault_cycle[channel], "timeout meets request: cycles differ");
       expect_case("request in the timeout cycle", '{first, second, third},
                   '{ReadChannelError, ReadChannelError, ReadOk}, faults_start, channel, 1);
+
+      // Beats with a stale tag ahead of the read's own
+      faults_start = faults_seen[channel];
+      first = make_read(channel, 1'b0, Good);
+      offer_command(first);
+      take_request(channel);
+      send_junk(channel, 10, int'(first.tag) ^ 3);
+      send_beats(first, 0, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
+      settle(channel);
+      expect_case("stale tag", '{first}, '{ReadOk}, faults_start, channel, 1);
 
       // First beat presented in the cycle its request is accepted
       faults_start = faults_seen[channel];
@@ -1351,45 +1433,46 @@ module tb_pgh_chan
         end
       join
       settle(channel);
-      expect_case("beat in the request cycle", '{first}, '{ReadOk}, faults_start, channel, 0);
+      expect_case("beat in the request cycle", '{first}, '{ReadChannelError}, faults_start,
+                  channel, 2);
 
-      // A disabled timer waits for ever, and a drain lasts 16 quiet cycles
+      // A disabled timer waits for ever
       chan_timeout = '0;
       faults_start = faults_seen[channel];
       first = make_read(channel, 1'b0, Good);
       offer_command(first);
+      repeat (4 * DirectedTimeout) @(negedge clk);
       take_request(channel);
       repeat (4 * DirectedTimeout) @(negedge clk);
       send_beats(first, 0, 400, -1, -1);
       repeat (4 * DirectedTimeout) @(negedge clk);
       send_beats(first, 0, BeatsPerCodeword - 400, BeatsPerCodeword - 1, -1, 400);
+      normal_read(channel, 1'b0, second);
       settle(channel);
-      expect_case("CHAN_TIMEOUT 0, slow sequencer", '{first}, '{ReadOk}, faults_start, channel, 0);
+      expect_case("CHAN_TIMEOUT 0", '{first, second}, '{ReadOk, ReadOk}, faults_start, channel, 0);
+      chan_timeout = ChanTimeoutWidth'(DirectedTimeout);
 
+      // Lower CHAN_TIMEOUT below a running count
       faults_start = faults_seen[channel];
       first = make_read(channel, 1'b0, Good);
-      second = make_read(channel, 1'b0, Good);
       offer_command(first);
       take_request(channel);
-      fork
-        send_beats(first, 0, 200, 199, -1);
-        offer_command(second);
-      join
-      check(pending_request[channel].size() == 1, "disabled timer: second request not waiting");
-      take_request(channel);
-      check(second.sent_cycle == fault_cycle[channel] + 17, $sformatf(
-            "disabled timer: request %0d cycles after the fault, expected 17",
-            second.sent_cycle - fault_cycle[channel]));
-      send_beats(second, 0, BeatsPerCodeword, BeatsPerCodeword - 1, -1);
-      settle(channel);
-      expect_case("CHAN_TIMEOUT 0, early last", '{first, second}, '{ReadChannelError, ReadOk},
-                  faults_start, channel, 1);
+      repeat (DirectedTimeout / 2) @(negedge clk);
+      chan_timeout = ChanTimeoutWidth'(DirectedTimeout / 4);
+      stop_cycle = cycle;
+      while (faults_seen[channel] == faults_start) @(negedge clk);
+      check(fault_cycle[channel] == stop_cycle, $sformatf(
+            "lowered timeout: fault %0d cycles after the write", fault_cycle[channel] - stop_cycle));
       chan_timeout = ChanTimeoutWidth'(DirectedTimeout);
+      normal_read(channel, 1'b0, second);
+      settle(channel);
+      expect_case("CHAN_TIMEOUT lowered", '{first, second}, '{ReadChannelError, ReadOk},
+                  faults_start, channel, 1);
     end
     check(total_faults(1'b1) == total_faults(1'b0), $sformatf(
           "%0d faults counted, model %0d", total_faults(1'b1), total_faults(1'b0)));
-    $display("[%0d] phase 8 done: %0d framing, %0d timeout and %0d stray faults, %0d beats drained",
-             cycle, framing_faults, timeout_faults, stray_faults, drained_beats);
+    $display("[%0d] phase 8 done: %0d framing and %0d timeout faults, %0d runs of %0d dropped beats",
+             cycle, framing_faults, timeout_faults, drop_runs, dropped_beats);
     expect_idle("phase 8");
 
     $display("[%0d] finished: %0d column writes checked", cycle, writes_checked);

@@ -65,7 +65,7 @@ Top-level ports
      - Channel request handshake, one bit per channel
    * - ``chan_req_o``
      - out
-     - 8 x 34
+     - 8 x 37
      - Channel request (``nand_request_t``)
    * - ``chan_data_valid_i``, ``chan_data_ready_o``
      - in, out
@@ -79,6 +79,10 @@ Top-level ports
      - in
      - 8
      - Last beat of a transfer, sequencer error flag
+   * - ``chan_data_tag_i``
+     - in
+     - 8 x 3
+     - Tag of the request that the beat belongs to
    * - ``irq_o``
      - out
      - 1
@@ -258,8 +262,8 @@ for every status other than OK.
      - Malformed descriptor, nothing read or written
    * - 4
      - Channel error
-     - Sequencer error flag, or a channel fault (framing, timeout or stray beat) while
-       the read was outstanding, no sector written
+     - Sequencer error flag, or a framing fault or timeout on the channel while the read
+       was outstanding or presented, no sector written
    * - 5
      - Bus error
      - A write response of the sector carried an error
@@ -342,16 +346,26 @@ and the sequencer returns the page data of one codeword.
    * - offset
      - 5
      - Threshold-offset index, interpreted by the sequencer's vendor table
+   * - tag
+     - 3
+     - Request number on the channel, returned on every beat of the request's data
 
 A hard request returns one transfer of 1,184 beats. A soft request returns three
 transfers in the order center, low and high, each of 1,184 beats. Every transfer
 ends with ``chan_data_last_i`` on its last beat. Beat ``k`` carries codeword bits
 ``16k`` to ``16k + 15``, with bit ``j`` of the beat holding codeword bit ``16k + j``.
-Transfers return in request order. The block keeps at most two requests outstanding
-per channel, and it sends a request only after the first beat of the final transfer
-of every earlier request has been accepted. The sequencer can therefore sense the next page
-while the current one is transferred, and never holds two requests that both wait for
-a sense.
+Transfers return in request order. The block keeps at most two live requests per
+channel, a live request being one whose read has no verdict yet, and it sends a request
+only after the first beat of the final transfer of every earlier live request has been
+accepted. The sequencer can therefore sense the next page while the current one is
+transferred, and never holds two live requests that both wait for a sense.
+
+Each port numbers its requests 0 to 7 in the order it presents them and starts again at
+0, and it places the number in the ``tag`` field. The sequencer must return the tag of
+the request on ``chan_data_tag_i`` with every beat of its data. A tag comes back after
+eight requests, so the sequencer must finish or abandon a request before it accepts the
+eighth request after it. Present the first beat of a request at the earliest in the
+cycle after the sequencer accepts the request.
 
 A transfer ends at its last flag or at beat 1,184, whichever comes first. A beat with
 ``chan_data_error_i`` fails its read with status channel error and leaves the framing
@@ -362,8 +376,15 @@ failed read is never decoded, and its verdict releases its buffer.
 Channel faults
 ~~~~~~~~~~~~~~
 
-The port protects itself against a sequencer that breaks the framing, stops or sends
-data nobody asked for. Each of the events below is a channel fault.
+The port protects itself against a sequencer that breaks the framing, stops, or sends
+data that no live read expects. A beat is taken as data only when its tag is that of
+the oldest live read whose request was accepted in an earlier cycle, and only when no
+timeout is taken in the same cycle. The port accepts every other beat at once and drops
+it, whether it is a stray beat, a late beat of a failed read or a beat with a wrong tag.
+A dropped beat fails no read and is not checked for framing or for the error flag.
+``chan_data_ready_o`` is low only while a beat of the oldest live read waits for its
+buffer, and the port decides this in the cycle from ``chan_data_valid_i`` and
+``chan_data_tag_i``.
 
 .. list-table:: Channel faults
    :header-rows: 1
@@ -372,47 +393,42 @@ data nobody asked for. Each of the events below is a channel fault.
    * - Fault
      - Condition
    * - Framing
-     - A last flag before beat 1,184 of a transfer (early or extra last), or no last flag
-       on beat 1,184 (missing last)
+     - A beat taken as data carries a last flag before beat 1,184 of its transfer (early or
+       extra last), or beat 1,184 has no last flag (missing last)
    * - Timeout
-     - The response timer of the channel reaches ``CHAN_TIMEOUT``
-   * - Stray beat
-     - A beat is presented while the channel has no request outstanding and the port is
-       not draining. The port accepts the beat and drops it.
+     - The response timer of the channel is at or above ``CHAN_TIMEOUT``
+   * - Dropped beats
+     - A run of dropped beats. The run ends at the next beat taken as data or at a dropped
+       beat whose tag differs from that of the run.
 
-A request is outstanding from the cycle in which the sequencer accepts it
-(``chan_req_valid_o`` and ``chan_req_ready_i`` high) until the cycle in which the last
-beat of its final transfer is accepted, or until a fault. Each channel has its own
-response timer. The timer is cleared in the cycle a request is accepted and in every
-cycle a beat is accepted. It counts every cycle in which the channel has at least one
-request outstanding and ``chan_data_valid_i`` is low. A beat that is presented but not
-accepted, for example while the port waits to bind a buffer, holds the timer. The
-timeout is taken in the cycle of the ``CHAN_TIMEOUT``-th count, so a request accepted
-in cycle ``t`` that never sees a beat times out in cycle ``t + CHAN_TIMEOUT``. A
-``CHAN_TIMEOUT`` of 0 disables the timer.
+Each channel has its own response timer. It is cleared in every cycle in which a request
+is accepted, a beat is taken as data or the channel has no live read. In every other
+cycle it counts, except in a cycle in which a beat of the oldest live read waits for its
+buffer, when it holds. Cycles in which a request is presented and not yet accepted and
+cycles with dropped beats therefore count. The timeout is taken in the first cycle in
+which the count is at or above ``CHAN_TIMEOUT``, before any beat of that cycle. A request
+accepted in cycle ``t`` that never sees a beat times out in cycle
+``t + CHAN_TIMEOUT + 1``, and a request presented from cycle ``p`` that is never accepted
+times out in cycle ``p + CHAN_TIMEOUT``. A ``CHAN_TIMEOUT`` of 0 disables the timer. A
+sequencer that never answers then holds its reads for ever, and ``STATUS.idle`` stays
+clear.
 
-Every fault has the same outcome. Each read outstanding on the channel at the fault
-completes with status channel error at its current ladder step and is not retried,
-however many transfers a soft sense has received. The port then drains. From the cycle
-after the fault it holds ``chan_data_ready_o`` high and drops every beat until
-``chan_data_valid_i`` has been low for ``CHAN_TIMEOUT`` consecutive cycles, or for 16
-cycles while ``CHAN_TIMEOUT`` is 0. The rest of a misframed transfer and any beat that
-arrives after a timeout are dropped by the drain, and a beat dropped by the drain is not
-a new fault. While the sequencer keeps streaming, the channel stays in the drain.
+A framing fault or a timeout fails every read of the channel that has a request
+outstanding or presented. Each completes with status channel error at its current ladder
+step and is not retried, however many transfers a soft sense has received, and a
+merge-plane memory error of the same read gives way to the channel error. The tags of the
+failed reads are retired, so their beats are dropped whenever they come. A request that
+is presented at the fault stays presented until the sequencer accepts it, and its data is
+dropped too. The port waits for no quiet time. It takes its next command as soon as the
+failed request has been accepted and every failed read has its verdict, so the next read
+is sent at once and its data is received normally behind any late data of the failed
+ones.
 
-The port sends no request while it drains. Reads that the ladder has issued to the
-channel but whose request the sequencer has not accepted are not affected, and they are
-sent after the drain and complete normally. A request offered at the fault is withdrawn,
-so ``chan_req_valid_o`` falls in the cycle after the fault, and the port offers the same
-request again in the cycle after the last quiet cycle of the drain. Apart from this case
-``chan_req_valid_o`` stays high until the sequencer accepts the request. A read that
-follows a faulty transfer on the same channel therefore either fails with it, when its
-request was accepted before or in the cycle of the fault, or completes normally after
-the drain.
-
-Every fault counts once in ``CHANNEL_FAULT[c]`` of its channel and sets
-``SAFE_IRQ_STATUS.channel_fault`` (section Safety). A draining port counts as an
-outstanding channel transfer for ``STATUS.idle``.
+Every framing fault, timeout and run of dropped beats counts once in
+``CHANNEL_FAULT[c]`` of its channel and sets ``SAFE_IRQ_STATUS.channel_fault``
+(section Safety). A timeout and a dropped beat in the same cycle add two. The sequencer
+error flag never counts there. A presented request counts as an outstanding channel
+transfer for ``STATUS.idle``.
 
 Buffer binding
 ~~~~~~~~~~~~~~
@@ -875,7 +891,7 @@ It covers the settings of every partition as well, both the shadow settings that
 write and the active settings that an apply takes, soft-step LUTs included. It also
 covers the registers that carry a context, a buffer or an address between stages: the
 ladder's event outputs, read commands and held admission and the entries of its read
-and BCH result queues, the channel ports' read requests and zero counts, response timers, drain state and
+and BCH result queues, the channel ports' read requests, zero counts, tags, response timers, fault state and
 outstanding counts, the ``CHAN_TIMEOUT`` setting, the framing
 flags of the codeword loads and of the corrected sectors and AXI write beats, the
 engines' decode results and the memory error flag of their input reads, the BCH
@@ -1439,16 +1455,17 @@ The cases below are the ones where two requests can meet on one address or resou
    * - Doorbell of a disabled or failed partition
      - The index is recorded. Nothing is fetched until the partition is enabled and
        not in its error state.
-   * - Request accepted by the sequencer in the cycle of a channel fault
+   * - Request accepted by the sequencer in the cycle of a framing fault or timeout
      - The read is outstanding at the fault and completes with channel error.
-   * - Beat presented in the cycle in which the sequencer accepts a request, with no
-       earlier request outstanding on the channel
-     - The port holds ``chan_data_ready_o`` low in that cycle, so the beat is not a
-       stray beat. It is taken as the first beat of the new read once a buffer is bound.
-   * - ``CHAN_TIMEOUT`` written while a timer counts or a port drains
-     - Every port compares with the new value from the next cycle. A timer already at or
-       above it times out at its next count, and a drain already quiet for that long ends
-       in its next quiet cycle.
+   * - Beat presented in the cycle in which the sequencer accepts its request
+     - The beat is matched against requests accepted in earlier cycles only, so it is
+       dropped. The read then misses its first beat and fails with a framing fault.
+   * - Beat presented in the cycle of a timeout
+     - The timeout takes effect first, so the beat is dropped and counts as a run of
+       dropped beats.
+   * - ``CHAN_TIMEOUT`` written while a timer counts
+     - Every port compares the running count with the new value from the next cycle, so a
+       count already at or above it times out at once.
    * - Record write error of a partition in the cycle of the write that clears its
        error
      - The partition stays in its error state and its retirement stays stopped, so

@@ -143,7 +143,6 @@
 /* CHAN_TIMEOUT, in cycles of the 64 MHz clock, 0 disables the timer */
 #define PGH_CHAN_TIMEOUT_MASK 0x00FFFFFFu
 #define PGH_CHAN_TIMEOUT_RESET 0x00010000u
-#define PGH_CHAN_DRAIN_MIN 16u
 #define PGH_NUM_CHANNELS 8u
 
 /* Ring registers */

@@ -78,6 +78,7 @@ module tb_pgh_regs;
   logic [NumPartitions-1:0][31:0] engine_cycles;
   logic signed [NumPartitions-1:0][DeficitWidth:0] rank;
   logic scrub_enable;
+  logic [ChanTimeoutWidth-1:0] chan_timeout;
   ram_event_t [NumRegsRams-1:0] ram_event;
   logic tmr_mismatch;
   int unsigned corrected_count = 0;
@@ -134,6 +135,7 @@ module tb_pgh_regs;
       .engine_cycles_i           (engine_cycles),
       .rank_i                    (rank),
       .scrub_enable_o            (scrub_enable),
+      .chan_timeout_o            (chan_timeout),
       .scrub_step_i              (scrub_enable),
       .ram_event_o               (ram_event),
       .tmr_mismatch_o            (tmr_mismatch),
@@ -257,6 +259,7 @@ module tb_pgh_regs;
     registers.push_back('{12'h010, AccessRw, 0, 32'h3F_FFFF});
     registers.push_back('{12'h014, AccessRw, 0, 32'h1FF});
     registers.push_back('{12'h018, AccessWo, 0, '0});
+    registers.push_back('{12'h020, AccessRw, 32'h0001_0000, 32'hFF_FFFF});
     for (int q = 0; q < NumPartitions; q++) begin
       registers.push_back('{12'(32'h040 + 4 * q), AccessRo, 32'hE000_0000 + 32'h0101 * q, '0});
     end
@@ -518,6 +521,31 @@ module tb_pgh_regs;
     apb_access(1'b1, part(2, 'h28), 32'h0505, 4'hE, data, error);
     check(error, "partition write with partial strobes gets PSLVERR");
     expect_read(part(2, 'h28), 0, "partial-strobe partition write has no effect");
+  endtask
+
+  // Channel timeout register and its output
+  task automatic test_chan_timeout();
+    int unsigned mismatch_before;
+    $display("[%0d] CHAN_TIMEOUT", cycle);
+    check(chan_timeout == 24'h01_0000, $sformatf("chan_timeout_o %h after reset", chan_timeout));
+    apb_write(12'h020, 32'hA5_12_34_56);
+    expect_read(12'h020, 32'h0012_3456, "CHAN_TIMEOUT keeps bits 23:0");
+    check(chan_timeout == 24'h12_3456, $sformatf("chan_timeout_o %h after a write", chan_timeout));
+    apb_write(12'h020, 0);
+    check(chan_timeout == '0, "chan_timeout_o zero disables the timer");
+    apb_write(12'h020, 32'h0000_0040);
+
+    // Invert one copy and expect one mismatch cycle and no change
+    wait_cycles(1);
+    mismatch_before = mismatch_count;
+    @(negedge clk);
+    dut.u_chan_timeout.u_copy_c.copy_q = ~dut.u_chan_timeout.u_copy_c.copy_q;
+    wait_cycles(2);
+    check(mismatch_count == mismatch_before + 1, $sformatf(
+          "CHAN_TIMEOUT upset seen in %0d cycles, expected 1", mismatch_count - mismatch_before));
+    check(chan_timeout == 24'h00_0040, "CHAN_TIMEOUT holds under an upset");
+    expect_read(12'h020, 32'h40, "CHAN_TIMEOUT read back after the upset");
+    apb_write(12'h020, 32'h0001_0000);
   endtask
 
   // Code table
@@ -1153,7 +1181,7 @@ module tb_pgh_regs;
     check(mismatch_count == mismatch_before + 1, $sformatf(
           "own TMR upset seen in %0d cycles, expected 1", mismatch_count - mismatch_before));
     expect_read(part(2, 'h08), data, "upset corrected");
-    for (int address = 'h020; address <= 'h028; address += 4) begin
+    for (int address = 'h024; address <= 'h028; address += 4) begin
       apb_access(1'b0, 12'(address), 0, 4'h0, data, error);
       check(error, $sformatf("removed counter 0x%03h answers without PSLVERR", address));
     end
@@ -1658,6 +1686,7 @@ module tb_pgh_regs;
     test_counters();
     test_irq();
     test_register_upsets();
+    test_chan_timeout();
     test_settings_upsets();
     test_prefetch_ecc();
     test_prefetch_drop();

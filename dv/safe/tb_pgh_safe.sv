@@ -13,6 +13,8 @@ module tb_pgh_safe;
   localparam int unsigned ModelRamSources = 59;
   localparam int unsigned ModelRamEvents = 103;
   localparam int unsigned ModelOwnSource = 14;
+  localparam int unsigned ModelChannels = 8;
+  localparam int unsigned ChannelFaultBase = 'h020;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -30,6 +32,7 @@ module tb_pgh_safe;
   logic pslverr;
   logic [NumTmrSources-1:0] tmr_mismatch = '0;
   ram_event_t [NumRamEvents-1:0] ram_event = '0;
+  logic [NumChannels-1:0][1:0] channel_fault = '0;
   logic irq;
 
   pgh_safe dut (
@@ -46,6 +49,7 @@ module tb_pgh_safe;
       .apb_pslverr_o (pslverr),
       .tmr_mismatch_i(tmr_mismatch),
       .ram_event_i   (ram_event),
+      .channel_fault_i(channel_fault),
       .irq_o         (irq)
   );
 
@@ -57,8 +61,9 @@ module tb_pgh_safe;
   int unsigned tmr_count[ModelTmrSources];
   int unsigned corrected_count[ModelRamSources];
   int unsigned uncorrectable_count[ModelRamSources];
-  logic [2:0] irq_status;
-  logic [2:0] irq_enable;
+  int unsigned channel_fault_count[ModelChannels];
+  logic [3:0] irq_status;
+  logic [3:0] irq_enable;
   bit first_valid;
   int unsigned first_source;
   int unsigned first_bank;
@@ -141,6 +146,7 @@ module tb_pgh_safe;
     int unsigned tmr_any;
     int unsigned corrected_any;
     int unsigned uncorrectable_any;
+    int unsigned fault_any;
     int unsigned increment_corrected[ModelRamSources];
     int unsigned increment_uncorrectable[ModelRamSources];
     cycle++;
@@ -154,8 +160,11 @@ module tb_pgh_safe;
 
       // Apply clearing writes first, so that events of the same cycle are kept
       if (write_done) begin
-        if (offset == 'h000) irq_status = irq_status & ~pwdata[2:0];
-        if (offset == 'h004) irq_enable = pwdata[2:0];
+        if (offset == 'h000) irq_status = irq_status & ~pwdata[3:0];
+        if (offset == 'h004) irq_enable = pwdata[3:0];
+        if (offset >= ChannelFaultBase && offset < ChannelFaultBase + 4 * ModelChannels) begin
+          channel_fault_count[(offset-ChannelFaultBase)/4] = 0;
+        end
         if (offset == 'h008) first_valid = 1'b0;
         if (offset >= 'h040 && offset < 'h040 + 4 * ModelTmrSources) tmr_count[(offset-'h040)/4] = 0;
         if (offset >= 'h100 && offset < 'h100 + 4 * ModelRamSources) begin
@@ -195,8 +204,13 @@ module tb_pgh_safe;
         corrected_count[r] = saturate(corrected_count[r], increment_corrected[r]);
         uncorrectable_count[r] = saturate(uncorrectable_count[r], increment_uncorrectable[r]);
       end
+      fault_any = 0;
+      for (int unsigned c = 0; c < ModelChannels; c++) begin
+        channel_fault_count[c] = saturate(channel_fault_count[c], int'(channel_fault[c]));
+        fault_any |= (channel_fault[c] != 0);
+      end
       if (uncorrectable_any) first_valid = 1'b1;
-      irq_status |= {uncorrectable_any[0], corrected_any[0], tmr_any[0]};
+      irq_status |= {fault_any[0], uncorrectable_any[0], corrected_any[0], tmr_any[0]};
     end
   end
 
@@ -206,6 +220,9 @@ module tb_pgh_safe;
     if (offset == 'h008) return {first_valid, 23'b0, 8'(first_source)};
     if (offset == 'h00C) return {8'b0, 8'(first_bank), 16'(first_address)};
     if (offset == 'h010) return {16'b0, 8'(ModelRamSources), 8'(ModelTmrSources)};
+    if (offset >= ChannelFaultBase && offset < ChannelFaultBase + 4 * ModelChannels) begin
+      return channel_fault_count[(offset-ChannelFaultBase)/4];
+    end
     if (offset >= 'h040 && offset < 'h040 + 4 * ModelTmrSources) return tmr_count[(offset-'h040)/4];
     if (offset >= 'h100 && offset < 'h100 + 4 * ModelRamSources) begin
       return corrected_count[(offset-'h100)/4];
@@ -219,7 +236,7 @@ module tb_pgh_safe;
   // Check the interrupt line every cycle
   always @(negedge clk) begin
     if (rst_n) check(irq == |(irq_status & irq_enable), $sformatf(
-          "irq %0b, model status %03b enable %03b", irq, irq_status, irq_enable));
+          "irq %0b, model status %04b enable %04b", irq, irq_status, irq_enable));
   end
 
   task automatic apb_access(input bit write, input int unsigned offset, input logic [31:0] data,
@@ -265,6 +282,9 @@ module tb_pgh_safe;
     expect_register('h004, "SAFE_IRQ_ENABLE");
     expect_register('h008, "FIRST_ERROR");
     expect_register('h00C, "FIRST_ERROR_ADDRESS");
+    for (int unsigned c = 0; c < ModelChannels; c++) begin
+      expect_register(ChannelFaultBase + 4 * c, $sformatf("CHANNEL_FAULT[%0d]", c));
+    end
     for (int unsigned s = 0; s < ModelTmrSources; s++) begin
       expect_register('h040 + 4 * s, $sformatf("TMR_COUNT[%0d]", s));
     end
@@ -286,12 +306,16 @@ module tb_pgh_safe;
       ram_event[i].scrub_pass = $urandom_range(1);
       ram_event[i].address = 16'($urandom);
     end
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      channel_fault[c] = ($urandom_range(999) < chance) ? 2'($urandom_range(1, 2)) : 2'd0;
+    end
   endtask
 
   task automatic quiet();
     @(negedge clk);
     tmr_mismatch = '0;
     ram_event = '0;
+    channel_fault = '0;
   endtask
 
   // Run random events under random register traffic
@@ -303,7 +327,7 @@ module tb_pgh_safe;
     for (int unsigned n = 0; n < operations; n++) begin
       fork
         begin
-          kind = $urandom_range(9);
+          kind = $urandom_range(11);
           case (kind)
             0, 1, 2, 3: begin
               offset = 'h040 + 4 * $urandom_range(ModelTmrSources - 1);
@@ -320,6 +344,13 @@ module tb_pgh_safe;
             6: write_register('h040 + 4 * $urandom_range(ModelTmrSources - 1), $urandom);
             7: write_register('h000, $urandom);
             8: write_register('h004, $urandom);
+            9: write_register(ChannelFaultBase + 4 * $urandom_range(ModelChannels - 1), $urandom);
+            10: begin
+              offset = ChannelFaultBase + 4 * $urandom_range(ModelChannels - 1);
+              apb_access(1'b0, offset, '0, 4'h0, data, error);
+              check(!error && data == snapshot, $sformatf(
+                    "read 0x%03h: 0x%08h, model 0x%08h", offset, data, snapshot));
+            end
             default: write_register('h008, $urandom);
           endcase
         end
@@ -335,7 +366,7 @@ module tb_pgh_safe;
   task automatic test_map();
     logic [31:0] data;
     bit error;
-    int unsigned unmapped[8] = '{'h014, 'h03C, 'h040 + 4 * ModelTmrSources, 'h0FC,
+    int unsigned unmapped[8] = '{'h014, 'h01C, 'h040 + 4 * ModelTmrSources, 'h0FC,
                                  'h100 + 4 * ModelRamSources, 'h200 + 4 * ModelRamSources, 'h300,
                                  'h3FC};
     $display("[%0d] register map", cycle);
@@ -367,6 +398,11 @@ module tb_pgh_safe;
       tmr_mismatch[s] = 1'b1;
       quiet();
     end
+    for (int unsigned c = 0; c < ModelChannels; c++) begin
+      @(negedge clk);
+      channel_fault[c] = 2'(1 + c % 2);
+      quiet();
+    end
     for (int unsigned i = 0; i < ModelRamEvents; i++) begin
       @(negedge clk);
       ram_event[i].corrected = 1'b1;
@@ -379,6 +415,9 @@ module tb_pgh_safe;
     read_all();
     for (int unsigned r = 0; r < ModelRamSources; r++) begin
       check(corrected_count[r] >= 1, $sformatf("model source %0d never counted", r));
+    end
+    for (int unsigned c = 0; c < ModelChannels; c++) begin
+      check(channel_fault_count[c] == 1 + c % 2, $sformatf("model channel %0d fault count", c));
     end
     finish_test("every source counts into its own counter");
   endtask
@@ -405,6 +444,7 @@ module tb_pgh_safe;
           tmr_mismatch[TmrLlr] = 1'b1;
           ram_event[RamEventChan].corrected = 1'b1;
           ram_event[RamEventCpl].uncorrectable = n[0];
+          channel_fault[3] = 2'(1 + n[0]);
         end
       end
       begin
@@ -412,14 +452,38 @@ module tb_pgh_safe;
         write_register('h040 + 4 * TmrLlr, 0);
         write_register('h100 + 4 * RamChan, 0);
         write_register('h200 + 4 * RamCplOpen, 0);
-        write_register('h000, 32'h7);
+        write_register(ChannelFaultBase + 4 * 3, 0);
+        write_register('h000, 32'hF);
         write_register('h008, 0);
       end
     join
     quiet();
     read_all();
     check(tmr_count[TmrLlr] > 0 && tmr_count[TmrLlr] < 40, "clear landed inside the burst");
+    check(channel_fault_count[3] > 0 && channel_fault_count[3] < 60,
+          "channel fault clear landed inside the burst");
     finish_test("a clearing write keeps the events of its own cycle");
+  endtask
+
+  // A channel fault sets its own interrupt bit
+  task automatic test_channel_irq();
+    $display("[%0d] channel fault interrupt", cycle);
+    write_register('h000, 32'hF);
+    write_register('h004, 32'h8);
+    expect_register('h000, "SAFE_IRQ_STATUS cleared");
+    check(snapshot == 0 && !irq, "status clear and irq low before the fault");
+    @(negedge clk);
+    channel_fault[5] = 2'd1;
+    quiet();
+    @(negedge clk);
+    check(irq, "irq_o high after an enabled channel fault");
+    expect_register('h000, "SAFE_IRQ_STATUS after a channel fault");
+    check(snapshot == 32'h8, $sformatf("status 0x%0h, expected bit 3 alone", snapshot));
+    write_register('h000, 32'h8);
+    @(negedge clk);
+    check(!irq, "irq_o low after the clear");
+    write_register('h004, 32'h0);
+    finish_test("channel faults set SAFE_IRQ_STATUS bit 3");
   endtask
 
   // Hold sources on until their counters saturate
@@ -427,6 +491,7 @@ module tb_pgh_safe;
     $display("[%0d] saturation", cycle);
     @(negedge clk);
     tmr_mismatch[TmrCpl] = 1'b1;
+    channel_fault[6] = 2'd2;
     for (int unsigned bank = 0; bank < 4; bank++) begin
       ram_event[RamEventLdpc+LdpcRamInput+bank].corrected = 1'b1;
       ram_event[RamEventLdpc+LdpcRamHard+bank].uncorrectable = 1'b1;
@@ -439,9 +504,14 @@ module tb_pgh_safe;
     check(snapshot == CounterMax, "corrected counter not saturated");
     expect_register('h200 + 4 * (RamLdpc + 6), "ECC_UNCORRECTABLE of engine 0 hard");
     check(snapshot == CounterMax, "uncorrectable counter not saturated");
+    expect_register(ChannelFaultBase + 4 * 6, "CHANNEL_FAULT[6]");
+    check(snapshot == CounterMax, "channel fault counter not saturated");
     write_register('h040 + 4 * TmrCpl, 0);
     expect_register('h040 + 4 * TmrCpl, "TMR_COUNT of cpl after clear");
     check(snapshot == 0, "write did not clear");
+    write_register(ChannelFaultBase + 4 * 6, 32'h1234);
+    expect_register(ChannelFaultBase + 4 * 6, "CHANNEL_FAULT[6] after clear");
+    check(snapshot == 0, "write did not clear the channel fault counter");
     finish_test("counters saturate at 0xFFFF and any write clears them");
   endtask
 
@@ -510,6 +580,7 @@ module tb_pgh_safe;
     foreach (tmr_count[s]) tmr_count[s] = 0;
     foreach (corrected_count[r]) corrected_count[r] = 0;
     foreach (uncorrectable_count[r]) uncorrectable_count[r] = 0;
+    foreach (channel_fault_count[c]) channel_fault_count[c] = 0;
     build_sources();
     check(NumTmrSources == ModelTmrSources && NumRamSources == ModelRamSources &&
           NumRamEvents == ModelRamEvents && TmrSafe == ModelOwnSource, "package source counts");
@@ -526,6 +597,7 @@ module tb_pgh_safe;
     test_same_cycle();
     test_clear_race();
     test_first_error();
+    test_channel_irq();
     $display("[%0d] random events under register traffic", cycle);
     run_traffic(1500, 30);
     read_all();

@@ -233,6 +233,20 @@ Unit tests
        transfer waits for a buffer. One copy of a port's held request and
        zero counts and one of the completion register are inverted under traffic, and
        each must give one mismatch cycle and no change in the reads.
+       A model of the channel fault rules in the testbench follows the handshakes, tags
+       and timer of every channel in every phase, sets the expected status of every read
+       open at a framing fault or timeout, predicts each pulse of the fault count and
+       checks that every other beat is taken at once. Directed cases on one channel with
+       ``CHAN_TIMEOUT`` at 300 cover a missing last followed by ordinary reads, an early
+       last, an extra last inside a full transfer, a sequencer that stops in mid-transfer,
+       a request never answered (its read binds a buffer for its verdict) and one never
+       accepted, stray beats, the late transfer of a timed-out read ahead of the next
+       read's data, a timeout in each of the three transfers of a soft sense, a fault with
+       two requests outstanding and with the second one presented, a request accepted in
+       the timeout cycle, beats with a stale tag, a first beat in the cycle of its request,
+       ``CHAN_TIMEOUT`` at 0 and a value lowered below a running count. Each case checks
+       the status of every read, the number of faults, the timeout cycle where it applies
+       and that every buffer is released.
    * - ``test-llr``
      - 18,378 cycles of claims, dropped claims, binds and releases replayed from the
        quota model (``model/write_quota_vectors.py``), then claims and binds against an
@@ -262,7 +276,9 @@ Unit tests
        event of every wrapper instance, banks of one memory in the same cycle, a clear
        in a cycle with an event, saturation, the first uncorrectable error with its
        bank and address, upsets of each copy of the unit's own state, and random events
-       under random register traffic.
+       under random register traffic. The channel fault counters take zero to two faults
+       per cycle from each channel and are checked for their clear, saturation and bit 3
+       of ``SAFE_IRQ_STATUS``.
    * - ``test-scrub``
      - Patrol balances over three and a half budget windows against the model
        (bookings and refunds on the window edges, engine refunds, host usage that must
@@ -498,6 +514,10 @@ yet.
    * - Channel errors and the transfer after them
      - ``erased`` (hard reads, a failed centre and a failed low transfer of a soft
        sense), ``test-chan``
+     -
+   * - Framing faults, timeouts, request tags and the channel fault counters
+     - ``test-chan``, ``test-safe``, ``test-regs`` (``CHAN_TIMEOUT``). No top-level run
+       covers them yet
      -
    * - Two requests per channel, next request after the first beat of the final transfer
      - request check in every top-level run, ``random1`` (channel model's ready held

@@ -29,8 +29,6 @@ package pgh_die_pkg;
   // Channel faults as the port sees them
   localparam int CauseFraming = 1;
   localparam int CauseTimeout = 2;
-  localparam int RequestTagWidth = 3;
-  localparam int ChanTimeoutReset = 32'h010000;
 
   typedef logic [CodeBits-1:0] codeword_t;
 
@@ -64,7 +62,7 @@ package pgh_die_pkg;
     bit presented;
   } faulted_read_t;
 
-  int chan_timeout = ChanTimeoutReset;
+  int chan_timeout = int'(ChanTimeoutReset);
   int stray_beats[NumChannels];
   channel_fault_t channel_faults[$];
   faulted_read_t faulted_reads[$];

@@ -82,7 +82,7 @@ module pgh_nand_channel
   initial void'($urandom(Seed + Channel));
 
   function automatic logic [RequestTagWidth-1:0] request_tag(input nand_request_t request);
-    return request[RequestTagWidth-1:0];
+    return request.tag;
   endfunction
 
   // Queue the transfers of an accepted request

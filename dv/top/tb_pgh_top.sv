@@ -177,6 +177,7 @@ module tb_pgh_top;
       .chan_data_i      (chan_data),
       .chan_data_last_i (chan_data_last),
       .chan_data_error_i(chan_data_error),
+      .chan_data_tag_i  (chan_data_tag),
       .irq_o            (irq)
   );
 

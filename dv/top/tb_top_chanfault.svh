@@ -203,6 +203,6 @@
     finish_checks(finished);
     check_channel_faults();
     chanfault_run = 1'b0;
-    chan_timeout = ChanTimeoutReset;
+    chan_timeout = int'(ChanTimeoutReset);
     foreach (post_limit[p]) post_limit[p] = -1;
   endtask

@@ -658,8 +658,10 @@ result line, so a violation fails the test.
 At the end of every run in which each descriptor completed, the testbench also checks
 that no admitted descriptor lacks its record and that no read is still claimed, bound
 or not. At the end of every run but ``scrub-playback``, finished or not, it also checks
-that every request that a sequencer accepted has had its verdict on the ready port, and
-it lists the reads that have not, with their channel, address and request cycle. The
+that every request that a sequencer accepted has had its verdict, either a decode
+verdict on the ready port or a release verdict. A release verdict names only its
+buffer, so the check counts releases apart, and on a failure it lists the reads without
+a decode verdict with their channel, address and request cycle. The
 buffer check is left out of ``scrub-playback``, because patrol reads keep their
 buffers busy after the last host record. Descriptors and buffers are forgotten at
 every reset of the block, since a reset drops parked contexts. The checker does not

@@ -463,32 +463,36 @@ module pgh_invariant_checker
 
   open_read_t open_reads_q[NumChannels][$];
   longint cycle_q;
+  int release_verdicts_q;
 
+  // A decode verdict names its channel, a release verdict only its buffer, so releases are
+  // counted apart and the list holds the reads without a decode verdict
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       foreach (open_reads_q[c]) open_reads_q[c].delete();
       cycle_q = 0;
+      release_verdicts_q = 0;
     end else begin
       cycle_q++;
       for (int c = 0; c < NumChannels; c++)
         if (chan_req_valid_i[c] && chan_req_ready_i[c])
           open_reads_q[c].push_back('{request: chan_req_i[c], issued: cycle_q});
-      if (ready_valid_i && ready_ready_i) begin
-        // A read that never reached its channel also gets a verdict
-        if (open_reads_q[ready_i.channel].size() != 0)
-          void'(open_reads_q[ready_i.channel].pop_front());
-      end
+      if (verdict_decode && open_reads_q[ready_i.channel].size() != 0)
+        void'(open_reads_q[ready_i.channel].pop_front());
+      if (release_valid_i) release_verdicts_q++;
     end
   end
 
   // Reads sent to a channel that have no verdict yet
   function automatic int reads_without_verdict();
-    int total = 0;
+    int total = -release_verdicts_q;
     foreach (open_reads_q[c]) total += open_reads_q[c].size();
     return total;
   endfunction
 
   function automatic void show_open_reads();
+    $display("  %0d release verdicts, and the reads without a decode verdict:",
+             release_verdicts_q);
     foreach (open_reads_q[c])
       foreach (open_reads_q[c][k])
         $display("  channel %0d read of die %0d block %0d page %0d codeword %0d, kind %0d, %s %0d",

@@ -175,7 +175,7 @@ and the design review.
 | Layout | missed after a second attempt. `make pnr` fails, because 9 of its 13 unit runs have no routed result. `pgh_safe` now routes clean at both corners. Its detailed routing had left 11,121 Metal2 spacing and short violations after three iterations, because global routing put 31.8% of Metal2 to use and only 2.9% of Metal4 and left too little Metal2 for the pin access of every cell. `syn/pnr/fastroute.tcl` holds back half of Metal2, and detailed routing then converged in six iterations (12,082, 5,458, 4,941, 211, 3 and 0 violations). `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` routed clean before the Metal2 setting and the TMR check, and were not run again. Every unit over 40,000 cells has a reduced size for its layout run, set in `syn/pnr/config.mk`: `pgh_ldpc` at `Lanes` 8 (51,420 cells and 29 macros by the flow's synthesis), `pgh_llr` at `Lanes` 16 (50,557), `pgh_match` at `Channels` 2 and `Engines` 2 (57,283), `pgh_scrub` at `NumRams` 8 (56,195), `pgh_ladder` at `Partitions` 2, `Channels` 2 and `Contexts` 32 (36,421, 162,586 at full size) and `pgh_regs` at `Partitions` 2 (37,745). `pgh_chan` (51,259), `pgh_bch` (45,635) and `pgh_cpl` (55,858) run at full size (`make pnr-synth-<unit>`). Of these only the ladder and the register file are under 40,000 cells, and none of the nine was laid out, because one layout takes two to three hours on the three cores a session leaves for it. A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded, and no test covers the case |
-| A missing last that swallows the next transfer | a transfer without its last beat makes the channel port drop beats up to the next last, which is the last of the next read's transfer. That read never sees its first beat, so its channel hangs. This was so before the short hold as well, and no test covers it |
+| A missing last and other channel faults | with request tags a missing last, an early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on that channel, and later reads on the channel complete normally, which `chanfault` checks on seven channels. The channel request rule of every top-level run follows last flags and not tags, so a fault makes it report requests that the tagged rules allow. `chanfault` therefore leaves that rule unjudged, and `erased`, whose short and long hard transfers are now framing faults, was not run with the tagged design. Its vectors still expect only the faulted read to fail, although the read sent after it on the same channel can now fail with it |
 | Claim and bind rules of the invariant checker | the checker counts the quota from the read issue and the buffers from the bind. These two rules were not shown to fire on a planted fault |
 | Top-level error checks | `fetcherror` sees both contexts admitted before the error retire before the error state is reached, so retirement in the error state is not exercised. `ENGINE_CYCLES` is compared with a range from the table words read to the booked cost, about 40% wide for two-iteration decodes, which finds a missing or extra decode but not a small miscount. The refresh queue is compared with the model as a set, because its order depends on timing |
 | Clearing `enable` under traffic (`random3`) | the case publishes the second half of partition 1's ring just before it clears `enable`, and in the last run one of those descriptors was still unfetched at the clear, so a faster fetch could leave none and fail the case on timing alone. The other partitions wrote their records due at step 0 during the settle that follows the clear, and none was due during the 20,000-cycle hold, so the hold shows nothing about their progress |

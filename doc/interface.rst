@@ -65,7 +65,7 @@ Top-level ports
      - Channel request handshake, one bit per channel
    * - ``chan_req_o``
      - out
-     - 8 x 34
+     - 8 x 37
      - Channel request (``nand_request_t``)
    * - ``chan_data_valid_i``, ``chan_data_ready_o``
      - in, out
@@ -79,6 +79,10 @@ Top-level ports
      - in
      - 8
      - Last beat of a transfer, sequencer error flag
+   * - ``chan_data_tag_i``
+     - in
+     - 8 x 3
+     - Tag of the request that the beat belongs to
    * - ``irq_o``
      - out
      - 1
@@ -258,7 +262,8 @@ for every status other than OK.
      - Malformed descriptor, nothing read or written
    * - 4
      - Channel error
-     - Sequencer error flag or wrong transfer length, no sector written
+     - Sequencer error flag, or a framing fault or timeout on the channel while the read
+       was outstanding or presented, no sector written
    * - 5
      - Bus error
      - A write response of the sector carried an error
@@ -341,23 +346,89 @@ and the sequencer returns the page data of one codeword.
    * - offset
      - 5
      - Threshold-offset index, interpreted by the sequencer's vendor table
+   * - tag
+     - 3
+     - Request number on the channel, returned on every beat of the request's data
 
 A hard request returns one transfer of 1,184 beats. A soft request returns three
 transfers in the order center, low and high, each of 1,184 beats. Every transfer
 ends with ``chan_data_last_i`` on its last beat. Beat ``k`` carries codeword bits
 ``16k`` to ``16k + 15``, with bit ``j`` of the beat holding codeword bit ``16k + j``.
-Transfers return in request order. The block keeps at most two requests outstanding
-per channel, and it sends a request only after the first beat of the final transfer
-of every earlier request has been accepted. The sequencer can therefore sense the next page
-while the current one is transferred, and never holds two requests that both wait for
-a sense.
+Transfers return in request order. The block keeps at most two live requests per
+channel, a live request being one whose read has no verdict yet, and it sends a request
+only after the first beat of the final transfer of every earlier live request has been
+accepted. The sequencer can therefore sense the next page while the current one is
+transferred, and never holds two live requests that both wait for a sense.
 
-A transfer with ``chan_data_error_i`` on any beat, a last before beat 1,184 or no
-last on beat 1,184 fails the read with status channel error. After a missing last the
-block drops beats up to and including the next last. A soft sense whose center or low
-transfer fails still receives all three transfers before it completes. Data of a
-failed transfer is never written into any buffer, and the next transfer is received
-normally. The block accepts no data beat for which it has no request outstanding.
+Each port numbers its requests 0 to 7 in the order it presents them and starts again at
+0, and it places the number in the ``tag`` field. The sequencer must return the tag of
+the request on ``chan_data_tag_i`` with every beat of its data. A tag comes back after
+eight requests, so the sequencer must finish or abandon a request before it accepts the
+eighth request after it. Present the first beat of a request at the earliest in the
+cycle after the sequencer accepts the request.
+
+A transfer ends at its last flag or at beat 1,184, whichever comes first. A beat with
+``chan_data_error_i`` fails its read with status channel error and leaves the framing
+intact, so the next transfer is received normally. A soft sense whose center or low
+transfer carries the flag still receives all three transfers before it completes. A
+failed read is never decoded, and its verdict releases its buffer.
+
+Channel faults
+~~~~~~~~~~~~~~
+
+The port protects itself against a sequencer that breaks the framing, stops, or sends
+data that no live read expects. A beat is taken as data only when its tag is that of
+the oldest live read whose request was accepted in an earlier cycle, and only when no
+timeout is taken in the same cycle. The port accepts every other beat at once and drops
+it, whether it is a stray beat, a late beat of a failed read or a beat with a wrong tag.
+A dropped beat fails no read and is not checked for framing or for the error flag.
+``chan_data_ready_o`` is low only while a beat of the oldest live read waits for its
+buffer, and the port decides this in the cycle from ``chan_data_valid_i`` and
+``chan_data_tag_i``.
+
+.. list-table:: Channel faults
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Fault
+     - Condition
+   * - Framing
+     - A beat taken as data carries a last flag before beat 1,184 of its transfer (early or
+       extra last), or beat 1,184 has no last flag (missing last)
+   * - Timeout
+     - The response timer of the channel is at or above ``CHAN_TIMEOUT``
+   * - Dropped beats
+     - A run of dropped beats. The run ends at the next beat taken as data or at a dropped
+       beat whose tag differs from that of the run.
+
+Each channel has its own response timer. It is cleared in every cycle in which a request
+is accepted, a beat is taken as data or the channel has no live read. In every other
+cycle it counts, except in a cycle in which a beat of the oldest live read waits for its
+buffer, when it holds. Cycles in which a request is presented and not yet accepted and
+cycles with dropped beats therefore count. The timeout is taken in the first cycle in
+which the count is at or above ``CHAN_TIMEOUT``, before any beat of that cycle. A request
+accepted in cycle ``t`` that never sees a beat times out in cycle
+``t + CHAN_TIMEOUT + 1``, and a request presented from cycle ``p`` that is never accepted
+times out in cycle ``p + CHAN_TIMEOUT``. A ``CHAN_TIMEOUT`` of 0 disables the timer. A
+sequencer that never answers then holds its reads for ever, and ``STATUS.idle`` stays
+clear.
+
+A framing fault or a timeout fails every read of the channel that has a request
+outstanding or presented. Each completes with status channel error at its current ladder
+step and is not retried, however many transfers a soft sense has received, and a
+merge-plane memory error of the same read gives way to the channel error. The tags of the
+failed reads are retired, so their beats are dropped whenever they come. A request that
+is presented at the fault stays presented until the sequencer accepts it, and its data is
+dropped too. The port waits for no quiet time. It takes its next command as soon as the
+failed request has been accepted and every failed read has its verdict, so the next read
+is sent at once and its data is received normally behind any late data of the failed
+ones.
+
+Every framing fault, timeout and run of dropped beats counts once in
+``CHANNEL_FAULT[c]`` of its channel and sets ``SAFE_IRQ_STATUS.channel_fault``
+(section Safety). A timeout and a dropped beat in the same cycle add two. The sequencer
+error flag never counts there. A presented request counts as an outstanding channel
+transfer for ``STATUS.idle``.
 
 Buffer binding
 ~~~~~~~~~~~~~~
@@ -383,8 +454,11 @@ A read binds before any of its beats is checked, so a read that fails on the cha
 holds its buffer until its failure verdict releases it. A read whose descriptor word
 cannot be read at issue never reaches a channel, and its place in the quota is
 returned two cycles after the issue. Every other read binds at its first beat, whatever
-its status turns out to be. Neither ``PART_CONTROL.enable`` nor
-``CONTROL.quiesce`` stops a bind, so every issued read binds, transfers and finishes.
+its status turns out to be. A read that a channel fault ends before its first beat binds
+a buffer for its verdict alone, and the verdict releases that buffer and with it the
+read's place in the quota. This bind waits like a first beat while no buffer may be
+bound. Neither ``PART_CONTROL.enable`` nor
+``CONTROL.quiesce`` stops a bind, so every issued read binds and finishes.
 A waiting transfer counts as an outstanding channel transfer for ``STATUS.idle``, and
 it ends only when a buffer is released at the end of an engine load or by a verdict.
 After a code table fault no load ends, so reload the table before you wait for
@@ -502,6 +576,11 @@ registers are at 0x000 and partition ``p`` has its registers at
      - WO
      - [0] commit, sets ``table_loaded``; [1] unload, clears it. A write with
        ``commit`` set gets ``PSLVERR`` while ``engines_idle`` is clear
+   * - 0x020
+     - ``CHAN_TIMEOUT``
+     - RW
+     - [23:0] response timeout of every channel port in cycles, 0 disables the timer.
+       Reset value 0x010000 (1.024 ms)
    * - 0x040 + 4p
      - ``ENGINE_CYCLES[p]``
      - RO
@@ -848,7 +927,7 @@ bit is set whose enable bit is set as well, in any of the three pairs.
      - Refresh request queued or dropped, RAM scrub late
    * - ``SAFE_IRQ_STATUS``
      - ``SAFE_IRQ_ENABLE``
-     - TMR mismatch, ECC corrected, ECC uncorrectable
+     - TMR mismatch, ECC corrected, ECC uncorrectable, channel fault
 
 Status bits are set by their event and cleared by writing 1. An event in the same
 cycle as the clearing write leaves the bit set. Enable bits only mask ``irq_o``, so a
@@ -867,7 +946,8 @@ It covers the settings of every partition as well, both the shadow settings that
 write and the active settings that an apply takes, soft-step LUTs included. It also
 covers the registers that carry a context, a buffer or an address between stages: the
 ladder's event outputs, read commands and held admission and the entries of its read
-and BCH result queues, the channel ports' read requests and zero counts, the framing
+and BCH result queues, the channel ports' read requests, zero counts, tags, response timers, fault state and
+outstanding counts, the ``CHAN_TIMEOUT`` setting, the framing
 flags of the codeword loads and of the corrected sectors and AXI write beats, the
 engines' decode results and the memory error flag of their input reads, the BCH
 decoders' error lists and correction masks, the code table words on their way to the
@@ -958,6 +1038,10 @@ error registers, which keep the source, bank and word address of the first
 uncorrectable error until you write ``FIRST_ERROR``. When several memories fail in the
 same cycle, the lowest bank of the lowest source is kept.
 
+The unit also counts the channel faults of each channel port (section Channel faults).
+Every fault adds one to ``CHANNEL_FAULT[c]`` and sets bit 3 of ``SAFE_IRQ_STATUS``. It
+does not touch the first error registers.
+
 .. list-table:: Safety registers (window at 0xC00)
    :header-rows: 1
    :widths: 12 24 10 54
@@ -969,7 +1053,7 @@ same cycle, the lowest bank of the lowest source is kept.
    * - 0xC00
      - ``SAFE_IRQ_STATUS``
      - W1C
-     - [0] TMR mismatch, [1] ECC corrected, [2] ECC uncorrectable
+     - [0] TMR mismatch, [1] ECC corrected, [2] ECC uncorrectable, [3] channel fault
    * - 0xC04
      - ``SAFE_IRQ_ENABLE``
      - RW
@@ -987,6 +1071,10 @@ same cycle, the lowest bank of the lowest source is kept.
      - ``SOURCES``
      - RO
      - [7:0] TMR sources (16), [15:8] RAM sources (59)
+   * - 0xC20 + 4c
+     - ``CHANNEL_FAULT[c]``
+     - RO
+     - [15:0] channel faults of channel c (0 to 7), saturating, any write clears
    * - 0xC40 + 4s
      - ``TMR_COUNT[s]``
      - RC
@@ -1422,6 +1510,17 @@ The cases below are the ones where two requests can meet on one address or resou
    * - Doorbell of a disabled or failed partition
      - The index is recorded. Nothing is fetched until the partition is enabled and
        not in its error state.
+   * - Request accepted by the sequencer in the cycle of a framing fault or timeout
+     - The read is outstanding at the fault and completes with channel error.
+   * - Beat presented in the cycle in which the sequencer accepts its request
+     - The beat is matched against requests accepted in earlier cycles only, so it is
+       dropped. The read then misses its first beat and fails with a framing fault.
+   * - Beat presented in the cycle of a timeout
+     - The timeout takes effect first, so the beat is dropped and counts as a run of
+       dropped beats.
+   * - ``CHAN_TIMEOUT`` written while a timer counts
+     - Every port compares the running count with the new value from the next cycle, so a
+       count already at or above it times out at once.
    * - Record write error of a partition in the cycle of the write that clears its
        error
      - The partition stays in its error state and its retirement stays stopped, so

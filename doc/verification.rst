@@ -234,6 +234,20 @@ Unit tests
        transfer waits for a buffer. One copy of a port's held request and
        zero counts and one of the completion register are inverted under traffic, and
        each must give one mismatch cycle and no change in the reads.
+       A model of the channel fault rules in the testbench follows the handshakes, tags
+       and timer of every channel in every phase, sets the expected status of every read
+       open at a framing fault or timeout, predicts each pulse of the fault count and
+       checks that every other beat is taken at once. Directed cases on one channel with
+       ``CHAN_TIMEOUT`` at 300 cover a missing last followed by ordinary reads, an early
+       last, an extra last inside a full transfer, a sequencer that stops in mid-transfer,
+       a request never answered (its read binds a buffer for its verdict) and one never
+       accepted, stray beats, the late transfer of a timed-out read ahead of the next
+       read's data, a timeout in each of the three transfers of a soft sense, a fault with
+       two requests outstanding and with the second one presented, a request accepted in
+       the timeout cycle, beats with a stale tag, a first beat in the cycle of its request,
+       ``CHAN_TIMEOUT`` at 0 and a value lowered below a running count. Each case checks
+       the status of every read, the number of faults, the timeout cycle where it applies
+       and that every buffer is released.
    * - ``test-llr``
      - 18,378 cycles of claims, dropped claims, binds and releases replayed from the
        quota model (``model/write_quota_vectors.py``), then claims and binds against an
@@ -263,7 +277,9 @@ Unit tests
        event of every wrapper instance, banks of one memory in the same cycle, a clear
        in a cycle with an event, saturation, the first uncorrectable error with its
        bank and address, upsets of each copy of the unit's own state, and random events
-       under random register traffic.
+       under random register traffic. The channel fault counters take zero to two faults
+       per cycle from each channel and are checked for their clear, saturation and bit 3
+       of ``SAFE_IRQ_STATUS``.
    * - ``test-scrub``
      - Patrol balances over three and a half budget windows against the model
        (bookings and refunds on the window edges, engine refunds, host usage that must
@@ -459,6 +475,29 @@ the five alone.
        descriptors it had admitted, admit no more and show no context in flight, while
        every other partition completes, and after ``enable`` is set again every
        descriptor must complete.
+   * - ``chanfault``
+     - Eight partitions, each reading seven pages on its own channel with
+       ``CHAN_TIMEOUT`` at 8,192 cycles (about five senses). Channel 0 drops the last of
+       its second read, channel 1 stops in its second read and sends the rest after the
+       timeout, channel 2 never answers its second read and stops in its fifth, channel
+       3 sends an extra last in its second read, channel 5 ends the low transfer of a
+       soft sense early and channel 6 returns a wrong tag. Channel 4 gets 40 stray beats
+       once its first three records are written, with the rest of its ring published
+       only then, and later repeats a finished transfer under its stale tag. Channel 7
+       is clean. Every read that the channel model finds outstanding or presented at a
+       fault must complete as channel error at its step, with the record fields that
+       the model gives for that read, and every other record, on every channel, must
+       equal the model's. ``CHANNEL_FAULT[c]`` must equal the faults and dropped runs
+       that the channel model predicts, no port may hold its ready low for a beat that
+       it must drop, ``SAFE_IRQ_STATUS[3]`` must be set after the
+       faults and clear before them, and both must clear. The channel request rule is
+       not judged in this test, because it follows last flags and not tags. On the
+       design with request tags it passed with 518 checks in 45,800 cycles (38
+       CPU-seconds). The 11 reads that the faults ended completed as channel errors at
+       their model steps (10 at step 0, the soft sense at step 8), every other record
+       matched the model, and ``CHANNEL_FAULT`` read 2, 3, 2, 3, 2, 2, 2 and 0 for
+       channels 0 to 7, as the channel model predicted. The test was not run on the
+       design before request tags.
 
 Requirements and their tests
 ----------------------------
@@ -501,6 +540,13 @@ yet.
      - ``erased`` (hard reads, a failed centre and a failed low transfer of a soft
        sense), ``test-chan``
      -
+   * - Framing faults, timeouts, request tags, dropped beats, the reads they end,
+       ``CHAN_TIMEOUT``, ``CHANNEL_FAULT``, ``SAFE_IRQ_STATUS[3]``
+     - ``chanfault``, ``test-chan``, ``test-safe``, ``test-regs`` (``CHAN_TIMEOUT``),
+       channel model self-test in ``test-top-models``
+     - At the top level: ``CHAN_TIMEOUT`` of 0, a new value while a timer counts, a
+       timeout while a read waits for a buffer, saturation of ``CHANNEL_FAULT``,
+       ``irq_o`` from bit 3, a memory error and a channel fault on one read
    * - Two requests per channel, next request after the first beat of the final transfer
      - request check in every top-level run, ``random1`` (channel model's ready held
        high), ``test-chan``
@@ -619,7 +665,11 @@ result line, so a violation fails the test.
 
 At the end of every run in which each descriptor completed, the testbench also checks
 that no admitted descriptor lacks its record and that no read is still claimed, bound
-or not. The
+or not. At the end of every run but ``scrub-playback``, finished or not, it also checks
+that every request that a sequencer accepted has had its verdict, either a decode
+verdict on the ready port or a release verdict. A release verdict names only its
+buffer, so the check counts releases apart, and on a failure it lists the reads without
+a decode verdict with their channel, address and request cycle. The
 buffer check is left out of ``scrub-playback``, because patrol reads keep their
 buffers busy after the last host record. Descriptors and buffers are forgotten at
 every reset of the block, since a reset drops parked contexts. The checker does not

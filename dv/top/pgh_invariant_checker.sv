@@ -38,7 +38,10 @@ module pgh_invariant_checker
     input logic                                  axi_wlast_i,
     input logic                                  axi_bvalid_i,
     input logic                                  axi_bready_i,
-    input logic              [              1:0] axi_bresp_i
+    input logic              [              1:0] axi_bresp_i,
+    input logic              [  NumChannels-1:0] chan_req_valid_i,
+    input logic              [  NumChannels-1:0] chan_req_ready_i,
+    input nand_request_t     [  NumChannels-1:0] chan_req_i
 );
 
   localparam int RecordBytes = 16;
@@ -452,6 +455,53 @@ module pgh_invariant_checker
     end
   end
 
+  // Channel reads from their request to their verdict, oldest first on each channel
+  typedef struct {
+    nand_request_t request;
+    longint issued;
+  } open_read_t;
+
+  open_read_t open_reads_q[NumChannels][$];
+  longint cycle_q;
+  int release_verdicts_q;
+
+  // A decode verdict names its channel, a release verdict only its buffer, so releases are
+  // counted apart and the list holds the reads without a decode verdict
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (open_reads_q[c]) open_reads_q[c].delete();
+      cycle_q = 0;
+      release_verdicts_q = 0;
+    end else begin
+      cycle_q++;
+      for (int c = 0; c < NumChannels; c++)
+        if (chan_req_valid_i[c] && chan_req_ready_i[c])
+          open_reads_q[c].push_back('{request: chan_req_i[c], issued: cycle_q});
+      if (verdict_decode && open_reads_q[ready_i.channel].size() != 0)
+        void'(open_reads_q[ready_i.channel].pop_front());
+      if (release_valid_i) release_verdicts_q++;
+    end
+  end
+
+  // Reads sent to a channel that have no verdict yet
+  function automatic int reads_without_verdict();
+    int total = -release_verdicts_q;
+    foreach (open_reads_q[c]) total += open_reads_q[c].size();
+    return total;
+  endfunction
+
+  function automatic void show_open_reads();
+    $display("  %0d release verdicts, and the reads without a decode verdict:",
+             release_verdicts_q);
+    foreach (open_reads_q[c])
+      foreach (open_reads_q[c][k])
+        $display("  channel %0d read of die %0d block %0d page %0d codeword %0d, kind %0d, %s %0d",
+                 c, open_reads_q[c][k].request.address.die, open_reads_q[c][k].request.address.block,
+                 open_reads_q[c][k].request.address.page,
+                 open_reads_q[c][k].request.address.codeword, open_reads_q[c][k].request.kind,
+                 "sent in cycle", open_reads_q[c][k].issued);
+  endfunction
+
   // Descriptors admitted since reset that have no record yet
   function automatic int open_descriptors();
     int total = 0;
@@ -529,5 +579,8 @@ bind pgh_top pgh_invariant_checker u_invariant_checker (
     .axi_wlast_i        (axi_wlast_o),
     .axi_bvalid_i       (axi_bvalid_i),
     .axi_bready_i       (axi_bready_o),
-    .axi_bresp_i        (axi_bresp_i)
+    .axi_bresp_i        (axi_bresp_i),
+    .chan_req_valid_i   (chan_req_valid_o),
+    .chan_req_ready_i   (chan_req_ready_i),
+    .chan_req_i         (chan_req_o)
 );

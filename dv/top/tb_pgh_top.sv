@@ -124,6 +124,7 @@ module tb_pgh_top;
   logic [NumChannels-1:0][ChannelBeatWidth-1:0] chan_data;
   logic [NumChannels-1:0] chan_data_last;
   logic [NumChannels-1:0] chan_data_error;
+  logic [NumChannels-1:0][RequestTagWidth-1:0] chan_data_tag;
   logic irq;
 
   pgh_top u_top (
@@ -176,6 +177,7 @@ module tb_pgh_top;
       .chan_data_i      (chan_data),
       .chan_data_last_i (chan_data_last),
       .chan_data_error_i(chan_data_error),
+      .chan_data_tag_i  (chan_data_tag),
       .irq_o            (irq)
   );
 
@@ -243,7 +245,8 @@ module tb_pgh_top;
         .data_ready_i(chan_data_ready[c]),
         .data_o      (chan_data[c]),
         .data_last_o (chan_data_last[c]),
-        .data_error_o(chan_data_error[c])
+        .data_error_o(chan_data_error[c]),
+        .data_tag_o  (chan_data_tag[c])
     );
   end
 
@@ -302,6 +305,13 @@ module tb_pgh_top;
           u_top.u_invariant_checker.open_descriptors()));
     check(u_top.u_invariant_checker.buffers_held() == 0, $sformatf(
           "%0d buffers still held after the last record", u_top.u_invariant_checker.buffers_held()));
+  endtask
+
+  // Channel reads still waiting for their verdict at the end of a run
+  task automatic check_open_reads();
+    int open = u_top.u_invariant_checker.reads_without_verdict();
+    if (open != 0) u_top.u_invariant_checker.show_open_reads();
+    check(open == 0, $sformatf("%0d channel reads sent without a verdict", open));
   endtask
 
   task automatic check(input bit condition, input string text);
@@ -702,6 +712,7 @@ module tb_pgh_top;
     check_channel_requests();
     if (finished) check_engine_cycles();
     check_invariants(finished && test_name != "scrub");
+    if (test_name != "scrub") check_open_reads();
     reset_accepts = 0;
     stray_requests = 0;
     u_memory.violations = 0;
@@ -876,6 +887,8 @@ module tb_pgh_top;
   `include "tb_top_errors.svh"
 
   `include "tb_top_pool.svh"
+
+  `include "tb_top_chanfault.svh"
 
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
@@ -1067,6 +1080,8 @@ module tb_pgh_top;
         run_wait_quiesce({directory, "/fullpool.txt"});
       end else if (names[t] == "waitdisable") begin
         run_wait_disable({directory, "/fullpool.txt"});
+      end else if (names[t] == "chanfault") begin
+        run_chanfault(path);
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
       end else if (names[t].substr(0, 4) == "upset") begin

@@ -4,15 +4,24 @@ FLOW_HOME ?= /opt/orfs/flow
 PDK_ROOT ?= /opt/pdk
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 3
-PNR_UNITS := pgh_rst_sync pgh_apb_split pgh_safe pgh_match pgh_scrub pgh_bch_arb pgh_regs \
-  pgh_ladder pgh_cpl pgh_chan pgh_bch pgh_llr pgh_ldpc
+
+# Units laid out whole, and the blocks of the units that are laid out block by block
+PNR_UNITS := pgh_rst_sync pgh_apb_split pgh_safe pgh_bch_arb pgh_regs pgh_ladder \
+  pgh_chan_port pgh_bch_syndrome pgh_bch_solver pgh_bch_chien pgh_bch_output \
+  pgh_cpl_source pgh_cpl_writer pgh_cpl_retire pgh_scrub_patrol pgh_scrub_refresh \
+  pgh_llr_load pgh_llr_quota pgh_match_core pgh_ldpc_input pgh_ldpc_issue pgh_ldpc_app \
+  pgh_ldpc_check pgh_ldpc_queue pgh_ldpc_update pgh_ldpc_hard pgh_ldpc_control
+
+# Units over 40,000 cells, synthesized by the flow for their cell count only
+PNR_SYNTH_UNITS := $(PNR_UNITS) pgh_chan pgh_bch pgh_cpl pgh_scrub pgh_llr pgh_match pgh_ldpc
+
 PNR_RESULTS = $(PNR_BUILD)/$*/results/ihp-sg13g2/$*/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(PNR_BUILD))/$* PNR_UNIT=$* \
   NUM_CORES=$(PNR_CORES) PDK_ROOT=$(PDK_ROOT) FLOW_HOME=$(FLOW_HOME)
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-flow-,$(PNR_UNITS))
-.PHONY: $(addprefix pnr-synth-,$(PNR_UNITS))
+.PHONY: $(addprefix pnr-synth-,$(PNR_SYNTH_UNITS))
 pnr: $(addprefix pnr-flow-,$(PNR_UNITS))
 	@$(PYTHON) syn/pnr/check.py $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) | tee $(PNR_BUILD)/report.txt
 
@@ -37,7 +46,7 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	  status=$$?; cat $(PNR_BUILD)/$*/tmr.txt; exit $$status
 
 # Run the flow's synthesis alone and print the unit's cell count
-$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_SYNTH_UNITS)): pnr-synth-%:
 	@mkdir -p $(PNR_BUILD)/$*
 	@echo "== pnr $*: synthesis (log in $(PNR_BUILD)/$*/synth.log)"
 	@$(PNR_FLOW) synth > $(PNR_BUILD)/$*/synth.log 2>&1 \

@@ -15,18 +15,23 @@ export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/pgh.sdc
 
 # Unit parameters
-# The largest units run at a reduced size, so that one run ends in a few hours on three
-# cores. The engine and the LLR buffer run with fewer lanes and keep the macros
-# of their full width, and the matcher with fewer channels and engines. The scrub unit runs
-# with the first 8 of the 103 memories of pgh_top and the top's mask for them. The ladder
-# and the register file run with fewer partitions, and the ladder also with fewer channels
-# and contexts.
+# The ladder and the register file run with fewer partitions, and the ladder also with fewer
+# channels and contexts. The engine's blocks run at 8 lanes, the fewest that the check-node
+# summary allows, and keep the macros of their full width. The settings of the whole units
+# over 40,000 cells size only their cell counts. The scrub unit takes the first 8 of the 103
+# memories of pgh_top and the top's mask for them.
+PNR_PARAMS_pgh_ladder = Partitions 2 Channels 2 Contexts 32
+PNR_PARAMS_pgh_regs = Partitions 2
+PNR_PARAMS_pgh_ldpc_input = Lanes 8
+PNR_PARAMS_pgh_ldpc_app = Lanes 8
+PNR_PARAMS_pgh_ldpc_check = Lanes 8
+PNR_PARAMS_pgh_ldpc_queue = Lanes 8
+PNR_PARAMS_pgh_ldpc_update = Lanes 8
+PNR_PARAMS_pgh_ldpc_hard = Lanes 8
 PNR_PARAMS_pgh_ldpc = Lanes 8
 PNR_PARAMS_pgh_llr = Lanes 16
 PNR_PARAMS_pgh_match = Channels 2 Engines 2
 PNR_PARAMS_pgh_scrub = NumRams 8 Scrubbed 8'h07
-PNR_PARAMS_pgh_ladder = Partitions 2 Channels 2 Contexts 32
-PNR_PARAMS_pgh_regs = Partitions 2
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang

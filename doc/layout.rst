@@ -57,42 +57,115 @@ clear the Metal2 spacing and short violations that followed (see the results).
    :header-rows: 1
 
    * - Unit
-     - Size run (``syn/pnr/config.mk``)
-     - Cells (``make pnr-synth-<unit>``)
-   * - ``pgh_ldpc``
-     - ``Lanes`` = 8 of 128
-     - 51,420 and 29 macros (238,762 at 128 lanes by ``make synth``)
-   * - ``pgh_llr``
-     - ``Lanes`` = 16 of 128
-     - 50,557 and 32 macros (243,745 at 128 lanes)
-   * - ``pgh_match``
-     - ``Channels`` = 2 of 8, ``Engines`` = 2 of 4
-     - 57,283 (168,393 at 8 channels and 4 engines, 92,761 at 4 and 2)
-   * - ``pgh_scrub``
-     - ``NumRams`` = 8, ``Scrubbed`` = ``8'h07`` (the first 8 of the 103 memories of
-       ``pgh_top`` and the top's mask for them)
-     - 56,195 (57,180 at 26 memories). Most of the unit does not scale with the memories
+     - Laid out as (``syn/pnr/config.mk``)
+     - Cells of the whole unit (``make pnr-synth-<unit>``)
    * - ``pgh_ladder``
-     - ``Partitions`` = 2 of 8, ``Channels`` = 2 of 8, ``Contexts`` = 32 of 128
+     - Whole, ``Partitions`` = 2 of 8, ``Channels`` = 2 of 8, ``Contexts`` = 32 of 128
      - 36,421 (162,586 at the full size)
    * - ``pgh_regs``
-     - ``Partitions`` = 2 of 8
+     - Whole, ``Partitions`` = 2 of 8
      - 37,745 (121,659 at 8 partitions by ``make synth``)
-   * - ``pgh_chan``, ``pgh_bch``, ``pgh_cpl``
-     - As in ``pgh_top``
-     - 51,259, 45,635 and 55,858
    * - ``pgh_safe``
-     - As in ``pgh_top``
+     - Whole, as in ``pgh_top``
      - 19,103
+   * - ``pgh_ldpc``
+     - ``pgh_ldpc_input``, ``_issue``, ``_app``, ``_check``, ``_queue``, ``_update``,
+       ``_hard`` and ``_control``, at ``Lanes`` = 8 of 128 where the block has lanes
+     - 51,420 and 29 macros at 8 lanes (238,762 at 128 lanes by ``make synth``)
+   * - ``pgh_chan``
+     - One ``pgh_chan_port`` of its eight
+     - 51,259
+   * - ``pgh_bch``
+     - ``pgh_bch_syndrome``, ``pgh_bch_solver``, ``pgh_bch_chien`` and ``pgh_bch_output``
+     - 45,635
+   * - ``pgh_cpl``
+     - ``pgh_cpl_source``, ``pgh_cpl_writer`` and ``pgh_cpl_retire`` (partition 0), one
+       of each
+     - 55,858
+   * - ``pgh_scrub``
+     - ``pgh_scrub_patrol`` (one of eight) and ``pgh_scrub_refresh``
+     - 56,195 at ``NumRams`` = 8 with ``Scrubbed`` = ``8'h07``, the first 8 of the 103
+       memories of ``pgh_top`` and the top's mask for them (57,180 at 26 memories)
+   * - ``pgh_llr``
+     - ``pgh_llr_load`` (one of four) and ``pgh_llr_quota``, at the full size
+     - 45,278 at ``Lanes`` = 8, 50,557 and 32 macros at 16 (243,745 at 128 lanes)
+   * - ``pgh_match``
+     - ``pgh_match_core``, at the full size
+     - 49,616 at 1 channel and 1 engine, 57,283 at 2 and 2 (168,393 at 8 channels and
+       4 engines, 92,761 at 4 and 2)
    * - Every other unit
-     - As in ``pgh_top``
+     - Whole, as in ``pgh_top``
      - under 1,000
 
 The cell counts are those of the flow's synthesis with the TMR copies and voters, which
-stay separate modules (see below) and make up much of the smaller units. Every unit but
-``pgh_safe``, ``pgh_ladder``, ``pgh_regs`` and the three small ones is therefore above
-40,000 cells even when reduced, and ``pgh_ldpc`` cannot go below 8 lanes, because the
-check-node summary is split into 8 parts of whole lanes.
+stay separate modules (see below) and make up much of the smaller units. A run must stay
+at or below 40,000 cells by this count, so that it ends within about three hours. The
+flow's count came out 8 % (``pgh_bch``) to 65 % (``pgh_match`` at 1 channel and 1 engine)
+above the count of Yosys with every module kept, which the tables below use for the blocks.
+
+Every unit that is larger than that at its smallest build is laid out block by block. Each
+block is a module of ``rtl/pgh_top.f`` and runs as its own top, from the same configuration
+and with the same constraints, so you run it like any other unit
+(``make pnr-pgh_bch_chien``). ``make pnr-synth-<unit>`` still gives the count of the whole
+unit. A path between two blocks is timed like a path between two units, with the port
+budget of the constraints below at each end. Where a unit holds several copies of one
+block, one copy is laid out. The logic of the unit outside its blocks is not laid out.
+``syn/pnr/config.mk`` sets ``pgh_llr`` to 8 lanes, as the engine's blocks, and
+``pgh_match`` to 1 channel and 1 engine. Both units are still above 40,000 cells there, so
+neither is laid out whole.
+
+.. list-table:: Share of each split unit in its blocks, Yosys with every module kept
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - In the blocks
+     - Not laid out
+   * - ``pgh_ldpc`` at 8 lanes
+     - 38,101
+     - 38,037
+     - 64, the sharing of the input read ports and the raw-copy select
+   * - ``pgh_chan``
+     - 38,623
+     - 37,597 (8 ports of 4,700)
+     - 1,026, the bind and completion pickers and their registers
+   * - ``pgh_bch``
+     - 42,259
+     - 38,938
+     - 3,321, the sector buffer and the decode control
+   * - ``pgh_cpl``
+     - 41,200
+     - 25,232
+     - 15,968, the two context RAMs, the burst flags, the fill queue and the unit's own
+       logic
+   * - ``pgh_scrub`` at 8 memories
+     - 36,389
+     - 18,611
+     - 17,778, the patrol counters, the APB registers, the RAM pass check and the
+       schedule
+   * - ``pgh_llr`` at 16 lanes
+     - 39,464
+     - 12,446
+     - 27,018, the 32 buffer memories with their SECDED and sweep logic, the channel
+       write registers and the buffer selects
+   * - ``pgh_match`` at 2 channels and 2 engines
+     - 39,120
+     - 665
+     - 38,455, the partition deficits and bookings, the entry table and its age order,
+       and the selects around them
+
+The counts come from the script of ``make synth-cells``, run by hand on each unit with the
+parameters of the first column. ``pgh_ldpc`` cannot go below 8 lanes, because the
+check-node summary is split into 8 parts of whole lanes. The blocks of ``pgh_chan``,
+``pgh_bch`` and ``pgh_ldpc`` hold nearly all of their units. ``pgh_cpl``, ``pgh_scrub``,
+``pgh_llr`` and ``pgh_match`` keep most of their logic outside their blocks, and that part
+is not laid out until a parameter shrinks the unit itself. The arrays that set their size
+are fixed by the package, not by a parameter of the unit. They are the eight retirement
+blocks of ``pgh_cpl``, the eight patrols and their counters in ``pgh_scrub``, the 16
+buffers of two planes in ``pgh_llr``, and the eight partitions and 16 entries of
+``pgh_match``. A ``Partitions`` parameter like that of the ladder, or a ``Buffers``
+parameter for ``pgh_llr``, with the package value as its default, would shrink them. It
+has not been written, and it is listed as an open problem.
 
 The ladder and the register file keep the package widths of context, partition and channel
 numbers at a reduced size, so their ports carry the same fields and only the arrays behind
@@ -113,6 +186,48 @@ build does not change. Without it, the engine at 16 lanes counted 68,583 cells b
 with every module kept (the script of ``make synth-cells`` with ``Lanes`` set to 16 by
 hand), of which 19,540 were the hard-decision buffers. At 8 lanes the same script gave
 92,641 cells, 38,267 of them in the input buffer, and 38,101 with the factor.
+
+Engine size
+~~~~~~~~~~~
+
+Most of the engine does not grow with its lanes. With every module kept, ``pgh_ldpc`` has
+38,101 cells at 8 lanes and 51,191 at 16 (the script of ``make synth-cells`` with
+``Lanes`` set by hand). Each further 8 lanes therefore add about 13,090 cells, and 25,011
+cells are the same at every lane count, about two thirds of the 8-lane engine and of its
+51,420 cells by the flow. They fall into these parts:
+
+.. list-table:: Cells of ``pgh_ldpc`` that do not follow the lanes
+   :header-rows: 1
+
+   * - Part
+     - Cells
+   * - Triplicated registers, 5,139 copy flops and 10,343 cells of voters and mismatch
+       logic in ``pgh_tmr_reg``
+     - 15,482
+   * - Per-column counts of corrected bits in ``pgh_ldpc_update``, 130 columns wide
+     - 3,162
+   * - Column scoreboard and table fetch of ``pgh_ldpc_issue``
+     - 1,787
+   * - Clear and scrub sweeps of the 14 memories (``pgh_ram_sweep``)
+     - 1,568
+   * - Fixed part of the SECDED decoders
+     - 968
+   * - Queues, memory wrappers and the glue of the blocks
+     - 2,044
+
+The triplicated registers hold the table word control through the pipeline stages, the
+visited and pending scoreboards of the 148 columns, and the counters of the control. Their
+widths follow the code table and the pipeline depth, never the lanes. The counters of
+corrected bits are one per information column, and only their width of
+log2(``Lanes`` + 1) bits grows with the lanes.
+
+Because this part is the same at every lane count, the 8-lane blocks lay it out at its
+full size. The lane datapaths are copies of one another, so an 8-lane block places and
+times the logic of one lane as in the full engine. Three things of the full engine are not
+laid out. They are the fan-out of the shared control to 128 lanes, the circulant shifters
+with 7 rotation steps instead of 3, and the area and wire lengths of the whole engine.
+They are timed at the full size only before placement and at the slow corner, where
+``make synth`` gives the whole engine 0.914 ns of worst slack.
 
 Constraints
 -----------

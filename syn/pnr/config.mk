@@ -29,8 +29,8 @@ PNR_PARAMS_pgh_ldpc_queue = Lanes 8
 PNR_PARAMS_pgh_ldpc_update = Lanes 8
 PNR_PARAMS_pgh_ldpc_hard = Lanes 8
 PNR_PARAMS_pgh_ldpc = Lanes 8
-PNR_PARAMS_pgh_llr = Lanes 16
-PNR_PARAMS_pgh_match = Channels 2 Engines 2
+PNR_PARAMS_pgh_llr = Lanes 8
+PNR_PARAMS_pgh_match = Channels 1 Engines 1
 PNR_PARAMS_pgh_scrub = NumRams 8 Scrubbed 8'h07
 
 # Synthesis

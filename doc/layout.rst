@@ -100,8 +100,10 @@ clear the Metal2 spacing and short violations that followed (see the results).
 The cell counts are those of the flow's synthesis with the TMR copies and voters, which
 stay separate modules (see below) and make up much of the smaller units. A run must stay
 at or below 40,000 cells by this count, so that it ends within about three hours. The
-flow's count came out 8 % (``pgh_bch``) to 65 % (``pgh_match`` at 1 channel and 1 engine)
-above the count of Yosys with every module kept, which the tables below use for the blocks.
+tables below count the blocks with Yosys and every module kept instead. The flow's count
+came out from 21 % below that count (``pgh_bch_chien``) to 65 % above it (``pgh_match`` at
+1 channel and 1 engine). ``pgh_bch_chien``, the largest block by the count with every
+module kept (16,732), has 13,216 cells by ``make pnr-synth-pgh_bch_chien``.
 
 Every unit that is larger than that at its smallest build is laid out block by block. Each
 block is a module of ``rtl/pgh_top.f`` and runs as its own top, from the same configuration
@@ -291,8 +293,8 @@ Results
 
 The table gives the figures of each unit that has been run, at 64 MHz. Slack is in ns,
 and the recovery and removal columns are the worst reset checks (none where the unit has
-no timed asynchronous reset). The run time is the wall time of the flow on three cores
-of a shared machine.
+no timed asynchronous reset). The run time is the time of the flow's stages on the given
+number of cores of a shared machine.
 
 .. list-table:: Layout results (``make pnr-<unit>``)
    :header-rows: 1
@@ -306,27 +308,33 @@ of a shared machine.
      - Recovery slow / removal fast
      - DRC
      - Routed
+     - TMR bits (copy flops)
+     - Cores
      - Minutes
    * - ``pgh_rst_sync``
-     - 9
+     - 29
      - 0.014
-     - 1.3 %
-     - 9.651 / 10.036
-     - 0.554 / 0.176
+     - 3.8 %
+     - 9.208 / 9.861
+     - 0.777 / 0.263
      - none / none
      - 0
      - yes
-     - 16
+     - 2 (6)
+     - 1
+     - 4
    * - ``pgh_apb_split``
      - 223
      - 0.014
      - 17.0 %
-     - 3.354 / 4.416
+     - 3.343 / 4.411
      - 0.579 / 0.356
      - none / none
      - 0
      - yes
-     - 23
+     - 0 (0)
+     - 1
+     - 10
    * - ``pgh_bch_arb``
      - 881
      - 0.022
@@ -336,6 +344,8 @@ of a shared machine.
      - 8.999 / 0.272
      - 0
      - yes
+     - not run
+     - 3
      - 38
    * - ``pgh_safe``
      - 23,704
@@ -346,16 +356,21 @@ of a shared machine.
      - 0.711 / 0.491
      - 0
      - yes
+     - 41 (123)
+     - 3
      - 139
 
-Every total negative slack above is 0, and no unit has a macro. The ``pgh_safe`` row
-comes from the run with the Metal2 reserve, whose TMR check found its 41 protected bits
-as 123 copy flops in the synthesized and in the final netlist. The other three rows were
-measured before the Metal2 setting of global routing and the TMR check, and the
-``pgh_rst_sync`` row before its two stages were triplicated, so ``make pnr`` needs them
-run again. ``pgh_apb_split`` has no flops, so its paths run from port to port. The first
-run of ``pgh_bch_arb``, with the platform's core margin of 17.5 um, ended with six Metal3
-spacing violations between its pins and the power ring and led to the 20 um margin.
+Every total negative slack above is 0, and no unit has a macro. The minutes are those that
+``syn/pnr/check.py`` adds up from the stage logs. ``pgh_rst_sync`` and ``pgh_apb_split`` were
+run again one after the other on one core, with the Metal2 reserve and the TMR check, and
+took 12 and 16 minutes of wall time with the sign-off report. The two triplicated stages
+of ``pgh_rst_sync`` reach both netlists as 6 copy flops. ``pgh_apb_split`` has no flops, so
+its paths run from port to port. The ``pgh_safe`` row comes from the run with the Metal2
+reserve, whose TMR check found its 41 protected bits as 123 copy flops in the synthesized
+and in the final netlist. The ``pgh_bch_arb`` row was measured before the Metal2 setting
+and the TMR check. Its first run, with the platform's core margin of 17.5 um, ended with
+six Metal3 spacing violations between its pins and the power ring and led to the 20 um
+margin.
 
 Routing of ``pgh_safe``
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -157,7 +157,9 @@ neither is laid out whole.
        and the selects around them
 
 The counts come from the script of ``make synth-cells``, run by hand on each unit with the
-parameters of the first column. ``pgh_ldpc`` cannot go below 8 lanes, because the
+parameters of the first column. By the same script, the two blocks that are laid out at a
+larger size than in this table have 8,711 cells (``pgh_llr_load`` at 128 lanes) and 9,811
+(``pgh_match_core`` at 8 channels and 4 engines). ``pgh_ldpc`` cannot go below 8 lanes, because the
 check-node summary is split into 8 parts of whole lanes. The blocks of ``pgh_chan``,
 ``pgh_bch`` and ``pgh_ldpc`` hold nearly all of their units. ``pgh_cpl``, ``pgh_scrub``,
 ``pgh_llr`` and ``pgh_match`` keep most of their logic outside their blocks, and that part

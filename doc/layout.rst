@@ -374,6 +374,26 @@ and the TMR check. Its first run, with the platform's core margin of 17.5 um, en
 six Metal3 spacing violations between its pins and the power ring and led to the 20 um
 margin.
 
+Reset removal in the larger units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After clock tree synthesis, the runs of ``pgh_ladder`` and ``pgh_regs`` kept hold
+violations that the flow's repair did not clear. The stage log gives a worst hold slack of
+-0.899 ns for ``pgh_ladder`` and -0.776 ns for ``pgh_regs``, both at the reset pin of a
+triplicated register, while the repair fixed every data pin. A timing report on the clock
+tree database of ``pgh_regs`` (``4_1_cts.odb`` with placement parasitics, fast corner,
+through the flow's ``run`` target) finds 60 violating removal checks and no other hold
+violation. The worst, -0.551 ns, is a flop whose reset pin hangs on the first buffer behind
+``rst_ni``. Its reset arrives at 0.398 ns, after 0.3 ns of minimum input delay and two
+cells, and its clock at 0.918 ns through four levels of the clock tree.
+
+The minimum input delay is counted from the ideal clock edge, while the clock inside a
+unit of this size arrives about 0.9 ns late. The flop of a neighbour that drives the reset
+sees a similar clock latency, so the constraint makes the reset earlier than it can be. To
+close the check, either the minimum input delay of ``rst_ni`` must include the clock
+latency of the driving unit, or the short branches of the reset tree must be delayed.
+Neither has been tried. ``pgh_safe`` met removal with 0.491 ns at 23,704 cells.
+
 Routing of ``pgh_safe``
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -105,7 +105,7 @@ came out from 21 % below that count (``pgh_bch_chien``) to 65 % above it (``pgh_
 1 channel and 1 engine). ``pgh_bch_chien``, the largest block by the count with every
 module kept (16,732), has 13,216 cells by ``make pnr-synth-pgh_bch_chien``.
 
-Every unit that is larger than that at its smallest build is laid out block by block. Each
+Every unit above 40,000 cells at its smallest build is laid out block by block. Each
 block is a module of ``rtl/pgh_top.f`` and runs as its own top, from the same configuration
 and with the same constraints, so you run it like any other unit
 (``make pnr-pgh_bch_chien``). ``make pnr-synth-<unit>`` still gives the count of the whole
@@ -159,8 +159,8 @@ neither is laid out whole.
 The counts come from the script of ``make synth-cells``, run by hand on each unit with the
 parameters of the first column. By the same script, the two blocks that are laid out at a
 larger size than in this table have 8,711 cells (``pgh_llr_load`` at 128 lanes) and 9,811
-(``pgh_match_core`` at 8 channels and 4 engines). ``pgh_ldpc`` cannot go below 8 lanes, because the
-check-node summary is split into 8 parts of whole lanes. The blocks of ``pgh_chan``,
+(``pgh_match_core`` at 8 channels and 4 engines). ``pgh_ldpc`` cannot go below 8 lanes,
+because the check-node summary is split into 8 parts of whole lanes. The blocks of ``pgh_chan``,
 ``pgh_bch`` and ``pgh_ldpc`` hold nearly all of their units. ``pgh_cpl``, ``pgh_scrub``,
 ``pgh_llr`` and ``pgh_match`` keep most of their logic outside their blocks, and that part
 is not laid out until a parameter shrinks the unit itself. The arrays that set their size
@@ -168,8 +168,8 @@ are fixed by the package, not by a parameter of the unit. They are the eight ret
 blocks of ``pgh_cpl``, the eight patrols and their counters in ``pgh_scrub``, the 16
 buffers of two planes in ``pgh_llr``, and the eight partitions and 16 entries of
 ``pgh_match``. A ``Partitions`` parameter like that of the ladder, or a ``Buffers``
-parameter for ``pgh_llr``, with the package value as its default, would shrink them. It
-has not been written, and it is listed as an open problem.
+parameter for ``pgh_llr``, with the package value as its default, would shrink them. No
+such parameter has been written yet.
 
 The ladder and the register file keep the package widths of context, partition and channel
 numbers at a reduced size, so their ports carry the same fields and only the arrays behind

@@ -341,14 +341,14 @@ number of cores of a shared machine.
      - 881
      - 0.022
      - 57.5 %
-     - 4.314 / 4.791
-     - 0.423 / 0.213
-     - 8.999 / 0.272
+     - 4.320 / 4.793
+     - 0.421 / 0.214
+     - 9.003 / 0.272
      - 0
      - yes
-     - not run
-     - 3
-     - 38
+     - 8 (24)
+     - 1
+     - 36
    * - ``pgh_safe``
      - 23,704
      - 0.706
@@ -363,16 +363,14 @@ number of cores of a shared machine.
      - 139
 
 Every total negative slack above is 0, and no unit has a macro. The minutes are those that
-``syn/pnr/check.py`` adds up from the stage logs. ``pgh_rst_sync`` and ``pgh_apb_split`` were
-run again one after the other on one core, with the Metal2 reserve and the TMR check, and
-took 12 and 16 minutes of wall time with the sign-off report. The two triplicated stages
-of ``pgh_rst_sync`` reach both netlists as 6 copy flops. ``pgh_apb_split`` has no flops, so
-its paths run from port to port. The ``pgh_safe`` row comes from the run with the Metal2
-reserve, whose TMR check found its 41 protected bits as 123 copy flops in the synthesized
-and in the final netlist. The ``pgh_bch_arb`` row was measured before the Metal2 setting
-and the TMR check. Its first run, with the platform's core margin of 17.5 um, ended with
-six Metal3 spacing violations between its pins and the power ring and led to the 20 um
-margin.
+``syn/pnr/check.py`` adds up from the stage logs. ``pgh_rst_sync``, ``pgh_apb_split`` and
+``pgh_bch_arb`` were run again one after the other on one core, with the Metal2 reserve and
+the TMR check, and took 12, 16 and 42 minutes of wall time with the sign-off report. Each
+TMR check found three copy flops for every protected bit in the synthesized and in the
+final netlist. ``pgh_apb_split`` has no flops, so its paths run from port to port. The
+``pgh_safe`` row comes from the run with the Metal2 reserve. The first run of
+``pgh_bch_arb``, with the platform's core margin of 17.5 um, ended with six Metal3 spacing
+violations between its pins and the power ring and led to the 20 um margin.
 
 Reset removal in the larger units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -390,7 +390,9 @@ unit of this size arrives about 0.9 ns late. The flop of a neighbour that drives
 sees a similar clock latency, so the constraint makes the reset earlier than it can be. To
 close the check, either the minimum input delay of ``rst_ni`` must include the clock
 latency of the driving unit, or the short branches of the reset tree must be delayed.
-Neither has been tried. ``pgh_safe`` met removal with 0.491 ns at 23,704 cells.
+Neither has been tried. ``pgh_safe`` met removal with 0.491 ns at 23,704 cells. The
+repair after global routing of ``pgh_regs`` started again from -0.812 ns at the same pin.
+The two runs have not ended, so they have no row in the table above.
 
 Routing of ``pgh_safe``
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -392,7 +392,7 @@ close the check, either the minimum input delay of ``rst_ni`` must include the c
 latency of the driving unit, or the short branches of the reset tree must be delayed.
 Neither has been tried. ``pgh_safe`` met removal with 0.491 ns at 23,704 cells. The
 repair after global routing left -0.887 ns in ``pgh_ladder`` and -0.812 ns in ``pgh_regs``,
-at the same pins, with a worst setup slack of 0.148 ns in ``pgh_regs``. The two runs have
+at the same pins, with a worst setup slack of 0.098 and 0.148 ns. The two runs have
 not ended, so they have no row in the table above.
 
 Routing of ``pgh_safe``

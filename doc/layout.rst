@@ -57,42 +57,119 @@ clear the Metal2 spacing and short violations that followed (see the results).
    :header-rows: 1
 
    * - Unit
-     - Size run (``syn/pnr/config.mk``)
-     - Cells (``make pnr-synth-<unit>``)
-   * - ``pgh_ldpc``
-     - ``Lanes`` = 8 of 128
-     - 51,420 and 29 macros (238,762 at 128 lanes by ``make synth``)
-   * - ``pgh_llr``
-     - ``Lanes`` = 16 of 128
-     - 50,557 and 32 macros (243,745 at 128 lanes)
-   * - ``pgh_match``
-     - ``Channels`` = 2 of 8, ``Engines`` = 2 of 4
-     - 57,283 (168,393 at 8 channels and 4 engines, 92,761 at 4 and 2)
-   * - ``pgh_scrub``
-     - ``NumRams`` = 8, ``Scrubbed`` = ``8'h07`` (the first 8 of the 103 memories of
-       ``pgh_top`` and the top's mask for them)
-     - 56,195 (57,180 at 26 memories). Most of the unit does not scale with the memories
+     - Laid out as (``syn/pnr/config.mk``)
+     - Cells of the whole unit (``make pnr-synth-<unit>``)
    * - ``pgh_ladder``
-     - ``Partitions`` = 2 of 8, ``Channels`` = 2 of 8, ``Contexts`` = 32 of 128
+     - Whole, ``Partitions`` = 2 of 8, ``Channels`` = 2 of 8, ``Contexts`` = 32 of 128
      - 36,421 (162,586 at the full size)
    * - ``pgh_regs``
-     - ``Partitions`` = 2 of 8
+     - Whole, ``Partitions`` = 2 of 8
      - 37,745 (121,659 at 8 partitions by ``make synth``)
-   * - ``pgh_chan``, ``pgh_bch``, ``pgh_cpl``
-     - As in ``pgh_top``
-     - 51,259, 45,635 and 55,858
    * - ``pgh_safe``
-     - As in ``pgh_top``
+     - Whole, as in ``pgh_top``
      - 19,103
+   * - ``pgh_ldpc``
+     - ``pgh_ldpc_input``, ``_issue``, ``_app``, ``_check``, ``_queue``, ``_update``,
+       ``_hard`` and ``_control``, at ``Lanes`` = 8 of 128 where the block has lanes
+     - 51,420 and 29 macros at 8 lanes (238,762 at 128 lanes by ``make synth``)
+   * - ``pgh_chan``
+     - One ``pgh_chan_port`` of its eight
+     - 51,259
+   * - ``pgh_bch``
+     - ``pgh_bch_syndrome``, ``pgh_bch_solver``, ``pgh_bch_chien`` and ``pgh_bch_output``
+     - 45,635
+   * - ``pgh_cpl``
+     - ``pgh_cpl_source``, ``pgh_cpl_writer`` and ``pgh_cpl_retire`` (partition 0), one
+       of each
+     - 55,858
+   * - ``pgh_scrub``
+     - ``pgh_scrub_patrol`` (one of eight) and ``pgh_scrub_refresh``
+     - 56,195 at ``NumRams`` = 8 with ``Scrubbed`` = ``8'h07``, the first 8 of the 103
+       memories of ``pgh_top`` and the top's mask for them (57,180 at 26 memories)
+   * - ``pgh_llr``
+     - ``pgh_llr_load`` (one of four) and ``pgh_llr_quota``, at the full size
+     - 45,278 at ``Lanes`` = 8, 50,557 and 32 macros at 16 (243,745 at 128 lanes)
+   * - ``pgh_match``
+     - ``pgh_match_core``, at the full size
+     - 49,616 at 1 channel and 1 engine, 57,283 at 2 and 2 (168,393 at 8 channels and
+       4 engines, 92,761 at 4 and 2)
    * - Every other unit
-     - As in ``pgh_top``
+     - Whole, as in ``pgh_top``
      - under 1,000
 
 The cell counts are those of the flow's synthesis with the TMR copies and voters, which
-stay separate modules (see below) and make up much of the smaller units. Every unit but
-``pgh_safe``, ``pgh_ladder``, ``pgh_regs`` and the three small ones is therefore above
-40,000 cells even when reduced, and ``pgh_ldpc`` cannot go below 8 lanes, because the
-check-node summary is split into 8 parts of whole lanes.
+stay separate modules (see below) and make up much of the smaller units. A run must stay
+at or below 40,000 cells by this count, so that it ends within about three hours. The
+tables below count the blocks with Yosys and every module kept instead. The flow's count
+came out from 21 % below that count (``pgh_bch_chien``) to 65 % above it (``pgh_match`` at
+1 channel and 1 engine). ``pgh_bch_chien``, the largest block by the count with every
+module kept (16,732), has 13,216 cells by ``make pnr-synth-pgh_bch_chien``.
+
+Every unit above 40,000 cells at its smallest build is laid out block by block. Each
+block is a module of ``rtl/pgh_top.f`` and runs as its own top, from the same configuration
+and with the same constraints, so you run it like any other unit
+(``make pnr-pgh_bch_chien``). ``make pnr-synth-<unit>`` still gives the count of the whole
+unit. A path between two blocks is timed like a path between two units, with the port
+budget of the constraints below at each end. Where a unit holds several copies of one
+block, one copy is laid out. The logic of the unit outside its blocks is not laid out.
+``syn/pnr/config.mk`` sets ``pgh_llr`` to 8 lanes, as the engine's blocks, and
+``pgh_match`` to 1 channel and 1 engine. Both units are still above 40,000 cells there, so
+neither is laid out whole.
+
+.. list-table:: Share of each split unit in its blocks, Yosys with every module kept
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - In the blocks
+     - Not laid out
+   * - ``pgh_ldpc`` at 8 lanes
+     - 38,101
+     - 38,037
+     - 64, the sharing of the input read ports and the raw-copy select
+   * - ``pgh_chan``
+     - 38,623
+     - 37,597 (8 ports of 4,700)
+     - 1,026, the bind and completion pickers and their registers
+   * - ``pgh_bch``
+     - 42,259
+     - 38,938
+     - 3,321, the sector buffer and the decode control
+   * - ``pgh_cpl``
+     - 41,200
+     - 25,232
+     - 15,968, the two context RAMs, the burst flags, the fill queue and the unit's own
+       logic
+   * - ``pgh_scrub`` at 8 memories
+     - 36,389
+     - 18,611
+     - 17,778, the patrol counters, the APB registers, the RAM pass check and the
+       schedule
+   * - ``pgh_llr`` at 16 lanes
+     - 39,464
+     - 12,446
+     - 27,018, the 32 buffer memories with their SECDED and sweep logic, the channel
+       write registers and the buffer selects
+   * - ``pgh_match`` at 2 channels and 2 engines
+     - 39,120
+     - 665
+     - 38,455, the partition deficits and bookings, the entry table and its age order,
+       and the selects around them
+
+The counts come from the script of ``make synth-cells``, run by hand on each unit with the
+parameters of the first column. By the same script, the two blocks that are laid out at a
+larger size than in this table have 8,711 cells (``pgh_llr_load`` at 128 lanes) and 9,811
+(``pgh_match_core`` at 8 channels and 4 engines). ``pgh_ldpc`` cannot go below 8 lanes,
+because the check-node summary is split into 8 parts of whole lanes. The blocks of ``pgh_chan``,
+``pgh_bch`` and ``pgh_ldpc`` hold nearly all of their units. ``pgh_cpl``, ``pgh_scrub``,
+``pgh_llr`` and ``pgh_match`` keep most of their logic outside their blocks, and that part
+is not laid out until a parameter shrinks the unit itself. The arrays that set their size
+are fixed by the package, not by a parameter of the unit. They are the eight retirement
+blocks of ``pgh_cpl``, the eight patrols and their counters in ``pgh_scrub``, the 16
+buffers of two planes in ``pgh_llr``, and the eight partitions and 16 entries of
+``pgh_match``. A ``Partitions`` parameter like that of the ladder, or a ``Buffers``
+parameter for ``pgh_llr``, with the package value as its default, would shrink them. No
+such parameter has been written yet.
 
 The ladder and the register file keep the package widths of context, partition and channel
 numbers at a reduced size, so their ports carry the same fields and only the arrays behind
@@ -116,6 +193,48 @@ build does not change. Without it, the engine at 16 lanes counted 68,583 cells b
 with every module kept (the script of ``make synth-cells`` with ``Lanes`` set to 16 by
 hand), of which 19,540 were the hard-decision buffers. At 8 lanes the same script gave
 92,641 cells, 38,267 of them in the input buffer, and 38,101 with the factor.
+
+Engine size
+~~~~~~~~~~~
+
+Most of the engine does not grow with its lanes. With every module kept, ``pgh_ldpc`` has
+38,101 cells at 8 lanes and 51,191 at 16 (the script of ``make synth-cells`` with
+``Lanes`` set by hand). Each further 8 lanes therefore add about 13,090 cells, and 25,011
+cells are the same at every lane count, about two thirds of the 8-lane engine and of its
+51,420 cells by the flow. They fall into these parts:
+
+.. list-table:: Cells of ``pgh_ldpc`` that do not follow the lanes
+   :header-rows: 1
+
+   * - Part
+     - Cells
+   * - Triplicated registers, 5,139 copy flops and 10,343 cells of voters and mismatch
+       logic in ``pgh_tmr_reg``
+     - 15,482
+   * - Per-column counts of corrected bits in ``pgh_ldpc_update``, 130 columns wide
+     - 3,162
+   * - Column scoreboard and table fetch of ``pgh_ldpc_issue``
+     - 1,787
+   * - Clear and scrub sweeps of the 14 memories (``pgh_ram_sweep``)
+     - 1,568
+   * - Fixed part of the SECDED decoders
+     - 968
+   * - Queues, memory wrappers and the glue of the blocks
+     - 2,044
+
+The triplicated registers hold the table word control through the pipeline stages, the
+visited and pending scoreboards of the 148 columns, and the counters of the control. Their
+widths follow the code table and the pipeline depth, never the lanes. The counters of
+corrected bits are one per information column, and only their width of
+log2(``Lanes`` + 1) bits grows with the lanes.
+
+Because this part is the same at every lane count, the 8-lane blocks lay it out at its
+full size. The lane datapaths are copies of one another, so an 8-lane block places and
+times the logic of one lane as in the full engine. Three things of the full engine are not
+laid out. They are the fan-out of the shared control to 128 lanes, the circulant shifters
+with 7 rotation steps instead of 3, and the area and wire lengths of the whole engine.
+They are timed at the full size only before placement and at the slow corner, where
+``make synth`` gives the whole engine 0.914 ns of worst slack.
 
 Constraints
 -----------
@@ -179,8 +298,8 @@ Results
 
 The table gives the figures of each unit that has been run, at 64 MHz. Slack is in ns,
 and the recovery and removal columns are the worst reset checks (none where the unit has
-no timed asynchronous reset). The run time is the wall time of the flow on three cores
-of a shared machine.
+no timed asynchronous reset). The run time is the time of the flow's stages on the given
+number of cores of a shared machine.
 
 .. list-table:: Layout results (``make pnr-<unit>``)
    :header-rows: 1
@@ -194,37 +313,45 @@ of a shared machine.
      - Recovery slow / removal fast
      - DRC
      - Routed
+     - TMR bits (copy flops)
+     - Cores
      - Minutes
    * - ``pgh_rst_sync``
-     - 9
+     - 29
      - 0.014
-     - 1.3 %
-     - 9.651 / 10.036
-     - 0.554 / 0.176
+     - 3.8 %
+     - 9.208 / 9.861
+     - 0.777 / 0.263
      - none / none
      - 0
      - yes
-     - 16
+     - 2 (6)
+     - 1
+     - 4
    * - ``pgh_apb_split``
      - 223
      - 0.014
      - 17.0 %
-     - 3.354 / 4.416
+     - 3.343 / 4.411
      - 0.579 / 0.356
      - none / none
      - 0
      - yes
-     - 23
+     - 0 (0)
+     - 1
+     - 10
    * - ``pgh_bch_arb``
      - 881
      - 0.022
      - 57.5 %
-     - 4.314 / 4.791
-     - 0.423 / 0.213
-     - 8.999 / 0.272
+     - 4.320 / 4.793
+     - 0.421 / 0.214
+     - 9.003 / 0.272
      - 0
      - yes
-     - 38
+     - 8 (24)
+     - 1
+     - 36
    * - ``pgh_safe``
      - 23,704
      - 0.706
@@ -234,16 +361,42 @@ of a shared machine.
      - 0.711 / 0.491
      - 0
      - yes
+     - 41 (123)
+     - 3
      - 139
 
-Every total negative slack above is 0, and no unit has a macro. The ``pgh_safe`` row
-comes from the run with the Metal2 reserve, whose TMR check found its 41 protected bits
-as 123 copy flops in the synthesized and in the final netlist. The other three rows were
-measured before the Metal2 setting of global routing and the TMR check, and the
-``pgh_rst_sync`` row before its two stages were triplicated, so ``make pnr`` needs them
-run again. ``pgh_apb_split`` has no flops, so its paths run from port to port. The first
-run of ``pgh_bch_arb``, with the platform's core margin of 17.5 um, ended with six Metal3
-spacing violations between its pins and the power ring and led to the 20 um margin.
+Every total negative slack above is 0, and no unit has a macro. The minutes are those that
+``syn/pnr/check.py`` adds up from the stage logs. ``pgh_rst_sync``, ``pgh_apb_split`` and
+``pgh_bch_arb`` were run again one after the other on one core, with the Metal2 reserve and
+the TMR check, and took 12, 16 and 42 minutes of wall time with the sign-off report. Each
+TMR check found three copy flops for every protected bit in the synthesized and in the
+final netlist. ``pgh_apb_split`` has no flops, so its paths run from port to port. The
+``pgh_safe`` row comes from the run with the Metal2 reserve. The first run of
+``pgh_bch_arb``, with the platform's core margin of 17.5 um, ended with six Metal3 spacing
+violations between its pins and the power ring and led to the 20 um margin.
+
+Reset removal in the larger units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After clock tree synthesis, the runs of ``pgh_ladder`` and ``pgh_regs`` kept hold
+violations that the flow's repair did not clear. The stage log gives a worst hold slack of
+-0.899 ns for ``pgh_ladder`` and -0.776 ns for ``pgh_regs``, both at the reset pin of a
+triplicated register, while the repair fixed every data pin. A timing report on the clock
+tree database of ``pgh_regs`` (``4_1_cts.odb`` with placement parasitics, fast corner,
+through the flow's ``run`` target) finds 60 violating removal checks and no other hold
+violation. The worst, -0.551 ns, is a flop whose reset pin hangs on the first buffer behind
+``rst_ni``. Its reset arrives at 0.398 ns, after 0.3 ns of minimum input delay and two
+cells, and its clock at 0.918 ns through four levels of the clock tree.
+
+The minimum input delay is counted from the ideal clock edge, while the clock inside a
+unit of this size arrives about 0.9 ns late. The flop of a neighbour that drives the reset
+sees a similar clock latency, so the constraint makes the reset earlier than it can be. To
+close the check, either the minimum input delay of ``rst_ni`` must include the clock
+latency of the driving unit, or the short branches of the reset tree must be delayed.
+Neither has been tried. ``pgh_safe`` met removal with 0.491 ns at 23,704 cells. The
+repair after global routing left -0.887 ns in ``pgh_ladder`` and -0.812 ns in ``pgh_regs``,
+at the same pins, with a worst setup slack of 0.098 and 0.148 ns. The two runs have
+not ended, so they have no row in the table above.
 
 Routing of ``pgh_safe``
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -6,7 +6,7 @@
   // About five senses of the die model, so that no healthy wait comes near it
   localparam int ChanFaultTimeout = 8192;
 
-  bit chanfault_run = 1'b0;
+  bit fault_reads_followed = 1'b0;
   int fault_reads_applied = 0;
   int fault_overrides = 0;
   int fault_descriptor[logic [31:0]];
@@ -14,13 +14,44 @@
 
   // Give each read that a fault ends the model's record of that outcome
   always @(negedge clk) begin
-    if (chanfault_run) begin
+    if (fault_reads_followed) begin
       while (fault_reads_applied < faulted_reads.size()) begin
         apply_fault_read(faulted_reads[fault_reads_applied]);
         fault_reads_applied++;
       end
     end
   end
+
+  // Descriptor of every address, to find the reads that a fault ends
+  function automatic void map_fault_descriptors();
+    fault_descriptor.delete();
+    foreach (descriptors[i]) begin
+      nand_address_t address;
+      address.die = descriptors[i].dword1[26:24];
+      address.block = descriptors[i].dword2[11:0];
+      address.page = descriptors[i].dword2[25:16];
+      address.codeword = descriptors[i].dword1[22:20];
+      fault_descriptor[address_word(int'(descriptors[i].dword1[18:16]), address)] = i;
+    end
+  endfunction
+
+  // Follow the reads that framing faults end in a run of the usual tests
+  function automatic void start_fault_reads();
+    clear_channel_faults();
+    map_fault_descriptors();
+    fault_reads_applied = 0;
+    fault_overrides = 0;
+    fault_reads_followed = 1'b1;
+  endfunction
+
+  task automatic end_fault_reads();
+    fault_reads_followed = 1'b0;
+    $display("%s: %0d channel faults ended %0d reads", test_name, channel_faults.size(),
+             faulted_reads.size());
+    check(fault_overrides == faulted_reads.size(), $sformatf(
+          "%0d of %0d failed reads matched to a model record", fault_overrides,
+          faulted_reads.size()));
+  endtask
 
   task automatic apply_fault_read(input faulted_read_t read);
     int index;
@@ -155,15 +186,7 @@
     // Planned faults by channel, and the descriptor of every address
     foreach (planned_kinds[c]) planned_kinds[c].delete();
     foreach (fault_kind[word]) planned_kinds[int'(word[31:28])].push_back(fault_kind[word]);
-    fault_descriptor.delete();
-    foreach (descriptors[i]) begin
-      nand_address_t address;
-      address.die = descriptors[i].dword1[26:24];
-      address.block = descriptors[i].dword2[11:0];
-      address.page = descriptors[i].dword2[25:16];
-      address.codeword = descriptors[i].dword1[22:20];
-      fault_descriptor[address_word(int'(descriptors[i].dword1[18:16]), address)] = i;
-    end
+    map_fault_descriptors();
     bring_up(ok);
     if (!ok) return;
 
@@ -184,7 +207,7 @@
     foreach (strays[k]) post_limit[strays[k].partition] = strays[k].after;
     fault_reads_applied = 0;
     fault_overrides = 0;
-    chanfault_run = 1'b1;
+    fault_reads_followed = 1'b1;
     first_doorbell = 0;
     fork
       send_strays();
@@ -196,13 +219,9 @@
       $display("[%0t] %s: cycle budget of %0d spent with %0d of %0d descriptors completed", $time,
                test_name, slack_cycles, total, descriptors.size());
 
-    // The request rule follows last flags without tags, so the runs that the port drops
-    // break it on a faulty channel
-    $display("%s: %0d request rule hits not judged", test_name, request_faults);
-    request_faults = 0;
     finish_checks(finished);
     check_channel_faults();
-    chanfault_run = 1'b0;
+    fault_reads_followed = 1'b0;
     chan_timeout = int'(ChanTimeoutReset);
     foreach (post_limit[p]) post_limit[p] = -1;
   endtask

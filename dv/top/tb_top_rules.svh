@@ -7,10 +7,18 @@
   localparam int DisableSettlePolls = 40_000;
   localparam int DisableHoldCycles = 20_000;
 
-  // Requests open on each channel, oldest first, with the transfers each still owes
-  int transfers_owed[NumChannels][$];
-  bit final_started[NumChannels][$];
-  bit transfer_open[NumChannels];
+  // Live requests of each channel, oldest first, with their tags and the transfers each owes
+  typedef struct {
+    logic [RequestTagWidth-1:0] tag;
+    int transfers_owed;
+    bit final_started;
+  } live_request_t;
+
+  live_request_t live_requests[NumChannels][$];
+  int beat_index[NumChannels];
+  bit presented_failed[NumChannels];
+  longint last_accept[NumChannels];
+  int faults_followed = 0;
   int request_faults = 0;
   int overlapped_requests = 0;
 
@@ -20,47 +28,82 @@
   int partition_reads[NumPartitions];
   bit descriptor_read[int];
 
+  // Retire the reads of every channel fault the channel models took in an earlier cycle
+  function automatic void follow_channel_faults();
+    if (channel_faults.size() < faults_followed) faults_followed = 0;
+    while (faults_followed < channel_faults.size() && channel_faults[faults_followed].at < $time)
+    begin
+      channel_fault_t fault = channel_faults[faults_followed];
+      int c = fault.channel;
+      live_requests[c].delete();
+      beat_index[c] = 0;
+
+      // A request presented at the fault is accepted later and stays failed
+      foreach (faulted_reads[k])
+        if (faulted_reads[k].fault == faults_followed && faulted_reads[k].presented
+            && last_accept[c] != fault.at)
+          presented_failed[c] = 1'b1;
+      faults_followed++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!model_rst_n) begin
-      foreach (transfers_owed[c]) begin
-        transfers_owed[c].delete();
-        final_started[c].delete();
-        transfer_open[c] = 1'b0;
-      end
-    end else if (rst_n) begin
       for (int c = 0; c < NumChannels; c++) begin
-        // Check a new request against the beats of earlier cycles
+        live_requests[c].delete();
+        beat_index[c] = 0;
+        presented_failed[c] = 1'b0;
+        last_accept[c] = -1;
+      end
+      faults_followed = 0;
+    end else if (rst_n) begin
+      follow_channel_faults();
+      for (int c = 0; c < NumChannels; c++) begin
+        automatic bit taken = 1'b0;
+        automatic live_request_t accepted;
+
+        // Check a new request against the live reads of earlier cycles
         if (chan_req_valid[c] && chan_req_ready[c]) begin
-          automatic bit early = transfers_owed[c].size() >= MaxOutstandingReads;
-          for (int k = 0; k < final_started[c].size(); k++) early |= !final_started[c][k];
-          if (transfers_owed[c].size() > 0) overlapped_requests++;
-          if (early) begin
-            request_faults++;
-            if (request_faults <= 5)
-              $display("[%0t] channel %0d request with %0d open, final transfer started %p",
-                       $time, c, transfers_owed[c].size(), final_started[c]);
+          last_accept[c] = $time;
+          if (presented_failed[c]) begin
+            presented_failed[c] = 1'b0;
+          end else begin
+            automatic bit early = live_requests[c].size() >= MaxOutstandingReads;
+            foreach (live_requests[c][k]) early |= !live_requests[c][k].final_started;
+            if (live_requests[c].size() > 0) overlapped_requests++;
+            if (early) begin
+              request_faults++;
+              if (request_faults <= 5)
+                $display("[%0t] channel %0d request with %0d live, final transfer started %p",
+                         $time, c, live_requests[c].size(), live_requests[c]);
+            end
+            accepted = '{tag: chan_req[c].tag,
+                         transfers_owed: chan_req[c].kind == ReadSoft ? 3 : 1,
+                         final_started: 1'b0};
+            taken = 1'b1;
           end
-          transfers_owed[c].push_back(chan_req[c].kind == ReadSoft ? 3 : 1);
-          final_started[c].push_back(1'b0);
           if (address_partition.exists(address_word(c, chan_req[c].address))) begin
             partition_reads[address_partition[address_word(c, chan_req[c].address)]]++;
             descriptor_read[address_descriptor[address_word(c, chan_req[c].address)]] = 1'b1;
           end
         end
 
-        // Follow the transfers of the oldest request
-        if (chan_data_valid[c] && chan_data_ready[c] && transfers_owed[c].size() > 0) begin
-          if (!transfer_open[c] && transfers_owed[c][0] == 1) final_started[c][0] = 1'b1;
-          transfer_open[c] = !chan_data_last[c];
-          if (chan_data_last[c]) begin
-            transfers_owed[c][0]--;
-            if (transfers_owed[c][0] == 0) begin
-              void'(transfers_owed[c].pop_front());
-              void'(final_started[c].pop_front());
-            end
+        // Follow the beats of the oldest live read, dropping those of other tags
+        if (chan_data_valid[c] && chan_data_ready[c] && live_requests[c].size() > 0
+            && chan_data_tag[c] == live_requests[c][0].tag) begin
+          if (beat_index[c] == 0 && live_requests[c][0].transfers_owed == 1)
+            live_requests[c][0].final_started = 1'b1;
+          beat_index[c]++;
+          if (chan_data_last[c] || beat_index[c] == int'(BeatsPerCodeword)) begin
+            beat_index[c] = 0;
+            live_requests[c][0].transfers_owed--;
+            if (live_requests[c][0].transfers_owed == 0) void'(live_requests[c].pop_front());
           end
         end
+
+        if (taken) live_requests[c].push_back(accepted);
       end
+
       // Count an address when it is first presented, not when it is taken
       if (axi_arvalid && !fetch_waiting && int'(axi_arid) < NumPartitions) fetches[axi_arid]++;
       fetch_waiting = axi_arvalid && !axi_arready;
@@ -69,7 +112,7 @@
 
   task automatic check_channel_requests();
     check_known(request_faults == 0, "channel_requests", $sformatf(
-          "%0d channel requests before the final transfer of an earlier one began, or beyond two",
+          "%0d channel requests before the final transfer of a live one began, or beyond two",
           request_faults));
     request_faults = 0;
   endtask

@@ -740,7 +740,11 @@ def erased_and_errors(seed):
         d.fault_transfer = transfer
         descriptors.append(d)
         descriptors.append(Descriptor(4, *random_address(rng, used, channel, die_number)))
-    return Scenario("erased", seed, partitions, descriptors)
+
+    # Short and long transfers are framing faults, which also end the next read of the channel
+    scenario = Scenario("erased", seed, partitions, descriptors)
+    scenario.fault_records = True
+    return scenario
 
 
 def reset_traffic(seed):

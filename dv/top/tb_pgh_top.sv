@@ -946,6 +946,7 @@ module tb_pgh_top;
         if (mixed_run) plan_changes();
         if (kind == "random3") plan_disable();
         if (kind == "scrub") scrub_prepare(path);
+        if (kind == "erased") start_fault_reads();
         bring_up(ok);
         if (!ok) return;
         first_doorbell = 0;
@@ -991,6 +992,7 @@ module tb_pgh_top;
             last_completion[1]
             ));
     if (mixed_run) finish_mixed();
+    if (kind == "erased") end_fault_reads();
     if (kind.substr(0, 5) == "random") check_host_refresh();
     if (kind == "random3") check(!disable_pending, "partition disabled under traffic");
     if (request_ready_high) begin

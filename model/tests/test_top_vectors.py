@@ -99,3 +99,15 @@ def test_other_scenarios_write_no_fault_records(code, tmp_path):
     path = tmp_path / "smoke.txt"
     vectors.build(vectors.smoke(1), code, path)
     assert not any(line.startswith(("chanfail", "stray ")) for line in path.read_text().splitlines())
+
+
+def test_erased_gives_every_read_a_fault_record(code, tmp_path):
+    # Its short and long transfers are framing faults that can end a neighbouring read
+    path = tmp_path / "erased.txt"
+    vectors.build(vectors.erased_and_errors(1), code, path)
+    lines = path.read_text().splitlines()
+    blocks = descriptor_blocks(lines[: lines.index("end")])
+    assert len(blocks) == 28
+    for words, records in blocks:
+        assert records and [r[0] for r in records] == list(range(len(records)))
+        assert all(r[1] == int(Status.CHANNEL_ERROR) for r in records)

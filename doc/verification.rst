@@ -324,8 +324,13 @@ reset (assertion ``quiet_in_reset``). The tests that watch the channel ports als
 check that no partition has more reads open than its buffer quota.
 
 Every run checks the channel request rule as well. A request may be taken only while
-fewer than two requests are open on its channel and the final transfer of each open
-one has delivered its first beat in an earlier cycle. Every run that decodes each
+fewer than two requests are live on its channel and the final transfer of each live
+one has delivered its first beat in an earlier cycle. The check follows the beats of
+the oldest live request by its tag, and a transfer ends at its last flag or at beat
+1,184. Beats with another tag are dropped beats and do not count. A read that the
+channel model finds outstanding or presented at a channel fault is no longer live from
+the cycle after the fault, and a request that was presented at the fault is not live
+when it is accepted. Every run that decodes each
 descriptor of its vectors once from a single reset compares ``ENGINE_CYCLES`` of every
 partition, read after the last record, with the model's count. The model counts every
 decode of the partition from its own layers by the rule of the interface specification
@@ -491,9 +496,10 @@ the five alone.
        that the channel model predicts, no port may hold its ready low for a beat that
        it must drop, ``SAFE_IRQ_STATUS[3]`` must be set after the
        faults and clear before them, and both must clear. The channel request rule is
-       not judged in this test, because it follows last flags and not tags. On the
-       design with request tags it passed with 518 checks in 45,800 cycles (38
-       CPU-seconds). The 11 reads that the faults ended completed as channel errors at
+       checked as in every other run. On the design with request tags it passed with
+       518 checks in 45,800 cycles (38 CPU-seconds) while the rule was not yet judged,
+       and again with the rule judged by tags (518 checks, 57 CPU-seconds, no request
+       hit) on a build without coverage. The 11 reads that the faults ended completed as channel errors at
        their model steps (10 at step 0, the soft sense at step 8), every other record
        matched the model, and ``CHANNEL_FAULT`` read 2, 3, 2, 3, 2, 2, 2 and 0 for
        channels 0 to 7, as the channel model predicted. The test was not run on the

@@ -50,6 +50,25 @@ test-top-models: $(TOP_BUILD)/models/obj/tb_pgh_bfm $(TOP_BUILD)/models/bfm.txt
 	  2>&1 | tee $(TOP_BUILD)/models/sim.log
 	@$(call TOP_RESULT,$(TOP_BUILD)/models/sim.log)
 
+# Invariant checker alone, with legal sequences and one planted fault per case. The build
+# leaves out -Irtl, so that the checker's bind into pgh_top finds no module and the block is
+# not parsed.
+CHECKER_BUILD := $(TOP_BUILD)/checker
+SIM_OPT_tb_pgh_invariant_checker := -O0
+
+.PHONY: test-invariant-checker
+
+$(CHECKER_BUILD)/obj/tb_pgh_invariant_checker: VERILATOR_FLAGS := $(filter-out -Irtl,$(VERILATOR_FLAGS))
+$(CHECKER_BUILD)/obj/tb_pgh_invariant_checker: rtl/pgh_pkg.sv dv/top/pgh_invariant_checker.sv \
+  dv/top/tb_pgh_invariant_checker.sv
+	$(call VERILATE,$(CHECKER_BUILD)/obj,tb_pgh_invariant_checker,-Wno-UNUSEDPARAM $^)
+
+test-invariant-checker: $(CHECKER_BUILD)/obj/tb_pgh_invariant_checker
+	@set -o pipefail; $< $(SIM_ARGS) 2>&1 | tee $(CHECKER_BUILD)/sim.log
+	@$(call TOP_RESULT,$(CHECKER_BUILD)/sim.log)
+
+UNIT_TESTS += test-invariant-checker
+
 # Two builds of the top testbench
 # The upset hooks open the TMR copies and RAM words for writing, and Verilator then
 # evaluates the logic behind them again at every time step, about a third of each run.

@@ -190,7 +190,7 @@
   endtask
 
   // Step at which the model completes the partition's next record, -1 once all are written
-  function automatic int next_step(input int q);
+  function automatic int next_record_step(input int q);
     if (record_writes[q] >= order[q].size()) return -1;
     return descriptors[order[q][record_writes[q]]].step;
   endfunction
@@ -202,7 +202,7 @@
       $display("[%0t] %s: %s, partition %0d: %0d of %0d records, %0d admitted, %0d reads, %s %0d",
                $time, test_name, moment, q, record_writes[q], order[q].size(),
                u_top.u_invariant_checker.admitted_total_q[q], partition_reads[q],
-               "next record at model step", next_step(q));
+               "next record at model step", next_record_step(q));
     end
   endtask
 
@@ -237,7 +237,7 @@
     // retire in ring order behind it.
     foreach (due_records[q]) begin
       due_records[q] = -1;
-      if (q == p || !partition_used[q] || next_step(q) != 0) continue;
+      if (q == p || !partition_used[q] || next_record_step(q) != 0) continue;
       due_records[q] = record_writes[q];
       due++;
     end

@@ -139,6 +139,7 @@
     bit failed_state = 1'b0;
     int p;
     int retired_at_error;
+    int admitted_at_error = 0;
     int fetches_at_error = 0;
     int last_read = -1;
     int late_reads = 0;
@@ -162,18 +163,33 @@
     $display("[%0t] %s: the fetch of descriptor %0d of partition %0d fails", $time, test_name,
              FailedFetch, p);
 
-    // Run until the partition is in its error state and the others are done
+    // Hold the AXI writes until the error state, so that the contexts admitted before the
+    // failed fetch are still waiting to retire when it arrives
+    u_memory.aw_percent = 0;
     start = cycle;
-    while (!(failed_state && others_done(p)) && cycle - start < longint'(slack_cycles)) begin
+    while (!failed_state && cycle - start < longint'(slack_cycles)) begin
       collect(test_name, longint'(ErrorSliceCycles), descriptors.size(), finished);
       read_reg(part_reg(p, RegPartStatus), value);
-      // Allow for a fetch picked in the cycle of the error response
-      if (value[PartError] && !failed_state) begin
-        repeat (FetchPickCycles) @(posedge clk);
-        fetches_at_error = fetches[p];
-      end
-      failed_state |= value[PartError];
+      failed_state = value[PartError];
     end
+
+    // Allow for a fetch picked in the cycle of the error response
+    repeat (FetchPickCycles) @(posedge clk);
+    fetches_at_error = fetches[p];
+    admitted_at_error = u_top.u_invariant_checker.admitted_total_q[p];
+    retired_at_error = record_writes[p];
+    read_reg(part_reg(p, RegPartStatus), value);
+    $display("[%0t] %s: partition %0d in its error state with %0d admitted and %0d records", $time,
+             test_name, p, admitted_at_error, retired_at_error);
+    check_known(failed_state && value[PartInFlight] && admitted_at_error > 0
+                && retired_at_error == 0, "fetch_error", $sformatf(
+                "partition %0d status %h with %0d admitted contexts waiting to retire at its error",
+                p, value, admitted_at_error));
+
+    // Release the writes and run until the others are done
+    u_memory.aw_percent = 80;
+    while (!others_done(p) && cycle - start < longint'(slack_cycles))
+      collect(test_name, longint'(ErrorSliceCycles), descriptors.size(), finished);
     check_known(failed_state, "fetch_error", $sformatf(
                 "partition %0d in its error state after a failed fetch", p));
     check_error_state(p, "fetch_error");
@@ -183,7 +199,6 @@
                 FailedFetch));
 
     // Hold the error, in which the admitted contexts retire and nothing is fetched
-    retired_at_error = retired[p];
     collect(test_name, longint'(ErrorHoldCycles), descriptors.size(), finished);
     start = cycle;
     do begin
@@ -209,6 +224,12 @@
                 && record_writes[p] == retired[p], "fetch_error", $sformatf(
                 "partition %0d retired %0d records in its error state, last read descriptor %0d",
                 p, retired[p], last_read));
+    check_known(retired[p] == admitted_at_error
+                && u_top.u_invariant_checker.admitted_total_q[p] == admitted_at_error,
+                "fetch_error", $sformatf(
+                "partition %0d retired %0d of the %0d contexts admitted by its error, %0d admitted since",
+                p, retired[p], admitted_at_error,
+                u_top.u_invariant_checker.admitted_total_q[p] - admitted_at_error));
     $display("[%0t] %s: partition %0d wrote %0d records before its error was seen and %0d in all",
              $time, test_name, p, retired_at_error, retired[p]);
 

@@ -167,15 +167,32 @@
   // Publish only the first half of the partition's ring, so that the rest is published
   // just before its enable is cleared. Published at once, every descriptor of the partition
   // fits the prefetch queue and the quota, and all are fetched long before the clear.
+  // Every other partition keeps back its descriptors from the last one that the model
+  // completes at step 0 until the hold starts, so that it owes records during the hold.
+  bit disable_held[NumPartitions];
+
   function automatic void plan_disable();
     disable_pending = 1'b1;
     disable_partition = busiest_partition();
     post_limit[disable_partition] = order[disable_partition].size() / 2;
+    for (int q = 0; q < NumPartitions; q++) begin
+      int last = -1;
+      disable_held[q] = 1'b0;
+      if (q == disable_partition || !partition_used[q]) continue;
+      foreach (order[q][k]) if (descriptors[order[q][k]].step == 0) last = k;
+      if (last < 0) continue;
+      post_limit[q] = last;
+      disable_held[q] = 1'b1;
+    end
   endfunction
 
   function automatic void end_disable();
     disable_pending = 1'b0;
     if (disable_partition >= 0) post_limit[disable_partition] = -1;
+    foreach (disable_held[q]) begin
+      if (disable_held[q]) post_limit[q] = -1;
+      disable_held[q] = 1'b0;
+    end
     disable_partition = -1;
   endfunction
 
@@ -189,10 +206,12 @@
     end
   endtask
 
-  // Step at which the model completes the partition's next record, -1 once all are written
-  function automatic int next_record_step(input int q);
-    if (record_writes[q] >= order[q].size()) return -1;
-    return descriptors[order[q][record_writes[q]]].step;
+  // Step at which the model completes a record of the partition, by default its next one,
+  // -1 past its last
+  function automatic int next_record_step(input int q, input int index = -1);
+    if (index < 0) index = record_writes[q];
+    if (index >= order[q].size()) return -1;
+    return descriptors[order[q][index]].step;
   endfunction
 
   // Print the progress of every partition, to judge whether the others could go on
@@ -214,6 +233,7 @@
     int records;
     int reads;
     int fetched;
+    int due_from[NumPartitions];
     int due_records[NumPartitions];
     int due = 0;
     string stalled = "";
@@ -232,16 +252,6 @@
     read_reg(part_reg(p, RegPartStatus), value);
     check(!value[PartEnabled], $sformatf("partition %0d disabled, status %h", p, value));
 
-    // Another partition owes a record before the hold ends when the model completes its next
-    // one at step 0, one hard read and decode. A later step may take longer, and records
-    // retire in ring order behind it.
-    foreach (due_records[q]) begin
-      due_records[q] = -1;
-      if (q == p || !partition_used[q] || next_record_step(q) != 0) continue;
-      due_records[q] = record_writes[q];
-      due++;
-    end
-
     // Let admitted contexts finish
     poll(part_reg(p, RegPartStatus), 32'(1 << PartInFlight), 32'h0, DisableSettlePolls, ok);
     read_reg(part_reg(p, RegPartStatus), value);
@@ -259,6 +269,23 @@
     check(records == admitted, $sformatf(
           "partition %0d retired the %0d contexts admitted before the clear (%0d records)", p,
           admitted, records));
+
+    // Publish what the other partitions kept back. A partition owes its next records before
+    // the hold ends while the model completes each of them at step 0, one hard read and
+    // decode. A later step may take longer, and records retire in ring order behind it.
+    foreach (due_records[q]) begin
+      due_from[q] = record_writes[q];
+      due_records[q] = record_writes[q];
+      if (q == p || !partition_used[q]) continue;
+      if (disable_held[q]) begin
+        disable_held[q] = 1'b0;
+        post_limit[q] = -1;
+        post(q);
+      end
+      while (due_records[q] < order[q].size() && next_record_step(q, due_records[q]) == 0)
+        due_records[q]++;
+      if (due_records[q] > due_from[q]) due++;
+    end
     show_partitions("hold starts");
 
     // Hold, in which nothing of the partition moves
@@ -275,12 +302,14 @@
                 partition_reads[p] - reads, record_writes[p] - records, "records"));
     show_partitions("hold ends");
     foreach (due_records[q])
-      if (due_records[q] >= 0 && record_writes[q] == due_records[q])
-        stalled = {stalled, $sformatf(", not partition %0d", q)};
-    $display("[%0t] %s: %0d other partitions owed a record while partition %0d was disabled",
+      if (record_writes[q] < due_records[q])
+        stalled = {stalled, $sformatf(", partition %0d wrote %0d of %0d", q,
+                                      record_writes[q] - due_from[q], due_records[q] - due_from[q])};
+    $display("[%0t] %s: %0d other partitions owed records during the hold of partition %0d",
              $time, test_name, due, p);
+    check(due > 0, $sformatf("other partitions owed records during the hold of partition %0d", p));
     check(stalled.len() == 0, $sformatf(
-          "other partitions owed a record wrote one while partition %0d was disabled%s", p,
+          "other partitions wrote their records due during the hold of partition %0d%s", p,
           stalled));
 
     // Enable again, and the run finishes as usual

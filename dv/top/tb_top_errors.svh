@@ -182,7 +182,7 @@
     $display("[%0t] %s: partition %0d in its error state with %0d admitted and %0d records", $time,
              test_name, p, admitted_at_error, retired_at_error);
     check_known(failed_state && value[PartInFlight] && admitted_at_error > 0
-                && retired_at_error == 0, "fetch_error", $sformatf(
+                && retired_at_error == 0, "fetch_error_retire", $sformatf(
                 "partition %0d status %h with %0d admitted contexts waiting to retire at its error",
                 p, value, admitted_at_error));
 
@@ -226,7 +226,7 @@
                 p, retired[p], last_read));
     check_known(retired[p] == admitted_at_error
                 && u_top.u_invariant_checker.admitted_total_q[p] == admitted_at_error,
-                "fetch_error", $sformatf(
+                "fetch_error_retire", $sformatf(
                 "partition %0d retired %0d of the %0d contexts admitted by its error, %0d admitted since",
                 p, retired[p], admitted_at_error,
                 u_top.u_invariant_checker.admitted_total_q[p] - admitted_at_error));

@@ -167,7 +167,8 @@
     memory_error_records = 0;
     poll(RegStatus, 32'(1 << StatusIdle), 32'(1 << StatusIdle), TableIdlePolls, ok);
     read_reg(RegStatus, value);
-    check(ok, $sformatf("STATUS %h: idle under quiesce after the reload", value));
+    check_known(ok, "table_quiesce", $sformatf("STATUS %h: idle under quiesce after the reload",
+                                               value));
     check(u_memory.writes_open() == 0 && u_memory.reads_open == 0,
           "no AXI transaction open at idle");
     for (int c = 0; c < NumChannels; c++)
@@ -183,8 +184,9 @@
       $display("[%0t] %s: descriptor %0d (partition %0d) has status memory error, read after the fault",
                $time, test_name, i, descriptors[i].partition);
     end
-    check(unexpected == 0, $sformatf(
-          "%0d records with a memory error whose read ended after the table fault", unexpected));
+    check_known(unexpected == 0, "table_quiesce", $sformatf(
+                "%0d records with a memory error whose read ended after the table fault",
+                unexpected));
     $display("[%0t] %s: %0d records with a memory error of %0d reads ended at the fault", $time,
              test_name, memory_error_records, waiting);
     accept_memory_errors = 1'b0;

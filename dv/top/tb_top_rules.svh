@@ -209,9 +209,9 @@
   // Step at which the model completes a record of the partition, by default its next one,
   // -1 past its last
   function automatic int next_record_step(input int q, input int index = -1);
-    if (index < 0) index = record_writes[q];
-    if (index >= order[q].size()) return -1;
-    return descriptors[order[q][index]].step;
+    int record = index < 0 ? record_writes[q] : index;
+    if (record >= order[q].size()) return -1;
+    return descriptors[order[q][record]].step;
   endfunction
 
   // Print the progress of every partition, to judge whether the others could go on

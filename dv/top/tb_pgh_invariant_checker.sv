@@ -45,6 +45,12 @@ module tb_pgh_invariant_checker;
   localparam int NarrowPartition = 4;
   localparam engine_mask_t NarrowMask = 4'b0011;
 
+  // Completion ring of the partition whose records the cases write
+  localparam int RecordPartition = 5;
+  localparam address_t RingBase = 32'h0020_0000;
+  localparam int RingLog2 = 2;
+  localparam address_t SectorBase = 32'h0100_0000;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int passed = 0;
@@ -71,15 +77,21 @@ module tb_pgh_invariant_checker;
   logic [NumEngines-1:0] engine_load_valid;
   logic [NumEngines-1:0] engine_load_first;
   logic [NumEngines-1:0] engine_load_last;
+  logic [NumPartitions-1:0] descriptor_valid;
+  descriptor_t [NumPartitions-1:0] descriptor;
+  logic axi_awvalid;
+  address_t axi_awaddr;
+  logic axi_wvalid;
+  logic [AxiDataWidth-1:0] axi_wdata;
 
   pgh_invariant_checker u_checker (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .config_i           (config_value),
       .completion_ring_i  (ring_value),
-      .descriptor_valid_i ('0),
-      .descriptor_ready_i ('0),
-      .descriptor_i       ('0),
+      .descriptor_valid_i (descriptor_valid),
+      .descriptor_ready_i ('1),
+      .descriptor_i       (descriptor),
       .claim_valid_i      (claim_valid),
       .claim_partition_i  (claim_partition),
       .cancel_valid_i     (cancel_valid),
@@ -99,13 +111,13 @@ module tb_pgh_invariant_checker;
       .engine_load_ready_i('1),
       .engine_load_first_i(engine_load_first),
       .engine_load_last_i (engine_load_last),
-      .axi_awvalid_i      (1'b0),
-      .axi_awready_i      (1'b0),
-      .axi_awaddr_i       ('0),
-      .axi_wvalid_i       (1'b0),
-      .axi_wready_i       (1'b0),
-      .axi_wdata_i        ('0),
-      .axi_wlast_i        (1'b0),
+      .axi_awvalid_i      (axi_awvalid),
+      .axi_awready_i      (1'b1),
+      .axi_awaddr_i       (axi_awaddr),
+      .axi_wvalid_i       (axi_wvalid),
+      .axi_wready_i       (1'b1),
+      .axi_wdata_i        (axi_wdata),
+      .axi_wlast_i        (1'b1),
       .axi_bvalid_i       (1'b0),
       .axi_bready_i       (1'b0),
       .axi_bresp_i        (2'b00)
@@ -162,6 +174,9 @@ module tb_pgh_invariant_checker;
     engine_load_valid = '0;
     engine_load_first = '0;
     engine_load_last = '0;
+    descriptor_valid = '0;
+    axi_awvalid = 1'b0;
+    axi_wvalid = 1'b0;
   endfunction
 
   // One event per cycle, driven at the falling edge
@@ -226,6 +241,27 @@ module tb_pgh_invariant_checker;
     quiet();
   endtask
 
+  task automatic admit_descriptor(input int p, input int tag, input address_t destination);
+    descriptor_valid[p] = 1'b1;
+    descriptor[p] = '0;
+    descriptor[p].tag = TagWidth'(tag);
+    descriptor[p].destination = destination;
+    @(negedge clk);
+    quiet();
+  endtask
+
+  // One-beat record write, address and data in the same cycle
+  task automatic write_record(input address_t address, input int tag, input address_t destination);
+    axi_awvalid = 1'b1;
+    axi_awaddr = address;
+    axi_wvalid = 1'b1;
+    axi_wdata = '0;
+    axi_wdata[15:0] = 16'(tag);
+    axi_wdata[95:64] = destination;
+    @(negedge clk);
+    quiet();
+  endtask
+
   // A whole hard read of one partition from claim to the end of its load
   task automatic decoded_read(input int p, input int b, input int context_id, input int e);
     claim_read(p);
@@ -254,7 +290,11 @@ module tb_pgh_invariant_checker;
   // Judge a case by the rules that fired and the violations the checker counted for them
   task automatic end_case(input string name, input logic [NumRules-1:0] expected);
     int counted;
+    int held;
+    int open;
     repeat (CaseCycles) @(negedge clk);
+    held = u_checker.buffers_held();
+    open = u_checker.open_descriptors();
     rst_n = 1'b0;
     #1;
     counted = u_checker.violations - violations_before;
@@ -262,10 +302,13 @@ module tb_pgh_invariant_checker;
                                        rule_list(expected)));
     check(counted == fired_count, $sformatf(
           "%s: checker counted %0d violations for %0d rule failures", name, counted, fired_count));
-    if (expected == '0)
-      check(u_checker.buffers_held() == 0, $sformatf(
-            "%s: %0d reads still claimed at the end", name, u_checker.buffers_held()));
-    else check(counted > 0, $sformatf("%s: the planted fault counted as a violation", name));
+    if (expected == '0) begin
+      check(held == 0 && open == 0, $sformatf(
+            "%s: %0d reads still claimed and %0d descriptors without a record at the end", name,
+            held, open));
+    end else begin
+      check(counted > 0, $sformatf("%s: the planted fault counted as a violation", name));
+    end
     $display("[%0t] case %s: %s, rules fired %s, %0d violations", $time, name,
              fired == expected && counted == fired_count ? "pass" : "FAIL", rule_list(fired),
              counted);
@@ -275,6 +318,7 @@ module tb_pgh_invariant_checker;
     int claims_before;
     int binds_before;
     int loads_before;
+    int records_before;
     config_value = '0;
     ring_value = '0;
     foreach (config_value[p]) begin
@@ -284,6 +328,11 @@ module tb_pgh_invariant_checker;
       config_value[p].reserve = (QuotaWidth)'(1);
     end
     config_value[NarrowPartition].engine_mask = NarrowMask;
+    ring_value[RecordPartition].base = RingBase;
+    ring_value[RecordPartition].size_log2 = 4'(RingLog2);
+    descriptor = '0;
+    axi_awaddr = '0;
+    axi_wdata = '0;
     quiet();
     claim_partition = '0;
     cancel_partition = '0;
@@ -301,6 +350,7 @@ module tb_pgh_invariant_checker;
     claims_before = u_checker.claims_checked;
     binds_before = u_checker.reservations_checked;
     loads_before = u_checker.loads_checked;
+    records_before = u_checker.records_checked;
     claim_read(0);
     claim_read(0);
     bind_read(0, 3);
@@ -326,6 +376,12 @@ module tb_pgh_invariant_checker;
     decode_verdict(NarrowPartition, 15, 9);
     load_engine(NarrowPartition, 15, 9, 1);
     engine_beat(1, 1'b1, 1'b1);
+    admit_descriptor(RecordPartition, 'h11, SectorBase);
+    admit_descriptor(RecordPartition, 'h12, SectorBase + 'h1000);
+    write_record(RingBase, 'h11, SectorBase);
+    write_record(RingBase + 16, 'h12, SectorBase + 'h1000);
+    check(u_checker.records_checked - records_before == 2, $sformatf(
+          "legal: checker saw %0d records, expected 2", u_checker.records_checked - records_before));
     check(u_checker.claims_checked - claims_before == 7 &&
           u_checker.reservations_checked - binds_before == 6 &&
           u_checker.loads_checked - loads_before == 4, $sformatf(
@@ -438,6 +494,17 @@ module tb_pgh_invariant_checker;
     start_case("load end without a command");
     engine_beat(2, 1'b0, 1'b1);
     end_case("load end without a command", 1 << LoadEndCommanded);
+
+    start_case("record out of descriptor order");
+    admit_descriptor(RecordPartition, 'h11, SectorBase);
+    admit_descriptor(RecordPartition, 'h12, SectorBase + 'h1000);
+    write_record(RingBase, 'h12, SectorBase + 'h1000);
+    end_case("record out of descriptor order", 1 << RecordInOrder);
+
+    start_case("record in the wrong ring slot");
+    admit_descriptor(RecordPartition, 'h11, SectorBase);
+    write_record(RingBase + 32, 'h11, SectorBase);
+    end_case("record in the wrong ring slot", 1 << RecordInOrder);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "invariant checker test failed");

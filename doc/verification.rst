@@ -68,7 +68,7 @@ test beside its result line, and those times are what you need to size the run a
 the CI limits.
 
 Every top-level run of that make starts as soon as the build is done, so the order of
-its goals does not matter. The twenty short runs of ``test-top`` run at ``nice -n 10``
+its goals does not matter. The short runs of ``test-top`` run at ``nice -n 10``
 (``TOP_SHORT_PRIORITY`` in ``dv/top/unit.mk``). On 8 cores the long runs beside them
 (``isolation``, the two upset campaigns and ``scrub-playback``) then share the cores with
 the jobs of the first make only, instead of with some thirty processes, and the short
@@ -85,7 +85,7 @@ made. A ``perf record`` profile of the coverage build with the hooks puts 35.8% 
 VPI calls take about 1%. ``make build-top`` therefore builds the testbench without the
 hooks, and ``make build-top-hooks`` builds it with them under ``build/top/hooks``. Only
 the tests named in ``TOP_HOOK_TESTS`` in ``dv/top/unit.mk`` run on the second build: the
-upset seeds, ``tablereload`` and ``memerr``. A test added to ``TOP_TESTS`` or another
+upset seeds, ``tablereload``, ``tablequiesce`` and ``memerr``. A test added to ``TOP_TESTS`` or another
 list runs on the build without the hooks unless you also name it there. A test that
 flips a bit on the build without the hooks fails, because the DPI helper finds no
 signal to write.
@@ -276,6 +276,10 @@ Unit tests
        of the window count, the refunds, the refresh queue and the interrupt registers
        is inverted during the stream, in five cycles that must give five mismatch
        cycles and leave every result as the model gives it.
+   * - ``test-invariant-checker``
+     - The top-level invariant checker alone, on legal reads that must fire no rule and
+       on one deliberate test fault per case (section Invariants inside the block), each
+       of which must fire exactly its rules and count one violation per failed sample.
    * - ``scrub-playback``
      - The top-level proof that the patrol budget holds under full playback: 256 host
        descriptors of partitions 0 to 6 on every channel at the operating point,
@@ -345,9 +349,11 @@ the five alone.
        partition must then retire exactly the contexts admitted by the clear, with no
        context in flight within 40,000 polls, while published descriptors are left
        unfetched. For 20,000 cycles more it must admit, fetch, read and retire
-       nothing, and ``RING_CONSUMER`` must keep its value. Every other partition whose
-       next record the model completes at step 0 at the clear must write a record
-       before these 20,000 cycles end. The partition is then enabled again and
+       nothing, and ``RING_CONSUMER`` must keep its value. Every other partition keeps
+       back its descriptors from the last one that the model completes at step 0, and
+       publishes them as the 20,000 cycles start. At least one partition must then owe
+       records, and each must write within the 20,000 cycles all of its next records
+       that the model completes at step 0. The partition is then enabled again and
        finishes the rest. On a build of the design before its fetch error change, ``random1``
        passed with 529 checks (221 CPU-seconds, 54 requests taken while an earlier one
        was open) and ``random2`` with 300 checks (202 CPU-seconds). ``random3`` had not
@@ -390,6 +396,16 @@ the five alone.
        every descriptor completes. At most two records (the codewords engine 0 holds)
        may carry status memory error, and every other record is checked against the
        model.
+   * - ``tablequiesce``
+     - The 32 descriptors of ``random2`` under traffic. Once six records are written
+       and an engine holds a codeword, double errors are put into every word of engine
+       0's code table and the SRAM scrubber raises the table fault. ``CONTROL.quiesce``
+       is then set, and once ``STATUS.engines_idle`` is set the table is reloaded
+       without ``PSLVERR``. Only then is ``STATUS.idle`` awaited, which must come within
+       20,000 polls with no AXI transaction or channel request open. Quiesce is cleared
+       and every descriptor must complete in order. A record may carry status memory
+       error only if its read had ended and no record of it had been checked when the
+       fault was raised, and every other record is checked against the model.
    * - ``mix1`` to ``mix3``
      - 36 descriptors over six partitions with worn, damaged and dead dies on several
        channels, so that every step from 0 to 9 ends some read (the vector writer
@@ -415,12 +431,15 @@ the five alone.
        It passed with 294 checks (693 CPU-seconds on a build at ``-O0``).
    * - ``fetcherror``
      - The same vectors with the descriptor fetch of index 2 of that partition answered
-       with ``SLVERR``. Error state and interrupts as above. In the error state the
+       with ``SLVERR``. AXI writes are held from the first doorbell until the error
+       state, which must then find contexts of the partition admitted and in flight and
+       no record of it written. Error state and interrupts as above. In the error state the
        partition must issue no descriptor fetch, ``RING_CONSUMER`` must stay at 2 and no
        descriptor from index 2 on may be read. After 20,000 cycles in the error state
        the partition must have no context in flight, and every descriptor whose read was
        seen must have its record, so the contexts admitted before the error decode,
-       write and retire while the error is held. After the clear (repeated while a fetch
+       write and retire while the error is held. The partition must retire exactly the
+       contexts admitted by the error, in order, and admit none after it. After the clear (repeated while a fetch
        is outstanding) every descriptor must complete once, in order, equal to the
        model. It passed with 313 checks (283 CPU-seconds) on a build of the design before
        its fetch error change, where both admitted descriptors had retired before the
@@ -633,44 +652,65 @@ bits per cycle after start-up as before). The other ``test-top`` tests, ``throug
 and the long runs have not yet run with it. The claim and bind rules have not yet run
 in a top-level test.
 
-Each rule of the reservation checker was shown to fire in a scratch testbench, not
-part of the repository, that drives the checker alone through two legal reads (descriptor, reservation, decode
-verdict, load command, load start and end, record) and then repeats them with one
-fault each. The legal reads gave no violation. The table gives the fault and the
-assertions that fired, under their names of that time. The claim and bind assertions
-have not been shown to fire in this way.
+``make test-invariant-checker`` (``dv/top/tb_pgh_invariant_checker.sv``) drives the
+checker alone, without the block, on the current rules. It first runs legal reads:
+two decoded reads of a partition at its quota of 2 and a third after their loads end,
+a failed read released by its verdict, a buffer bound again after that release, a lost
+read whose claim is dropped, a load of a partition masked to engines 0 and 1, and two
+records written in descriptor order. Then it runs one deliberate test fault per case,
+each from reset. The testbench samples
+each rule's condition at the edges where the assertions sample, and a case passes only
+if exactly the expected rules fire and the checker's violation count grows by the
+number of failed rule samples. The legal reads must fire no rule and leave no claim
+and no descriptor without its record open. ``QuotaHeldAtBoundary`` fires in every cycle in which the checker's counts stay
+wrong, until the next reset. Its build and run took 55 CPU-seconds without coverage (``make test-invariant-checker COVERAGE=0``), the run itself well under one. Run on
+copies of the checker with ``ClaimWithinQuota`` compared one claim too late and with
+``BindClaimedRead`` removed, it failed three of its cases.
 
-.. list-table:: Planted faults
+.. list-table:: Deliberate test faults of ``test-invariant-checker``
    :header-rows: 1
-   :widths: 50 50
+   :widths: 55 45
 
    * - Fault
      - Fired
-   * - A buffer reserved a second time while held
-     - ``ReserveFreeBuffer``, ``ReserveWithinQuota``, ``QuotaHeldAtBoundary``
-   * - Three reservations by a partition whose quota is 2
-     - ``ReserveWithinQuota``, ``QuotaHeldAtBoundary``
-   * - A reservation of another buffer than the one the verdict names
-     - ``VerdictOnReservedBuffer``
-   * - A decode verdict with another partition than the reservation
-     - ``VerdictOnReservedBuffer``, ``LoadRequested``
-   * - A release verdict for a buffer whose load has ended
+   * - A third claim by partition 0, whose quota is 2
+     - ``ClaimWithinQuota``, ``QuotaHeldAtBoundary``
+   * - A dropped claim by a partition that has no claim
+     - ``CancelUnboundClaim``, ``QuotaHeldAtBoundary``
+   * - A dropped claim after its read has bound a buffer
+     - ``CancelUnboundClaim``, ``QuotaHeldAtBoundary``
+   * - A bind by a partition that has no claim
+     - ``BindClaimedRead``, ``QuotaHeldAtBoundary``
+   * - A second bind for one claim
+     - ``BindClaimedRead``, ``QuotaHeldAtBoundary``
+   * - A bind of a buffer that another partition holds bound
+     - ``BindFreeBuffer``
+   * - A bind of a buffer that has a decode verdict
+     - ``BindFreeBuffer``
+   * - A release of a buffer never bound
      - ``ReleaseOnce``
+   * - A second release of one buffer
+     - ``ReleaseOnce``
+   * - A release of a buffer that has a decode verdict
+     - ``ReleaseOnce``
+   * - A decode verdict on a buffer never bound
+     - ``VerdictOnReservedBuffer``
+   * - A decode verdict that names another partition than the bind
+     - ``VerdictOnReservedBuffer``
    * - A load command with another context than the verdict
      - ``LoadRequested``
-   * - A load command to engine 2 for a partition masked to engines 0 and 1
-     - ``LoadMasked`` (with ``LoadEngineFree``, ``LoadStartCommanded`` and
-       ``LoadEndCommanded`` on the engine ports that follow)
-   * - A second load command for the same buffer and engine before its load started
-     - ``LoadEngineFree``, ``LoadRequested``
-   * - A load start and end without a load command
-     - ``LoadStartCommanded``, ``LoadEndCommanded``
-   * - A load end in the cycle of the load start, and again at the last column
+   * - A load command to engine 3 for a partition masked to engines 0 and 1
+     - ``LoadMasked``
+   * - A second load command to an engine before its first load started
+     - ``LoadEngineFree``
+   * - A load start without a load command
+     - ``LoadStartCommanded``
+   * - A load end without a load command
      - ``LoadEndCommanded``
-   * - A record whose tag differs from the admitted descriptor
+   * - A record of the second admitted descriptor before the first
      - ``RecordInOrder``
-   * - A load whose last column is never accepted
-     - no assertion, and the end-of-run check finds two buffers still held
+   * - A record two slots past the next one of its ring
+     - ``RecordInOrder``
 
 Matching at the top level
 -------------------------

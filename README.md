@@ -165,7 +165,7 @@ and the design review.
 | Synthesis timing | `make synth` ran on the design with the short hold and the new matcher rules but before the lone partition rule, and both netlists met 64 MHz. The rest of the top keeps only 0.078 ns on the matcher's path from a deficit copy to its rank snapshot, and an earlier matcher missed by 0.047 ns in the top while it met timing alone. `make synth-pgh_match` with the lone partition rule keeps 0.003 ns between registers on a path of the same kind, so a later run of the top may miss there. The rest of the top has not been synthesized with that rule. The settings triplication keeps `pgh_regs` at about 121,700 cells, most of them in the eight partition register blocks, and whether their LUTs could be held in a SECDED RAM was not examined. A run of `make synth` takes about 77 minutes for the rest of the top and 39 for the engine |
 | Gate-level checks | started from X in Icarus, all 13 unit netlists of the last `make synth` leave reset with their 76 control outputs known (`make gate-reset-units`), and so does the rest-of-top netlist with every engine output held low, for 25 output bits over 100 cycles (`make gate-reset-top-tied`), which checks nothing of the engines or the paths through them. `make gate-flops` passes. `make gate-reset-top` with four engine netlists needs about 18 GB and was not run, and `make gate-top-pgh_ldpc` was stopped after 43 minutes of verilation at 15 GB. A run of the rest-of-top netlist with RTL engines needs the top-level testbench to stop reading internal signals that a netlist does not have, and has no target. Verilator 5.052 simulates the SG13G2 flop cells wrongly, so the gate-level Verilator runs use plain flop models, checked by `make gate-flops` |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
-| Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
+| Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. `make test-invariant-checker` drives the checker alone with legal reads and one deliberate test fault per case, and every rule fires on its faults. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,295 slots with a request, and only 27 of them have more than one possible pair, because the engines are busy most of the time and two rarely free within one slot. The 98% figure over 100,000 matrices rests on `make test-match` |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
@@ -176,7 +176,6 @@ and the design review.
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded, and no test covers the case |
 | A missing last that swallows the next transfer | a transfer without its last beat makes the channel port drop beats up to the next last, which is the last of the next read's transfer. That read never sees its first beat, so its channel hangs. This was so before the short hold as well, and no test covers it |
-| Claim and bind rules of the invariant checker | the checker counts the quota from the read issue and the buffers from the bind. These two rules were not shown to fire on a planted fault |
 | Top-level error checks | `fetcherror` sees both contexts admitted before the error retire before the error state is reached, so retirement in the error state is not exercised. `ENGINE_CYCLES` is compared with a range from the table words read to the booked cost, about 40% wide for two-iteration decodes, which finds a missing or extra decode but not a small miscount. The refresh queue is compared with the model as a set, because its order depends on timing |
 | Clearing `enable` under traffic (`random3`) | the case publishes the second half of partition 1's ring just before it clears `enable`, and in the last run one of those descriptors was still unfetched at the clear, so a faster fetch could leave none and fail the case on timing alone. The other partitions wrote their records due at step 0 during the settle that follows the clear, and none was due during the 20,000-cycle hold, so the hold shows nothing about their progress |
 | Codeword buffers 8 to 15 in the single-bit trials | the upset traffic binds these buffers only while the pool is nearly full, and their plane-1 halves are written only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 8 (seed 2) did, and the 15 others counted. Their trials are listed as known issue `upper_buffers` |

@@ -357,7 +357,9 @@ the five alone.
        finishes the rest. On a build of the design before its fetch error change, ``random1``
        passed with 529 checks (221 CPU-seconds, 54 requests taken while an earlier one
        was open) and ``random2`` with 300 checks (202 CPU-seconds). ``random3`` had not
-       finished.
+       finished. The descriptors kept back for the hold have not been run, because the
+       Verilator runs of both top-level builds with them were stopped by the machine's
+       memory limit (at 20.4 to 21.2 GB).
    * - ``erased``
      - Erased pages and channel errors of hard reads (error flag, short and long
        transfers), and two soft senses on damaged dies, one with no last on beat 1,184
@@ -405,7 +407,8 @@ the five alone.
        20,000 polls with no AXI transaction or channel request open. Quiesce is cleared
        and every descriptor must complete in order. A record may carry status memory
        error only if its read had ended and no record of it had been checked when the
-       fault was raised, and every other record is checked against the model.
+       fault was raised, and every other record is checked against the model. The test
+       has not been run, for the reason given under ``random3``.
    * - ``mix1`` to ``mix3``
      - 36 descriptors over six partitions with worn, damaged and dead dies on several
        channels, so that every step from 0 to 9 ends some read (the vector writer
@@ -444,6 +447,8 @@ the five alone.
        model. It passed with 313 checks (283 CPU-seconds) on a build of the design before
        its fetch error change, where both admitted descriptors had retired before the
        error state was seen, so the retirement in the error state was not exercised.
+       The write hold that now exercises it has not been run, for the reason given under
+       ``random3``.
    * - ``quiescefull``
      - The ``ringfull`` vectors. Partition 1 fills its ring of four records, and once
        every read of it has ended and the sector of its fifth descriptor is in memory,

@@ -164,32 +164,30 @@
              FailedFetch, p);
 
     // Hold the AXI writes until the error state, so that the contexts admitted before the
-    // failed fetch are still waiting to retire when it arrives
+    // failed fetch are still waiting to retire when it arrives. Then run until the others
+    // are done.
     u_memory.aw_percent = 0;
     start = cycle;
-    while (!failed_state && cycle - start < longint'(slack_cycles)) begin
+    while (!(failed_state && others_done(p)) && cycle - start < longint'(slack_cycles)) begin
       collect(test_name, longint'(ErrorSliceCycles), descriptors.size(), finished);
       read_reg(part_reg(p, RegPartStatus), value);
-      failed_state = value[PartError];
+      if (value[PartError] && !failed_state) begin
+        // Allow for a fetch picked in the cycle of the error response
+        repeat (FetchPickCycles) @(posedge clk);
+        fetches_at_error = fetches[p];
+        admitted_at_error = u_top.u_invariant_checker.admitted_total_q[p];
+        retired_at_error = record_writes[p];
+        read_reg(part_reg(p, RegPartStatus), value);
+        $display("[%0t] %s: partition %0d in its error state with %0d admitted and %0d records",
+                 $time, test_name, p, admitted_at_error, retired_at_error);
+        check_known(value[PartInFlight] && admitted_at_error > 0 && retired_at_error == 0,
+                    "fetch_error_retire", $sformatf(
+                    "partition %0d status %h with %0d admitted contexts waiting to retire at its error",
+                    p, value, admitted_at_error));
+        u_memory.aw_percent = 80;
+        failed_state = 1'b1;
+      end
     end
-
-    // Allow for a fetch picked in the cycle of the error response
-    repeat (FetchPickCycles) @(posedge clk);
-    fetches_at_error = fetches[p];
-    admitted_at_error = u_top.u_invariant_checker.admitted_total_q[p];
-    retired_at_error = record_writes[p];
-    read_reg(part_reg(p, RegPartStatus), value);
-    $display("[%0t] %s: partition %0d in its error state with %0d admitted and %0d records", $time,
-             test_name, p, admitted_at_error, retired_at_error);
-    check_known(failed_state && value[PartInFlight] && admitted_at_error > 0
-                && retired_at_error == 0, "fetch_error_retire", $sformatf(
-                "partition %0d status %h with %0d admitted contexts waiting to retire at its error",
-                p, value, admitted_at_error));
-
-    // Release the writes and run until the others are done
-    u_memory.aw_percent = 80;
-    while (!others_done(p) && cycle - start < longint'(slack_cycles))
-      collect(test_name, longint'(ErrorSliceCycles), descriptors.size(), finished);
     check_known(failed_state, "fetch_error", $sformatf(
                 "partition %0d in its error state after a failed fetch", p));
     check_error_state(p, "fetch_error");

@@ -167,6 +167,18 @@
   // Publish only the first half of the partition's ring, so that the rest is published
   // just before its enable is cleared. Published at once, every descriptor of the partition
   // fits the prefetch queue and the quota, and all are fetched long before the clear.
+  // Publish every ring from a process of its own. Called from inside collect, post would be
+  // expanded again for each partition at every collect call site.
+  bit publish_request = 1'b0;
+
+  initial begin
+    forever begin
+      wait (publish_request);
+      for (int q = 0; q < NumPartitions; q++) if (partition_used[q]) post(q);
+      publish_request = 1'b0;
+    end
+  end
+
   // Every other partition keeps back its descriptors from the last one that the model
   // completes at step 0 until the hold starts, so that it owes records during the hold.
   bit disable_held[NumPartitions];
@@ -280,12 +292,13 @@
       if (disable_held[q]) begin
         disable_held[q] = 1'b0;
         post_limit[q] = -1;
-        post(q);
       end
       while (due_records[q] < order[q].size() && next_record_step(q, due_records[q]) == 0)
         due_records[q]++;
       if (due_records[q] > due_from[q]) due++;
     end
+    publish_request = 1'b1;
+    wait (!publish_request);
     show_partitions("hold starts");
 
     // Hold, in which nothing of the partition moves

@@ -116,8 +116,19 @@
     read_end.delete();
     memory_error_seen.delete();
 
-    // Run until some records are written and an engine holds a codeword
-    collect(test_name, longint'(slack_cycles), TableQuiesceRecords, finished);
+    // Run until some records are written and an engine holds a codeword. The collect at
+    // the end checks these records with the rest.
+    publish_request = 1'b1;
+    wait (!publish_request);
+    begin
+      int written = 0;
+      longint start = cycle;
+      while (written < TableQuiesceRecords && cycle - start < longint'(slack_cycles)) begin
+        repeat (PollCycles) @(posedge clk);
+        written = 0;
+        foreach (record_writes[p]) written += record_writes[p];
+      end
+    end
     for (int polls = 0; polls < TableFaultPolls && !busy; polls++) begin
       read_reg(RegStatus, value);
       busy = !value[StatusEnginesIdle];
@@ -139,13 +150,13 @@
     // have met the faulty table. Every later one waits parked and decodes after the reload.
     for (int p = 0; p < NumPartitions; p++) begin
       if (!partition_used[p]) continue;
-      for (int k = retired[p]; k < order[p].size(); k++) begin
+      for (int k = record_writes[p]; k < order[p].size(); k++) begin
         if (!read_end.exists(order[p][k])) continue;
         at_fault[order[p][k]] = 1'b1;
         waiting++;
       end
     end
-    $display("[%0t] %s: table fault with %0d reads ended and no record checked", $time,
+    $display("[%0t] %s: table fault with %0d reads ended and no record written", $time,
              test_name, waiting);
 
     // Quiesce, let the engines finish and reload the table

@@ -359,7 +359,7 @@ the five alone.
        was open) and ``random2`` with 300 checks (202 CPU-seconds). ``random3`` had not
        finished. The descriptors kept back for the hold have not been run, because the
        Verilator runs of both top-level builds with them were stopped by the machine's
-       memory limit (at 20.4 to 21.2 GB).
+       memory limit (at 20.4 to 22.7 GB, see the README's known issues).
    * - ``erased``
      - Erased pages and channel errors of hard reads (error flag, short and long
        transfers), and two soft senses on damaged dies, one with no last on beat 1,184

@@ -178,7 +178,7 @@ and the design review.
 | A missing last that swallows the next transfer | a transfer without its last beat makes the channel port drop beats up to the next last, which is the last of the next read's transfer. That read never sees its first beat, so its channel hangs. This was so before the short hold as well, and no test covers it |
 | Top-level error checks | `fetcherror` saw both contexts admitted before the error retire before the error state was reached, so retirement in the error state was not exercised. It now holds the AXI writes until the error state and requires the admitted contexts to retire in it, but that version has not been run (see the row on the top-level build memory). `ENGINE_CYCLES` is compared with a range from the table words read to the booked cost, about 40% wide for two-iteration decodes, which finds a missing or extra decode but not a small miscount. The refresh queue is compared with the model as a set, because its order depends on timing |
 | Clearing `enable` under traffic (`random3`) | the case publishes the second half of partition 1's ring just before it clears `enable`, and in the last run one of those descriptors was still unfetched at the clear, so a faster fetch could leave none and fail the case on timing alone. The other partitions wrote their records due at step 0 during the settle that follows the clear, and none was due during the 20,000-cycle hold, so the hold showed nothing about their progress. The other partitions now keep back their descriptors from the last one that the model completes at step 0 until the hold starts, and the case requires records to be due and written in the hold, but that version has not been run (see the row on the top-level build memory) |
-| Top-level build memory | the Verilator runs of the top-level testbench with the new `fetcherror`, `random3` and `tablequiesce` checks were stopped by the machine's memory limit in three attempts, each with both builds, at 20.4 to 21.2 GB of Verilator memory, while other jobs held 3 to 6 GB and Verilator runs of other work trees were stopped the same way. Whether the new checks raise the Verilator memory was not found. These three cases and `smoke` have therefore not been run on the build with the new checks. A CI run on an idle machine may fit, or may need the memory brought down |
+| Top-level build memory | the Verilator runs of the top-level testbench with the new `fetcherror`, `random3` and `tablequiesce` checks were stopped by the machine's memory limit in five attempts, each with both builds, at 20.4 to 22.7 GB of Verilator memory and still growing, while a build of another branch peaked at 18.9 GB on the same machine. The new checks therefore seem to raise the Verilator memory by more than 2 GB, and a CI run may fail its top-level build on a 24 GB machine. The cause was not found. Moving the added `post` calls out of the tasks under `collect` and dropping two added `collect` calls did not bring the run under the limit. These three cases and `smoke` have not been run on a build with the new checks |
 | Codeword buffers 8 to 15 in the single-bit trials | the upset traffic binds these buffers only while the pool is nearly full, and their plane-1 halves are written only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 8 (seed 2) did, and the 15 others counted. Their trials are listed as known issue `upper_buffers` |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
 | Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` within the model's range). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds) |

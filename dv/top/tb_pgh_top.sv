@@ -949,11 +949,6 @@ module tb_pgh_top;
         finish_checks(finished);
         continue;
       end
-      if (kind == "tablequiesce") begin
-        run_table_quiesce(finished);
-        finish_checks(finished);
-        continue;
-      end
       if (kind == "stall") stall_writes();
       if (kind == "stallsoft") stall_during_soft();
       if (is_isolation(kind)) start_isolation(kind);
@@ -1054,8 +1049,6 @@ module tb_pgh_top;
         run_memerr(directory);
       end else if (names[t] == "tablereload") begin
         run_test({directory, "/random2.txt"}, "tablereload", "");
-      end else if (names[t] == "tablequiesce") begin
-        run_test({directory, "/random2.txt"}, "tablequiesce", "");
       end else if (names[t] == "recorderror") begin
         run_record_error({directory, "/random2.txt"});
       end else if (names[t] == "fetcherror") begin

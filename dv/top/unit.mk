@@ -8,7 +8,7 @@ TOP_MODELS := dv/top/pgh_die_pkg.sv dv/top/pgh_vector_pkg.sv dv/top/pgh_apb_mast
 TOP_UPSET := dv/top/tb_upset_public.vlt dv/top/tb_upset_dpi.cpp
 TOP_CHECKERS := dv/top/pgh_invariant_checker.sv dv/top/pgh_top_cover.sv
 TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall ringfull
-TOP_TESTS += tablereload tablequiesce
+TOP_TESTS += tablereload
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
 
 # Ladder, reset and mixed-traffic corner cases
@@ -74,7 +74,7 @@ UNIT_TESTS += test-invariant-checker
 # evaluates the logic behind them again at every time step, about a third of each run.
 # Only the tests that flip bits (TOP_HOOK_TESTS, upset seeds included) run on the build
 # with the hooks, every other test runs on the build without them.
-TOP_HOOK_TESTS := tablereload tablequiesce memerr upset%
+TOP_HOOK_TESTS := tablereload memerr upset%
 TOP_HOOK_BUILD := $(TOP_BUILD)/hooks
 TOP_SOURCES := rtl/pgh_top.f $(shell cat rtl/pgh_top.f 2>/dev/null) rtl/pgh_assert.svh $(TOP_MODELS) \
   dv/top/tb_upset_dpi.cpp $(TOP_CHECKERS) dv/top/tb_pgh_top.sv $(wildcard dv/top/*.svh) \

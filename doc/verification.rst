@@ -85,7 +85,7 @@ made. A ``perf record`` profile of the coverage build with the hooks puts 35.8% 
 VPI calls take about 1%. ``make build-top`` therefore builds the testbench without the
 hooks, and ``make build-top-hooks`` builds it with them under ``build/top/hooks``. Only
 the tests named in ``TOP_HOOK_TESTS`` in ``dv/top/unit.mk`` run on the second build: the
-upset seeds, ``tablereload``, ``tablequiesce`` and ``memerr``. A test added to ``TOP_TESTS`` or another
+upset seeds, ``tablereload`` and ``memerr``. A test added to ``TOP_TESTS`` or another
 list runs on the build without the hooks unless you also name it there. A test that
 flips a bit on the build without the hooks fails, because the DPI helper finds no
 signal to write.
@@ -357,9 +357,7 @@ the five alone.
        finishes the rest. On a build of the design before its fetch error change, ``random1``
        passed with 529 checks (221 CPU-seconds, 54 requests taken while an earlier one
        was open) and ``random2`` with 300 checks (202 CPU-seconds). ``random3`` had not
-       finished. The descriptors kept back for the hold have not been run, because the
-       Verilator runs of both top-level builds with them were stopped by the machine's
-       memory limit (at 20.4 to 22.7 GB, see the README's known issues).
+       finished. The descriptors kept back for the hold have not been run yet.
    * - ``erased``
      - Erased pages and channel errors of hard reads (error flag, short and long
        transfers), and two soft senses on damaged dies, one with no last on beat 1,184
@@ -398,17 +396,6 @@ the five alone.
        every descriptor completes. At most two records (the codewords engine 0 holds)
        may carry status memory error, and every other record is checked against the
        model.
-   * - ``tablequiesce``
-     - The 32 descriptors of ``random2`` under traffic. Once six records are written
-       and an engine holds a codeword, double errors are put into every word of engine
-       0's code table and the SRAM scrubber raises the table fault. ``CONTROL.quiesce``
-       is then set, and once ``STATUS.engines_idle`` is set the table is reloaded
-       without ``PSLVERR``. Only then is ``STATUS.idle`` awaited, which must come within
-       20,000 polls with no AXI transaction or channel request open. Quiesce is cleared
-       and every descriptor must complete in order. A record may carry status memory
-       error only if its read had ended and no record of it had been checked when the
-       fault was raised, and every other record is checked against the model. The test
-       has not been run, for the reason given under ``random3``.
    * - ``mix1`` to ``mix3``
      - 36 descriptors over six partitions with worn, damaged and dead dies on several
        channels, so that every step from 0 to 9 ends some read (the vector writer
@@ -447,8 +434,7 @@ the five alone.
        model. It passed with 313 checks (283 CPU-seconds) on a build of the design before
        its fetch error change, where both admitted descriptors had retired before the
        error state was seen, so the retirement in the error state was not exercised.
-       The write hold that now exercises it has not been run, for the reason given under
-       ``random3``.
+       The write hold that now exercises it has not been run yet.
    * - ``quiescefull``
      - The ``ringfull`` vectors. Partition 1 fills its ring of four records, and once
        every read of it has ended and the sector of its fifth descriptor is in memory,

@@ -169,7 +169,7 @@ and the design review.
 | Synthesis timing | `make synth` ran on the design with the short hold and the new matcher rules but before the lone partition rule, and both netlists met 64 MHz. The rest of the top keeps only 0.078 ns on the matcher's path from a deficit copy to its rank snapshot, and an earlier matcher missed by 0.047 ns in the top while it met timing alone. `make synth-pgh_match` with the lone partition rule keeps 0.003 ns between registers on a path of the same kind, so a later run of the top may miss there. The rest of the top has not been synthesized with that rule. The settings triplication keeps `pgh_regs` at about 121,700 cells, most of them in the eight partition register blocks, and whether their LUTs could be held in a SECDED RAM was not examined. A run of `make synth` takes about 77 minutes for the rest of the top and 39 for the engine |
 | Gate-level checks | started from X in Icarus, all 13 unit netlists of the last `make synth` leave reset with their 76 control outputs known (`make gate-reset-units`), and so does the rest-of-top netlist with every engine output held low, for 25 output bits over 100 cycles (`make gate-reset-top-tied`), which checks nothing of the engines or the paths through them. `make gate-flops` passes. `make gate-reset-top` with four engine netlists needs about 18 GB and was not run, and `make gate-top-pgh_ldpc` was stopped after 43 minutes of verilation at 15 GB. A run of the rest-of-top netlist with RTL engines needs the top-level testbench to stop reading internal signals that a netlist does not have, and has no target. Verilator 5.052 simulates the SG13G2 flop cells wrongly, so the gate-level Verilator runs use plain flop models, checked by `make gate-flops` |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
-| Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. Each rule was shown to fire in a scratch testbench that drives the checker alone. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
+| Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. `make test-invariant-checker` drives the checker alone with legal reads and one deliberate test fault per case, and every rule fires on its faults. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,295 slots with a request, and only 27 of them have more than one possible pair, because the engines are busy most of the time and two rarely free within one slot. The 98% figure over 100,000 matrices rests on `make test-match` |
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
@@ -178,11 +178,10 @@ and the design review.
 | CI time | missed after a second attempt. The tests that flip no bit now run on a top-level build without the upset hooks, whose writable signals cost 35 to 38% of every run, and only `memerr`, `tablereload` and the upset runs use the build with them. The two builds are verilated one after the other, because each takes 9 to 12 GB. The second build costs about as much CPU (about 31 CPU-minutes, with no reuse from the compiler cache, because the generated files differ) as the split saves in the runs, so the 2-core time did not improve: a run stopped after 111 minutes with 33 of its 37 top-level runs still to go. The largest generated file of a build compiles alone for several minutes at its end, which no number of cores shortens. A single build with the flips written as generated hierarchical assignments, with no writable signals, would save the second build and the slowdown, an estimated 105 minutes on 2 cores, and was not tried. The five buffer pool tests added here take 648 CPU-seconds, and the isolation run took 828 on the build without hooks (1,128 before, on a quieter machine) |
 | Layout | missed after a second attempt. `make pnr` fails, because 9 of its 13 unit runs have no routed result. `pgh_safe` now routes clean at both corners. Its detailed routing had left 11,121 Metal2 spacing and short violations after three iterations, because global routing put 31.8% of Metal2 to use and only 2.9% of Metal4 and left too little Metal2 for the pin access of every cell. `syn/pnr/fastroute.tcl` holds back half of Metal2, and detailed routing then converged in six iterations (12,082, 5,458, 4,941, 211, 3 and 0 violations). `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` routed clean before the Metal2 setting and the TMR check, and were not run again. Every unit over 40,000 cells has a reduced size for its layout run, set in `syn/pnr/config.mk`: `pgh_ldpc` at `Lanes` 8 (51,420 cells and 29 macros by the flow's synthesis), `pgh_llr` at `Lanes` 16 (50,557), `pgh_match` at `Channels` 2 and `Engines` 2 (57,283), `pgh_scrub` at `NumRams` 8 (56,195), `pgh_ladder` at `Partitions` 2, `Channels` 2 and `Contexts` 32 (36,421, 162,586 at full size) and `pgh_regs` at `Partitions` 2 (37,745). `pgh_chan` (51,259), `pgh_bch` (45,635) and `pgh_cpl` (55,858) run at full size (`make pnr-synth-<unit>`). Of these only the ladder and the register file are under 40,000 cells, and none of the nine was laid out, because one layout takes two to three hours on the three cores a session leaves for it. A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
-| Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded, and no test covers the case |
-| A missing last and other channel faults | with request tags a missing last, an early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on that channel, and later reads on the channel complete normally, which `chanfault` checks on seven channels. The channel request rule of every top-level run follows last flags and not tags, so a fault makes it report requests that the tagged rules allow. `chanfault` therefore leaves that rule unjudged, and `erased`, whose short and long hard transfers are now framing faults, was not run with the tagged design. Its vectors still expect only the faulted read to fail, although the read sent after it on the same channel can now fail with it |
-| Claim and bind rules of the invariant checker | the checker counts the quota from the read issue and the buffers from the bind. These two rules were not shown to fire on a planted fault |
-| Top-level error checks | `fetcherror` sees both contexts admitted before the error retire before the error state is reached, so retirement in the error state is not exercised. `ENGINE_CYCLES` is compared exactly with the model's count of every decode (interface specification, section Engine shares). The exact check passed in all 20 runs from one reset on a build without coverage (`smoke`, `random1` to `random3`, `quota`, `dead`, `erased`, `stall`, `stallsoft`, `nine`, `erasedretry`, `mix1` to `mix3`, `ringfull`, `recorderror`, `fetcherror`, `quiescefull`, `throughput8` and `throughput1`). The committed table never stalls the read stream, so the stall part of that rule and a write-back that waits longer than one cycle are checked only by the model tests on small tables, never against the engine. The refresh queue is compared with the model as a set, because its order depends on timing |
-| Clearing `enable` under traffic (`random3`) | the case publishes the second half of partition 1's ring just before it clears `enable`, and in the last run one of those descriptors was still unfetched at the clear, so a faster fetch could leave none and fail the case on timing alone. The other partitions wrote their records due at step 0 during the settle that follows the clear, and none was due during the 20,000-cycle hold, so the hold shows nothing about their progress |
+| Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. No test covers the case. A top-level case that faults the table under traffic, quiesces, reloads and then waits for idle was written, but its call from `run_test` raised the Verilator memory of the top-level build from 18.5 GB to more than 22.7 GB, over what the machine has, so it was taken out again |
+| A missing last that swallows the next transfer | a transfer without its last beat makes the channel port drop beats up to the next last, which is the last of the next read's transfer. That read never sees its first beat, so its channel hangs. This was so before the short hold as well, and no test covers it |
+| Top-level error checks | `fetcherror` saw both contexts admitted before the error retire before the error state was reached, so retirement in the error state was not exercised. It now holds the AXI writes until the error state and requires the admitted contexts to retire in it, but that version has not been run yet. `ENGINE_CYCLES` is compared with a range from the table words read to the booked cost, about 40% wide for two-iteration decodes, which finds a missing or extra decode but not a small miscount. The refresh queue is compared with the model as a set, because its order depends on timing |
+| Clearing `enable` under traffic (`random3`) | the case publishes the second half of partition 1's ring just before it clears `enable`, and in the last run one of those descriptors was still unfetched at the clear, so a faster fetch could leave none and fail the case on timing alone. The other partitions wrote their records due at step 0 during the settle that follows the clear, and none was due during the 20,000-cycle hold, so the hold showed nothing about their progress. The other partitions now keep back their descriptors from the last one that the model completes at step 0 until the hold starts, and the case requires records to be due and written in the hold, but that version has not been run yet |
 | Codeword buffers 8 to 15 in the single-bit trials | the upset traffic binds these buffers only while the pool is nearly full, and their plane-1 halves are written only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 8 (seed 2) did, and the 15 others counted. Their trials are listed as known issue `upper_buffers` |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
 | Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` equal to the model's count). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds) |

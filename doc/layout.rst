@@ -395,8 +395,10 @@ close the check, either the minimum input delay of ``rst_ni`` must include the c
 latency of the driving unit, or the short branches of the reset tree must be delayed.
 Neither has been tried. ``pgh_safe`` met removal with 0.491 ns at 23,704 cells. The
 repair after global routing left -0.887 ns in ``pgh_ladder`` and -0.812 ns in ``pgh_regs``,
-at the same pins, with a worst setup slack of 0.098 and 0.148 ns. The two runs have
-not ended, so they have no row in the table above.
+at the same pins, with a worst setup slack of 0.098 and 0.148 ns. Both runs were cut off
+in the first iteration of detailed routing, ``pgh_ladder`` at 30% with 3,426 violations and
+``pgh_regs`` at 50% with 3,482, so they have no row in the table above and were not started
+again.
 
 Routing of ``pgh_safe``
 ~~~~~~~~~~~~~~~~~~~~~~~

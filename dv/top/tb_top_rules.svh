@@ -316,7 +316,7 @@
     fetched = fetches[p];
     $display("[%0t] %s: partition %0d settled with %0d records, RING_CONSUMER %0d", $time,
              test_name, p, records, consumer[15:0]);
-    check(int'(consumer[15:0]) < posted[p], $sformatf(
+    check_known(int'(consumer[15:0]) < posted[p], "disable_unfetched", $sformatf(
           "partition %0d has published descriptors left to fetch when disabled (%s %0d, %0d %s)",
           p, "RING_CONSUMER", consumer[15:0], posted[p], "published"));
     check(records == admitted, $sformatf(

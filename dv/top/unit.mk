@@ -88,8 +88,9 @@ TOP_VERILATOR_ARGS := $(TOP_FLAGS) --vpi syn/verilator_waivers.vlt dv/top/tb_wai
 
 build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
-# Run one top-level Verilator at a time, because each takes about 9 GB
-$(TOP_BUILD)/obj/tb_pgh_top: VERILATOR := flock $(TOP_BUILD)/verilate.lock $(VERILATOR)
+# Run one top-level Verilator at a time, because each takes about 19 GB
+TOP_VERILATE_LOCK ?= $(TOP_BUILD)/verilate.lock
+$(TOP_BUILD)/obj/tb_pgh_top: VERILATOR := flock $(TOP_VERILATE_LOCK) $(VERILATOR)
 
 $(TOP_BUILD)/obj/tb_pgh_top: $(TOP_SOURCES)
 	$(call VERILATE,$(TOP_BUILD)/obj,tb_pgh_top,$(TOP_VERILATOR_ARGS))

@@ -74,7 +74,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same over 40 judged windows on each of two vector seeds | at least 95% | seed 1 96.8% (partition 4, window 10, met), seed 2 86.9% (partition 4, window 10, missed; partition 7 at 97.5%, the others at 100.2% or more), 40 of 40 windows judged in each, every check passed. Run on the design before the lone partition rule, which changes nothing while another partition shares an engine (1,199 and 1,266 CPU-seconds) | `make isolation-long` |
 | The same in the system model of the scheduler, seeds 1 to 5 | at least 95% | 98.3% (partition 3, seed 4) with the rules built, and 97.4% or more in each of the five scenarios (equal weights 98.5%, engine mask 98.4%, idle and back 97.4%, weight change 98.6%). Driven from the vectors of the top-level run instead, it gives partition 4 84.3% to 96.0% over retirement times of 1,000 to 1,400 cycles, so the scenarios leave out what sets the top-level figure (`make isolation-model`) | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
-| Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,295 of 1,295, of which 26 have two possible pairs, 1 three and the rest one), and every one of the 53,922 slots accepts exactly the model's engines | `make match-top` |
+| Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,310 of 1,310, of which 22 have two possible pairs and the rest one), and every one of the 54,509 slots accepts exactly the model's engines | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of 1,525 lines and 99.7% of 1,014 branches, and every bin of the 15 test-plan cover points hit, from the last `.ci/run`, in which every top-level run passed | `make coverage-report` |
 | Formal property sets | every task proven | 7 of 7 sets proven (k-induction, depths in the formal chapter) | `make formal` |
@@ -83,6 +83,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Register flips that meet a transition of their register | at least 10% per run | 57% and 49% (seeds 1 and 2) over 633 triplicated registers, measured before the channel fault registers were added, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
 | RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 103 of 103 (seeds 1 and 2) | `make test-upset` |
 | RAM kinds whose double-bit error is counted, raises `irq_o` and the first-error registers, and follows the rule of the RAM source table | every kind | 15 of 15 (7 and 8 over seeds 1 and 2) | `make test-upset-doubles` |
+| The whole upset campaign, 250 register flips and every array and RAM kind on each of seeds 3 to 10, 512 descriptors | every flip and array | 82,975 checks passed and 3 failed. Every register flip was corrected and counted (52% to 68% in a transition), double errors counted in 15 of 15 kinds on every seed, single errors in 103 of 103 arrays on six seeds, 102 on seed 7 and 101 on seed 5. The three trials on plane 1 of buffers 1, 3 and 7 ended their 100,000-cycle window unread (see the known issues) | `make upset-full` |
+| Double-bit trials alone, every RAM kind on each of seeds 3 to 6, 512 descriptors | every kind | 15 of 15 on every seed, 9,125 checks passed, 0 failed | `make upset-doubles-full` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
@@ -159,7 +161,7 @@ and the design review.
 | Other isolation scenarios | `make isolation-scenarios` ran on the design before the lone partition rule, which changes nothing while another partition shares an engine, so the judged windows are those of the current design. With equal weights the lowest share is 99.7% (partition 7, window 2), with partition 0 on engines 0 and 1 it is 99.5% (partition 3, window 5), and while partition 4 drains, stays idle and returns it is 97.7% (partition 1, window 19), so these three meet the target. After partitions 4 and 5 swap weights the target is missed: partition 5 at weight 8 gets 57.6% (window 15), partition 7 86.3% and partition 1 89.1%. The equal-weight and masked runs also failed partition 0's completion checks (15 of 16 and 16 of 19 descriptors within the budget), the fault that the lone partition rule fixes. With the rule the masked run passed all 6,284 of its checks in `make match-top`, and the equal-weight run was not repeated. The runs took 1,124, 1,126, 1,196 and 1,184 CPU-seconds |
 | Channel placement in the weight change vectors | `model/write_top_vectors.py` deals the descriptors of partitions 1 to 7 to the channels in turn across the partitions that still have some. With the swapped counts of `isolation_weight`, six, four or two partitions are left for long stretches, so each keeps to four or two channels, and the ladder issues the reads of a channel round-robin whatever the weight. In window 17 partition 5 (weight 8) had 54 of its 60 reads on channels 0, 2, 4 and 6, which had a request outstanding in 92% to 100% of the cycles against 69% to 74% for the odd channels, and it received 52.0% of its share. The scenario therefore measures this placement as much as the scheduler. The vectors were not changed (engine scheduling chapter, section Top-level breakdown) |
 | One random stream for the sequencer models | every `pgh_nand_channel` and the AXI memory model seed `$urandom` with their own values, but Verilator keeps one random state per simulation, so the last seed wins and all of them draw their gaps and stalls from one stream in evaluation order. Any change of the testbench or the design that moves the order or number of draws changes the traffic, and a top-level isolation figure is one sample. `make isolation` gave 97.0% (partition 4, window 1) on the design of this README after it had given 91.5% on an earlier one, and which change moved it was not found |
-| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test` (357 and 391 CPU-seconds for the two seeds of `test-upset` on a loaded machine). The upset traffic keeps each partition on one channel for four rounds, so that queue links are read, and seven reads in eight come from a slow die whose pages fail the hard step and converge at the soft step, so reads wait for the engines with their buffers bound and the pool fills. `make upset-full` and `make upset-doubles-full` (512 descriptors per seed) ran for about an hour on the design before the short hold and were stopped: on seeds 3 to 10, `upset-full` reached 40 to 60 of its 250 register trials per seed and finished the single-bit errors of all 103 arrays on seeds 4 and 7, with one failure, a drain check that read the TMR mismatch bit of a register trial beside it, since fixed. `upset-doubles-full` handled 4 of its 15 kinds on each of seeds 3 to 6 with no failure. Neither has been run on the design with the short hold, because the two take several CPU-hours per seed, more than a session of this machine gives beside the other runs |
+| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test`. The upset traffic keeps each partition on one channel for four rounds, so that queue links are read, and seven reads in eight come from a slow die whose pages fail the hard step and converge at the soft step, so reads wait for the engines with their buffers bound and the pool fills. `make upset-full` and `make upset-doubles-full` ran to the end on the RTL of this release before the register file rules for disabled partitions (about 3,000 and 1,000 CPU-seconds). `upset-full` failed three single-bit trials, listed below with the buffer trials, and `upset-doubles-full` passed |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
@@ -182,6 +184,6 @@ and the design review.
 | Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered: its tag restarts at 0 and its stale data could match a new read |
 | Top-level error checks | `fetcherror` holds the AXI writes until the error state and requires the contexts admitted before the error to retire in it in order; it passed on the design as it lands (316 checks). `ENGINE_CYCLES` is compared exactly with the model's count of every decode (interface specification, section Engine shares). The committed table never stalls the read stream, so the stall part of that rule is checked only by the model tests on small tables. The refresh queue is compared with the model as a set, because its order depends on timing |
 | Clearing `enable` under traffic (`random3`) | the case publishes the second half of partition 1's ring just before it clears `enable`, and expects a descriptor still unfetched at the clear. On the design as it lands every published descriptor was fetched before the clear (`RING_CONSUMER` 6 of 6), so the check fails on timing alone. It stays in as known issue `disable_unfetched` in `TOP_KNOWN_ISSUES` and prints a KNOWN ISSUE line. The other partitions keep back descriptors until the hold and the case requires records due and written in it (known issue key `disable_due`, not listed, so it fails the run) |
-| Codeword buffers 8 to 15 in the single-bit trials | the upset traffic binds these buffers only while the pool is nearly full, and their plane-1 halves are written only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 8 (seed 2) did, and the 15 others counted. Their trials are listed as known issue `upper_buffers` |
+| Plane 1 of the codeword buffers in the single-bit trials | the upset traffic binds buffers 8 to 15 only while the pool is nearly full, and the plane-1 half of every buffer is written and read only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 8 (seed 2) did, and the 15 others counted. Their trials are listed as known issue `upper_buffers`, which covers buffers 8 to 15 only. In `make upset-full` the trials on plane 1 of buffers 3 and 7 (seed 5) and of buffer 1 (seed 7) ended unread and failed the run. The testbench does not yet hold a plane-1 trial open until a soft read has bound its buffer |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
 | Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` equal to the model's count). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds) |

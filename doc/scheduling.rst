@@ -1148,7 +1148,7 @@ This runs ``python3 model/simulate_isolation.py --vectors`` on the vectors of
 ``isolation`` and ``isolation_weight`` and takes a few seconds per run once the reads are
 decoded. The first run decodes every descriptor with the model's ladder and decoder on its
 stored page (about 2 and 4 CPU-minutes) and keeps the reads in a ``.reads.json`` file beside
-the vectors. The table words of the decodes must add up to the vector file's engine line
+the vectors. The engine cycles of the decodes must add up to the vector file's engine line
 of every partition. The model then follows the rules below.
 
 .. list-table:: Vector-driven system model
@@ -1165,8 +1165,9 @@ of every partition. The model then follows the rules below.
        last record it has read, 20 cycles after the record, and the block admits a
        descriptor 40 cycles after it is published
    * - Reads and decodes
-     - Every channel read of every descriptor in ladder order, a decode taking its table
-       words plus 40 cycles, a raw job none
+     - Every channel read of every descriptor in ladder order, each decode taking the
+       engine cycles of its usage report (interface specification, section Engine
+       shares), 68 for a raw job
    * - Read issue
      - Per channel round-robin among partitions whose oldest queued read may claim,
        taken once every open request has delivered the first beat of its final transfer
@@ -1194,121 +1195,126 @@ the run log in ``build/top/runs``, it prints the judged shares of both side by s
 fails unless the lowest shares are within one point and every judged share within two.
 
 The top-level tables compared here come from ``make isolation`` and the
-``isolation_weight`` run of ``make isolation-scenarios``, with the breakdown added to the
-testbench, both on the current design. That ``isolation`` run gave 97.0% (partition 4,
-window 1), not the 91.5% of an earlier design, and ``isolation_weight`` gave 52.0%
-(partition 5, window 17).
+``isolation_weight`` run of ``make isolation-scenarios`` on the current design, with the
+breakdown in the testbench. ``isolation`` gave 95.1% (partition 4, window 5) and
+``isolation_weight`` 62.4% (partition 5, window 15). Each decode of the model now takes
+the engine cycles that the vector file gives for it, ``T + 31`` for a decode and 68 for a
+raw job (interface specification, section Engine shares), in place of the table words
+plus 40 cycles and no raw job. This moved the lowest share of ``isolation`` from 84.3% to
+84.9% and left the comparison as it was.
 
-.. list-table:: Mean breakdown of partition 4 per window of isolation (cycles unless said), top level against the model with retirement after 1,200 cycles (make isolation-model, with --retire-any for the last column)
+.. list-table:: Mean breakdown of partition 4 per window of isolation (cycles unless said), top level against the model with retirement in descriptor order after 1,200 cycles (make isolation-model)
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 52 24 24
 
    * - Item
      - Top level
-     - Model, retirement in descriptor order
-     - Model, retirement in any order
+     - Model
    * - Share
-     - 99.6%
+     - 98.9%
      - 93.2%
-     - 101.7%
    * - Cycles with a ready buffer
-     - 49,614
-     - 29,207
-     - 83,909
+     - 45,643
+     - 26,860
    * - Backlogged with credit
-     - 11,266
-     - 22,483
-     - 252
+     - 14,144
+     - 25,068
    * - Starved (credit, no ready buffer)
-     - 7,593
-     - 18,275
-     - 16
+     - 9,858
+     - 19,672
    * - Of these, no descriptor admitted
-     - 613
-     - 763
-     - 0
+     - 378
+     - 11
    * - Queued, blocked by quota
-     - 1,585
-     - 2,872
-     - 16
+     - 2,051
+     - 4,357
    * - Queued behind another partition's read
-     - 1,684
-     - 3,206
-     - 0
-   * - Sensing and transferring
-     - 3,671
-     - 11,233
-     - 0
+     - 14
+     - 3,337
+   * - Issued, behind the channel's earlier read
+     - 9
+     - 28
+   * - Sensing
+     - 1,737
+     - 4,718
+   * - Transferring
+     - 5,638
+     - 7,098
+   * - Waiting for the verdict
+     - 26
+     - 122
+   * - Ready but not granted
+     - 4,286
+     - 5,256
    * - Reads claimed, buffers held (mean)
-     - 4.2, 2.3
+     - 4.1, 2.2
      - 3.7, 1.9
-     - 4.9, 2.9
    * - Reads issued
-     - 120.5
-     - 110.7
-     - 120.3
+     - 118.3
+     - 111.9
 
-The top level lies between the two models. Its partition 4 is starved for 7,593 cycles per
-window, 613 of them with no descriptor admitted, and in the model only retirement in
-descriptor order starves it. The difference between the scenarios and the top level is
-therefore the retirement of contexts in descriptor order, which the scenarios leave out.
-A partition's ring holds 16 descriptors and each of partitions 1 to 7 has 16 host
-contexts, so a context whose read waits frees nothing until it completes, and every later
-context that has finished waits with it. In the model 6.4 of partition 4's 16 contexts
-hold a descriptor whose decodes have ended, on average. The read that holds them waits in
-its channel queue for 3,571 cycles on average and up to 18,099, because each channel
-issues round-robin among partitions and a partition's quota goes to whichever of its
-reads finds its channel free first. The model overstates the effect, since it starves
-partition 4 2.4 times as long as the top level does.
+The model starves partition 4 twice as long as the top level does. The largest
+difference is the wait of a queued read behind another partition's read on its channel,
+which the top level almost never shows for partition 4 and the model counts for 3,337
+cycles per window. The model's reads also sense and transfer for longer while the
+partition has credit, and its quota blocks it twice as long. The channels agree in their
+totals (92% to 100% of the cycles with a request outstanding in the model and 95% to 98%
+at the top level, and 41 to 47 reads per channel and window in both), so the model hands a channel's reads to partition 4 less often
+than the block does. The partitions of weight 1 and 2 differ in the other direction.
+At the top level they hold credit with a ready buffer that is not granted for 4,300 to
+6,600 cycles per window, and in the model for 50 to 370.
 
-.. list-table:: Lowest judged share against the top level (make isolation-model, retirement times of 1,000 to 1,400 cycles in steps of 50 with --retire-cycles)
+In the weight change run the apply of partition 5 waits until its 16 contexts have
+drained. It ends at cycle 182,640 at the top level and at cycle 206,964 in the model, so
+the model cannot judge windows 14 to 22, which are the judged windows of the top level.
+Only window 0 is judged in both. The drain is the same queue wait as above, for a
+partition of weight 1 with a quota of two.
+
+.. list-table:: Judged shares of both runs, top level against the model (make isolation-model)
    :header-rows: 1
-   :widths: 28 18 27 27
+   :widths: 34 22 22 22
 
-   * - Run and partition
+   * - Run
      - Top level
-     - Model, retirement in descriptor order
-     - Model, retirement in any order
-   * - ``isolation``, partition 4
-     - 97.0% (window 1)
-     - 84.3% to 96.0%
-     - 98.5% to 100.1%
-   * - ``isolation``, partition 0 (not judged against the target)
-     - 67.9%
-     - 67.9% to 75.0%
-     - 63.8% to 67.8%
-   * - ``isolation_weight``, partition 5 at weight 8
-     - 52.0% (window 17)
-     - 54.6% to 69.5% where judged
-     - 68.8% to 77.7%
+     - Model, decodes of table words plus 40 cycles
+     - Model, decodes of the engine cycles of the vectors
+   * - ``isolation``, lowest share
+     - 95.1% (partition 4, window 5)
+     - 84.3% (partition 4, window 0)
+     - 84.9% (partition 4, window 1)
+   * - ``isolation``, largest window difference
+     -
+     - 20.5 points
+     - 21.5 points
+   * - ``isolation_weight``, lowest share
+     - 62.4% (partition 5, window 15)
+     - 62.7% (partition 5, window 27)
+     - 65.8% (partition 5, window 23)
+   * - ``isolation_weight``, windows judged
+     - 10 of 30
+     - 5 of 30
+     - 5 of 30
+   * - ``isolation_weight``, largest difference in window 0
+     -
+     - 10.7 points
+     - 13.5 points
 
-The weight change has a second cause in its vectors. The vector writer hands out
-channels from one counter over the partitions that still have descriptors to place, so
-once four of them are left each gets two channels. Descriptors 200 to 299 of partition 5
-are all on channels 3 and 7, and those of partition 4 on channels 2 and 6. Here the two
-breakdowns agree. Partition 5 is starved for 27,964 cycles per window at the top level and
-24,934 in the model, of which 11,097 and 9,513 are spent queued behind another
-partition's read, and it claims 2.3 reads on average in both. With the channels of every
-partition spread over all eight (``--spread-channels``), partition 5 reaches 72.0% to
-98.5% in the model. The model judges only 1 to 8 of the 30 windows of this run, against
-11 at the top level, because a burst of retirements can empty a partition's ring for a
-moment, and a window with such a moment is not judged.
+Over retirement times of 200 to 1,200 cycles in steps of 100 (``--retire-cycles``), the
+lowest share of ``isolation`` in the model runs from 84.9% to 97.6%, and that of
+``isolation_weight`` from 59.2% to 98.0% in the 1 to 14 windows judged. The model is
+deterministic but moves by up to 7 points between retirement times 100 cycles apart. The
+time from the last decode to retirement is not specified. It covers the BCH decode, the
+sector and record writes, the testbench's poll of the completion ring and the descriptor
+fetch, and none of these is modelled cycle by cycle.
 
-The agreement within one point of the lowest share and two points of every share was not
-reached. The closest for ``isolation`` is retirement in descriptor order after 600 cycles,
-with a lowest share of 96.3% (0.7 points below the top level) but single windows up to
-10.5 points apart. Retirement in any order after 1,200 cycles gives 99.1% (2.1 points
-above) and windows at most 7.8 points apart, 2.6 points on average (root mean square).
-For ``isolation_weight`` the lowest share is 10.7 points above the top level and the
-windows judged by both are at most 8.0 points apart. The largest differences are in the
-partitions of weight 1, whose share in a window moves by about 8 points with a single
-decode. The model is deterministic but sensitive to its timing, and the lowest share of
-``isolation`` moves by up to 11.7 points between retirement times 50 cycles apart, so a
-single run can be matched window by window only by a model that is exact to a few
-cycles. The retirement time itself is not specified. With host contexts by weight (4, 8,
-12, 16, 32, 8, 12 and 16, which leaves 12 of the 120 contexts unused) and 32-entry rings
-for partitions 1 to 7 (``--contexts`` and ``--rings``), ``isolation`` gives 92.8% to
-99.8% in the model.
+Neither criterion is met. The lowest share of ``isolation`` is 10.2 points below the top
+level, against the one point required, and single windows differ by up to 21.5 points,
+against two. The weight change run cannot be compared in the windows that the top level
+judges. The difference that explains the gap was not found. The breakdown places it in
+the issue of queued reads on a shared channel and in the grants to light partitions, and
+the next step is to record, at the top level, the order in which each channel takes its
+reads and compare it with the model's round-robin order, read by read.
+
 
 Measured matching quality
 -------------------------

@@ -8,10 +8,10 @@ from pathlib import Path
 
 import numpy as np
 
-from pgh_model.matcher import DECISION_PERIOD, NUM_ENGINES, STEP_RAW, PartitionSettings, \
-    Rules, SlotMatcher
+from pgh_model.matcher import DECISION_PERIOD, NUM_ENGINES, PartitionSettings, Rules, \
+    SlotMatcher
 from pgh_model.quota import BufferPool, Release
-from pgh_model.schedule import DECODE_FILL, LOAD_CYCLES, RETIRE_CYCLES, VERDICT_CYCLES, Engine
+from pgh_model.schedule import LOAD_CYCLES, RETIRE_CYCLES, VERDICT_CYCLES, Engine
 
 NUM_CHANNELS = 8
 NUM_PARTITIONS = 8
@@ -101,7 +101,7 @@ class Vectors:
     partitions: dict
     descriptors: dict
     dies: dict
-    engine_range: dict
+    engine_cycles: dict
     path: Path = None
 
 
@@ -109,7 +109,7 @@ def read_vectors(path, keep_pages=True):
     """Partitions, descriptors in ring order, die classes and pages of a top-level vector file."""
     lines = Path(path).read_text().splitlines()
     name = lines[0].split()[1]
-    partitions, descriptors, dies, engine_range = {}, {}, {}, {}
+    partitions, descriptors, dies, engine_cycles = {}, {}, {}, {}
     page = None
     k = 0
     while k < len(lines):
@@ -143,14 +143,15 @@ def read_vectors(path, keep_pages=True):
                 int(expect[1]), int(expect[2]), stored))
             page = None
         elif kind == "engine":
-            engine_range[int(fields[1])] = (int(fields[2]), int(fields[3]))
+            engine_cycles[int(fields[1])] = int(fields[2])
     for p in descriptors:
         descriptors[p].sort(key=lambda d: d.index)
-    return Vectors(name, partitions, descriptors, dies, engine_range, Path(path))
+    return Vectors(name, partitions, descriptors, dies, engine_cycles, Path(path))
 
 
 def decode_reads(vectors, cache=None, progress=None):
-    """Channel reads of every descriptor, as (step, soft, table words), from the model's ladder.
+    """Channel reads of every descriptor, as (step, soft, table words, engine cycles), from the
+    model's ladder.
 
     The decode of a whole run takes minutes, so the reads are kept in a JSON file beside the
     vectors and read back while the file is newer than the vectors.
@@ -160,10 +161,14 @@ def decode_reads(vectors, cache=None, progress=None):
                   or Path(cache).stat().st_mtime >= Path(vectors.path).stat().st_mtime))
     if fresh:
         saved = json.loads(Path(cache).read_text())
+
+        # Decode again when the kept reads lack their engine cycles
+        fresh = all(len(r) == 4 for items in saved.values() for reads in items for r in reads)
+    if fresh:
         for p, items in vectors.descriptors.items():
             for d, reads in zip(items, saved[str(p)]):
                 d.reads = [tuple(r) for r in reads]
-        check_words(vectors)
+        check_cycles(vectors)
         return
 
     # Import the ladder of the vector writer only when decoding
@@ -192,22 +197,24 @@ def decode_reads(vectors, cache=None, progress=None):
                 raise ValueError(f"partition {p} descriptor {d.index} decodes to "
                                  f"{record['status']} step {record['step']}, the vectors expect "
                                  f"{d.status} step {d.step}")
-            d.reads = [(step, int(kind == 1), words) for step, kind, _, words, _ in steps]
+            d.reads = [(step, int(kind == 1), words, cycles)
+                       for step, kind, _, words, _, cycles in steps]
             done += 1
             if progress and done % 200 == 0:
                 progress(f"decoded {done} descriptors")
-    check_words(vectors)
+    check_cycles(vectors)
     if cache is not None:
         Path(cache).write_text(json.dumps(
             {str(p): [d.reads for d in items] for p, items in vectors.descriptors.items()}))
 
 
-def check_words(vectors):
-    """The table words of every partition's reads must add up to the low end of its engine line."""
-    for p, (low, _) in vectors.engine_range.items():
-        words = sum(r[2] for d in vectors.descriptors.get(p, []) for r in d.reads)
-        if words != low:
-            raise ValueError(f"partition {p} reads {words} table words, the vectors give {low}")
+def check_cycles(vectors):
+    """The engine cycles of every partition's reads must add up to its engine line."""
+    for p, expected in vectors.engine_cycles.items():
+        cycles = sum(r[3] for d in vectors.descriptors.get(p, []) for r in d.reads)
+        if cycles != expected:
+            raise ValueError(f"partition {p} decodes take {cycles} engine cycles, the vectors "
+                             f"give {expected}")
 
 
 def ladder_partition(writer, settings_class, partition):
@@ -277,6 +284,7 @@ class Read:
     step: int
     soft: bool
     words: int
+    cycles: int
     queued: int
     issued: int = -1
     due: list = field(default_factory=list)
@@ -409,8 +417,8 @@ class VectorSystem:
             self.queue_read(context)
 
     def queue_read(self, context):
-        step, soft, words = context.descriptor.reads[context.position]
-        context.read = Read(context, step, bool(soft), words, self.cycle)
+        step, soft, words, cycles = context.descriptor.reads[context.position]
+        context.read = Read(context, step, bool(soft), words, cycles, self.cycle)
         self.queue[context.channel][context.partition].append(context.read)
 
     def in_flight(self):
@@ -499,9 +507,7 @@ class VectorSystem:
         return True
 
     def decode_cycles(self, read):
-        if read.step == STEP_RAW or read.words == 0:
-            return 0
-        return read.words + DECODE_FILL
+        return read.cycles
 
     def start_decode(self, e):
         engine = self.engines[e]

@@ -47,9 +47,10 @@ def synthetic_vectors(count=40, soft_every=0):
         for k in range(count):
             d = VectorDescriptor(p, k, (k + p) % 8, 0, k, 0, 0, 0, 0)
             if soft_every and p == 0 and k % soft_every == 0:
-                d.reads = [(0, 0, 2432), (STEP_SOFT, 1, 18240), (STEP_RAW, 0, 0)]
+                d.reads = [(0, 0, 2432, 2463), (STEP_SOFT, 1, 18240, 18271),
+                           (STEP_RAW, 0, 0, 68)]
             else:
-                d.reads = [(0, 0, 1200)]
+                d.reads = [(0, 0, 1200, 1231)]
             items.append(d)
         descriptors[p] = items
     return Vectors("isolation", partitions, descriptors, {}, {})
@@ -79,7 +80,7 @@ def test_vector_file_is_read(tmp_path):
         f"descriptor 0 0 01000000 {dword1:08x} {dword2:08x} 0",
         "expect 2 9 0 0 0 1",
         "sector none",
-        "engine 0 20672 22000",
+        "engine 0 20802",
         "end",
     ]) + "\n")
     vectors = read_vectors(path)
@@ -89,13 +90,13 @@ def test_vector_file_is_read(tmp_path):
     d, = vectors.descriptors[0]
     assert (d.channel, d.die, d.block, d.page, d.codeword) == (5, 7, 17, 9, 3)
     assert (d.status, d.step, d.stored) == (2, 9, "ffff")
-    assert vectors.engine_range == {0: (20672, 22000)}
+    assert vectors.engine_cycles == {0: 20802}
 
     # Reads kept beside the vectors are taken back without a decode
     cache = tmp_path / "isolation.reads.json"
-    cache.write_text(json.dumps({"0": [[[0, 0, 2432], [8, 1, 18240], [9, 0, 0]]]}))
+    cache.write_text(json.dumps({"0": [[[0, 0, 2432, 2463], [8, 1, 18240, 18271], [9, 0, 0, 68]]]}))
     decode_reads(vectors, cache)
-    assert d.reads == [(0, 0, 2432), (8, 1, 18240), (9, 0, 0)]
+    assert d.reads == [(0, 0, 2432, 2463), (8, 1, 18240, 18271), (9, 0, 0, 68)]
 
 
 def test_channel_and_buffer_timing():
@@ -188,7 +189,8 @@ def test_breakdown_lines_follow_the_format():
 def test_contexts_retire_in_descriptor_order():
     # Partition 1 starts with a soft read, so its later hard reads finish first
     vectors = synthetic_vectors(count=40)
-    vectors.descriptors[1][0].reads = [(0, 0, 2432), (STEP_SOFT, 1, 18240), (STEP_RAW, 0, 0)]
+    vectors.descriptors[1][0].reads = [(0, 0, 2432, 2463), (STEP_SOFT, 1, 18240, 18271),
+                                       (STEP_RAW, 0, 0, 68)]
     ordered = VectorSystem(vectors)
     order = []
     retire = ordered.retire
@@ -208,3 +210,27 @@ def test_contexts_retire_in_descriptor_order():
     assert order == list(range(ordered.retired[1]))
     assert all(not c.finished for c in ordered.live[1][:1])
     assert loose.retired[1] > ordered.retired[1]
+
+
+def test_decodes_take_the_engine_cycles_of_the_vectors():
+    system = VectorSystem(synthetic_vectors(count=40, soft_every=2))
+    started = [0] * NUM_PARTITIONS
+    start = system.start_decode
+
+    # Add up the engine cycles of every decode as it starts
+    def watch(e):
+        engine = system.engines[e]
+        waiting = engine.decoding is None and engine.waiting
+        if waiting:
+            read = engine.waiting[0][0]
+            started[read.context.partition] += read.cycles
+        start(e)
+
+    system.start_decode = watch
+    system.run(80_000)
+    busy = [sum(row.get("engine", [0] * NUM_PARTITIONS)[p] for row in system.busy.bins.values())
+            for p in range(NUM_PARTITIONS)]
+    print(f"engine cycles started {started}, counted {busy}")
+    assert busy == started
+    assert started[1] % 1231 == 0 and started[1] > 0
+    assert started[0] % 2463 != 0

@@ -57,7 +57,13 @@ time, so a task is not timed out because the machine is loaded. A task that is s
 running after eight times the limit in wall time is stopped and fails too.
 
 The top-level testbench is the longest chain. Its Verilator run is one process of
-about 9 GB, and the C++ compile and every top-level simulation wait for it. The checks
+about 1.4 GB and one minute, and the C++ compile and every top-level simulation wait
+for it. Verilator inlines every task at each of its calls, and before the long
+checking tasks of ``dv/top/tb_pgh_top.sv`` were marked ``/*verilator no_inline_task*/``
+the one initial process held every copy and the run peaked at 19.6 GB. Verilator does
+not see the blocking writes of a task so marked when it orders the logic, so such a task,
+and every task it calls, must not make a blocking write to a signal that combinational
+logic reads. Nonblocking writes are committed in the scheduled region and are safe. The checks
 that use this build are listed in ``TOP_CHECKS`` in the Makefile, and ``.ci/run`` gives
 them a second make of its own beside the first. In one make they waited for job slots
 held by unit builds and mutants, up to 12 minutes after the build was done. A new
@@ -419,6 +425,18 @@ the five alone.
        every descriptor completes. At most two records (the codewords engine 0 holds)
        may carry status memory error, and every other record is checked against the
        model.
+   * - ``tablequiesce``
+     - The 32 descriptors of ``random2`` under traffic. Once six records are written
+       and an engine holds a codeword, double errors are put into every word of engine
+       0's code table and the SRAM scrubber raises the table fault. ``CONTROL.quiesce``
+       is then set, and once ``STATUS.engines_idle`` is set the table is reloaded
+       without ``PSLVERR``. Only then is ``STATUS.idle`` awaited, which must come within
+       20,000 polls with no AXI transaction or channel request open. Quiesce is cleared
+       and every descriptor must complete in order. A record may carry status memory
+       error only if its read had ended and no record of it had been checked when the
+       fault was raised, and every other record is checked against the model. It passed
+       with 591 checks (15 CPU-seconds), and 2 of the 9 reads ended at the fault had
+       status memory error.
    * - ``mix1`` to ``mix3``
      - 36 descriptors over six partitions with worn, damaged and dead dies on several
        channels, so that every step from 0 to 9 ends some read (the vector writer
@@ -593,7 +611,7 @@ yet.
        ``isolation``, ``fullpool``, ``softquota``
      -
    * - Code table reload, ``PSLVERR`` while an engine holds a codeword
-     - ``tablereload``, ``test-regs``, ``test-upset-doubles``
+     - ``tablereload``, ``tablequiesce``, ``test-regs``, ``test-upset-doubles``
      -
    * - SECDED and TMR events, counters, first error
      - ``test-upset``, ``test-upset-doubles``, ``test-safe``, unit upset cases

@@ -315,6 +315,7 @@ module tb_pgh_top;
   endtask
 
   task automatic check(input bit condition, input string text);
+    /*verilator no_inline_task*/
     if (condition) begin
       passed++;
     end else begin
@@ -339,6 +340,7 @@ module tb_pgh_top;
   // Count the failure of a listed known issue apart, so that the run reports it without
   // failing. Unlisted, the check fails as usual.
   task automatic check_known(input bit condition, input string issue, input string text);
+    /*verilator no_inline_task*/
     if (condition || !is_known(issue)) begin
       check(condition, text);
     end else begin
@@ -411,6 +413,7 @@ module tb_pgh_top;
 
   task automatic access (input bit write, input logic [11:0] address, input logic [31:0] data,
                          output logic [31:0] value);
+    /*verilator no_inline_task*/
     int ticket;
     ticket = apb_ticket;
     apb_ticket++;
@@ -546,6 +549,7 @@ module tb_pgh_top;
 
   // Check one completion record and its sector
   task automatic check_record(input int p, input int index, input address_t address);
+    /*verilator no_inline_task*/
     expected_t item = descriptors[order[p][index]];
     logic [31:0] dword[4];
     bit phase = ((index >> cpl_log2(p)) & 1) == 0;
@@ -635,6 +639,7 @@ module tb_pgh_top;
   // Collect records until every descriptor has completed or the budget runs out
   task automatic collect(input string kind, input longint budget, input int target,
                          output bit finished);
+    /*verilator no_inline_task*/
     longint start = cycle;
     longint report = cycle;
     int total = 0;
@@ -682,6 +687,7 @@ module tb_pgh_top;
 
   // Final checks of one run
   task automatic finish_checks(input bit finished);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     check(finished, "every descriptor completed within the budget");
     for (int p = 0; p < NumPartitions; p++) begin
@@ -721,6 +727,7 @@ module tb_pgh_top;
   endtask
 
   task automatic bring_up(output bit ok);
+    /*verilator no_inline_task*/
     bit step_ok;
     wait_init(ok);
     if (!ok) return;
@@ -892,6 +899,7 @@ module tb_pgh_top;
 
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
+    /*verilator no_inline_task*/
     bit ok;
     bit finished = 1'b0;
     int upset_register;
@@ -962,6 +970,11 @@ module tb_pgh_top;
       end
       if (kind == "tablereload") begin
         run_table_reload(finished);
+        finish_checks(finished);
+        continue;
+      end
+      if (kind == "tablequiesce") begin
+        run_table_quiesce(finished);
         finish_checks(finished);
         continue;
       end
@@ -1066,6 +1079,8 @@ module tb_pgh_top;
         run_memerr(directory);
       end else if (names[t] == "tablereload") begin
         run_test({directory, "/random2.txt"}, "tablereload", "");
+      end else if (names[t] == "tablequiesce") begin
+        run_test({directory, "/random2.txt"}, "tablequiesce", "");
       end else if (names[t] == "recorderror") begin
         run_record_error({directory, "/random2.txt"});
       end else if (names[t] == "fetcherror") begin

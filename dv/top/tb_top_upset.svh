@@ -77,6 +77,7 @@
   string copy_names[3] = '{"u_copy_a", "u_copy_b", "u_copy_c"};
   bit accept_memory_errors = 1'b0;
   int memory_error_records = 0;
+  bit memory_error_seen[int];
   int memory_error_bound = 0;
   logic [31:0] first_error_address;
   int upset_trials_done = 0;

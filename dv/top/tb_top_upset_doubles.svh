@@ -95,6 +95,7 @@
         && int'(dword[0][19:16]) == int'(StatusMemoryError);
     if (!handled) return;
     memory_error_records++;
+    memory_error_seen[order[p][index]] = 1'b1;
     double_records++;
     $display("[%0t] %s: partition %0d record %0d (tag %h) has status memory error", $time,
              test_name, p, index, item.dword1[15:0]);

@@ -10,7 +10,7 @@ TOP_CHECKERS := dv/top/pgh_invariant_checker.sv dv/top/pgh_top_cover.sv
 TOP_WRITERS := dv/top/pgh_upset_copy_writer.sv dv/top/pgh_upset_word_writer_1p.sv \
   dv/top/pgh_upset_word_writer_1r1w.sv
 TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall ringfull
-TOP_TESTS += tablereload
+TOP_TESTS += tablereload tablequiesce
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
 
 # Ladder, reset and mixed-traffic corner cases
@@ -88,7 +88,8 @@ TOP_VERILATOR_ARGS := $(TOP_FLAGS) --vpi syn/verilator_waivers.vlt dv/top/tb_wai
 
 build-top: $(TOP_BUILD)/obj/tb_pgh_top
 
-# Run one top-level Verilator at a time, because each takes about 19 GB
+# Run one top-level Verilator at a time. Each takes about 1.4 GB with coverage, and about 19 GB
+# if the long checking tasks are inlined again.
 TOP_VERILATE_LOCK ?= $(TOP_BUILD)/verilate.lock
 $(TOP_BUILD)/obj/tb_pgh_top: VERILATOR := flock $(TOP_VERILATE_LOCK) $(VERILATOR)
 

@@ -182,6 +182,6 @@ and the design review.
 | Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered: its tag restarts at 0 and its stale data could match a new read |
 | Top-level error checks | `fetcherror` holds the AXI writes until the error state and requires the contexts admitted before the error to retire in it in order; it passed on the design as it lands (316 checks). `ENGINE_CYCLES` is compared exactly with the model's count of every decode (interface specification, section Engine shares). The committed table never stalls the read stream, so the stall part of that rule is checked only by the model tests on small tables. The refresh queue is compared with the model as a set, because its order depends on timing |
 | Clearing `enable` under traffic (`random3`) | the case publishes the second half of partition 1's ring just before it clears `enable`, and expects a descriptor still unfetched at the clear. On the design as it lands every published descriptor was fetched before the clear (`RING_CONSUMER` 6 of 6), so the check fails on timing alone. It stays in as known issue `disable_unfetched` in `TOP_KNOWN_ISSUES` and prints a KNOWN ISSUE line. The other partitions keep back descriptors until the hold and the case requires records due and written in it (known issue key `disable_due`, not listed, so it fails the run) |
-| Codeword buffers 8 to 15 in the single-bit trials | the upset traffic binds these buffers only while the pool is nearly full, and their plane-1 halves are written only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 8 (seed 2) did, and the 15 others counted. Their trials are listed as known issue `upper_buffers` |
+| Codeword buffers 8 to 15 in the single-bit trials | the upset traffic binds these buffers only while the pool is nearly full, and their plane-1 halves are written only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 15 (seed 1) did, and the others counted. Their trials are listed as known issue `upper_buffers`. Verilator starts a process of its own for some nonblocking writes of the out-of-line tasks, and the upset draws of `$urandom` differ from those before the change, while the logs of `smoke`, `random1` and `isolation` stay the same line for line. With the earlier draws, seed 2 failed a trial outside this list, on the buffer of BCH decoder 1 (source 56, no corrected error counted within 100,000 cycles) |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
 | Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` equal to the model's count). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds) |

@@ -56,20 +56,19 @@ at a time within it. Its limit of 300 seconds is CPU time per process rather tha
 time, so a task is not timed out because the machine is loaded. A task that is still
 running after eight times the limit in wall time is stopped and fails too.
 
-The top-level testbench is the longest chain. Its Verilator run is one process of
-about 1.4 GB and one minute, and the C++ compile and every top-level simulation wait
-for it. Verilator inlines every task at each of its calls, and before the long
-checking tasks of ``dv/top/tb_pgh_top.sv`` were marked ``/*verilator no_inline_task*/``
-the one initial process held every copy and the run peaked at 19.6 GB. Verilator does
-not see the blocking writes of a task so marked when it orders the logic, so such a task,
-and every task it calls, must not make a blocking write to a signal that combinational
-logic reads. Nonblocking writes are committed in the scheduled region and are safe. The checks
-that use this build are listed in ``TOP_CHECKS`` in the Makefile, and ``.ci/run`` gives
-them a second make of its own beside the first. In one make they waited for job slots
-held by unit builds and mutants, up to 12 minutes after the build was done. A new
-top-level run in ``make test`` must be added to ``TOP_CHECKS``. Every top-level run
-prints the CPU time of each test beside its result line, and those times are what you
-need to size the run against the CI limits.
+The top-level testbench is the longest chain. Its Verilator run is one process of about
+1.4 GB and one minute (``make build-top`` with coverage), and the C++ compile and every
+top-level simulation wait for it. Verilator inlines every task at each of its calls, and
+before the long checking tasks of ``dv/top/tb_pgh_top.sv`` were marked
+``/*verilator no_inline_task*/`` the one initial process held every copy and the run
+peaked at 19.6 GB. Verilator does not see the blocking writes of a task so marked when it orders the
+logic, so such a task, and every task it calls, must not make a blocking write to a
+signal that combinational logic reads. The checks that use this build are listed in
+``TOP_CHECKS`` in the Makefile, and ``.ci/run`` gives them a second make of its own
+beside the first. In one make they waited for job slots held by unit builds and mutants,
+up to 12 minutes after the build was done. A new top-level run in ``make test`` must be
+added to ``TOP_CHECKS``. Every top-level run prints the CPU time of each test beside its
+result line, and those times are what you need to size the run against the CI limits.
 
 Every check leaves a pass mark (``build/ci/pass/<check>``), and both makes run with a
 load limit of one job a core. A check that has no mark after the two makes is run
@@ -386,7 +385,9 @@ the five alone.
        finishes the rest. On a build of the design before its fetch error change, ``random1``
        passed with 529 checks (221 CPU-seconds, 54 requests taken while an earlier one
        was open) and ``random2`` with 300 checks (202 CPU-seconds). ``random3`` had not
-       finished. The descriptors kept back for the hold have not been run yet.
+       finished. With the descriptors kept back for the hold, ``random3`` passed with 311
+       checks (20 CPU-seconds), and its unfetched descriptors at the clear printed the
+       known issue ``disable_unfetched``.
    * - ``erased``
      - Erased pages and channel errors of hard reads (error flag, short and long
        transfers), and two soft senses on damaged dies, one with no last on beat 1,184
@@ -475,7 +476,8 @@ the five alone.
        model. It passed with 313 checks (283 CPU-seconds) on a build of the design before
        its fetch error change, where both admitted descriptors had retired before the
        error state was seen, so the retirement in the error state was not exercised.
-       The write hold that now exercises it has not been run yet.
+       With the write hold that now exercises it, it passed with 316 checks (28
+       CPU-seconds).
    * - ``quiescefull``
      - The ``ringfull`` vectors. Partition 1 fills its ring of four records, and once
        every read of it has ended and the sector of its fifth descriptor is in memory,

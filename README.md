@@ -175,7 +175,7 @@ and the design review.
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | a run that fails stops before Verilator writes a usable coverage file, so a failed check of any top-level run also fails the coverage report. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
-| CI time | missed after a second attempt. The upset flips now go through bound writer modules, so every top-level test runs on one build. Its Verilator run peaks at 1.2 GB in 52 s without coverage and at 1.4 GB in 64 s with it (`make build-top`), down from 19.6 GB, since the long checking tasks of the testbench are compiled once instead of inlined at every call. Those tasks now compile at `-O1`, and the top-level runs take about half the CPU time (`smoke` 5.0, `random1` 16.9 and `isolation` 117 CPU-seconds, against 9.1, 32.7 and 227). The last CI run on 8 cores, before that change, took 3,134 s (52 minutes, against 30). `.ci/run` under `taskset -c 0,1` was not measured with the one build, and `make upset-full`, `make upset-doubles-full` and `make match-top` were not run on the design as it lands |
+| CI time | missed after a second attempt. The upset flips now go through bound writer modules, so every top-level test runs on one build. Its Verilator run peaks at 1.2 GB in 52 s without coverage and at 1.4 GB in 64 s with it (`make build-top`), down from 19.6 GB, since the long checking tasks of the testbench are compiled once instead of inlined at every call. Those tasks now compile at `-O1`, and the top-level runs take about half the CPU time (`smoke` 5.0, `random1` 16.9 and `isolation` 117 CPU-seconds, against 9.1, 32.7 and 227, both builds run side by side with the arguments of `make test-top` and `make isolation`). The last CI run on 8 cores, before that change, took 3,134 s (52 minutes, against 30). `.ci/run` under `taskset -c 0,1` was not measured with the one build, and `make upset-full`, `make upset-doubles-full` and `make match-top` were not run on the design as it lands |
 | Layout | missed after a second attempt. `make pnr` fails, because 9 of its 13 unit runs have no routed result. `pgh_safe` now routes clean at both corners. Its detailed routing had left 11,121 Metal2 spacing and short violations after three iterations, because global routing put 31.8% of Metal2 to use and only 2.9% of Metal4 and left too little Metal2 for the pin access of every cell. `syn/pnr/fastroute.tcl` holds back half of Metal2, and detailed routing then converged in six iterations (12,082, 5,458, 4,941, 211, 3 and 0 violations). `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` routed clean before the Metal2 setting and the TMR check, and were not run again. Every unit over 40,000 cells has a reduced size for its layout run, set in `syn/pnr/config.mk`: `pgh_ldpc` at `Lanes` 8 (51,420 cells and 29 macros by the flow's synthesis), `pgh_llr` at `Lanes` 16 (50,557), `pgh_match` at `Channels` 2 and `Engines` 2 (57,283), `pgh_scrub` at `NumRams` 8 (56,195), `pgh_ladder` at `Partitions` 2, `Channels` 2 and `Contexts` 32 (36,421, 162,586 at full size) and `pgh_regs` at `Partitions` 2 (37,745). `pgh_chan` (51,259), `pgh_bch` (45,635) and `pgh_cpl` (55,858) run at full size (`make pnr-synth-<unit>`). Of these only the ladder and the register file are under 40,000 cells, and none of the nine was laid out, because one layout takes two to three hours on the three cores a session leaves for it. A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. The `tablequiesce` case of `make test-top` faults the table under traffic, quiesces, reloads and then waits for idle. It passed with 591 checks, and 2 of the 9 reads that had ended at the fault were recorded with status memory error |

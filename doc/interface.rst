@@ -710,7 +710,9 @@ set and admission resumes. The apply is refused when any of the following holds.
 * The reserves of all partitions would add up to more than 16, or the reserve
   exceeds the quota.
 * The host context region extends past context 119 or overlaps the region of another
-  enabled partition.
+  partition that is enabled or still has contexts in flight when the settings are
+  checked. A disabled partition counts until its last context has retired, because
+  those contexts keep their context numbers until then.
 * The engine mask, the weight or the hard iteration limit is zero, or the soft
   iteration limit is zero while the soft step is enabled.
 * The patrol budget is not zero and is smaller than the booked cost of the most
@@ -721,8 +723,9 @@ set and admission resumes. The apply is refused when any of the following holds.
 has applied settings without refusal since reset. Otherwise the write is ignored
 and ``apply_refused`` is set. Clearing ``enable`` stops admission. Contexts already
 admitted finish normally. ``RING_BASE``, ``RING_SIZE``, ``CPL_BASE`` and ``CPL_SIZE``
-can be written only while the partition is disabled. Writes at other times are
-ignored.
+can be written only while the partition is disabled and ``PART_STATUS`` shows no
+context in flight, because the contexts of a disabled partition still write their
+records through the completion ring. Writes at other times are ignored.
 
 Engine shares
 ~~~~~~~~~~~~~
@@ -1275,9 +1278,14 @@ never exceed two budgets plus the cost of one step booked earlier. The windows r
 from reset and are common to all partitions.
 
 Patrol decodes are charged to the partition's deficit like host decodes, so patrol
-reads come out of the partition's own weighted share of the engines. A step that waits
-for its booking counts as a context in flight, so an apply of the partition can wait up
-to one budget window for it.
+reads come out of the partition's own weighted share of the engines. A patrol read
+counts as a context in flight of its partition from its admission until it is retired,
+including every cycle in which one of its steps waits for its booking, so an apply of
+the partition waits for the whole patrol read. Bookings go on while the partition is
+disabled or its apply is pending. Because the budget covers the cost of every step, a
+waiting step is booked at the latest at the start of the next budget window. An apply
+can thus wait up to one budget window for each step of the patrol read, plus the time
+of its reads and decodes.
 
 .. list-table:: Patrol result counters (any write clears a counter)
    :header-rows: 1
@@ -1548,13 +1556,24 @@ normally once the logic has left reset.
 An asynchronous reset cannot finish an AXI burst or a channel transfer. You must
 therefore reset the AXI interconnect and the channel sequencers together with the
 block. To reset the block alone, set ``CONTROL.quiesce`` first. Quiesce stops
-admission, descriptor fetches and new channel requests. Transfers already started
+admission, descriptor fetches and new channel requests. A read that the ladder issued
+before the quiesce still sends its channel request, and ``STATUS.idle`` stays clear
+until its transfer and any decode of it have finished. Transfers already started
 finish, decodes and sector writes finish, and ``STATUS.idle`` is set once no AXI
 transaction, channel transfer, decode or write is outstanding. Contexts that were
 waiting for a read stay parked and are lost by the reset, so re-post their
 descriptors afterwards. A finished record that waits for space in a full completion
 ring counts as an outstanding write, so ``STATUS.idle`` stays clear until you consume
 records and the record is written.
+
+Each channel port numbers its requests from 0 again after reset. When the reset ends,
+no sequencer may still hold a request accepted before it, because the late data of
+that request could be taken as data of a new read with the same tag. ``STATUS.idle``
+does not cover this, because a framing fault or timeout retires the reads it fails
+while the sequencer may still sense or transfer them. If a channel has had a fault
+since its sequencer was last reset (``CHANNEL_FAULT[c]`` and
+``SAFE_IRQ_STATUS.channel_fault`` show it), you must reset that sequencer together
+with the block, even after a quiesce.
 
 Clearing ``CONTROL.quiesce`` resumes admission, descriptor fetches and channel
 requests where they stopped. Contexts that were parked waiting for a read are issued

@@ -428,6 +428,7 @@ module pgh_regs
       .request_i     (apply_request),
       .shadow_i      (shadow),
       .active_i      (config_o),
+      .in_flight_i   (in_flight_i),
       .commit_o      (apply_commit),
       .refuse_o      (apply_refuse),
       .tmr_mismatch_o(apply_mismatch)

@@ -10,6 +10,7 @@ module pgh_regs_apply
     input logic [Partitions-1:0] request_i,
     input partition_config_t [Partitions-1:0] shadow_i,
     input partition_config_t [Partitions-1:0] active_i,
+    input logic [Partitions-1:0] in_flight_i,
     output logic [Partitions-1:0] commit_o,
     output logic [Partitions-1:0] refuse_o,
     output logic tmr_mismatch_o
@@ -97,12 +98,16 @@ module pgh_regs_apply
   assign reserve_sum = active_total_q - ReserveSumWidth'(active_i[select_q.partition].reserve) +
       ReserveSumWidth'(candidate.reserve);
 
-  // Compare regions with every other enabled partition
+  // Compare regions with every other partition that is enabled or has contexts in flight
+  // A disabled partition keeps using its context numbers until its last context retires. Its
+  // flag is taken in the check cycle itself, which is safe because a disabled partition gains
+  // no context and a flag that has dropped leaves none in use.
   assign candidate_end = (ContextWidth + 2)'(candidate.region_base) +
       (ContextWidth + 2)'(candidate.region_size);
   always_comb begin
     for (int p = 0; p < Partitions; p++) begin
-      overlap[p] = partition_t'(p) != select_q.partition && active_i[p].enable &&
+      overlap[p] = partition_t'(p) != select_q.partition &&
+          (active_i[p].enable || in_flight_i[p]) &&
           candidate.region_size != '0 && active_i[p].region_size != '0 &&
           (ContextWidth + 2)'(candidate.region_base) <
           (ContextWidth + 2)'(active_i[p].region_base) +
@@ -138,5 +143,6 @@ module pgh_regs_apply
 
   `PGH_ASSERT(OneOutcome, $onehot0(commit_o | refuse_o))
   `PGH_ASSERT(ActiveTotalCurrent, select_q.valid |-> active_total_q == active_total)
+  `PGH_ASSERT(CheckedWithoutOwnContexts, select_q.valid |-> !in_flight_i[select_q.partition])
 
 endmodule

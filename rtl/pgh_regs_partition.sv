@@ -95,6 +95,7 @@ module pgh_regs_partition
   logic output_empty;
   logic [CountWidth-1:0] unread;
   logic clear_error;
+  logic ring_writable;
   logic [ApbDataWidth-1:0] data;
 
   assign data = register_data_i;
@@ -134,6 +135,10 @@ module pgh_regs_partition
   assign clear_error = register_write_i && register_index_i == RegPartControl && data[2] &&
       control_q.error && prefetch_q.outstanding == '0;
 
+  // Hold the ring registers while contexts are in flight, even with the partition disabled,
+  // because those contexts still write their records through CPL_BASE and CPL_SIZE.
+  assign ring_writable = !control_q.enabled && !in_flight_i;
+
   always_comb begin
     control_d = control_q;
     ring_d = ring_q;
@@ -162,23 +167,23 @@ module pgh_regs_partition
     if (register_write_i) begin
       unique case (register_index_i)
         RegRingBase: begin
-          if (!control_q.enabled) begin
+          if (ring_writable) begin
             ring_d.ring_base = data[AxiAddrWidth-1:RingBaseShift];
           end
         end
         RegRingSize: begin
-          if (!control_q.enabled) begin
+          if (ring_writable) begin
             ring_d.ring_size = data[3:0];
           end
         end
         RegRingProducer: ring_d.ring_producer = data[15:0];
         RegCplBase: begin
-          if (!control_q.enabled) begin
+          if (ring_writable) begin
             ring_d.cpl_base = data[AxiAddrWidth-1:CplBaseShift];
           end
         end
         RegCplSize: begin
-          if (!control_q.enabled) begin
+          if (ring_writable) begin
             ring_d.cpl_size = data[3:0];
           end
         end
@@ -485,6 +490,8 @@ module pgh_regs_partition
   `PGH_ASSERT(StageOrRead, !(prefetch_q.staged && prefetch_q.reading))
   `PGH_ASSERT(HeldInQueue,
               prefetch_q.count >= CountWidth'(prefetch_q.staged) + CountWidth'(prefetch_q.reading))
+  `PGH_ASSERT(RingSettingsHeld, !ring_writable |=> $stable(
+              {ring_q.ring_base, ring_q.ring_size, ring_q.cpl_base, ring_q.cpl_size}))
   `PGH_ASSERT(ApplyOutcomeOnce, !(apply_commit_i && apply_refuse_i))
   `PGH_ASSERT(ApplyOutcomePending, (apply_commit_i || apply_refuse_i) |-> control_q.apply_pending)
   `PGH_ASSERT_STABLE(DescriptorStable, descriptor_valid_o, descriptor_ready_i, descriptor_o)

@@ -923,6 +923,238 @@ module tb_pgh_regs;
     apb_write(part(0, 'h20), 32'h0);
   endtask
 
+  // Partitions of the in-flight tests
+  localparam int BusyPartition = 6;
+  localparam int ApplyPartition = 5;
+
+  // Flags sampled at every rising edge while an edge case runs
+  bit edge_watch = 1'b0;
+  bit edge_flag[$];
+  bit edge_irq[$];
+  bit write_flag = 1'b0;
+  bit write_flag_before = 1'b0;
+  bit flag_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (edge_watch) begin
+      edge_flag.push_back(in_flight[BusyPartition]);
+      edge_irq.push_back(irq);
+    end
+    if (apb_psel && apb_penable && apb_pready && apb_pwrite) begin
+      write_flag = in_flight[BusyPartition];
+      write_flag_before = flag_before;
+    end
+    flag_before = in_flight[BusyPartition];
+  end
+
+  function automatic bit regions_overlap(input int base, input int size, input int other_base,
+                                         input int other_size);
+    return size != 0 && other_size != 0 && base < other_base + other_size &&
+        other_base < base + size;
+  endfunction
+
+  task automatic apply_region(input int p, input int base, input int size, output bit refused);
+    apb_write(part(p, 'h28), {16'h0, 8'(size), 8'(base)});
+    apply(p, refused);
+  endtask
+
+  task automatic test_apply_in_flight();
+    settings_t busy_settings;
+    int busy_base;
+    int busy_size;
+    int cases[6][2];
+    bit refused;
+    bit accepted_at_edge;
+    bit refused_at_edge;
+    $display("[%0d] apply against a disabled partition with contexts in flight", cycle);
+    apb_write(12'h00C, 32'h3F_FFFF);
+
+    // Enable the busy partition, then disable it with contexts in flight
+    busy_settings = good_settings(BusyPartition);
+    busy_base = busy_settings.region[6:0];
+    busy_size = busy_settings.region[14:8];
+    write_settings(BusyPartition, busy_settings);
+    apply(BusyPartition, refused);
+    check(!refused, "busy partition settings applied");
+    write_settings(ApplyPartition, good_settings(ApplyPartition));
+    apply(ApplyPartition, refused);
+    check(!refused, "applying partition settings applied");
+    apb_write(part(BusyPartition, 'h20), 32'h1);
+    in_flight[BusyPartition] = 1'b1;
+    apb_write(part(BusyPartition, 'h20), 32'h0);
+    expect_read(part(BusyPartition, 'h24), 32'h10, "busy partition disabled with contexts in flight");
+
+    // Regions inside, at both ends of, around and beside the busy region
+    cases = '{
+        '{busy_base + 6, 6},
+        '{busy_base - 5, 6},
+        '{busy_base + busy_size - 1, 4},
+        '{busy_base - 6, 6},
+        '{busy_base + busy_size, 4},
+        '{busy_base - 2, busy_size + 8}
+    };
+    foreach (cases[i]) begin
+      partition_config_t previous;
+      bit expected;
+      previous = config_active[ApplyPartition];
+      expected = regions_overlap(cases[i][0], cases[i][1], busy_base, busy_size);
+      apply_region(ApplyPartition, cases[i][0], cases[i][1], refused);
+      check(refused == expected, $sformatf(
+            "region %0d+%0d against a busy region %0d+%0d: refused %0d, expected %0d",
+            cases[i][0], cases[i][1], busy_base, busy_size, refused, expected));
+      if (expected) begin
+        check(config_active[ApplyPartition] == previous, "refused apply keeps active settings");
+      end else begin
+        check(config_active[ApplyPartition].region_base == 7'(cases[i][0]) &&
+              config_active[ApplyPartition].region_size == 8'(cases[i][1]),
+              "accepted region reaches config_o");
+      end
+    end
+
+    // The same overlapping apply passes once the contexts have retired
+    apply_region(ApplyPartition, cases[0][0], cases[0][1], refused);
+    check(refused, "overlap refused while the busy partition has contexts in flight");
+    in_flight[BusyPartition] = 1'b0;
+    expect_read(part(BusyPartition, 'h24), 32'h0, "busy partition drained");
+    apply_region(ApplyPartition, cases[0][0], cases[0][1], refused);
+    check(!refused, "overlap accepted once the busy partition has drained");
+    check(config_active[ApplyPartition].region_base == 7'(cases[0][0]),
+          "drained apply reaches config_o");
+
+    // Drop the flag at every cycle around the check
+    // The outcome is registered, so the check is the cycle before irq_o rises and uses the
+    // flag of that cycle.
+    apb_write(12'h010, 32'h1 << 21);
+    accepted_at_edge = 1'b0;
+    refused_at_edge = 1'b0;
+    for (int delay = 0; delay < 12; delay++) begin
+      int outcome;
+      logic [31:0] status;
+      in_flight[BusyPartition] = 1'b1;
+      apb_write(12'h00C, 32'h3F_FFFF);
+      edge_flag = {};
+      edge_irq = {};
+      edge_watch = 1'b1;
+      fork
+        apb_write(part(ApplyPartition, 'h20), 32'h2);
+        begin
+          repeat (delay) @(negedge clk);
+          in_flight[BusyPartition] = 1'b0;
+        end
+      join
+      for (int wait_count = 0; wait_count < 100 && !irq; wait_count++) @(negedge clk);
+      wait_cycles(2);
+      edge_watch = 1'b0;
+      outcome = -1;
+      foreach (edge_irq[k]) begin
+        if (outcome < 0 && edge_irq[k]) outcome = k;
+      end
+      apb_read(part(ApplyPartition, 'h24), status);
+      check(outcome >= 2 && !status[1], $sformatf("apply with the flag dropped after %0d cycles ends",
+                                                 delay));
+      if (outcome >= 2) begin
+        check(status[2] == edge_flag[outcome-1], $sformatf(
+              "flag dropped after %0d cycles: refused %0d, flag in the check cycle %0d",
+              delay, status[2], edge_flag[outcome-1]));
+        if (!status[2] && edge_flag[outcome-2]) accepted_at_edge = 1'b1;
+        if (status[2] && !edge_flag[outcome]) refused_at_edge = 1'b1;
+      end
+    end
+    check(accepted_at_edge, "an apply accepted with the flag dropped in the check cycle");
+    check(refused_at_edge, "an apply refused with the flag dropped in the cycle after the check");
+
+    in_flight[BusyPartition] = 1'b0;
+    apb_write(12'h010, 32'h0);
+    apb_write(12'h00C, 32'h3F_FFFF);
+  endtask
+
+  // Ring registers of a disabled partition with contexts in flight
+  task automatic test_ring_in_flight();
+    logic [11:0] offsets[4];
+    logic [31:0] masks[4];
+    logic [31:0] first[4];
+    logic [31:0] second[4];
+    bit taken_at_edge;
+    $display("[%0d] ring registers of a disabled partition with contexts in flight", cycle);
+    offsets = '{'h00, 'h04, 'h10, 'h14};
+    masks = '{32'hFFFF_FFE0, 32'hF, 32'hFFFF_FFF0, 32'hF};
+    first = '{32'h2000_0040, 32'h3, 32'h3000_0010, 32'h2};
+    second = '{32'h2100_0020, 32'h5, 32'h3100_0030, 32'h6};
+    expect_read(part(BusyPartition, 'h24), 32'h0, "ring partition disabled and drained");
+
+    // Written while disabled and drained
+    foreach (offsets[k]) apb_write(part(BusyPartition, offsets[k]), first[k]);
+    foreach (offsets[k]) begin
+      expect_read(part(BusyPartition, offsets[k]), first[k], "ring register taken while drained");
+    end
+
+    // Ignored while contexts are in flight
+    in_flight[BusyPartition] = 1'b1;
+    foreach (offsets[k]) apb_write(part(BusyPartition, offsets[k]), second[k]);
+    foreach (offsets[k]) begin
+      expect_read(part(BusyPartition, offsets[k]), first[k],
+                  "ring register ignored while disabled with contexts in flight");
+    end
+    check(completion_ring[BusyPartition].base == first[2] &&
+          completion_ring[BusyPartition].size_log2 == 4'(first[3]),
+          "completion ring output held while contexts are in flight");
+    apb_write(part(BusyPartition, 'h08), 32'h12);
+    apb_write(part(BusyPartition, 'h18), 32'h34);
+    expect_read(part(BusyPartition, 'h08), 32'h12, "RING_PRODUCER writable while in flight");
+    expect_read(part(BusyPartition, 'h18), 32'h34, "CPL_CONSUMER writable while in flight");
+    apb_write(part(BusyPartition, 'h08), 32'h0);
+    apb_write(part(BusyPartition, 'h18), 32'h0);
+
+    // Taken again once the contexts have retired
+    in_flight[BusyPartition] = 1'b0;
+    foreach (offsets[k]) apb_write(part(BusyPartition, offsets[k]), second[k]);
+    foreach (offsets[k]) begin
+      expect_read(part(BusyPartition, offsets[k]), second[k], "ring register taken after drain");
+    end
+    check(completion_ring[BusyPartition].base == second[2] &&
+          completion_ring[BusyPartition].size_log2 == 4'(second[3]),
+          "completion ring output follows after drain");
+
+    // Drop the flag at every cycle around the write, which counts in its completing cycle
+    taken_at_edge = 1'b0;
+    foreach (offsets[k]) begin
+      bit taken_seen;
+      bit ignored_seen;
+      logic [31:0] previous;
+      taken_seen = 1'b0;
+      ignored_seen = 1'b0;
+      previous = second[k];
+      for (int delay = 1; delay < 7; delay++) begin
+        logic [31:0] value;
+        logic [31:0] expected;
+        value = (first[k] + 32'h0000_0101 * delay) & masks[k];
+        @(negedge clk);
+        in_flight[BusyPartition] = 1'b1;
+        fork
+          apb_write(part(BusyPartition, offsets[k]), value);
+          begin
+            repeat (delay) @(negedge clk);
+            in_flight[BusyPartition] = 1'b0;
+          end
+        join
+        expected = write_flag ? previous : value;
+        expect_read(part(BusyPartition, offsets[k]), expected, $sformatf(
+                    "ring register with the flag dropped after %0d cycles (flag %0d)",
+                    delay, write_flag));
+        if (write_flag) ignored_seen = 1'b1;
+        else taken_seen = 1'b1;
+        if (!write_flag && write_flag_before) taken_at_edge = 1'b1;
+        previous = expected;
+      end
+      check(taken_seen && ignored_seen, $sformatf(
+            "ring register 0x%02h both taken and ignored around the drain", offsets[k]));
+    end
+    check(taken_at_edge, "a ring write taken with the flag dropped in its completing cycle");
+
+    in_flight[BusyPartition] = 1'b0;
+    foreach (offsets[k]) apb_write(part(BusyPartition, offsets[k]), 0);
+  endtask
+
   function automatic partition_config_t tb_default_config();
     partition_config_t c;
     c = '0;
@@ -1681,6 +1913,8 @@ module tb_pgh_regs;
     test_table();
     test_table_while_decoding();
     test_apply();
+    test_apply_in_flight();
+    test_ring_in_flight();
     test_fetch();
     test_quiesce();
     test_counters();

@@ -719,13 +719,22 @@ set and admission resumes. The apply is refused when any of the following holds.
   expensive enabled step, ``(limit + 1) * 320 + 64`` engine cycles, or larger than
   8,192.
 
-``PART_CONTROL.enable`` can be set only while the table is loaded and the partition
-has applied settings without refusal since reset. Otherwise the write is ignored
-and ``apply_refused`` is set. Clearing ``enable`` stops admission. Contexts already
-admitted finish normally. ``RING_BASE``, ``RING_SIZE``, ``CPL_BASE`` and ``CPL_SIZE``
-can be written only while the partition is disabled and ``PART_STATUS`` shows no
-context in flight, because the contexts of a disabled partition still write their
-records through the completion ring. Writes at other times are ignored.
+``PART_CONTROL.enable`` can be set only while the table is loaded, the partition
+has applied settings without refusal since reset, and its active host context region
+does not overlap the active region of another partition that is enabled or still has
+contexts in flight. Otherwise the write is ignored and ``apply_refused`` is set. The
+region is checked again at the enable because another partition may have applied an
+overlapping region while this one was disabled and drained. Regions overlap by the
+same rule as in the apply check, and a region of zero contexts overlaps none. When
+your enable write falls in the same cycle as the apply check of another partition,
+the enable is decided first and the check counts the partition as enabled. The two
+can thus never both succeed with overlapping regions.
+
+Clearing ``enable`` stops admission. Contexts already admitted finish normally.
+``RING_BASE``, ``RING_SIZE``, ``CPL_BASE`` and ``CPL_SIZE`` can be written only while
+the partition is disabled and ``PART_STATUS`` shows no context in flight, because the
+contexts of a disabled partition still write their records through the completion
+ring. Writes at other times are ignored.
 
 Engine shares
 ~~~~~~~~~~~~~

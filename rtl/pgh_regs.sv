@@ -140,6 +140,8 @@ module pgh_regs
   partition_config_t [Partitions-1:0] shadow;
   logic [Partitions-1:0] apply_commit;
   logic [Partitions-1:0] apply_refuse;
+  logic [Partitions-1:0] enable_accept;
+  logic enable_overlap;
   logic [Partitions-1:0] fetch_request;
   address_t [Partitions-1:0] fetch_address;
   logic [Partitions-1:0] fetch_grant;
@@ -388,6 +390,8 @@ module pgh_regs
         .config_o             (config_o[p]),
         .apply_commit_i       (apply_commit[p]),
         .apply_refuse_i       (apply_refuse[p]),
+        .enable_overlap_i     (enable_overlap),
+        .enable_accept_o      (enable_accept[p]),
         .fetch_request_o      (fetch_request[p]),
         .fetch_address_o      (fetch_address[p]),
         .fetch_grant_i        (fetch_grant[p]),
@@ -423,15 +427,18 @@ module pgh_regs
   pgh_regs_apply #(
       .Partitions(Partitions)
   ) u_apply (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .request_i     (apply_request),
-      .shadow_i      (shadow),
-      .active_i      (config_o),
-      .in_flight_i   (in_flight_i),
-      .commit_o      (apply_commit),
-      .refuse_o      (apply_refuse),
-      .tmr_mismatch_o(apply_mismatch)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .request_i         (apply_request),
+      .shadow_i          (shadow),
+      .active_i          (config_o),
+      .in_flight_i       (in_flight_i),
+      .enable_partition_i(partition_select),
+      .enable_accept_i   (enable_accept),
+      .enable_overlap_o  (enable_overlap),
+      .commit_o          (apply_commit),
+      .refuse_o          (apply_refuse),
+      .tmr_mismatch_o    (apply_mismatch)
   );
 
   // Descriptor fetch and prefetch RAM

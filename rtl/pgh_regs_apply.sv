@@ -11,6 +11,9 @@ module pgh_regs_apply
     input partition_config_t [Partitions-1:0] shadow_i,
     input partition_config_t [Partitions-1:0] active_i,
     input logic [Partitions-1:0] in_flight_i,
+    input partition_t enable_partition_i,
+    input logic [Partitions-1:0] enable_accept_i,
+    output logic enable_overlap_o,
     output logic [Partitions-1:0] commit_o,
     output logic [Partitions-1:0] refuse_o,
     output logic tmr_mismatch_o
@@ -38,6 +41,7 @@ module pgh_regs_apply
   logic total_mismatch;
   logic [ContextWidth+1:0] candidate_end;
   logic [Partitions-1:0] overlap;
+  logic [Partitions-1:0] enable_overlap;
   iteration_t costly_limit;
   logic [CycleCountWidth+1:0] step_cost;
   logic reserve_refused;
@@ -45,6 +49,18 @@ module pgh_regs_apply
   logic zero_refused;
   logic budget_refused;
   logic refused;
+
+  // Test two host context regions for a shared context
+  function automatic logic regions_overlap(input context_t base, input logic [ContextWidth:0] size,
+                                           input context_t other_base,
+                                           input logic [ContextWidth:0] other_size);
+    logic [ContextWidth+1:0] first;
+    logic [ContextWidth+1:0] second;
+    first = (ContextWidth + 2)'(base);
+    second = (ContextWidth + 2)'(other_base);
+    return size != '0 && other_size != '0 && first < second + (ContextWidth + 2)'(other_size) &&
+        second < first + (ContextWidth + 2)'(size);
+  endfunction
 
   // Pick the lowest waiting partition, one check every other cycle
   always_comb begin
@@ -101,20 +117,30 @@ module pgh_regs_apply
   // Compare regions with every other partition that is enabled or has contexts in flight
   // A disabled partition keeps using its context numbers until its last context retires. Its
   // flag is taken in the check cycle itself, which is safe because a disabled partition gains
-  // no context and a flag that has dropped leaves none in use.
+  // no context and a flag that has dropped leaves none in use. An enable accepted in the check
+  // cycle counts as enabled, so that the enable goes first and the apply is the one refused.
   assign candidate_end = (ContextWidth + 2)'(candidate.region_base) +
       (ContextWidth + 2)'(candidate.region_size);
   always_comb begin
     for (int p = 0; p < Partitions; p++) begin
       overlap[p] = partition_t'(p) != select_q.partition &&
-          (active_i[p].enable || in_flight_i[p]) &&
-          candidate.region_size != '0 && active_i[p].region_size != '0 &&
-          (ContextWidth + 2)'(candidate.region_base) <
-          (ContextWidth + 2)'(active_i[p].region_base) +
-          (ContextWidth + 2)'(active_i[p].region_size) &&
-          (ContextWidth + 2)'(active_i[p].region_base) < candidate_end;
+          (active_i[p].enable || enable_accept_i[p] || in_flight_i[p]) &&
+          regions_overlap(candidate.region_base, candidate.region_size, active_i[p].region_base,
+                          active_i[p].region_size);
     end
   end
+
+  // Check the active region of a partition being enabled against the other partitions
+  always_comb begin
+    for (int p = 0; p < Partitions; p++) begin
+      enable_overlap[p] = partition_t'(p) != enable_partition_i &&
+          (active_i[p].enable || in_flight_i[p]) &&
+          regions_overlap(active_i[enable_partition_i].region_base,
+                          active_i[enable_partition_i].region_size, active_i[p].region_base,
+                          active_i[p].region_size);
+    end
+  end
+  assign enable_overlap_o = |enable_overlap;
 
   // Cost of the most expensive enabled step
   assign costly_limit = (candidate.soft_enable && candidate.soft_limit > candidate.hard_limit) ?
@@ -141,8 +167,26 @@ module pgh_regs_apply
     end
   end
 
+  // Test that no two enabled partitions share a context
+  function automatic logic enabled_regions_apart(input partition_config_t [Partitions-1:0] active);
+    logic apart;
+    apart = 1'b1;
+    for (int p = 0; p < Partitions; p++) begin
+      for (int q = p + 1; q < Partitions; q++) begin
+        if (active[p].enable && active[q].enable &&
+            regions_overlap(active[p].region_base, active[p].region_size, active[q].region_base,
+                            active[q].region_size)) begin
+          apart = 1'b0;
+        end
+      end
+    end
+    return apart;
+  endfunction
+
   `PGH_ASSERT(OneOutcome, $onehot0(commit_o | refuse_o))
   `PGH_ASSERT(ActiveTotalCurrent, select_q.valid |-> active_total_q == active_total)
   `PGH_ASSERT(CheckedWithoutOwnContexts, select_q.valid |-> !in_flight_i[select_q.partition])
+  `PGH_ASSERT(OneEnableAtOnce, $onehot0(enable_accept_i))
+  `PGH_ASSERT(EnabledRegionsApart, enabled_regions_apart(active_i))
 
 endmodule

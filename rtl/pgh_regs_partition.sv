@@ -21,6 +21,8 @@ module pgh_regs_partition
     output partition_config_t config_o,
     input logic apply_commit_i,
     input logic apply_refuse_i,
+    input logic enable_overlap_i,
+    output logic enable_accept_o,
     // descriptor fetch
     output logic fetch_request_o,
     output address_t fetch_address_o,
@@ -135,6 +137,10 @@ module pgh_regs_partition
   assign clear_error = register_write_i && register_index_i == RegPartControl && data[2] &&
       control_q.error && prefetch_q.outstanding == '0;
 
+  // Enable only with a loaded table, applied settings and a region clear of the others
+  assign enable_accept_o = register_write_i && register_index_i == RegPartControl && data[0] &&
+      !control_q.enabled && table_loaded_i && control_q.applied && !enable_overlap_i;
+
   // Hold the ring registers while contexts are in flight, even with the partition disabled,
   // because those contexts still write their records through CPL_BASE and CPL_SIZE.
   assign ring_writable = !control_q.enabled && !in_flight_i;
@@ -191,12 +197,10 @@ module pgh_regs_partition
         RegPartControl: begin
           if (!data[0]) begin
             control_d.enabled = 1'b0;
+          end else if (enable_accept_o) begin
+            control_d.enabled = 1'b1;
           end else if (!control_q.enabled) begin
-            if (table_loaded_i && control_q.applied) begin
-              control_d.enabled = 1'b1;
-            end else begin
-              control_d.apply_refused = 1'b1;
-            end
+            control_d.apply_refused = 1'b1;
           end
           if (data[1] && !control_q.apply_pending) begin
             control_d.apply_pending = 1'b1;

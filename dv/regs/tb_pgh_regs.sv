@@ -187,6 +187,7 @@ module tb_pgh_regs;
   logic inject_on_write = 1'b0;
   logic [NumPartitions-1:0] inject_written = '0;
   logic [NumPartitions-1:0] inject_error = '0;
+  int unsigned last_write_cycle = 0;
 
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [31:0] read_data,
@@ -201,6 +202,7 @@ module tb_pgh_regs;
     @(negedge clk);
     apb_penable = 1'b1;
     do @(negedge clk); while (!apb_pready);
+    if (write) last_write_cycle = cycle;
     read_data = apb_prdata;
     error = apb_pslverr;
     if (inject_on_write) begin
@@ -1068,6 +1070,228 @@ module tb_pgh_regs;
     apb_write(12'h00C, 32'h3F_FFFF);
   endtask
 
+  // Partitions of the enable tests
+  localparam int ReturningPartition = 6;
+  localparam int ClaimingPartition = 5;
+  localparam int SeparateBase = 100;
+  localparam int SeparateSize = 6;
+
+  // Regions and enables that the enable tests expect
+  int region_base[NumPartitions];
+  int region_size[NumPartitions];
+  bit enabled[NumPartitions];
+
+  // Predict a refused enable from the regions of the other partitions
+  function automatic bit enable_collides(input int p);
+    bit collides;
+    collides = 1'b0;
+    for (int other = 0; other < NumPartitions; other++) begin
+      if (other != p && (enabled[other] || in_flight[other]) &&
+          regions_overlap(region_base[p], region_size[p], region_base[other], region_size[other]))
+        collides = 1'b1;
+    end
+    return collides;
+  endfunction
+
+  // Apply a region that the prediction accepts
+  task automatic claim_region(input int p, input int base, input int size);
+    bit refused;
+    bit expected;
+    region_base[p] = base;
+    region_size[p] = size;
+    expected = enable_collides(p);
+    apply_region(p, base, size, refused);
+    check(!expected && !refused, $sformatf("partition %0d applies region %0d+%0d", p, base, size));
+  endtask
+
+  // Write the enable and compare the outcome with the prediction
+  task automatic enable_and_check(input int p, input string what);
+    bit expected_refused;
+    logic [31:0] status;
+    expected_refused = enable_collides(p);
+    apb_write(part(p, 'h20), 32'h1);
+    apb_read(part(p, 'h24), status);
+    check(status[0] == !expected_refused && config_active[p].enable == !expected_refused &&
+          admit_enable[p] == !expected_refused, $sformatf(
+          "%s: partition %0d region %0d+%0d enabled %0d, expected %0d", what, p, region_base[p],
+          region_size[p], status[0], !expected_refused));
+    if (expected_refused) begin
+      check(status[2], $sformatf("%s: refused enable sets apply_refused", what));
+    end
+    enabled[p] = !expected_refused;
+  endtask
+
+  task automatic disable_partition(input int p);
+    apb_write(part(p, 'h20), 32'h0);
+    enabled[p] = 1'b0;
+  endtask
+
+  task automatic test_enable_region();
+    settings_t s;
+    int returning_base;
+    int returning_size;
+    int cases[7][2];
+    bit refused;
+    $display("[%0d] enable against the regions of the other partitions", cycle);
+    apb_write(12'h00C, 32'h3F_FFFF);
+    in_flight = '0;
+    for (int p = 0; p < NumPartitions; p++) disable_partition(p);
+    check(table_loaded, "table loaded for the enable tests");
+
+    // Start both partitions from full settings in separate regions
+    s = good_settings(ReturningPartition);
+    returning_base = s.region[6:0];
+    returning_size = s.region[14:8];
+    region_base[ReturningPartition] = returning_base;
+    region_size[ReturningPartition] = returning_size;
+    write_settings(ReturningPartition, s);
+    apply(ReturningPartition, refused);
+    check(!refused, "returning partition settings applied");
+    s = good_settings(ClaimingPartition);
+    s.region = {16'h0, 8'(SeparateSize), 8'(SeparateBase)};
+    region_base[ClaimingPartition] = SeparateBase;
+    region_size[ClaimingPartition] = SeparateSize;
+    write_settings(ClaimingPartition, s);
+    apply(ClaimingPartition, refused);
+    check(!refused, "claiming partition settings applied");
+
+    // Claim the region of a disabled and drained partition, then bring that partition back
+    enable_and_check(ReturningPartition, "returning partition enabled first");
+    disable_partition(ReturningPartition);
+    claim_region(ClaimingPartition, returning_base + 4, 8);
+    enable_and_check(ClaimingPartition, "claiming partition enabled on the claimed region");
+    enable_and_check(ReturningPartition, "returning partition enabled on its old region");
+    check(!config_active[ReturningPartition].enable && config_active[ClaimingPartition].enable,
+          "only the claiming partition admits on the shared contexts");
+
+    // Count a disabled partition with contexts in flight until it drains
+    in_flight[ClaimingPartition] = 1'b1;
+    disable_partition(ClaimingPartition);
+    enable_and_check(ReturningPartition, "enable against a disabled partition in flight");
+    in_flight[ClaimingPartition] = 1'b0;
+    enable_and_check(ReturningPartition, "enable once the other partition has drained");
+    enable_and_check(ClaimingPartition, "enable against the returning partition");
+
+    // Regions inside, at both ends of, around, beside and empty within the returning region
+    cases = '{
+        '{returning_base + 2, 4},
+        '{returning_base - 3, 4},
+        '{returning_base + returning_size - 1, 5},
+        '{returning_base - 2, returning_size + 4},
+        '{returning_base - 4, 4},
+        '{returning_base + returning_size, 4},
+        '{returning_base + 3, 0}
+    };
+    foreach (cases[i]) begin
+      disable_partition(ReturningPartition);
+      disable_partition(ClaimingPartition);
+      claim_region(ClaimingPartition, cases[i][0], cases[i][1]);
+      enable_and_check(ReturningPartition, "returning partition enabled beside a disabled one");
+      enable_and_check(ClaimingPartition, $sformatf("region %0d+%0d against %0d+%0d",
+                       cases[i][0], cases[i][1], returning_base, returning_size));
+    end
+    disable_partition(ReturningPartition);
+    disable_partition(ClaimingPartition);
+
+    test_enable_meets_apply(returning_base, returning_size);
+
+    for (int p = 0; p < NumPartitions; p++) disable_partition(p);
+    apb_write(12'h010, 32'h0);
+    apb_write(12'h00C, 32'h3F_FFFF);
+  endtask
+
+  // Meet the enable write with the apply check of the other partition
+  // The claiming partition is enabled on a separate region and waits to apply a region that
+  // overlaps the returning one. Dropping its flag at every cycle around the enable write moves
+  // the check before, into and after the cycle of the write.
+  task automatic test_enable_meets_apply(input int returning_base, input int returning_size);
+    int overlap_base;
+    int overlap_size;
+    bit met_before;
+    bit met_same;
+    bit met_after;
+    $display("[%0d] enable write in the cycle of another partition's apply check", cycle);
+    overlap_base = returning_base + 3;
+    overlap_size = 6;
+    check(regions_overlap(overlap_base, overlap_size, returning_base, returning_size) &&
+          !regions_overlap(SeparateBase, SeparateSize, returning_base, returning_size),
+          "meeting regions overlap the returning region and stay apart from it");
+    apb_write(12'h010, 32'h1 << 21);
+    met_before = 1'b0;
+    met_same = 1'b0;
+    met_after = 1'b0;
+    for (int delay = 0; delay < 8; delay++) begin
+      int irq_cycle;
+      int check_cycle;
+      int write_cycle;
+      bit enable_first;
+      bit expect_apply;
+      bit expect_enable;
+      bit applied_overlap;
+      logic [31:0] returning_status;
+      logic [31:0] claiming_status;
+
+      // Enable the claiming partition apart and hold its overlapping apply
+      disable_partition(ReturningPartition);
+      disable_partition(ClaimingPartition);
+      claim_region(ClaimingPartition, SeparateBase, SeparateSize);
+      enable_and_check(ClaimingPartition, "claiming partition enabled apart");
+      in_flight[ClaimingPartition] = 1'b1;
+      apb_write(part(ClaimingPartition, 'h28), {16'h0, 8'(overlap_size), 8'(overlap_base)});
+      apb_write(part(ClaimingPartition, 'h20), 32'h3);
+      apb_write(12'h00C, 32'h3F_FFFF);
+      wait_cycles(4);
+
+      // Enable the returning partition while the flag drops
+      irq_cycle = -1;
+      fork
+        apb_write(part(ReturningPartition, 'h20), 32'h1);
+        begin
+          repeat (delay) @(negedge clk);
+          in_flight[ClaimingPartition] = 1'b0;
+        end
+        begin
+          for (int k = 0; k < 40 && irq_cycle < 0; k++) begin
+            @(negedge clk);
+            if (irq) irq_cycle = cycle;
+          end
+        end
+      join
+      write_cycle = last_write_cycle;
+
+      // Expect the side that comes first to win
+      // The outcome is registered, so the check is the cycle before irq_o rises.
+      check_cycle = irq_cycle - 1;
+      enable_first = write_cycle <= check_cycle;
+      expect_apply = !enable_first;
+      expect_enable = enable_first;
+      if (write_cycle < check_cycle) met_before = 1'b1;
+      if (write_cycle == check_cycle) met_same = 1'b1;
+      if (write_cycle > check_cycle) met_after = 1'b1;
+      $display("  flag dropped after %0d cycles: enable write in cycle %0d, check in cycle %0d",
+               delay, write_cycle, check_cycle);
+      apb_read(part(ReturningPartition, 'h24), returning_status);
+      apb_read(part(ClaimingPartition, 'h24), claiming_status);
+      applied_overlap = config_active[ClaimingPartition].region_base == 7'(overlap_base) &&
+          config_active[ClaimingPartition].region_size == 8'(overlap_size);
+      check(irq_cycle >= 0 && !claiming_status[1], $sformatf(
+            "apply with the flag dropped after %0d cycles ends", delay));
+      check(applied_overlap == expect_apply && claiming_status[2] == !expect_apply, $sformatf(
+            "enable write in cycle %0d, apply check in cycle %0d: apply taken %0d, expected %0d",
+            write_cycle, check_cycle, applied_overlap, expect_apply));
+      check(returning_status[0] == expect_enable, $sformatf(
+            "enable write in cycle %0d, apply check in cycle %0d: enable taken %0d, expected %0d",
+            write_cycle, check_cycle, returning_status[0], expect_enable));
+      check(!(returning_status[0] && applied_overlap), $sformatf(
+            "enable and apply never both taken on overlapping regions (flag dropped after %0d)",
+            delay));
+      enabled[ReturningPartition] = returning_status[0];
+    end
+    check(met_before && met_same && met_after,
+          "apply checks before, in and after the cycle of the enable write");
+    in_flight[ClaimingPartition] = 1'b0;
+  endtask
+
   // Ring registers of a disabled partition with contexts in flight
   task automatic test_ring_in_flight();
     logic [11:0] offsets[4];
@@ -1915,6 +2139,7 @@ module tb_pgh_regs;
     test_apply();
     test_apply_in_flight();
     test_ring_in_flight();
+    test_enable_region();
     test_fetch();
     test_quiesce();
     test_counters();

@@ -107,6 +107,10 @@ module tb_pgh_scrub;
       .request_i     (apply_request),
       .shadow_i      (shadow),
       .active_i      (active),
+      .in_flight_i   ('0),
+      .enable_partition_i('0),
+      .enable_accept_i('0),
+      .enable_overlap_o(),
       .commit_o      (apply_commit),
       .refuse_o      (apply_refuse),
       .tmr_mismatch_o(apply_mismatch)

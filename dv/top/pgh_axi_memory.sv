@@ -79,6 +79,8 @@ module pgh_axi_memory
   int reads_open;
   int serial_count;
   longint cycle;
+  logic arready_q;
+  logic [NumIds-1:0] held_read_ids_q;
 
   // Settings the test may change
   int aw_percent = 100;
@@ -88,6 +90,7 @@ module pgh_axi_memory
   int r_percent = 100;
   int response_delay = 4;
   int read_delay = 8;
+  logic [NumIds-1:0] held_read_ids = '0;
   range_t write_error_ranges[$];
   range_t read_error_ranges[$];
   range_t allowed_writes[$];
@@ -292,7 +295,8 @@ module pgh_axi_memory
       bvalid_o <= 1'b0;
       bid_o <= '0;
       bresp_o <= RespOkay;
-      arready_o <= 1'b0;
+      arready_q <= 1'b0;
+      held_read_ids_q <= '0;
       rvalid_o <= 1'b0;
       rid_o <= '0;
       rdata_o <= '0;
@@ -353,7 +357,8 @@ module pgh_axi_memory
       // Drive the ready signals
       awready_o <= (write_bursts.size() < MaxWriteBursts) && chance(aw_percent);
       wready_o  <= (write_bursts.size() > 0) && chance(w_percent);
-      arready_o <= (reads_open < MaxReadBursts) && chance(ar_percent);
+      arready_q <= (reads_open < MaxReadBursts) && chance(ar_percent);
+      held_read_ids_q <= held_read_ids;
 
       // Offer the oldest write response
       if (!(bvalid_o && !bready_i)) begin
@@ -369,6 +374,10 @@ module pgh_axi_memory
       if (!(rvalid_o && !rready_i)) offer_r();
     end
   end
+
+  // Hold the read addresses of the IDs the test names. The names pass through a register,
+  // so that a change made at a clock edge reaches the block and the model in the same cycle.
+  assign arready_o = arready_q && !(arvalid_i && held_read_ids_q[arid_i]);
 
   // Check the manager's handshakes
   `PGH_ASSERT_STABLE(AwStable, awvalid_i, awready_o, {

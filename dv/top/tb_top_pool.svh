@@ -4,6 +4,10 @@
   localparam int BindSlack = 32;
   localparam int PoolFillCycles = 60_000;
   localparam int PoolHoldCycles = 5_000;
+  localparam logic [11:0] RegRingBase = 12'h00;
+  localparam logic [11:0] RegCplBase = 12'h10;
+  localparam logic [11:0] RegRegion = 12'h28;
+  localparam logic [31:0] MovedBase = 32'h8000;
 
   // Reads counted from their issue at the channel port, and the transfers that wait
   bit watch_pool = 1'b0;
@@ -146,8 +150,9 @@
     watch_pool = 1'b0;
   endtask
 
-  // Load the pool vectors, stall the record writes and publish every descriptor
-  task automatic fill_pool(input string path, output bit ok);
+  // Load the pool vectors, stall the record writes and publish every descriptor, except
+  // those of an idle partition if one is named
+  task automatic fill_pool(input string path, output bit ok, input int idle_partition = -1);
     ok = load(path);
     if (!ok) begin
       check(1'b0, $sformatf("vector file %s", path));
@@ -162,6 +167,7 @@
     if (!ok) return;
     first_doorbell = 0;
     u_memory.aw_percent = 0;
+    if (idle_partition >= 0) hold_ring[idle_partition] = 1'b1;
     for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
   endtask
 
@@ -339,17 +345,67 @@
     return total;
   endfunction
 
+  // Apply an overlapping region from an idle partition and move the ring bases of a
+  // disabled partition, first while it has contexts in flight and then once they drained.
+  // Both are refused while contexts are in flight, and the settings are put back each time.
+  task automatic check_disabled_rules(input int p, input int idle, input bit drained);
+    logic [31:0] value;
+    logic [11:0] bases[2];
+    logic [31:0] kept[2];
+    logic [31:0] region[2];
+    string moment;
+    bit done;
+    bases = '{RegRingBase, RegCplBase};
+    kept = '{ring_base(p), cpl_base(p)};
+    region = '{partition_words[p][4], partition_words[idle][4]};
+    moment = drained ? "drained" : "in flight";
+    read_reg(part_reg(p, RegPartStatus), value);
+    check(!value[PartEnabled] && value[PartInFlight] == !drained, $sformatf(
+          "partition %0d disabled with contexts %s, status %h", p, moment, value));
+
+    // Apply the disabled partition's region, then the idle partition's own again
+    foreach (region[k]) begin
+      write_reg(part_reg(idle, RegRegion), region[k]);
+      write_reg(part_reg(idle, RegPartControl), 32'h3);
+      poll(part_reg(idle, RegPartStatus), 32'(1 << PartApplyPending), 32'h0, ErrorPolls, done);
+      read_reg(part_reg(idle, RegPartStatus), value);
+      if (k == 0)
+        check_known(done && value[PartApplyRefused] == !drained, "apply_in_flight", $sformatf(
+                    "partition %0d region %h over partition %0d with contexts %s, status %h",
+                    idle, region[k], p, moment, value));
+      else
+        check(done && !value[PartApplyRefused] && value[PartEnabled], $sformatf(
+              "partition %0d applies its own region %h again, status %h", idle, region[k], value));
+    end
+
+    // Move each ring base and put it back
+    foreach (bases[k]) begin
+      write_reg(part_reg(p, bases[k]), kept[k] + MovedBase);
+      read_reg(part_reg(p, bases[k]), value);
+      check_known(value == (drained ? kept[k] + MovedBase : kept[k]), "ring_in_flight", $sformatf(
+                  "partition %0d base at %h written with contexts %s reads %h", p, bases[k],
+                  moment, value));
+      write_reg(part_reg(p, bases[k]), kept[k]);
+      read_reg(part_reg(p, bases[k]), value);
+      check(value == kept[k], $sformatf("partition %0d base at %h put back, reads %h", p,
+                                        bases[k], value));
+    end
+  endtask
+
   // Clear enable of the partition whose read waits for a buffer. Its admitted descriptors
   // finish, it admits no more until enabled again, and then every descriptor completes.
+  // The last partition publishes nothing until the rules of a disabled partition with
+  // contexts in flight are checked, so that its applies need not wait for the stall.
   task automatic run_wait_disable(input string path);
     logic [31:0] value;
     bit ok;
     bit finished;
     int channel;
     int p = 0;
+    int idle = NumPartitions - 1;
     int admitted;
     int target;
-    fill_pool(path, ok);
+    fill_pool(path, ok, idle);
     if (!ok) return;
     wait_for_waiting("wait_disable", channel);
     if (channel >= 0) p = waiting_partition[channel];
@@ -360,6 +416,9 @@
              test_name, p, admitted, order[p].size());
     check(admitted < order[p].size(), $sformatf(
           "partition %0d has descriptors left to admit when disabled", p));
+    check_disabled_rules(p, idle, 1'b0);
+    hold_ring[idle] = 1'b0;
+    post(idle);
 
     // The others finish and the disabled partition finishes what it admitted
     u_memory.aw_percent = 100;
@@ -380,6 +439,8 @@
     if (channel >= 0)
       check_known(channel_outstanding[channel] == 0, "wait_disable", $sformatf(
                   "channel %0d finished the waiting transfer of the disabled partition", channel));
+
+    check_disabled_rules(p, idle, 1'b1);
 
     // Enable again and finish
     write_reg(part_reg(p, RegPartControl), 32'h1);

@@ -239,13 +239,19 @@
     end
   endfunction
 
-  function automatic void end_disable();
-    disable_pending = 1'b0;
-    if (disable_partition >= 0) post_limit[disable_partition] = -1;
+  // Let the other partitions publish what they kept back
+  function automatic void release_held();
     foreach (disable_held[q]) begin
       if (disable_held[q]) post_limit[q] = -1;
       disable_held[q] = 1'b0;
     end
+  endfunction
+
+  function automatic void end_disable();
+    disable_pending = 1'b0;
+    if (disable_partition >= 0) post_limit[disable_partition] = -1;
+    release_held();
+    u_memory.held_read_ids = '0;
     disable_partition = -1;
   endfunction
 
@@ -286,17 +292,28 @@
     int records;
     int reads;
     int fetched;
+    int held_fetches;
     int due_from[NumPartitions];
     int due_records[NumPartitions];
     int due = 0;
     string stalled = "";
     bit ok;
 
-    // Publish the rest of the ring and clear enable right after the doorbell
+    // Publish the rest of the ring and clear enable right after the doorbell. The memory
+    // holds the partition's descriptor fetches from before the doorbell until after the
+    // clear, so that the new descriptors are still unfetched at the clear whatever the
+    // fetch latency. A fetch presented before the clear cannot be withdrawn and goes
+    // through at the release.
+    u_memory.held_read_ids[p] = 1'b1;
     post_limit[p] = -1;
     post(p);
     write_reg(part_reg(p, RegPartControl), 32'h0);
     repeat (PollCycles) @(posedge clk);
+    read_reg(part_reg(p, RegRingConsumer), value);
+    held_fetches = fetches[p];
+    u_memory.held_read_ids[p] = 1'b0;
+    $display("[%0t] %s: partition %0d fetches released at RING_CONSUMER %0d, address waiting %0d",
+             $time, test_name, p, value[15:0], axi_arvalid && axi_arid == AxiIdWidth'(p));
     admitted = u_top.u_invariant_checker.admitted_total_q[p];
     $display("[%0t] %s: partition %0d disabled with %0d of %0d records written, %0d admitted, %0d %s",
              $time, test_name, p, record_writes[p], order[p].size(), admitted, posted[p],
@@ -319,6 +336,9 @@
     check_known(int'(consumer[15:0]) < posted[p], "disable_unfetched", $sformatf(
           "partition %0d has published descriptors left to fetch when disabled (%s %0d, %0d %s)",
           p, "RING_CONSUMER", consumer[15:0], posted[p], "published"));
+    check_known(fetches[p] == held_fetches, "disable_unfetched", $sformatf(
+          "partition %0d presented no fetch address once its fetches were released (%0d %s)", p,
+          fetches[p] - held_fetches, "presented"));
     check(records == admitted, $sformatf(
           "partition %0d retired the %0d contexts admitted before the clear (%0d records)", p,
           admitted, records));
@@ -326,14 +346,11 @@
     // Publish what the other partitions kept back. A partition owes its next records before
     // the hold ends while the model completes each of them at step 0, one hard read and
     // decode. A later step may take longer, and records retire in ring order behind it.
+    release_held();
     foreach (due_records[q]) begin
       due_from[q] = record_writes[q];
       due_records[q] = record_writes[q];
       if (q == p || !partition_used[q]) continue;
-      if (disable_held[q]) begin
-        disable_held[q] = 1'b0;
-        post_limit[q] = -1;
-      end
       while (due_records[q] < order[q].size() && next_record_step(q, due_records[q]) == 0)
         due_records[q]++;
       if (due_records[q] > due_from[q]) due++;

@@ -33,7 +33,7 @@ TOP_SCENARIOS += fullpool softquota
 # Channel faults on seven channels beside one clean channel
 TOP_TESTS += chanfault
 TOP_SCENARIOS += chanfault
-TOP_KNOWN_ISSUES := disable_unfetched
+TOP_KNOWN_ISSUES :=
 
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 

@@ -368,8 +368,12 @@ the five alone.
        requests per channel, and at least one request must be taken while an earlier
        one is open. ``random3`` publishes the first half of its busiest partition's
        ring only. Once a quarter of the descriptors have completed, it publishes the
-       rest and clears ``enable`` of that partition right after the doorbell. The
-       partition must then retire exactly the contexts admitted by the clear, with no
+       rest and clears ``enable`` of that partition right after the doorbell. The AXI
+       memory model holds the read addresses of that partition from before the
+       doorbell until a register read after the clear, so the new descriptors are still
+       unfetched at the clear. An address presented before the clear cannot be
+       withdrawn and goes through at the release, and the partition must present no
+       other. It must then retire exactly the contexts admitted by the clear, with no
        context in flight within 40,000 polls, while published descriptors are left
        unfetched. For 20,000 cycles more it must admit, fetch, read and retire
        nothing, and ``RING_CONSUMER`` must keep its value. Every other partition keeps
@@ -379,8 +383,9 @@ the five alone.
        that the model completes at step 0. The partition is then enabled again and
        finishes the rest. On a build of the design before its fetch error change, ``random1``
        passed with 529 checks (221 CPU-seconds, 54 requests taken while an earlier one
-       was open) and ``random2`` with 300 checks (202 CPU-seconds). ``random3`` had not
-       finished. The descriptors kept back for the hold have not been run yet.
+       was open) and ``random2`` with 300 checks (202 CPU-seconds). ``random3`` passed
+       with 313 checks (30 CPU-seconds) with the fetch hold. One address was waiting at
+       the release, and ``RING_CONSUMER`` went from 3 to 4 of 6 published.
    * - ``erased``
      - Erased pages and channel errors of hard reads (error flag, short and long
        transfers), and two soft senses on damaged dies, one with no last on beat 1,184
@@ -489,7 +494,19 @@ the five alone.
        ``enable`` of the partition whose read waits. That partition must finish the
        descriptors it had admitted, admit no more and show no context in flight, while
        every other partition completes, and after ``enable`` is set again every
-       descriptor must complete.
+       descriptor must complete. Partition 7 publishes nothing until the disabled
+       partition has been checked with its contexts in flight, so that its applies
+       need not wait for the write stall. While ``PART_STATUS[4]`` of the disabled
+       partition is set, an apply of partition 7 with ``REGION`` equal to the disabled
+       partition's region must be refused, and writes that move ``RING_BASE`` and
+       ``CPL_BASE`` of the disabled partition must read back the old value. Once its
+       contexts have drained, the same apply must be accepted and the same writes must
+       take effect. Each time partition 7 then applies its own region again and the
+       bases are written back. On the design before the region check counted contexts
+       in flight, the three checks made with contexts in flight fail as that design
+       predicts. The apply is accepted and both writes take effect (748 checks passed,
+       3 failed, 51 CPU-seconds). With that check and the held ring registers the run
+       passed with 751 checks (52 CPU-seconds).
    * - ``chanfault``
      - Eight partitions, each reading seven pages on its own channel with
        ``CHAN_TIMEOUT`` at 8,192 cycles (about five senses). Channel 0 drops the last of
@@ -581,7 +598,8 @@ yet.
        rules
      - ``test-regs``, ``test-scrub``, ``test-safe``, ``mix1`` to ``mix3`` (apply under
        traffic), ``random3`` (``enable`` cleared under traffic), ``waitdisable``
-       (``enable`` cleared while a transfer waits)
+       (``enable`` cleared while a transfer waits, and the region check and ring
+       registers of a disabled partition with contexts in flight)
      -
    * - Interrupts and ``irq_o``
      - ``test-regs``, ``test-safe``, ``test-scrub``, ``test-upset``,

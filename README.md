@@ -181,7 +181,7 @@ and the design review.
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. No test covers the case. A top-level case that faults the table under traffic, quiesces, reloads and then waits for idle was written, but its call from `run_test` raised the Verilator memory of the top-level build from 18.5 GB to more than 22.7 GB, over what the machine has, so it was taken out again |
 | Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered: its tag restarts at 0 and its stale data could match a new read |
 | Top-level error checks | `fetcherror` holds the AXI writes until the error state and requires the contexts admitted before the error to retire in it in order; it passed on the design as it lands (316 checks). `ENGINE_CYCLES` is compared exactly with the model's count of every decode (interface specification, section Engine shares). The committed table never stalls the read stream, so the stall part of that rule is checked only by the model tests on small tables. The refresh queue is compared with the model as a set, because its order depends on timing |
-| Clearing `enable` under traffic (`random3`) | the case publishes the second half of partition 1's ring just before it clears `enable`, and expects a descriptor still unfetched at the clear. On the design as it lands every published descriptor was fetched before the clear (`RING_CONSUMER` 6 of 6), so the check fails on timing alone. It stays in as known issue `disable_unfetched` in `TOP_KNOWN_ISSUES` and prints a KNOWN ISSUE line. The other partitions keep back descriptors until the hold and the case requires records due and written in it (known issue key `disable_due`, not listed, so it fails the run) |
+| Apply and ring register rules with contexts in flight (`waitdisable`) | the region check of an apply counts a disabled partition whose contexts are still in flight (`PART_STATUS[4]`), and `RING_BASE`, `RING_SIZE`, `CPL_BASE` and `CPL_SIZE` hold their values until such a partition has drained. `waitdisable` checks both on the partition it disables, with partition 7 as the applying one (known issue keys `apply_in_flight` and `ring_in_flight`, not listed). On the register unit before that change the three checks made with contexts in flight fail (apply accepted, both bases moved), and on the register unit with it the run passes with 751 checks. It costs about 5 CPU-seconds |
 | Codeword buffers 8 to 15 in the single-bit trials | the upset traffic binds these buffers only while the pool is nearly full, and their plane-1 halves are written only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 8 (seed 2) did, and the 15 others counted. Their trials are listed as known issue `upper_buffers` |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
-| Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` equal to the model's count). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds) |
+| Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` equal to the model's count). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds). The AXI memory model now holds `random3`'s descriptor fetches of the disabled partition from before its doorbell until after the clear, so a published descriptor is unfetched at the clear for certain, and the case passes with 313 checks (`RING_CONSUMER` 4 of 6 published after the one waiting address went through) |

@@ -228,6 +228,112 @@ the rules that were built instead.
        timer rules.
      - Read of the interface specification.
 
+Review of the isolation rules
+-----------------------------
+
+The isolation rules were reviewed after their RTL was built, by a reviewer who had not
+seen the RTL. The reviewer had the isolation text of the requirements, the engine
+scheduling chapter and the buffer and channel sections of the interface specification,
+and worked concrete cases through them: a weight change at a round boundary, a mask that
+excludes every free engine, a partition that returns from idle while partition 0 holds
+every engine with soft decodes, and reset, quiesce and a cleared ``enable`` while a read
+waits for its channel turn. The first six rows are the faults shown. The last four are
+cases that the specification left open, each now settled in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A channel issues the reads of its partitions round-robin whatever their weight.
+       A heavy partition whose reads sit on the channels of several light partitions
+       gets a light partition's share of channel time, and its buffers run dry. In the
+       weight change run partition 5 (weight 8) had 54 of its 60 reads of window 17 on
+       the four busiest channels and received 52.0% of its share.
+     - high
+     - None built. Issue by owed engine share on each channel is the candidate rule. It
+       is not in the RTL, and the system model does not yet predict the top level well
+       enough to choose it.
+     - ``make isolation-scenarios`` (weight change run, misses). Listed in the known
+       issues of the README.
+   * - A partition masked to one engine loses that engine to a soft decode of
+       partition 0 for about 18,000 cycles at a time and receives about 71% of its
+       share.
+     - high
+     - None built (see the row on narrower masks under Findings of verification).
+     - ``model/simulate_isolation.py narrow``. Listed in the known issues.
+   * - A partition that returns from idle while partition 0, alone, holds every engine
+       with soft decodes offered without credit waits for the first of them to end, up
+       to about 18,000 cycles. Its first window then comes to about 85% of its share.
+     - medium
+     - None built. The wait is stated in the engine scheduling chapter, and the idle
+       scenario of the system model returns the partition at 97.4%.
+     - ``make isolation-scenarios`` (idle and return run). Listed in the known issues.
+   * - A partition whose ``enable`` was cleared still has contexts in flight, but the
+       apply check compared a new host context region only with enabled partitions.
+       Another partition could be applied onto those context numbers and admit a
+       descriptor onto a context still in use.
+     - high
+     - A partition counts in the region check while it is enabled or has a context in
+       flight (``PART_STATUS[4]``). Setting ``enable`` applies the same check to the
+       partition's active region, so a partition drained and disabled cannot come back onto
+       context numbers given away meanwhile.
+     - ``test-regs`` cases ``test_apply_in_flight`` and the enable cases, and
+       ``waitdisable`` of ``make test-top`` (an overlapping apply refused while the
+       disabled partition has contexts in flight, accepted after they retire).
+   * - Whether a partition is backlogged, and how many buffers it holds against its
+       reserve, cannot be seen at the ports, so the isolation target cannot be judged
+       from the registers alone.
+     - low
+     - None built. The isolation runs judge backlog from the descriptors they publish
+       and the records written, and read engine cycles from ``ENGINE_CYCLES``.
+     - ``make isolation`` (breakdown table of the testbench).
+   * - The round bonus of 32 engine cycles moves every share toward the light
+       partitions. A partition of weight 5 among seven of weight 1 is owed only 94.5%
+       of ``w / W`` by the rule itself, below the target before any scheduling loss.
+     - medium
+     - None built. No bonus value tried (0, 8, 16 and 32) passes every scenario of the
+       system model.
+     - ``model/simulate_isolation.py heavy``. Listed in the known issues.
+   * - Open case. Does an apply wait for a patrol step of the partition that waits for
+       its booking?
+     - low
+     - Yes. A patrol read counts as a context in flight from its admission until it
+       retires, including every wait for a booking, so an apply can wait one budget
+       window for each of its steps (interface specification, section on the patrol
+       budget).
+     - Read of the interface specification.
+   * - Open case. A request that a sequencer accepted before a reset of the block is
+       still sensing after it. The channel tag restarts at 0, so its late data could
+       match a new read.
+     - medium
+     - The channel ports number their requests from 0 after reset, and ``STATUS.idle``
+       does not cover a request that a sequencer still holds. The specification (section
+       Reset and quiesce) now requires you to reset a sequencer with the block whenever
+       its channel has had a fault since the sequencer was last reset.
+     - Read of the interface specification. No test covers it (known issues).
+   * - Open case. Quiesce is set after a read is issued to its channel and before the
+       channel presents its request.
+     - low
+     - A read issued before the quiesce still sends its request, and ``STATUS.idle``
+       stays clear until its transfer and any decode of it end (section Reset and
+       quiesce).
+     - Not placed in that gap on purpose by any test. ``quiesce`` and
+       ``waitquiesce`` of ``make test-top`` wait for ``STATUS.idle`` under traffic.
+   * - Open case. ``CPL_BASE`` or ``RING_BASE`` is rewritten while a disabled partition
+       still has contexts in flight, whose records would then be written at the new
+       address.
+     - medium
+     - ``RING_BASE``, ``RING_SIZE``, ``CPL_BASE`` and ``CPL_SIZE`` are written only
+       while the partition is disabled and has no context in flight. Other writes are
+       ignored.
+     - ``test-regs`` case ``test_ring_in_flight``, and ``waitdisable`` of ``make
+       test-top`` (both bases read back unchanged while contexts are in flight, and
+       written after they retire).
+
 Findings of verification
 ------------------------
 

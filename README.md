@@ -181,7 +181,7 @@ and the design review.
 | Layout | missed after a second attempt. `make pnr` fails, because 9 of its 13 unit runs have no routed result. `pgh_safe` now routes clean at both corners. Its detailed routing had left 11,121 Metal2 spacing and short violations after three iterations, because global routing put 31.8% of Metal2 to use and only 2.9% of Metal4 and left too little Metal2 for the pin access of every cell. `syn/pnr/fastroute.tcl` holds back half of Metal2, and detailed routing then converged in six iterations (12,082, 5,458, 4,941, 211, 3 and 0 violations). `pgh_rst_sync`, `pgh_apb_split` and `pgh_bch_arb` routed clean before the Metal2 setting and the TMR check, and were not run again. Every unit over 40,000 cells has a reduced size for its layout run, set in `syn/pnr/config.mk`: `pgh_ldpc` at `Lanes` 8 (51,420 cells and 29 macros by the flow's synthesis), `pgh_llr` at `Lanes` 16 (50,557), `pgh_match` at `Channels` 2 and `Engines` 2 (57,283), `pgh_scrub` at `NumRams` 8 (56,195), `pgh_ladder` at `Partitions` 2, `Channels` 2 and `Contexts` 32 (36,421, 162,586 at full size) and `pgh_regs` at `Partitions` 2 (37,745). `pgh_chan` (51,259), `pgh_bch` (45,635) and `pgh_cpl` (55,858) run at full size (`make pnr-synth-<unit>`). Of these only the ladder and the register file are under 40,000 cells, and none of the nine was laid out, because one layout takes two to three hours on the three cores a session leaves for it. A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. The `tablequiesce` case of `make test-top` faults the table under traffic, quiesces, reloads and then waits for idle. It passed with 591 checks, and 2 of the 9 reads that had ended at the fault were recorded with status memory error |
-| Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered: its tag restarts at 0 and its stale data could match a new read |
+| Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered by a test: its tag restarts at 0 and its stale data could match a new read, so the interface specification (section Reset and quiesce) requires you to reset the sequencer of a channel that has had a fault together with the block |
 | Top-level error checks | `fetcherror` holds the AXI writes until the error state and requires the contexts admitted before the error to retire in it in order; it passed on the design as it lands (316 checks). `ENGINE_CYCLES` is compared exactly with the model's count of every decode (interface specification, section Engine shares). The committed table never stalls the read stream, so the stall part of that rule is checked only by the model tests on small tables. The refresh queue is compared with the model as a set, because its order depends on timing |
 | Apply and ring register rules with contexts in flight (`waitdisable`) | the region check of an apply counts a disabled partition whose contexts are still in flight (`PART_STATUS[4]`), and `RING_BASE`, `RING_SIZE`, `CPL_BASE` and `CPL_SIZE` hold their values until such a partition has drained. `waitdisable` checks both on the partition it disables, with partition 7 as the applying one (known issue keys `apply_in_flight` and `ring_in_flight`, not listed). On the register unit before that change the three checks made with contexts in flight fail (apply accepted, both bases moved), and on the register unit with it the run passes with 751 checks. It costs about 5 CPU-seconds |
 | Plane 1 of the codeword buffers in the single-bit trials | the upset traffic binds buffers 8 to 15 only while the pool is nearly full, and the plane-1 half of every buffer is written and read only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 15 (seed 1) did, and the others counted. These trials are listed as known issue `upper_buffers`, which covers buffers 8 to 15 only. In `make upset-full` the trials on plane 1 of buffers 3 and 7 (seed 5) and of buffer 1 (seed 7) ended unread and failed the run. The testbench does not yet hold a plane-1 trial open until a soft read has bound its buffer. Verilator starts a process of its own for some nonblocking writes of the out-of-line testbench tasks, so the upset draws of `$urandom` differ from those of the earlier build, while the logs of `smoke`, `random1` and `isolation` stay the same line for line. With the earlier draws, seed 2 failed a trial outside this list, on the buffer of BCH decoder 1 (source 56, no corrected error counted within 100,000 cycles) |

@@ -183,7 +183,7 @@ and the design review.
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. The `tablequiesce` case of `make test-top` faults the table under traffic, quiesces, reloads and then waits for idle. It passed with 591 checks, and 2 of the 9 reads that had ended at the fault were recorded with status memory error |
 | Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered by a test: its tag restarts at 0 and its stale data could match a new read, so the interface specification (section Reset and quiesce) requires you to reset the sequencer of a channel that has had a fault together with the block |
 | Top-level error checks | `fetcherror` holds the AXI writes until the error state and requires the contexts admitted before the error to retire in it in order; it passed on the design as it lands (316 checks). `ENGINE_CYCLES` is compared exactly with the model's count of every decode (interface specification, section Engine shares). The committed table never stalls the read stream, so the stall part of that rule is checked only by the model tests on small tables. The refresh queue is compared with the model as a set, because its order depends on timing |
-| Apply and ring register rules with contexts in flight (`waitdisable`) | the region check of an apply counts a disabled partition whose contexts are still in flight (`PART_STATUS[4]`), and `RING_BASE`, `RING_SIZE`, `CPL_BASE` and `CPL_SIZE` hold their values until such a partition has drained. `waitdisable` checks both on the partition it disables, with partition 7 as the applying one (known issue keys `apply_in_flight` and `ring_in_flight`, not listed). On the register unit before that change the three checks made with contexts in flight fail (apply accepted, both bases moved), and on the register unit with it the run passes with 751 checks. It costs about 5 CPU-seconds |
+| Apply, enable and ring register rules with contexts in flight | the region check of an apply counts a disabled partition whose contexts are still in flight (`PART_STATUS[4]`), setting `enable` is refused while the partition's active region overlaps such a partition or an enabled one, and `RING_BASE`, `RING_SIZE`, `CPL_BASE` and `CPL_SIZE` hold their values until a disabled partition has drained. `test-regs` checks all three rules. At the top level `waitdisable` checks the apply and ring register rules on the partition it disables, with partition 7 as the applying one (known issue keys `apply_in_flight` and `ring_in_flight`, not listed). On the register unit before the change its three checks made with contexts in flight failed (apply accepted, both bases moved). The enable rule has no top-level case |
 | Plane 1 of the codeword buffers in the single-bit trials | the upset traffic binds buffers 8 to 15 only while the pool is nearly full, and the plane-1 half of every buffer is written and read only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 15 (seed 1) did, and the others counted. These trials are listed as known issue `upper_buffers`, which covers buffers 8 to 15 only. In `make upset-full` the trials on plane 1 of buffers 3 and 7 (seed 5) and of buffer 1 (seed 7) ended unread and failed the run. The testbench does not yet hold a plane-1 trial open until a soft read has bound its buffer. Verilator starts a process of its own for some nonblocking writes of the out-of-line testbench tasks, so the upset draws of `$urandom` differ from those of the earlier build, while the logs of `smoke`, `random1` and `isolation` stay the same line for line. With the earlier draws, seed 2 failed a trial outside this list, on the buffer of BCH decoder 1 (source 56, no corrected error counted within 100,000 cycles) |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
 | Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` equal to the model's count). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds). The AXI memory model now holds `random3`'s descriptor fetches of the disabled partition from before its doorbell until after the clear, so a published descriptor is unfetched at the clear for certain, and the case passes with 313 checks (`RING_CONSUMER` 4 of 6 published after the one waiting address went through) |

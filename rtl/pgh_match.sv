@@ -221,7 +221,13 @@ module pgh_match
   assign backlog = has_ready | in_flight_i;
 
   // Charge usage, and charge decodes granted without credit at most down to zero
-  wide_t [NumPartitions-1:0] deficit_charged;
+  // Both charges come off the deficit at once and the clamps then pick a result, which
+  // keeps a second subtraction off the rank path. A free charge stops at zero, or at the
+  // charged deficit when that is already below zero. The sum of both charges needs one bit
+  // more than the other terms.
+  localparam int unsigned ChargeWidth = WideWidth + 1;
+  typedef logic signed [ChargeWidth-1:0] charge_t;
+
   wide_t [NumPartitions-1:0] deficit_used;
   wide_t [NumPartitions-1:0] booking_sum;
   wide_t [NumPartitions-1:0] booking_next;
@@ -229,14 +235,12 @@ module pgh_match
 
   always_comb begin
     for (int p = 0; p < NumPartitions; p++) begin
-      wide_t charged;
-      wide_t free_charged;
-      wide_t free_limit;
-      charged = wide_t'(deficit_q[p]) - wide_t'(usage_cycles_q[p]);
-      deficit_charged[p] = (charged < wide_t'(DeficitFloor)) ? wide_t'(DeficitFloor) : charged;
-      free_charged = deficit_charged[p] - wide_t'(usage_free_q[p]);
-      free_limit = (deficit_charged[p] < 0) ? deficit_charged[p] : '0;
-      deficit_used[p] = (free_charged < free_limit) ? free_limit : free_charged;
+      charge_t charged;
+      charge_t both_charged;
+      charged = charge_t'(deficit_q[p]) - charge_t'(usage_cycles_q[p]);
+      both_charged = charged - charge_t'(usage_free_q[p]);
+      deficit_used[p] = (charged < charge_t'(DeficitFloor)) ? wide_t'(DeficitFloor) :
+          (both_charged >= 0) ? wide_t'(both_charged) : (charged < 0) ? wide_t'(charged) : '0;
 
       // Add the costs committed in the previous cycle and take back the reported ones
       // The sample cycle follows the commit cycle, so the rank snapshot must be taken from
@@ -297,16 +301,71 @@ module pgh_match
     round_next = replenish ? round_clamped - round_cycles : round_clamped;
   end
 
+  // Pick the next deficit and its cap flag
+  logic [NumPartitions-1:0] idle_drop;
+  logic [NumPartitions-1:0] credit_taken;
+
   always_comb begin
     for (int p = 0; p < NumPartitions; p++) begin
-      wide_t deficit_next;
-      deficit_next = deficit_used[p];
-      if (sample && !backlog[p] && deficit_used[p] > 0) deficit_next = '0;
-      if (sample && counted[p] && replenish) deficit_next = deficit_credited[p];
-      deficit_d[p] = deficit_t'(deficit_next);
-      capped_d[p] = (deficit_next >= credit_cap[p]);
-      rank_snapshot_d[p] = rank_t'(deficit_next - booking_next[p]);
-      estimate_snapshot_d[p] = rank_t'(deficit_next - (booking_next[p] >>> 1));
+      idle_drop[p] = sample && !backlog[p] && deficit_used[p] > 0;
+      credit_taken[p] = sample && counted[p] && replenish;
+      deficit_d[p] = deficit_t'(deficit_used[p]);
+      if (idle_drop[p]) deficit_d[p] = '0;
+      if (credit_taken[p]) deficit_d[p] = deficit_t'(deficit_credited[p]);
+
+      // Test the cap on each candidate
+      // A credited deficit reaches the cap exactly when the used one is at least the margin.
+      capped_d[p] = (deficit_used[p] >= credit_cap[p]);
+      if (idle_drop[p]) capped_d[p] = (credit_cap[p] <= 0);
+      if (credit_taken[p]) capped_d[p] = (deficit_used[p] >= cap_margin[p]);
+    end
+  end
+
+  // Subtract the booking from every candidate deficit
+  // The snapshots take the booking off each deficit the credit rule may pick and then
+  // select, so that the subtraction runs beside the cap comparisons instead of after the
+  // selection. They equal the deficit chosen above minus the booking.
+  wide_t [NumPartitions-1:0] booking_half;
+  rank_t [NumPartitions-1:0] used_rank;
+  rank_t [NumPartitions-1:0] used_estimate;
+  rank_t [NumPartitions-1:0] cap_rank;
+  rank_t [NumPartitions-1:0] cap_estimate;
+  rank_t [NumPartitions-1:0] raised_rank;
+  rank_t [NumPartitions-1:0] raised_estimate;
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      booking_half[p] = booking_next[p] >>> 1;
+      used_rank[p] = rank_t'(deficit_used[p] - booking_next[p]);
+      used_estimate[p] = rank_t'(deficit_used[p] - booking_half[p]);
+      cap_rank[p] = rank_t'(credit_cap[p] - booking_next[p]);
+      cap_estimate[p] = rank_t'(credit_cap[p] - booking_half[p]);
+      raised_rank[p] = rank_t'(deficit_used[p] + (round_credit[p] - booking_next[p]));
+      raised_estimate[p] = rank_t'(deficit_used[p] + (round_credit[p] - booking_half[p]));
+    end
+  end
+
+  // Pick the snapshot of the chosen deficit
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      rank_snapshot_d[p] = used_rank[p];
+      estimate_snapshot_d[p] = used_estimate[p];
+      if (idle_drop[p]) begin
+        rank_snapshot_d[p] = rank_t'(-booking_next[p]);
+        estimate_snapshot_d[p] = rank_t'(-booking_half[p]);
+      end
+      if (credit_taken[p]) begin
+        if (deficit_used[p] >= credit_cap[p]) begin
+          rank_snapshot_d[p] = used_rank[p];
+          estimate_snapshot_d[p] = used_estimate[p];
+        end else if (deficit_used[p] > cap_margin[p]) begin
+          rank_snapshot_d[p] = cap_rank[p];
+          estimate_snapshot_d[p] = cap_estimate[p];
+        end else begin
+          rank_snapshot_d[p] = raised_rank[p];
+          estimate_snapshot_d[p] = raised_estimate[p];
+        end
+      end
     end
   end
 
@@ -550,6 +609,34 @@ module pgh_match
     end
   end
 
+  // Price the buffer each channel would send to each engine
+  // The booking sums select these costs by the accepted engine, so that the buffer search
+  // and the cost run beside the accept stage of the core instead of after it. They match
+  // the commit above for every accepted pair.
+  logic [Channels-1:0][Engines-1:0] offer_valid;
+  logic [Channels-1:0][Engines-1:0][CostWidth-1:0] offer_cost;
+
+  always_comb begin
+    for (int i = 0; i < Channels; i++) begin
+      for (int j = 0; j < Engines; j++) begin
+        partition_t partition;
+        step_t step;
+        partition = decision_q.best_partition[i][j];
+        step = '0;
+        offer_valid[i][j] = 1'b0;
+        for (int b = 0; b < Entries; b++) begin
+          if (decision_q.oldest[b] && table_q[b].channel == channel_t'(i) &&
+              table_q[b].partition == partition) begin
+            step = table_q[b].step;
+            offer_valid[i][j] = 1'b1;
+          end
+        end
+        offer_cost[i][j] = max_cost(step_limit(config_i[partition].hard_limit,
+                                               config_i[partition].soft_limit, step));
+      end
+    end
+  end
+
   // Sum the maximum cost of every committed load per partition
   // The sums are registered and reach the booking a cycle later, because the path from the
   // slot control through the load costs and the booking add missed timing.
@@ -560,8 +647,11 @@ module pgh_match
       logic [BookingTerms-1:0][BookingSumWidth-1:0] level;
       level = '0;
       for (int i = 0; i < Channels; i++) begin
-        if (commit_valid[i] && commit_command[i].job.partition == partition_t'(p)) begin
-          level[i] = BookingSumWidth'(commit_cost[i]);
+        for (int j = 0; j < Engines; j++) begin
+          if (core_done && accept_valid[i] && accept_engine[i] == EngineIndexWidth'(j) &&
+              offer_valid[i][j] && decision_q.best_partition[i][j] == partition_t'(p)) begin
+            level[i] = BookingSumWidth'(offer_cost[i][j]);
+          end
         end
       end
       for (int width = BookingTerms / 2; width >= 1; width = width / 2) begin
@@ -862,8 +952,47 @@ module pgh_match
     end
   end
 
+  // Recompute the charge, snapshots and booking sums step by step
+  // These references feed only the assertions below, which check that the parallel forms
+  // above give the same values in every cycle.
+  wide_t [NumPartitions-1:0] deficit_stepped;
+  wide_t [NumPartitions-1:0] deficit_chosen;
+  logic [NumPartitions-1:0][BookingSumWidth-1:0] booked_commits;
+
+  always_comb begin
+    for (int p = 0; p < NumPartitions; p++) begin
+      wide_t charged;
+      wide_t floored;
+      wide_t free_charged;
+      wide_t free_limit;
+      charged = wide_t'(deficit_q[p]) - wide_t'(usage_cycles_q[p]);
+      floored = (charged < wide_t'(DeficitFloor)) ? wide_t'(DeficitFloor) : charged;
+      free_charged = floored - wide_t'(usage_free_q[p]);
+      free_limit = (floored < 0) ? floored : '0;
+      deficit_stepped[p] = (free_charged < free_limit) ? free_limit : free_charged;
+
+      deficit_chosen[p] = deficit_used[p];
+      if (idle_drop[p]) deficit_chosen[p] = '0;
+      if (credit_taken[p]) deficit_chosen[p] = deficit_credited[p];
+
+      booked_commits[p] = '0;
+      for (int i = 0; i < Channels; i++) begin
+        if (commit_valid[i] && commit_command[i].job.partition == partition_t'(p)) begin
+          booked_commits[p] = booked_commits[p] + BookingSumWidth'(commit_cost[i]);
+        end
+      end
+    end
+  end
+
   // Deficit and booking bounds
   for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition_checks
+    `PGH_ASSERT(ChargeInOneStep, deficit_used[p] == deficit_stepped[p])
+    `PGH_ASSERT(RankOfChosenDeficit,
+                rank_snapshot_d[p] == rank_t'(deficit_chosen[p] - booking_next[p]))
+    `PGH_ASSERT(EstimateOfChosenDeficit,
+                estimate_snapshot_d[p] == rank_t'(deficit_chosen[p] - (booking_next[p] >>> 1)))
+    `PGH_ASSERT(CapOfChosenDeficit, capped_d[p] == (deficit_chosen[p] >= credit_cap[p]))
+    `PGH_ASSERT(BookedFromCommits, booked_d[p] == booked_commits[p])
     `PGH_ASSERT(DeficitBounds,
                 int'(deficit_q[p]) >= DeficitFloor && int'(deficit_q[p]) <= DeficitMax)
     `PGH_ASSERT(FloorOnlyInDebt,

@@ -83,8 +83,8 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Register flips that meet a transition of their register | at least 10% per run | 57% and 49% (seeds 1 and 2) over 633 triplicated registers, measured before the channel fault registers were added, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
 | RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 103 of 103 (seeds 1 and 2) | `make test-upset` |
 | RAM kinds whose double-bit error is counted, raises `irq_o` and the first-error registers, and follows the rule of the RAM source table | every kind | 15 of 15 (7 and 8 over seeds 1 and 2) | `make test-upset-doubles` |
-| The whole upset campaign, 250 register flips and every array and RAM kind on each of seeds 3 to 10, 512 descriptors | every flip and array | 82,975 checks passed and 3 failed. Every register flip was corrected and counted (52% to 68% in a transition), double errors counted in 15 of 15 kinds on every seed, single errors in 103 of 103 arrays on six seeds, 102 on seed 7 and 101 on seed 5. The three trials on plane 1 of buffers 1, 3 and 7 ended their 100,000-cycle window unread (see the known issues) | `make upset-full` |
-| Double-bit trials alone, every RAM kind on each of seeds 3 to 6, 512 descriptors | every kind | 15 of 15 on every seed, 9,125 checks passed, 0 failed | `make upset-doubles-full` |
+| The whole upset campaign, 250 register flips and every array and RAM kind on each of seeds 3 to 10, 512 descriptors | every flip and array | 83,077 checks passed and 3 failed. Every register flip was corrected and counted (49% to 66% in a transition), double errors counted in 15 of 15 kinds on every seed, single errors in 103 of 103 arrays on six seeds, 102 on seed 7 and 101 on seed 5. The three trials on plane 1 of buffers 1, 3 and 7 ended their 100,000-cycle window unread (see the known issues) | `make upset-full` |
+| Double-bit trials alone, every RAM kind on each of seeds 3 to 6, 512 descriptors | every kind | 15 of 15 on every seed, 9,051 checks passed, 0 failed | `make upset-doubles-full` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
@@ -161,7 +161,7 @@ and the design review.
 | Other isolation scenarios | `make isolation-scenarios` ran on the design before the lone partition rule, which changes nothing while another partition shares an engine, so the judged windows are those of the current design. With equal weights the lowest share is 99.7% (partition 7, window 2), with partition 0 on engines 0 and 1 it is 99.5% (partition 3, window 5), and while partition 4 drains, stays idle and returns it is 97.7% (partition 1, window 19), so these three meet the target. After partitions 4 and 5 swap weights the target is missed: partition 5 at weight 8 gets 57.6% (window 15), partition 7 86.3% and partition 1 89.1%. The weight change run repeated on the current design gives partition 5 62.4% (window 15), partition 7 79.2% and partition 3 84.1% (368 CPU-seconds). The equal-weight and masked runs also failed partition 0's completion checks (15 of 16 and 16 of 19 descriptors within the budget), the fault that the lone partition rule fixes. With the rule the masked run passed all 6,284 of its checks in `make match-top`, and the equal-weight run was not repeated. The runs took 1,124, 1,126, 1,196 and 1,184 CPU-seconds |
 | Channel placement in the weight change vectors | `model/write_top_vectors.py` deals the descriptors of partitions 1 to 7 to the channels in turn across the partitions that still have some. With the swapped counts of `isolation_weight`, six, four or two partitions are left for long stretches, so each keeps to four or two channels, and the ladder issues the reads of a channel round-robin whatever the weight. In window 17 partition 5 (weight 8) had 54 of its 60 reads on channels 0, 2, 4 and 6, which had a request outstanding in 92% to 100% of the cycles against 69% to 74% for the odd channels, and it received 52.0% of its share. The scenario therefore measures this placement as much as the scheduler. The vectors were not changed (engine scheduling chapter, section Top-level breakdown) |
 | One random stream for the sequencer models | every `pgh_nand_channel` and the AXI memory model seed `$urandom` with their own values, but Verilator keeps one random state per simulation, so the last seed wins and all of them draw their gaps and stalls from one stream in evaluation order. Any change of the testbench or the design that moves the order or number of draws changes the traffic, and a top-level isolation figure is one sample. `make isolation` gave 97.0% (partition 4, window 1) on the design of this README after it had given 91.5% on an earlier one, and which change moved it was not found |
-| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test`. The upset traffic keeps each partition on one channel for four rounds, so that queue links are read, and seven reads in eight come from a slow die whose pages fail the hard step and converge at the soft step, so reads wait for the engines with their buffers bound and the pool fills. `make upset-full` and `make upset-doubles-full` ran to the end on the RTL of this release before the register file rules for disabled partitions (about 3,000 and 1,000 CPU-seconds). `upset-full` failed three single-bit trials, listed below with the buffer trials, and `upset-doubles-full` passed |
+| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test`. The upset traffic keeps each partition on one channel for four rounds, so that queue links are read, and seven reads in eight come from a slow die whose pages fail the hard step and converge at the soft step, so reads wait for the engines with their buffers bound and the pool fills. `make upset-full` and `make upset-doubles-full` ran to the end on the design as it lands (about 1,850 and 570 CPU-seconds, eight and four seeds side by side). `upset-full` failed three single-bit trials, listed below with the buffer trials, and `upset-doubles-full` passed |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |

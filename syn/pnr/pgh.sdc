@@ -11,14 +11,33 @@ set boundary_max [expr {$clk_period / 3.0}]
 set input_min 0.3
 set output_min 0.0
 set inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]
-set_input_delay -max $boundary_max -clock clk $inputs
-set_input_delay -min $input_min -clock clk $inputs
+set reset [get_ports -quiet rst_ni]
+set clock_pins [all_registers -clock_pins]
+set reset_launched [expr {[llength $reset] && [llength $clock_pins] &&
+  [current_design] ne "pgh_rst_sync"}]
+set data_inputs $inputs
+if {$reset_launched} {
+  set data_inputs [lsearch -all -inline -not -exact $inputs $reset]
+}
+set_input_delay -max $boundary_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $boundary_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
 # Drive and load the ports like a neighbouring unit
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs
 set_load 0.01 [all_outputs]
+
+# Launch the reset from the clock of one of the unit's flops
+# The reset comes from a flop of pgh_rst_sync, whose clock arrives as late as the clocks of the
+# unit. Counted from the ideal edge, the reset released up to 0.9 ns too early at the end of a
+# deep clock tree and failed removal. The reference pin adds the propagated clock latency of
+# the unit after clock tree synthesis, and clock tree skew is left to the clock uncertainty.
+if {$reset_launched} {
+  set reference [lindex $clock_pins 0]
+  set_input_delay -max $boundary_max -clock clk -reference_pin $reference $reset
+  set_input_delay -min $input_min -clock clk -reference_pin $reference $reset
+}
 
 # Leave the raw reset of the reset synchronizer untimed
 # Its input is the asynchronous reset from outside the block, and the two flops release it in

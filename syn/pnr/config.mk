@@ -65,6 +65,13 @@ export PDN_TCL = $(PNR_ROOT)/syn/pnr/pdn.tcl
 # Global routing that leaves room on Metal2 for pin access
 export FASTROUTE_TCL = $(PNR_ROOT)/syn/pnr/fastroute.tcl
 
+# Skip the repair after global routing in the engine's Q message queue
+# Its repair_design stopped with GRT-0183, a heap underflow in the maze router, on a read data
+# net of a macro, at the same net in two runs. Sign-off still checks every slack.
+ifeq ($(PNR_UNIT),pgh_ldpc_queue)
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
+
 # Stage hook that turns on the reset checks once the design is placed
 export PLATFORM_TCL = $(PNR_ROOT)/syn/pnr/stage.tcl
 

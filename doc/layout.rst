@@ -116,6 +116,79 @@ block, one copy is laid out. The logic of the unit outside its blocks is not lai
 ``pgh_match`` to 1 channel and 1 engine. Both units are still above 40,000 cells there, so
 neither is laid out whole.
 
+The blocks are far below the limit. The largest, ``pgh_bch_chien``, has 13,216 cells by the
+flow's synthesis, and the blocks of ``pgh_ldpc`` at 8 lanes keep up to 10 macros.
+
+.. list-table:: Blocks by the flow's synthesis (``make pnr-synth-<unit>``)
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Macros
+   * - ``pgh_cpl_source``
+     - 1,073
+     - 0
+   * - ``pgh_ldpc_queue``
+     - 2,423
+     - 6
+   * - ``pgh_scrub_patrol``
+     - 2,798
+     - 0
+   * - ``pgh_cpl_retire``
+     - 2,829
+     - 0
+   * - ``pgh_ldpc_control``
+     - 2,853
+     - 0
+   * - ``pgh_ldpc_hard``
+     - 3,066
+     - 4
+   * - ``pgh_ldpc_input``
+     - 3,813
+     - 4
+   * - ``pgh_bch_syndrome``
+     - 4,691
+     - 0
+   * - ``pgh_chan_port``
+     - 6,460
+     - 3
+   * - ``pgh_scrub_refresh``
+     - 6,483
+     - 0
+   * - ``pgh_ldpc_app``
+     - 6,605
+     - 10
+   * - ``pgh_cpl_writer``
+     - 7,761
+     - 0
+   * - ``pgh_llr_load``
+     - 7,838
+     - 0
+   * - ``pgh_llr_quota``
+     - 8,011
+     - 0
+   * - ``pgh_ldpc_update``
+     - 8,775
+     - 0
+   * - ``pgh_ldpc_issue``
+     - 9,522
+     - 3
+   * - ``pgh_ldpc_check``
+     - 9,542
+     - 2
+   * - ``pgh_match_core``
+     - 10,677
+     - 0
+   * - ``pgh_bch_output``
+     - 10,752
+     - 0
+   * - ``pgh_bch_solver``
+     - 12,115
+     - 0
+   * - ``pgh_bch_chien``
+     - 13,216
+     - 0
+
 .. list-table:: Share of each split unit in its blocks, Yosys with every module kept
    :header-rows: 1
 
@@ -246,12 +319,20 @@ each boundary. The minimum input delay is 0.3 ns, the clock-to-output time of a
 neighbouring flop, and the minimum output delay is 0 ns. Inputs are driven by
 ``sg13g2_buf_2`` and every output carries 10 fF.
 
-The reset input ``rst_ni`` is timed like any other input, so its release meets the
-recovery and removal checks of every flop. Until the resize stage has buffered it, the
+The reset input ``rst_ni`` has the same delays as the other inputs, so its release meets
+the recovery and removal checks of every flop. Until the resize stage has buffered it, the
 reset net drives every flop directly and its delay means nothing. A stage hook
 (``syn/pnr/stage.tcl``) therefore turns the recovery and removal checks off for the stages
 up to and including resizing, and on from detailed placement onward, so that clock tree
 synthesis and global routing repair the reset paths with the data paths.
+
+The delays of ``rst_ni`` are counted from the clock pin of one of the unit's flops
+(``-reference_pin``) instead of the ideal clock edge. The reset comes from a flop of
+``pgh_rst_sync``, and in the chip that flop sits on the same balanced clock tree as the
+flops it resets, so its clock arrives as late as theirs. Before clock tree synthesis the
+reference pin adds nothing. After it, the reset leaves at the propagated clock latency of
+the unit, and the skew between the reference flop and the others is left to the clock
+uncertainty of 0.1 ns. A unit without flops keeps the plain input delays.
 
 ``pgh_rst_sync`` is the one exception. Its reset input comes from outside the block and
 is asserted at any time, and its two flops release it in step with the clock. Its paths
@@ -306,6 +387,7 @@ number of cores of a shared machine.
 
    * - Unit
      - Cells
+     - Macros
      - Core (mm2)
      - Utilization
      - Setup slow / fast
@@ -318,6 +400,7 @@ number of cores of a shared machine.
      - Minutes
    * - ``pgh_rst_sync``
      - 29
+     - 0
      - 0.014
      - 3.8 %
      - 9.208 / 9.861
@@ -330,6 +413,7 @@ number of cores of a shared machine.
      - 4
    * - ``pgh_apb_split``
      - 223
+     - 0
      - 0.014
      - 17.0 %
      - 3.343 / 4.411
@@ -342,6 +426,7 @@ number of cores of a shared machine.
      - 10
    * - ``pgh_bch_arb``
      - 881
+     - 0
      - 0.022
      - 57.5 %
      - 4.320 / 4.793
@@ -352,8 +437,139 @@ number of cores of a shared machine.
      - 8 (24)
      - 1
      - 36
+   * - ``pgh_cpl_source``
+     - 1,134
+     - 0
+     - 0.039
+     - 46.0 %
+     - 4.567 / 4.894
+     - 0.306 / 0.188
+     - 6.167 / 0.414
+     - 0
+     - yes
+     - 54 (162)
+     - 2
+     - 4
+   * - ``pgh_ldpc_control``
+     - 2,726
+     - 0
+     - 0.115
+     - 42.1 %
+     - 2.905 / 4.214
+     - 0.353 / 0.181
+     - 4.497 / 0.336
+     - 0
+     - yes
+     - 170 (510)
+     - 2
+     - 10
+   * - ``pgh_scrub_patrol``
+     - 2,778
+     - 0
+     - 0.081
+     - 42.3 %
+     - 0.444 / 3.247
+     - 0.320 / 0.198
+     - 6.560 / 0.418
+     - 0
+     - yes
+     - 55 (165)
+     - 2
+     - 11
+   * - ``pgh_cpl_retire``
+     - 2,996
+     - 0
+     - 0.109
+     - 44.6 %
+     - 2.796 / 4.210
+     - 0.382 / 0.174
+     - 4.442 / 0.400
+     - 0
+     - yes
+     - 154 (462)
+     - 2
+     - 9
+   * - ``pgh_ldpc_hard``
+     - 3,391
+     - 4
+     - 0.576
+     - 41.5 %
+     - 1.246 / 6.880
+     - 0.354 / 0.171
+     - 3.813 / 0.346
+     - 0
+     - yes
+     - 173 (519)
+     - 2
+     - 21
+   * - ``pgh_ldpc_queue``
+     - 3,636
+     - 6
+     - 0.868
+     - 42.1 %
+     - 0.125 / 6.369
+     - 0.016 / 0.038
+     - 6.784 / 0.447
+     - 0
+     - yes
+     - 56 (168)
+     - 2
+     - 14
+   * - ``pgh_ldpc_input``
+     - 4,824
+     - 4
+     - 0.849
+     - 41.9 %
+     - 0.515 / 4.746
+     - 0.502 / 0.175
+     - 2.813 / 0.311
+     - 0
+     - yes
+     - 171 (513)
+     - 2
+     - 13
+   * - ``pgh_bch_syndrome``
+     - 5,118
+     - 0
+     - 0.192
+     - 45.3 %
+     - 2.752 / 4.276
+     - 0.575 / 0.182
+     - 2.752 / 0.411
+     - 0
+     - yes
+     - 120 (360)
+     - 2
+     - 9
+   * - ``pgh_scrub_refresh``
+     - 5,703
+     - 0
+     - 0.290
+     - 39.4 %
+     - 1.863 / 4.218
+     - 0.620 / 0.227
+     - 1.863 / 0.377
+     - 0
+     - yes
+     - 414 (1242)
+     - 2
+     - 13
+   * - ``pgh_chan_port``
+     - 7,701
+     - 3
+     - 0.799
+     - 42.9 %
+     - -0.318 / 4.015
+     - 0.559 / 0.136
+     - 0.857 / 0.368
+     - 0
+     - yes
+     - 249 (747)
+     - 2
+     - 19
    * - ``pgh_safe``
      - 23,704
+     - 0
      - 0.706
      - 49.9 %
      - 0.403 / 6.443
@@ -365,15 +581,43 @@ number of cores of a shared machine.
      - 3
      - 139
 
-Every total negative slack above is 0, and no unit has a macro. The minutes are those that
-``syn/pnr/check.py`` adds up from the stage logs. ``pgh_rst_sync``, ``pgh_apb_split`` and
-``pgh_bch_arb`` were run again one after the other on one core, with the Metal2 reserve and
-the TMR check, and took 12, 16 and 42 minutes of wall time with the sign-off report. Each
-TMR check found three copy flops for every protected bit in the synthesized and in the
-final netlist. ``pgh_apb_split`` has no flops, so its paths run from port to port. The
-``pgh_safe`` row comes from the run with the Metal2 reserve. The first run of
-``pgh_bch_arb``, with the platform's core margin of 17.5 um, ended with six Metal3 spacing
-violations between its pins and the power ring and led to the 20 um margin.
+Every total negative slack above is 0, except at the slow corner of ``pgh_chan_port``
+(below). The minutes are those that ``syn/pnr/check.py`` adds up from the stage logs.
+``pgh_rst_sync``, ``pgh_apb_split`` and ``pgh_bch_arb`` were run again one after the other
+on one core, with the Metal2 reserve and the TMR check, and took 12, 16 and 42 minutes of
+wall time with the sign-off report. Each TMR check found three copy flops for every
+protected bit in the synthesized and in the final netlist. ``pgh_apb_split`` has no flops,
+so its paths run from port to port. The ``pgh_safe`` row comes from the run with the
+Metal2 reserve. The first run of ``pgh_bch_arb``, with the platform's core margin of 17.5
+um, ended with six Metal3 spacing violations between its pins and the power ring and led
+to the 20 um margin.
+
+The rows of ``pgh_rst_sync``, ``pgh_apb_split``, ``pgh_bch_arb`` and ``pgh_safe`` were
+measured while the reset delays were still counted from the ideal clock edge. The ten
+blocks between them in the table were run with the reset launched from a flop's clock pin
+(see Constraints), two at a time on two cores each, while other work shared the machine.
+Each of their TMR checks found three copy flops for every protected bit in both netlists.
+The blocks of ``pgh_ldpc`` run at ``Lanes`` = 8 and place the macros of their full width.
+
+``pgh_chan_port`` fails sign-off. Its two worst paths at the slow corner run from the read
+data of a 256 by 48 macro of the merge memory through the SECDED decode to
+``ram_event_o[18]`` and ``ram_event_o[17]``, with -0.318 and -0.133 ns of slack and a
+total of -0.450 ns. The macro's clock arrives 0.671 ns late and the macro takes 5.343 ns
+from its clock to its data. The output delay takes a third of the period and is counted
+from the ideal clock edge, so 4.303 ns are left for the decode and the output buffer,
+which take 4.621 ns. Every net is routed, the router left no violation, and the fast
+corner has 4.015 ns of setup slack. The repair after global routing ran and did not close
+the path. Its reset reaches the last flops through 28 buffers in series, 9.163 ns at the
+slow corner, and recovery holds by 0.857 ns there.
+
+The first run of ``pgh_ldpc_queue`` stopped in the repair after global routing with
+GRT-0183, a heap underflow in the maze router, on a read data net of one of its macros.
+Resumed at that stage, it stopped at the same net. ``syn/pnr/config.mk`` therefore skips
+that repair for this block, and the run then ended clean. Its margins are the thinnest of
+the table, 0.125 ns of setup at the slow corner and 0.016 ns of hold.
+
+Detailed routing of ``pgh_scrub_refresh`` started with 3,320 violations and converged in
+seven iterations (3,320, 1,057, 958, 45, 3, 3 and 0).
 
 Reset removal in the larger units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -388,17 +632,24 @@ violation. The worst, -0.551 ns, is a flop whose reset pin hangs on the first bu
 ``rst_ni``. Its reset arrives at 0.398 ns, after 0.3 ns of minimum input delay and two
 cells, and its clock at 0.918 ns through four levels of the clock tree.
 
-The minimum input delay is counted from the ideal clock edge, while the clock inside a
-unit of this size arrives about 0.9 ns late. The flop of a neighbour that drives the reset
-sees a similar clock latency, so the constraint makes the reset earlier than it can be. To
-close the check, either the minimum input delay of ``rst_ni`` must include the clock
-latency of the driving unit, or the short branches of the reset tree must be delayed.
-Neither has been tried. ``pgh_safe`` met removal with 0.491 ns at 23,704 cells. The
-repair after global routing left -0.887 ns in ``pgh_ladder`` and -0.812 ns in ``pgh_regs``,
-at the same pins, with a worst setup slack of 0.098 and 0.148 ns. Both runs were cut off
-in the first iteration of detailed routing, ``pgh_ladder`` at 30% with 3,426 violations and
-``pgh_regs`` at 50% with 3,482, so they have no row in the table above and were not started
-again.
+The minimum input delay was counted from the ideal clock edge, while the clock inside a
+unit of this size arrives about 0.9 ns late. The flop of ``pgh_rst_sync`` that drives the
+reset sees a similar clock latency, so the constraint made the reset earlier than it can
+be. ``pgh_safe`` met removal with 0.491 ns at 23,704 cells. The repair after global routing
+left -0.887 ns in ``pgh_ladder`` and -0.812 ns in ``pgh_regs``, at the same pins, with a
+worst setup slack of 0.098 and 0.148 ns. Both runs were cut off in the first iteration of
+detailed routing, ``pgh_ladder`` at 30% with 3,426 violations and ``pgh_regs`` at 50% with
+3,482, so they have no row in the table above.
+
+The reset delays are now counted from the clock pin of one of the unit's flops (see
+Constraints). In the worst removal path of each of the ten blocks run with it, the
+reference flop's clock arrived 0.187 to 0.328 ns late at the fast corner, and the worst
+removal slack at that corner came to 0.311 to 0.447 ns. Read with the former constraint
+file, through the flow's ``run`` target on the same final layouts and parasitics, the same
+blocks have 0.069 to 0.231 ns of removal slack at the fast corner and 0.002 to 0.348 ns at
+the slow one. None of these blocks had the violations of the ladder and the register file,
+whose clocks arrive about 0.9 ns late. Whether the change closes removal in those two units
+is not shown, because they were not run again.
 
 Routing of ``pgh_safe``
 ~~~~~~~~~~~~~~~~~~~~~~~

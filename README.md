@@ -91,7 +91,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.914 ns (sign RAM to the `ram_event_o` port), 3.113 ns between registers, no failing endpoint | `make synth` |
 | The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 1.575 ns, from a ladder context entry to a patrol state copy of the scrub unit, no failing endpoint, on the design as it lands. By unit the worst endpoints keep 1.581 ns in the register file, 2.229 ns in the safety unit, 2.301 ns in the ladder, 3.675 ns in the matcher (0.078 ns before its rank paths were reworked), 4.496 ns in the buffer unit, 4.857 ns in the completion unit and 5.260 ns in the channel ports. 76,779 of 76,779 TMR copy flops kept, 670,940 cells, 33 minutes (`make synth-pgh_top`) | `make synth` |
 | The matcher alone, a third of the period at its ports, worst path between registers | at least 2 ns | 3.705 ns, from the start index in the slot control through the accept to the load command queue (`u_control`). The rank and estimate snapshots keep 4.120 ns and the booking sums 4.619 ns, where they kept 0.003 ns and 0.995 ns before the ranks were taken from every candidate deficit and the offers priced ahead of the accept. Paths from the input ports now meet with a third of the period taken outside the unit, the worst (0.099 ns) from `config_i` to a value register and 0.293 ns from `in_flight_i`, where they missed by 3.221 ns before. The unit grew from 83,785 to 99,585 cells | `make synth-pgh_match` |
-| Cell and macro area of four engines and the rest of the top, before placement | none given | about 108 mm2 (engine 21.80 mm2 with 238,762 cells, rest of the top 21.40 mm2 with 670,940 cells and 101,273 flip-flops in its last run), of which 80.3 mm2 are SRAM macros | `make synth` |
+| Cell and macro area of four engines and the rest of the top, before placement | none given | about 109 mm2 (engine 21.80 mm2 with 238,762 cells, rest of the top 21.40 mm2 with 670,940 cells and 101,273 flip-flops in its last run), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_safe` 23,704 cells, 49.9% of 0.706 mm2, setup 0.403 and 6.443 ns, hold 0.569 and 0.169 ns, recovery 0.711 ns, removal 0.491 ns, 0 violations, 123 of 123 TMR copy flops, 139 minutes on three cores. `pgh_rst_sync` 29 cells, setup 9.208 and 9.861 ns, hold 0.777 and 0.263 ns, 6 of 6 copy flops. `pgh_apb_split` 223 cells, setup 3.343 and 4.411 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.320 and 4.793 ns, hold 0.421 and 0.214 ns, recovery 9.003 ns, removal 0.272 ns, 24 of 24 copy flops. With the reset launched from a flop's clock pin, on two cores each: `pgh_cpl_source` 1,134 cells, worst setup 4.567 ns, hold 0.188 ns, removal 0.414 ns, 4 minutes. `pgh_ldpc_control` 2,726 cells, setup 2.905 ns, hold 0.181 ns, removal 0.336 ns, 10 minutes. `pgh_scrub_patrol` 2,778 cells, setup 0.444 ns, hold 0.198 ns, removal 0.418 ns, 11 minutes. `pgh_cpl_retire` 2,996 cells, setup 2.796 ns, hold 0.174 ns, removal 0.400 ns, 9 minutes. `pgh_ldpc_hard` 3,391 cells and 4 macros, setup 1.246 ns, hold 0.171 ns, removal 0.346 ns, 21 minutes. `pgh_ldpc_queue` 3,636 cells and 6 macros, setup 0.125 ns, hold 0.016 ns, removal 0.447 ns, 14 minutes. `pgh_ldpc_input` 4,824 cells and 4 macros, setup 0.515 ns, hold 0.175 ns, removal 0.311 ns, 13 minutes. `pgh_bch_syndrome` 5,118 cells, setup 2.752 ns, hold 0.182 ns, removal 0.411 ns, 9 minutes. `pgh_scrub_refresh` 5,703 cells, setup 1.863 ns, hold 0.227 ns, removal 0.377 ns, 13 minutes. Each of these nine has 0 violations and three copy flops for every protected bit. Missed in `pgh_chan_port` (7,701 cells, 3 macros): setup -0.318 ns at the slow corner, total -0.450 ns, from a merge memory macro through its SECDED decode to `ram_event_o`. Eleven blocks, `pgh_ladder` and `pgh_regs` not laid out | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | missed: the last CI run, with one top-level build, took 3,134 s (52 minutes) and failed on `erased`, since fixed. The design as it lands was not run through `.ci/run` | `bash .ci/run` |

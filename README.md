@@ -76,7 +76,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,310 of 1,310, of which 22 have two possible pairs and the rest one), and every one of the 54,509 slots accepts exactly the model's engines | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
-| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of 1,525 lines and 99.7% of 1,014 branches, and every bin of the 15 test-plan cover points hit, from the last `.ci/run`, in which every top-level run passed | `make coverage-report` |
+| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 98.8% of 1,631 lines and 99.7% of 1,060 branches, and every bin of the 15 test-plan cover points hit, from the last `.ci/run`, in which every top-level run passed. Not reached: the size functions of the ladder package, which run only at elaboration, and the matcher's rank for a partition at its credit cap in a round that credits it (`build/coverage/uncovered.txt`) | `make coverage-report` |
 | Formal property sets | every task proven | 7 of 7 sets proven (k-induction, depths in the formal chapter) | `make formal` |
 | Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (922 bindings, 922 loads and 884 records checked in `isolation` alone) | `make test` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |

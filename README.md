@@ -71,7 +71,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 8,375 (partition 4) and 9,325 (partition 7) at most | `make scrub-playback` |
 | Refresh queue after partition 7's pass over its 24 codewords (damaged die, planted BCH errors, erased tails) | the model's queue | 3 of 3 entries in the model's order, with reasons 7, 2 and 3 merged from 2, 2 and 4 requests | `make scrub-playback` |
 | Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 95.1% (partition 4, window 5, met in the last run; an earlier run gave 97.0% and an earlier design 91.5%, and the sequencer models share one random stream, so the figure is one sample) | `make isolation` |
-| The same over 40 judged windows on each of two vector seeds | at least 95% | seed 1 96.8% (partition 4, window 10, met), seed 2 86.9% (partition 4, window 10, missed; partition 7 at 97.5%, the others at 100.2% or more), 40 of 40 windows judged in each, every check passed. Run on the design before the lone partition rule, which changes nothing while another partition shares an engine (1,199 and 1,266 CPU-seconds) | `make isolation-long` |
+| The same over 40 judged windows on each of two vector seeds | at least 95% | missed on the design as it lands: seed 1 91.5% (partition 4, window 23), seed 2 94.2% (partition 4, window 27), every other partition at 98.8% or more, 40 of 40 windows judged in each, every other check passed (13,540 and 13,547, 232 and 234 CPU-seconds). The design before the lone partition rule gave 96.8% and 86.9% | `make isolation-long` |
 | The same in the system model of the scheduler, seeds 1 to 5 | at least 95% | 98.3% (partition 3, seed 4) with the rules built, and 97.4% or more in each of the five scenarios (equal weights 98.5%, engine mask 98.4%, idle and back 97.4%, weight change 98.6%). Driven from the vectors of the top-level runs instead, it gives 84.9% (partition 4, window 1) against 95.1% for `isolation` and 65.8% (partition 5, window 23) against 62.4% for `isolation_weight`, with single windows up to 21.5 points apart. It misses the one-point and two-point agreement with the top level (`make isolation-model`) | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,310 of 1,310, of which 22 have two possible pairs and the rest one), and every one of the 54,509 slots accepts exactly the model's engines | `make match-top` |
@@ -157,7 +157,7 @@ and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit and grants at most one long decode per partition and slot. The system model gives 97.4% or more in all five scenarios with these rules, but `make isolation` gives 91.5% (partition 4, window 9). The best top-level figure, 93.9% (partition 6, window 3), came from the design before these rules. The 91.5% was measured on an earlier design. The current design gave 97.0% (partition 4, window 1) in a run with a breakdown added to the testbench, and 95.1% (partition 4, window 5) in the last run, with partition 4 starved for 9,858 cycles per window. Driven from the vectors of that run (`make isolation-model`), the system model gives 84.9% and starves partition 4 for 19,672 cycles per window. The model does not reproduce the top level within one point of the lowest share or two points of every share, on `isolation` or on `isolation_weight`, and the difference that explains the gap was not found. Its breakdown differs most in the wait of a queued read behind another partition's read on its channel (3,337 cycles per window in the model, 14 at the top level) and in the grants to the partitions of weight 1 and 2, which hold credit with a ready buffer for 4,300 to 6,600 cycles per window at the top level and 50 to 370 in the model. The time from the last decode to retirement is not specified, and the model's lowest share moves from 84.9% to 97.6% over retirement times of 200 to 1,200 cycles (engine scheduling chapter, section Top-level runs in the model). Over 40 judged windows `make isolation-long` meets the target on vector seed 1 (96.8%) and misses it on seed 2 (86.9%, partition 4, window 10). `make isolation-target` stays out of `make test`. Partition 0 left alone after the others finished ran one soft decode at a time, because the cap holds a partition of weight 4 to 6,144 cycles of credit and long decodes were offered only with credit, and it completed 16 of its 19 descriptors within the run's budget. A partition that shares no engine with another backlogged partition is now offered its long decodes without credit, and the run completes every descriptor and passes all its checks |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit and grants at most one long decode per partition and slot. The system model gives 97.4% or more in all five scenarios with these rules, but `make isolation` gives 91.5% (partition 4, window 9). The best top-level figure, 93.9% (partition 6, window 3), came from the design before these rules. The 91.5% was measured on an earlier design. The current design gave 97.0% (partition 4, window 1) in a run with a breakdown added to the testbench, and 95.1% (partition 4, window 5) in the last run, with partition 4 starved for 9,858 cycles per window. Driven from the vectors of that run (`make isolation-model`), the system model gives 84.9% and starves partition 4 for 19,672 cycles per window. The model does not reproduce the top level within one point of the lowest share or two points of every share, on `isolation` or on `isolation_weight`, and the difference that explains the gap was not found. Its breakdown differs most in the wait of a queued read behind another partition's read on its channel (3,337 cycles per window in the model, 14 at the top level) and in the grants to the partitions of weight 1 and 2, which hold credit with a ready buffer for 4,300 to 6,600 cycles per window at the top level and 50 to 370 in the model. The time from the last decode to retirement is not specified, and the model's lowest share moves from 84.9% to 97.6% over retirement times of 200 to 1,200 cycles (engine scheduling chapter, section Top-level runs in the model). Over 40 judged windows `make isolation-long` misses the target on both vector seeds of the design as it lands (91.5% and 94.2%, partition 4), where the design before the lone partition rule gave 96.8% and 86.9%. `make isolation-target` stays out of `make test`. Partition 0 left alone after the others finished ran one soft decode at a time, because the cap holds a partition of weight 4 to 6,144 cycles of credit and long decodes were offered only with credit, and it completed 16 of its 19 descriptors within the run's budget. A partition that shares no engine with another backlogged partition is now offered its long decodes without credit, and the run completes every descriptor and passes all its checks |
 | Other isolation scenarios | `make isolation-scenarios` on the design as it lands: with equal weights the lowest share is 98.8% (partition 5, window 8) and with partition 0 on engines 0 and 1 it is 97.1% (partition 4, window 8), so these two meet the target. While partition 4 drains, stays idle and returns, partition 1 (weight 1) gets 86.2% in window 25 and the others 96.7% or more, where the design before the lone partition rule gave 97.7%. After partitions 4 and 5 swap weights, partition 5 at weight 8 gets 62.4% (window 15), partition 7 79.2% and partition 3 84.1%. Every run passed all its other checks (6,107, 6,348, 10,988 and 10,778), in 119 to 193 CPU-seconds |
 | Channel placement in the weight change vectors | `model/write_top_vectors.py` deals the descriptors of partitions 1 to 7 to the channels in turn across the partitions that still have some. With the swapped counts of `isolation_weight`, six, four or two partitions are left for long stretches, so each keeps to four or two channels, and the ladder issues the reads of a channel round-robin whatever the weight. In window 17 partition 5 (weight 8) had 54 of its 60 reads on channels 0, 2, 4 and 6, which had a request outstanding in 92% to 100% of the cycles against 69% to 74% for the odd channels, and it received 52.0% of its share. The scenario therefore measures this placement as much as the scheduler. The vectors were not changed (engine scheduling chapter, section Top-level breakdown) |
 | One random stream for the sequencer models | every `pgh_nand_channel` and the AXI memory model seed `$urandom` with their own values, but Verilator keeps one random state per simulation, so the last seed wins and all of them draw their gaps and stalls from one stream in evaluation order. Any change of the testbench or the design that moves the order or number of draws changes the traffic, and a top-level isolation figure is one sample. `make isolation` gave 97.0% (partition 4, window 1) on the design of this README after it had given 91.5% on an earlier one, and which change moved it was not found |

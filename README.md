@@ -157,7 +157,7 @@ and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit and grants at most one long decode per partition and slot. The system model gives 97.4% or more in all five scenarios with these rules, but `make isolation` gives 91.5% (partition 4, window 9). The best top-level figure, 93.9% (partition 6, window 3), came from the design before these rules. The 91.5% was measured on an earlier design. The current design gave 97.0% (partition 4, window 1) in a run with a breakdown added to the testbench, and 95.1% (partition 4, window 5) in the last run, with partition 4 starved for 9,858 cycles per window. Driven from the vectors of that run (`make isolation-model`), the system model gives 84.9% and starves partition 4 for 19,672 cycles per window. The model does not reproduce the top level within one point of the lowest share or two points of every share, on `isolation` or on `isolation_weight`, and the difference that explains the gap was not found. Its breakdown differs most in the wait of a queued read behind another partition's read on its channel (3,337 cycles per window in the model, 14 at the top level) and in the grants to the partitions of weight 1 and 2, which hold credit with a ready buffer for 4,300 to 6,600 cycles per window at the top level and 50 to 370 in the model. The time from the last decode to retirement is not specified, and the model's lowest share moves from 84.9% to 97.6% over retirement times of 200 to 1,200 cycles (engine scheduling chapter, section Top-level runs in the model). Over 40 judged windows `make isolation-long` misses the target on both vector seeds of the design as it lands (91.5% and 94.2%, partition 4), where the design before the lone partition rule gave 96.8% and 86.9%. `make isolation-target` stays out of `make test`. Partition 0 left alone after the others finished ran one soft decode at a time, because the cap holds a partition of weight 4 to 6,144 cycles of credit and long decodes were offered only with credit, and it completed 16 of its 19 descriptors within the run's budget. A partition that shares no engine with another backlogged partition is now offered its long decodes without credit, and the run completes every descriptor and passes all its checks |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit, grants at most one long decode per partition and slot, and offers long decodes without credit to a partition that shares no engine with another backlogged partition. On the design as it lands `make isolation` meets the target (95.1%, partition 4, window 5, with partition 4 starved for 9,858 cycles per window), `make isolation-long` misses it on both vector seeds (91.5% and 94.2%, partition 4), and of the other scenarios the idle and return run (86.2%, partition 1) and the weight change run (62.4%, partition 5) miss it. `make isolation-target` stays out of `make test`. The system model gives 97.4% or more in all five of its own scenarios, but driven from the vectors of the `isolation` run (`make isolation-model`) it gives 84.9% and starves partition 4 for 19,672 cycles per window. It does not reproduce the top level within one point of the lowest share or two points of every share, on `isolation` or on `isolation_weight`, and the difference that explains the gap was not found. Its breakdown differs most in the wait of a queued read behind another partition's read on its channel (3,337 cycles per window in the model, 14 at the top level) and in the grants to the partitions of weight 1 and 2, which hold credit with a ready buffer for 4,300 to 6,600 cycles per window at the top level and 50 to 370 in the model. The time from the last decode to retirement is not specified, and the model's lowest share moves from 84.9% to 97.6% over retirement times of 200 to 1,200 cycles (engine scheduling chapter, section Top-level runs in the model). Rules tried earlier are listed in the engine scheduling chapter; issue of reads by owed share on each channel, named by the review of the isolation rules, was not tried |
 | Other isolation scenarios | `make isolation-scenarios` on the design as it lands: with equal weights the lowest share is 98.8% (partition 5, window 8) and with partition 0 on engines 0 and 1 it is 97.1% (partition 4, window 8), so these two meet the target. While partition 4 drains, stays idle and returns, partition 1 (weight 1) gets 86.2% in window 25 and the others 96.7% or more, where the design before the lone partition rule gave 97.7%. After partitions 4 and 5 swap weights, partition 5 at weight 8 gets 62.4% (window 15), partition 7 79.2% and partition 3 84.1%. Every run passed all its other checks (6,107, 6,348, 10,988 and 10,778), in 119 to 193 CPU-seconds |
 | Channel placement in the weight change vectors | `model/write_top_vectors.py` deals the descriptors of partitions 1 to 7 to the channels in turn across the partitions that still have some. With the swapped counts of `isolation_weight`, six, four or two partitions are left for long stretches, so each keeps to four or two channels, and the ladder issues the reads of a channel round-robin whatever the weight. In window 17 partition 5 (weight 8) had 54 of its 60 reads on channels 0, 2, 4 and 6, which had a request outstanding in 92% to 100% of the cycles against 69% to 74% for the odd channels, and it received 52.0% of its share. The scenario therefore measures this placement as much as the scheduler. The vectors were not changed (engine scheduling chapter, section Top-level breakdown) |
 | One random stream for the sequencer models | every `pgh_nand_channel` and the AXI memory model seed `$urandom` with their own values, but Verilator keeps one random state per simulation, so the last seed wins and all of them draw their gaps and stalls from one stream in evaluation order. Any change of the testbench or the design that moves the order or number of draws changes the traffic, and a top-level isolation figure is one sample. `make isolation` gave 97.0% (partition 4, window 1) on the design of this README after it had given 91.5% on an earlier one, and which change moved it was not found |

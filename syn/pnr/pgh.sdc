@@ -21,8 +21,6 @@ if {$reset_launched} {
 }
 set_input_delay -max $boundary_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $boundary_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
 
 # Drive and load the ports like a neighbouring unit
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs
@@ -38,6 +36,19 @@ if {$reset_launched} {
   set_input_delay -max $boundary_max -clock clk -reference_pin $reference $reset
   set_input_delay -min $input_min -clock clk -reference_pin $reference $reset
 }
+
+# Capture the outputs at the clock of one of the unit's flops
+# The flop that captures an output in the neighbouring unit sits on the same balanced clock tree,
+# so its clock arrives as late as the clocks of this unit. Counted from the ideal edge, a path
+# from a macro at the end of the tree lost its whole clock latency and failed setup. The skew
+# between the reference flop and the launching flop is left to the clock uncertainty. A unit
+# without flops keeps the ideal edge.
+set output_reference {}
+if {[llength $clock_pins]} {
+  set output_reference [list -reference_pin [lindex $clock_pins 0]]
+}
+set_output_delay -max $boundary_max -clock clk {*}$output_reference [all_outputs]
+set_output_delay -min $output_min -clock clk {*}$output_reference [all_outputs]
 
 # Leave the raw reset of the reset synchronizer untimed
 # Its input is the asynchronous reset from outside the block, and the two flops release it in

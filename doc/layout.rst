@@ -334,6 +334,20 @@ reference pin adds nothing. After it, the reset leaves at the propagated clock l
 the unit, and the skew between the reference flop and the others is left to the clock
 uncertainty of 0.1 ns. A unit without flops keeps the plain input delays.
 
+The output delays are counted from the same clock pin. The flop that captures an output
+sits in the neighbouring unit, on the same balanced clock tree, so its clock arrives about
+as late as the clocks of the unit. Counted from the ideal clock edge, a path that starts
+at the end of the unit's clock tree lost its whole clock latency. After clock tree
+synthesis the required time of every output therefore moves out by the propagated clock
+latency of the reference flop, and the minimum output delay moves with it, so the hold
+check at each output becomes stricter by the same amount. A unit without flops keeps the
+plain output delays.
+
+The data inputs are still counted from the ideal clock edge. An input path therefore gains
+the clock latency of the flop that captures it, although the launching flop in the
+neighbour has a similar latency. This credit has not been removed, and the input paths of
+every row in the results are timed with it.
+
 ``pgh_rst_sync`` is the one exception. Its reset input comes from outside the block and
 is asserted at any time, and its two flops release it in step with the clock. Its paths
 from ``rst_ni`` are therefore false paths.
@@ -554,19 +568,58 @@ number of cores of a shared machine.
      - 414 (1242)
      - 2
      - 13
+   * - ``pgh_llr_quota``
+     - 7,471
+     - 0
+     - 0.247
+     - 39.0 %
+     - 0.504 / 3.324
+     - 0.447 / 0.188
+     - 3.369 / 0.421
+     - 0
+     - yes
+     - 189 (567)
+     - 2
+     - 22
    * - ``pgh_chan_port``
-     - 7,701
+     - 7,876
      - 3
      - 0.799
-     - 42.9 %
-     - -0.318 / 4.015
-     - 0.559 / 0.136
-     - 0.857 / 0.368
+     - 43.2 %
+     - 0.454 / 4.340
+     - 0.551 / 0.167
+     - 0.994 / 0.360
      - 0
      - yes
      - 249 (747)
      - 2
-     - 19
+     - 26
+   * - ``pgh_cpl_writer``
+     - 10,232
+     - 0
+     - 0.333
+     - 48.7 %
+     - 1.008 / 3.510
+     - 0.325 / 0.173
+     - 1.265 / 0.381
+     - 0
+     - yes
+     - 318 (954)
+     - 2
+     - 34
+   * - ``pgh_ldpc_app``
+     - 10,415
+     - 10
+     - 1.744
+     - 43.0 %
+     - 0.456 / 6.603
+     - 0.337 / 0.074
+     - 1.282 / 0.426
+     - 0
+     - yes
+     - 336 (1008)
+     - 2
+     - 39
    * - ``pgh_safe``
      - 23,704
      - 0
@@ -581,34 +634,61 @@ number of cores of a shared machine.
      - 3
      - 139
 
-Every total negative slack above is 0, except at the slow corner of ``pgh_chan_port``
-(below). The minutes are those that ``syn/pnr/check.py`` adds up from the stage logs.
-``pgh_rst_sync``, ``pgh_apb_split`` and ``pgh_bch_arb`` were run again one after the other
-on one core, with the Metal2 reserve and the TMR check, and took 12, 16 and 42 minutes of
-wall time with the sign-off report. Each TMR check found three copy flops for every
-protected bit in the synthesized and in the final netlist. ``pgh_apb_split`` has no flops,
-so its paths run from port to port. The ``pgh_safe`` row comes from the run with the
-Metal2 reserve. The first run of ``pgh_bch_arb``, with the platform's core margin of 17.5
-um, ended with six Metal3 spacing violations between its pins and the power ring and led
-to the 20 um margin.
+Every total negative slack above is 0. The minutes are those that ``syn/pnr/check.py`` adds
+up from the stage logs. ``pgh_rst_sync``, ``pgh_apb_split`` and ``pgh_bch_arb`` were run
+again one after the other on one core, with the Metal2 reserve and the TMR check, and took
+12, 16 and 42 minutes of wall time with the sign-off report. Each TMR check found three
+copy flops for every protected bit in the synthesized and in the final netlist.
+``pgh_apb_split`` has no flops, so its paths run from port to port. The ``pgh_safe`` row
+comes from the run with the Metal2 reserve. The first run of ``pgh_bch_arb``, with the
+platform's core margin of 17.5 um, ended with six Metal3 spacing violations between its
+pins and the power ring and led to the 20 um margin.
 
 The rows of ``pgh_rst_sync``, ``pgh_apb_split``, ``pgh_bch_arb`` and ``pgh_safe`` were
-measured while the reset delays were still counted from the ideal clock edge. The ten
-blocks between them in the table were run with the reset launched from a flop's clock pin
-(see Constraints), two at a time on two cores each, while other work shared the machine.
-Each of their TMR checks found three copy flops for every protected bit in both netlists.
-The blocks of ``pgh_ldpc`` run at ``Lanes`` = 8 and place the macros of their full width.
+measured while the reset delays were still counted from the ideal clock edge. The nine
+blocks from ``pgh_cpl_source`` to ``pgh_scrub_refresh`` were run with the reset launched
+from a flop's clock pin (see Constraints), two at a time on two cores each, while other
+work shared the machine. Their output delays were still counted from the ideal clock edge.
+``pgh_chan_port``, ``pgh_cpl_writer``, ``pgh_ldpc_app`` and ``pgh_llr_quota`` were run with
+the output delays counted from the flop's clock pin as well, up to three at a time on two
+cores each. The rows measured before that change were not run again with it. Each TMR
+check of the thirteen blocks found three copy flops for every protected bit in both
+netlists. The blocks of ``pgh_ldpc`` run at ``Lanes`` = 8 and place the macros of their
+full width.
 
-``pgh_chan_port`` fails sign-off. Its two worst paths at the slow corner run from the read
-data of a 256 by 48 macro of the merge memory through the SECDED decode to
-``ram_event_o[18]`` and ``ram_event_o[17]``, with -0.318 and -0.133 ns of slack and a
-total of -0.450 ns. The macro's clock arrives 0.671 ns late and the macro takes 5.343 ns
-from its clock to its data. The output delay takes a third of the period and is counted
-from the ideal clock edge, so 4.303 ns are left for the decode and the output buffer,
-which take 4.621 ns. Every net is routed, the router left no violation, and the fast
-corner has 4.015 ns of setup slack. The repair after global routing ran and did not close
-the path. Its reset reaches the last flops through 28 buffers in series, 9.163 ns at the
-slow corner, and recovery holds by 0.857 ns there.
+The first run of ``pgh_chan_port``, with the output delays counted from the ideal clock
+edge, failed sign-off. Its two worst paths at the slow corner ran from the read data of a
+256 by 48 macro of the merge memory through the SECDED decode to ``ram_event_o[18]`` and
+``ram_event_o[17]``, with -0.318 and -0.133 ns of slack and a total of -0.450 ns. The
+macro's clock arrived 0.671 ns late and the macro took 5.343 ns from its clock to its
+data, while the required time at the port held no clock latency at all. The repair after
+global routing ran and did not close the path.
+
+Run again with the output delays counted from a flop's clock pin, ``pgh_chan_port`` passes
+sign-off. A report on its final layout, through the flow's ``run`` target, gives the path
+to ``ram_event_o[18]`` 0.622 ns of slack at the slow corner, with the macro's clock 0.669
+ns late and the reference flop's clock 0.628 ns late. The worst setup path at that corner
+now runs from the same macro through the decode and a chain of 50 buffers to a flop of
+``low_q``, which holds the corrected read of the merge memory, with 0.454 ns of slack. The
+repair after global routing inserted 56 buffers, 50 of them in that chain, and left the
+output path at -0.173 ns by its global routing estimate. On the final layout with extracted
+parasitics it has the slack above.
+
+``pgh_cpl_writer`` and ``pgh_ldpc_app`` end with 10,232 and 10,415 cells, against 7,761 and
+6,605 by the flow's synthesis. The antenna repair of ``pgh_ldpc_app`` took four rounds,
+inserted 24, 15, 1 and 4 diodes and routed five times before no antenna violation was left.
+Its hold slack at the fast corner, 0.074 ns, is below the repair's hold margin of 0.2 ns.
+
+Detailed routing of ``pgh_llr_quota`` converged in seven iterations (4,721, 2,327, 2,105,
+67, 1, 1 and 0 violations).
+
+``pgh_llr_load`` stopped at pin placement with PPL-0024. The block has 4,728 pins, and its
+die at 40 % core utilization has a perimeter of 2,966.40 um with room for 3,294 pins two
+tracks apart. The pin placer asked for 4,538.88 um. The block needs a larger die or a
+closer pin spacing in ``syn/pnr/config.mk`` and was not run again.
+
+``pgh_ldpc_update``, ``pgh_ldpc_issue``, ``pgh_ldpc_check``, ``pgh_match_core``,
+``pgh_bch_output``, ``pgh_bch_solver`` and ``pgh_bch_chien`` have not been run.
 
 The first run of ``pgh_ldpc_queue`` stopped in the repair after global routing with
 GRT-0183, a heap underflow in the maze router, on a read data net of one of its macros.

@@ -59,7 +59,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of lines and 99.8% of branches, see the measured results | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
 | Channel faults: tagged requests, a per-channel response timeout (`CHAN_TIMEOUT`), framing by the last flag or the beat count, `CHANNEL_FAULT` counters and `SAFE_IRQ` bit 3 | built, `chanfault` checks seven faulty channels beside a clean one |
-| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, `pgh_safe`, three small units and nine blocks routed clean, `pgh_chan_port` routed with negative setup slack at the slow corner, eleven blocks and the ladder and register file not laid out, see the known issues |
+| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, `pgh_safe`, three small units and thirteen blocks routed clean, `pgh_llr_load` stopped at pin placement, seven blocks and the ladder and register file not laid out, see the known issues |
 
 ## Measured results
 
@@ -92,7 +92,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 0.078 ns in `pgh_match` (deficit copy to the rank snapshot), no failing endpoint, before the lone partition rule. The channel ports keep 4.417 ns, the buffer unit 4.894 ns and the ladder 2.869 ns | `make synth` |
 | The matcher alone, a third of the period at its ports, worst path between registers | at least 2 ns | 3.705 ns, from the start index in the slot control through the accept to the load command queue (`u_control`). The rank and estimate snapshots keep 4.120 ns and the booking sums 4.619 ns, where they kept 0.003 ns and 0.995 ns before the ranks were taken from every candidate deficit and the offers priced ahead of the accept. Paths from the input ports now meet with a third of the period taken outside the unit, the worst (0.099 ns) from `config_i` to a value register and 0.293 ns from `in_flight_i`, where they missed by 3.221 ns before. The unit grew from 83,785 to 99,585 cells | `make synth-pgh_match` |
 | Cell and macro area of four engines and the rest of the top, before placement | none given | about 108 mm2 (engine 21.80 mm2 with 238,762 cells, rest of the top 21.11 mm2 with 647,700 cells and 99,963 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
-| Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_safe` 23,704 cells, 49.9% of 0.706 mm2, setup 0.403 and 6.443 ns, hold 0.569 and 0.169 ns, recovery 0.711 ns, removal 0.491 ns, 0 violations, 123 of 123 TMR copy flops, 139 minutes on three cores. `pgh_rst_sync` 29 cells, setup 9.208 and 9.861 ns, hold 0.777 and 0.263 ns, 6 of 6 copy flops. `pgh_apb_split` 223 cells, setup 3.343 and 4.411 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.320 and 4.793 ns, hold 0.421 and 0.214 ns, recovery 9.003 ns, removal 0.272 ns, 24 of 24 copy flops. With the reset launched from a flop's clock pin, on two cores each: `pgh_cpl_source` 1,134 cells, worst setup 4.567 ns, hold 0.188 ns, removal 0.414 ns, 4 minutes. `pgh_ldpc_control` 2,726 cells, setup 2.905 ns, hold 0.181 ns, removal 0.336 ns, 10 minutes. `pgh_scrub_patrol` 2,778 cells, setup 0.444 ns, hold 0.198 ns, removal 0.418 ns, 11 minutes. `pgh_cpl_retire` 2,996 cells, setup 2.796 ns, hold 0.174 ns, removal 0.400 ns, 9 minutes. `pgh_ldpc_hard` 3,391 cells and 4 macros, setup 1.246 ns, hold 0.171 ns, removal 0.346 ns, 21 minutes. `pgh_ldpc_queue` 3,636 cells and 6 macros, setup 0.125 ns, hold 0.016 ns, removal 0.447 ns, 14 minutes. `pgh_ldpc_input` 4,824 cells and 4 macros, setup 0.515 ns, hold 0.175 ns, removal 0.311 ns, 13 minutes. `pgh_bch_syndrome` 5,118 cells, setup 2.752 ns, hold 0.182 ns, removal 0.411 ns, 9 minutes. `pgh_scrub_refresh` 5,703 cells, setup 1.863 ns, hold 0.227 ns, removal 0.377 ns, 13 minutes. Each of these nine has 0 violations and three copy flops for every protected bit. Missed in `pgh_chan_port` (7,701 cells, 3 macros): setup -0.318 ns at the slow corner, total -0.450 ns, from a merge memory macro through its SECDED decode to `ram_event_o`. Eleven blocks, `pgh_ladder` and `pgh_regs` not laid out | `make pnr-<unit>` |
+| Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_safe` 23,704 cells, 49.9% of 0.706 mm2, setup 0.403 and 6.443 ns, hold 0.569 and 0.169 ns, recovery 0.711 ns, removal 0.491 ns, 0 violations, 123 of 123 TMR copy flops, 139 minutes on three cores. `pgh_rst_sync` 29 cells, setup 9.208 and 9.861 ns, hold 0.777 and 0.263 ns, 6 of 6 copy flops. `pgh_apb_split` 223 cells, setup 3.343 and 4.411 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.320 and 4.793 ns, hold 0.421 and 0.214 ns, recovery 9.003 ns, removal 0.272 ns, 24 of 24 copy flops. With the reset launched from a flop's clock pin, on two cores each: `pgh_cpl_source` 1,134 cells, worst setup 4.567 ns, hold 0.188 ns, removal 0.414 ns, 4 minutes. `pgh_ldpc_control` 2,726 cells, setup 2.905 ns, hold 0.181 ns, removal 0.336 ns, 10 minutes. `pgh_scrub_patrol` 2,778 cells, setup 0.444 ns, hold 0.198 ns, removal 0.418 ns, 11 minutes. `pgh_cpl_retire` 2,996 cells, setup 2.796 ns, hold 0.174 ns, removal 0.400 ns, 9 minutes. `pgh_ldpc_hard` 3,391 cells and 4 macros, setup 1.246 ns, hold 0.171 ns, removal 0.346 ns, 21 minutes. `pgh_ldpc_queue` 3,636 cells and 6 macros, setup 0.125 ns, hold 0.016 ns, removal 0.447 ns, 14 minutes. `pgh_ldpc_input` 4,824 cells and 4 macros, setup 0.515 ns, hold 0.175 ns, removal 0.311 ns, 13 minutes. `pgh_bch_syndrome` 5,118 cells, setup 2.752 ns, hold 0.182 ns, removal 0.411 ns, 9 minutes. `pgh_scrub_refresh` 5,703 cells, setup 1.863 ns, hold 0.227 ns, removal 0.377 ns, 13 minutes. Each of these nine has 0 violations and three copy flops for every protected bit. With the output delays also counted from a flop's clock pin, on two cores each: `pgh_chan_port` 7,876 cells and 3 macros, setup 0.454 ns, hold 0.167 ns, removal 0.360 ns, 26 minutes, where the run with the former output delays missed setup by 0.318 ns. `pgh_cpl_writer` 10,232 cells, setup 1.008 ns, hold 0.173 ns, removal 0.381 ns, 34 minutes. `pgh_ldpc_app` 10,415 cells and 10 macros, setup 0.456 ns, hold 0.074 ns, removal 0.426 ns, 39 minutes. `pgh_llr_quota` 7,471 cells, setup 0.504 ns, hold 0.188 ns, removal 0.421 ns, 22 minutes. Each of these four has 0 violations and three copy flops for every protected bit. `pgh_llr_load` stopped at pin placement. Seven blocks, `pgh_ladder` and `pgh_regs` not laid out | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | missed: the last CI run, with one top-level build, took 3,134 s (52 minutes) and failed on `erased`, since fixed. The design as it lands was not run through `.ci/run` | `bash .ci/run` |
 | `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 100 minutes | missed. With the two top-level builds and before the short hold and the new matcher rules were merged, the run was stopped after 111 minutes with every unit test, lint, elaboration, formal set and mutant done and 4 of the 37 top-level runs finished, while six other cores ran a second CI run. The previous design took 126.8 minutes | `bash .ci/run` |
@@ -178,7 +178,7 @@ and the design review.
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | a run that fails stops before Verilator writes a usable coverage file, so a failed check of any top-level run also fails the coverage report. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
 | CI time | missed after a second attempt. The upset flips now go through bound writer modules, so every top-level test runs on one build. Its Verilator run peaks at 1.2 GB in 52 s without coverage and at 1.4 GB in 64 s with it (`make build-top`), down from 19.6 GB, since the long checking tasks of the testbench are compiled once instead of inlined at every call. Those tasks now compile at `-O1`, and the top-level runs take about half the CPU time (`smoke` 5.0, `random1` 16.9 and `isolation` 117 CPU-seconds, against 9.1, 32.7 and 227, both builds run side by side with the arguments of `make test-top` and `make isolation`). The last CI run on 8 cores, before that change, took 3,134 s (52 minutes, against 30). `.ci/run` under `taskset -c 0,1` was not measured with the one build, and `make upset-full`, `make upset-doubles-full` and `make match-top` were not run on the design as it lands |
-| Layout | missed. `make pnr` cannot pass, because 13 of its 27 unit runs have no routed result and `pgh_chan_port` misses setup. Nine more blocks now route clean at both corners: `pgh_cpl_source`, `pgh_ldpc_control`, `pgh_scrub_patrol`, `pgh_cpl_retire`, `pgh_ldpc_hard`, `pgh_ldpc_queue`, `pgh_ldpc_input`, `pgh_bch_syndrome` and `pgh_scrub_refresh`, each at 1,134 to 5,703 cells in 4 to 21 minutes on two cores. `pgh_chan_port` routes with no violation but has -0.318 ns of setup slack at the slow corner (total -0.450 ns) on two paths from a macro of its merge memory through the SECDED decode to `ram_event_o`. The macro takes 5.343 ns from clock to data, and the output delay takes a third of the period counted from the ideal clock edge. `pgh_ldpc_queue` stopped twice in the repair after global routing with a maze router error (GRT-0183) at the same net and runs with that repair skipped. The reset delays in `syn/pnr/pgh.sdc` are now counted from the clock pin of one of the unit's flops, because the reset comes from a flop of `pgh_rst_sync` on the same clock tree. The ten blocks run with it met removal with 0.311 to 0.447 ns at the fast corner, against 0.069 to 0.231 ns on the same layouts with the former constraint. None of them had removal violations before, so whether the change closes removal in `pgh_ladder` and `pgh_regs` is not shown. Not laid out: `pgh_ladder` and `pgh_regs` (over three hours each), `pgh_ldpc_app`, `pgh_cpl_writer`, `pgh_llr_load`, `pgh_llr_quota`, `pgh_ldpc_update`, `pgh_ldpc_issue`, `pgh_ldpc_check`, `pgh_match_core`, `pgh_bch_output`, `pgh_bch_solver` and `pgh_bch_chien` (6,605 to 13,216 cells by the flow's synthesis). The rows of `pgh_rst_sync`, `pgh_apb_split`, `pgh_bch_arb` and `pgh_safe` come from the former reset constraint and were not run again. A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
+| Layout | missed. `make pnr` cannot pass, because 10 of its 27 unit runs have no routed result. The output delays in `syn/pnr/pgh.sdc` are now counted from the clock pin of one of the unit's flops, like the reset delays, because the flop that captures an output in the neighbouring unit sits on the same balanced clock tree. With that change `pgh_chan_port` passes sign-off with 0.454 ns of setup slack at the slow corner. Its path from a merge memory macro through the SECDED decode to `ram_event_o` missed by 0.318 ns when the output delay was counted from the ideal clock edge and now has 0.622 ns. `pgh_cpl_writer` and `pgh_ldpc_app` route clean at both corners with it, in 34 and 39 minutes on two cores. `pgh_llr_quota` routes clean in 22 minutes. `pgh_llr_load` stops at pin placement (PPL-0024), because its 4,728 pins do not fit on the perimeter of its die at 40% utilization, which has room for 3,294. It needs a larger die or a closer pin spacing. The data inputs are still counted from the ideal clock edge, so each input path is credited with the clock latency of its capturing flop. Nine blocks of the previous batch route clean at both corners with the output delays counted from the ideal clock edge: `pgh_cpl_source`, `pgh_ldpc_control`, `pgh_scrub_patrol`, `pgh_cpl_retire`, `pgh_ldpc_hard`, `pgh_ldpc_queue`, `pgh_ldpc_input`, `pgh_bch_syndrome` and `pgh_scrub_refresh`, each at 1,134 to 5,703 cells in 4 to 21 minutes on two cores. They and the rows of `pgh_rst_sync`, `pgh_apb_split`, `pgh_bch_arb` and `pgh_safe`, which come from the former reset constraint as well, were not run again. `pgh_ldpc_queue` stopped twice in the repair after global routing with a maze router error (GRT-0183) at the same net and runs with that repair skipped. The reset delays are counted from a flop's clock pin because the reset comes from a flop of `pgh_rst_sync` on the same clock tree. The ten blocks first run with it met removal with 0.311 to 0.447 ns at the fast corner, against 0.069 to 0.231 ns on the same layouts with the former constraint. None of them had removal violations before, so whether the change closes removal in `pgh_ladder` and `pgh_regs` is not shown. Not laid out: `pgh_ladder` and `pgh_regs` (over three hours each), `pgh_llr_load` (pin placement), `pgh_ldpc_update`, `pgh_ldpc_issue`, `pgh_ldpc_check`, `pgh_match_core`, `pgh_bch_output`, `pgh_bch_solver` and `pgh_bch_chien` (8,775 to 13,216 cells by the flow's synthesis). A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. The `tablequiesce` case of `make test-top` faults the table under traffic, quiesces, reloads and then waits for idle. It passed with 591 checks, and 2 of the 9 reads that had ended at the fault were recorded with status memory error |
 | Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered by a test: its tag restarts at 0 and its stale data could match a new read, so the interface specification (section Reset and quiesce) requires you to reset the sequencer of a channel that has had a fault together with the block |

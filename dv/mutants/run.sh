@@ -40,6 +40,7 @@ run_one() {
 
   if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
     echo "$id gone" | tee "$dir/outcome"
+    rm -rf "$dir/build"
     return
   fi
   OLD="$old" NEW="$new" python3 - "$dir/$file" "$line" <<'PYTHON'
@@ -51,6 +52,7 @@ open(path, "w").write("\n".join(lines))
 PYTHON
   if ! timeout "$limit" make -C "$dir" BUILD=build COMPILE_JOBS=1 "build-$unit" > "$dir/build.log" 2>&1; then
     echo "$id nobuild" | tee "$dir/outcome"
+    rm -rf "$dir/build"
     return
   fi
   timeout "$limit" make -C "$dir" BUILD=build COMPILE_JOBS=1 "$test" > "$dir/test.log" 2>&1
@@ -64,6 +66,9 @@ PYTHON
   fi
   echo "$id $outcome" | tee "$dir/outcome"
   echo "$id $((SECONDS - start))" >> "$root/seconds.txt"
+  # Drop the mutant's build once it has an outcome, keeping its logs. The builds of all the
+  # mutants together are larger than the disk of some machines that run CI.
+  rm -rf "$dir/build"
 }
 export -f run_one
 export root limit

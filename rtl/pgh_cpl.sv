@@ -485,7 +485,10 @@ module pgh_cpl
   always_comb begin
     flags_d = flags_q;
     if (retire_d.valid) flags_d[retire_d.context_id] = '0;
-    if (open_handshake) flags_d[open_i.context_id] = '0;
+    if (open_handshake) begin
+      flags_d[open_i.context_id] = '0;
+      flags_d[open_i.context_id].partition = open_i.partition;
+    end
 
     // Expect the sector of every stream that starts, because a BCH decoder that finds a late
     // buffer error streams the whole sector and then finishes the slot without one

@@ -61,6 +61,7 @@ package pgh_cpl_pkg;
 
   // Per-slot progress flags
   typedef struct packed {
+    partition_t partition;
     logic finished;
     logic expect_sector;
     logic sector_done;

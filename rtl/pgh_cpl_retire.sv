@@ -65,6 +65,8 @@ module pgh_cpl_retire
   logic [15:0] ring_used;
   logic ring_full;
   logic head_ready;
+  logic head_owned;
+  context_t head;
   logic [RecordWidth-1:0] record_next;
 
   // Find ring space and the head slot
@@ -72,8 +74,16 @@ module pgh_cpl_retire
   assign ring_mask = ring_entries[15:0] - 1'b1;
   assign ring_used = retire_q.producer - ring_i.consumer;
   assign ring_full = ({1'b0, ring_used} >= ring_entries);
-  assign head_context_o = region_base_i + retire_q.head;
-  assign head_ready = (region_size_i != '0) && head_flags_i.finished &&
+  assign head_context_o = region_base_i + head;
+
+  // Restart a head past the region end, which only the apply of a drained partition leaves
+  assign head = ({1'b0, retire_q.head} >= region_size_i) ? '0 : retire_q.head;
+
+  // Retire only the slots opened for this partition
+  // A disabled partition with no context in flight may keep a region that overlaps the
+  // region of an active one, and must not take that partition's slots.
+  assign head_owned = (head_flags_i.partition == partition_t'(Partition));
+  assign head_ready = (region_size_i != '0) && head_flags_i.finished && head_owned &&
       (!head_flags_i.expect_sector || head_flags_i.sector_done);
 
   // Build the record from the slot
@@ -108,6 +118,7 @@ module pgh_cpl_retire
     logic [ContextWidth:0] last;
     last = region_size_i - 1'b1;
     retire_d = retire_q;
+    retire_d.head = head;
     record_d = record_q;
     retire_o = 1'b0;
     written_o = 1'b0;
@@ -137,7 +148,7 @@ module pgh_cpl_retire
           retire_o = 1'b1;
           written_o = 1'b1;
           retire_d.producer = retire_q.producer + 1'b1;
-          retire_d.head = ({1'b0, retire_q.head} == last) ? '0 : retire_q.head + 1'b1;
+          retire_d.head = ({1'b0, head} == last) ? '0 : head + 1'b1;
           retire_d.state = RetireIdle;
         end
       end
@@ -194,5 +205,7 @@ module pgh_cpl_retire
               burst_valid_o |-> (head_flags_i.finished &&
                   (!head_flags_i.expect_sector || head_flags_i.sector_done)))
   `PGH_ASSERT(RingNotOverrun, burst_valid_o |-> !ring_full)
+  `PGH_ASSERT(HeadRestartWhenIdle,
+              ({1'b0, retire_q.head} >= region_size_i) |-> (retire_q.state == RetireIdle))
 
 endmodule

@@ -43,6 +43,7 @@ module pgh_ladder_admit
   } ring_t;
 
   ring_t [Partitions-1:0] ring_d, ring_q;
+  ring_t [Partitions-1:0] ring;
   logic [Partitions-1:0] ring_mismatch;
   logic [NumRequests-1:0] request;
   logic [$clog2(NumRequests)-1:0] winner;
@@ -59,10 +60,25 @@ module pgh_ladder_admit
   logic held_mismatch;
   logic arbiter_mismatch;
 
+  // Restart an empty ring that lies past the end of its region
+  // An apply may shrink the region of a drained partition below its ring position. The ring
+  // then starts again at the first context of the region, because counting on from there
+  // would hand out the contexts of other partitions and of the patrol reads.
+  always_comb begin
+    ring = ring_q;
+    for (int unsigned p = 0; p < Partitions; p++) begin
+      if (ring_q[p].count == '0 &&
+          {1'b0, ring_q[p].tail} >= RingCountWidth'(config_i[p].region_size)) begin
+        ring[p].head = '0;
+        ring[p].tail = '0;
+      end
+    end
+  end
+
   // Collect admission requests
   for (genvar p = 0; p < Partitions; p++) begin : gen_request
     assign request[p] = start_i && admit_enable_i[p] && descriptor_valid_i[p] &&
-        (ring_q[p].count < RingCountWidth'(config_i[p].region_size));
+        (ring[p].count < RingCountWidth'(config_i[p].region_size));
     assign request[Partitions+p] = start_i && admit_enable_i[p] && patrol_valid_i[p] &&
         patrol_free_i[p];
   end
@@ -96,7 +112,7 @@ module pgh_ladder_admit
       winner_admission.address = patrol_address_i[winner_partition];
     end else begin
       winner_admission.context_id = config_i[winner_partition].region_base +
-          ring_q[winner_partition].tail;
+          ring[winner_partition].tail;
       winner_admission.malformed = descriptor.channel[3] || descriptor.codeword[3] ||
           (descriptor.destination[3:0] != 4'd0);
       winner_admission.channel = channel_t'(descriptor.channel[ChannelWidth-1:0]);
@@ -152,15 +168,15 @@ module pgh_ladder_admit
   assign retire_host = retire_valid_i && (retire_context_i < context_t'(HostContexts));
 
   always_comb begin
-    ring_d = ring_q;
+    ring_d = ring;
     for (int unsigned p = 0; p < Partitions; p++) begin
       logic [RingCountWidth-1:0] last;
       last = RingCountWidth'(config_i[p].region_size) - 1'b1;
       if (accept && !winner_patrol && winner_partition == partition_t'(p)) begin
-        ring_d[p].tail = ({1'b0, ring_q[p].tail} == last) ? '0 : ring_q[p].tail + 1'b1;
+        ring_d[p].tail = ({1'b0, ring[p].tail} == last) ? '0 : ring[p].tail + 1'b1;
       end
       if (retire_host && retire_partition_i == partition_t'(p)) begin
-        ring_d[p].head = ({1'b0, ring_q[p].head} == last) ? '0 : ring_q[p].head + 1'b1;
+        ring_d[p].head = ({1'b0, ring[p].head} == last) ? '0 : ring[p].head + 1'b1;
       end
       ring_d[p].count = ring_q[p].count
           + RingCountWidth'(accept && !winner_patrol && winner_partition == partition_t'(p))
@@ -187,13 +203,17 @@ module pgh_ladder_admit
 
   // Check retirement order and ring bounds
   context_t retire_expected;
-  assign retire_expected = config_i[retire_partition_i].region_base +
-      ring_q[retire_partition_i].head;
+  assign retire_expected = config_i[retire_partition_i].region_base + ring[retire_partition_i].head;
   `PGH_ASSERT(RetireInRingOrder, retire_host |-> (retire_context_i == retire_expected))
   `PGH_ASSERT(RetireNeedsContext, retire_host |-> (ring_q[retire_partition_i].count != '0))
   `PGH_ASSERT(
       RingWithinRegion,
       ring_q[winner_partition].count <= RingCountWidth'(config_i[winner_partition].region_size))
+  logic admission_outside;
+  assign admission_outside = accept && !winner_patrol &&
+      ({1'b0, ring[winner_partition].tail} >=
+       RingCountWidth'(config_i[winner_partition].region_size));
+  `PGH_ASSERT(AdmitWithinRegion, !admission_outside)
   `PGH_ASSERT(PatrolIsFree, (accept && winner_patrol) |-> patrol_free_i[winner_partition])
   `PGH_ASSERT(ReadyOnlyWhenHeld, admission_ready_i |-> held_valid_q)
   `PGH_ASSERT(

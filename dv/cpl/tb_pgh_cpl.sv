@@ -207,6 +207,8 @@ module tb_pgh_cpl;
   int order_queue[NumPartitions][$];
   int ring_tail[NumPartitions];
   int ring_head[NumPartitions];
+  int region_base[NumPartitions];
+  int region_size[NumPartitions];
   int ring_count[NumPartitions];
   int patrol_uid[NumPartitions];
   int records_written[NumPartitions];
@@ -382,7 +384,7 @@ module tb_pgh_cpl;
     int uid;
     int roll;
     uid = next_uid++;
-    d_context[uid] = p * RegionSize + ring_tail[p];
+    d_context[uid] = region_base[p] + ring_tail[p];
     d_partition[uid] = p;
     d_patrol[uid] = 1'b0;
     d_tag[uid] = $urandom % 65536;
@@ -409,7 +411,7 @@ module tb_pgh_cpl;
     d_sector_dropped[uid] = 1'b0;
     d_open_lost[uid] = 1'b0;
     d_late_error[uid] = 1'b0;
-    ring_tail[p] = (ring_tail[p] == RegionSize - 1) ? 0 : ring_tail[p] + 1;
+    ring_tail[p] = (ring_tail[p] == region_size[p] - 1) ? 0 : ring_tail[p] + 1;
     ring_count[p]++;
     order_queue[p].push_back(uid);
     open_queue.push_back(uid);
@@ -448,7 +450,7 @@ module tb_pgh_cpl;
   // Advance the ladder model by one cycle
   task automatic ladder_step();
     for (int p = 0; p < NumPartitions; p++) begin
-      if (partition_active[p] && ring_count[p] < RegionSize &&
+      if (partition_active[p] && ring_count[p] < region_size[p] &&
           (issue_limit == 0 || issued < issue_limit) && ($urandom % 1000) < issue_per_mille) begin
         create_host(p);
       end
@@ -570,6 +572,14 @@ module tb_pgh_cpl;
     uid = record_head(address);
     if (uid >= 0) record_address[int'(address[18:16])] = address;
     return uid;
+  endfunction
+
+  // Find the partition whose region holds a host context
+  function automatic int region_owner(int c);
+    for (int p = 0; p < NumPartitions; p++) begin
+      if (c >= region_base[p] && c < region_base[p] + region_size[p]) return p;
+    end
+    return -1;
   endfunction
 
   // Check one record and its sector once it is reported written
@@ -915,12 +925,18 @@ module tb_pgh_cpl;
         end
       end else begin
         int p;
-        p = c / RegionSize;
-        if (!written[p]) fail($sformatf("host context %0d retired without a record", c));
-        if (c != p * RegionSize + ring_head[p]) fail($sformatf("context %0d retired out of order", c));
-        ring_head[p] = (ring_head[p] == RegionSize - 1) ? 0 : ring_head[p] + 1;
-        ring_count[p]--;
-        retired_total++;
+        p = region_owner(c);
+        if (p < 0) begin
+          fail($sformatf("host context %0d retired outside every region", c));
+        end else begin
+          if (!written[p]) fail($sformatf("host context %0d retired without a record", c));
+          if (c != region_base[p] + ring_head[p]) begin
+            fail($sformatf("context %0d retired out of order", c));
+          end
+          ring_head[p] = (ring_head[p] == region_size[p] - 1) ? 0 : ring_head[p] + 1;
+          ring_count[p]--;
+          retired_total++;
+        end
       end
     end
 
@@ -1000,6 +1016,8 @@ module tb_pgh_cpl;
       config_value[p].enable = 1'b1;
       config_value[p].region_base = context_t'(p * RegionSize);
       config_value[p].region_size = (ContextWidth + 1)'(RegionSize);
+      region_base[p] = p * RegionSize;
+      region_size[p] = RegionSize;
       ring_log2[p] = log2_entries;
     end
   endtask
@@ -1734,7 +1752,7 @@ module tb_pgh_cpl;
     patrol_percent = 0;
     bus_error_percent = 0;
     partition_active = '0;
-    stale = P * RegionSize + ring_tail[P];
+    stale = region_base[P] + ring_tail[P];
     slots[0] = stale;
     slots[1] = UnusedContext;
     $display("errors in the stale word of slot %0d and the never written word of slot %0d", stale,
@@ -1950,6 +1968,123 @@ module tb_pgh_cpl;
     endcase
   endtask
 
+  // Run partition p until it has written a number of records, and give the context of the
+  // first one it retires
+  task automatic run_records(int p, int count, output int first_context);
+    int target;
+    int waited;
+    target = records_written[p] + count;
+    first_context = -1;
+    waited = 0;
+    while (records_written[p] < target && waited < 40000) begin
+      run_cycle();
+      waited++;
+      if (first_context < 0 && retire_valid && int'(retire_context) < NumHostContexts &&
+          region_owner(int'(retire_context)) == p) begin
+        first_context = int'(retire_context);
+      end
+    end
+    if (records_written[p] < target) begin
+      fail($sformatf("partition %0d wrote %0d of %0d records", p,
+                     count - (target - records_written[p]), count));
+    end
+  endtask
+
+  // Issue on partition p until its ring reaches a position
+  task automatic move_ring(int p, int position);
+    int waited;
+    partition_active[p] = 1'b1;
+    waited = 0;
+    while (ring_tail[p] != position && waited < 40000) begin
+      run_cycle();
+      waited++;
+    end
+    if (ring_tail[p] != position) fail($sformatf("partition %0d ring stayed at %0d", p, ring_tail[p]));
+  endtask
+
+  // Stop issuing on partition p and wait until its last context has retired
+  task automatic drain_partition(int p);
+    int waited;
+    partition_active[p] = 1'b0;
+    waited = 0;
+    while (ring_count[p] != 0 && waited < 40000) begin
+      run_cycle();
+      waited++;
+    end
+    if (ring_count[p] != 0) fail($sformatf("partition %0d kept %0d contexts", p, ring_count[p]));
+  endtask
+
+  // Apply a new region size to a drained partition. A ring position that the region no
+  // longer reaches starts again at its first context, and any other position is kept.
+  task automatic apply_region_size(int p, int size);
+    config_value[p].region_size = (ContextWidth + 1)'(size);
+    region_size[p] = size;
+    if (ring_tail[p] >= size) begin
+      ring_tail[p] = 0;
+      ring_head[p] = 0;
+    end
+  endtask
+
+  // Shrink the region of a drained partition below its head, then grow it again, while the
+  // partition whose region follows it keeps streaming
+  task automatic test_region_shrink();
+    localparam int P = 2;
+    localparam int Position = 10;
+    localparam int Shrunk = 4;
+    localparam int Grown = 12;
+    localparam int Kept = 2;
+    int errors_before;
+    int first_context;
+    int neighbour_before;
+    errors_before = errors;
+    $display("region of partition %0d shrunk from %0d contexts to %0d below its head at %0d, then grown to %0d",
+             P, RegionSize, Shrunk, Position, Grown);
+    set_defaults();
+    patrol_percent = 0;
+    issue_per_mille = 30;
+    partition_active = '0;
+    partition_active[P+1] = 1'b1;
+    neighbour_before = records_written[P+1];
+
+    // Move the ring of partition 2 to its position and let it drain
+    move_ring(P, Position);
+    drain_partition(P);
+    $display("  partition %0d drained with its head at %0d", P, ring_head[P]);
+
+    // Shrink and expect the next record from the first context of the region
+    apply_region_size(P, Shrunk);
+    partition_active[P] = 1'b1;
+    run_records(P, 3 * Shrunk, first_context);
+    $display("  shrunk region: first record from context %0d, %0d records", first_context,
+             records_written[P]);
+    if (first_context != region_base[P]) begin
+      fail($sformatf("first record after the shrink from context %0d, expected %0d",
+                     first_context, region_base[P]));
+    end
+
+    // Grow and expect the ring to go on from where it stood
+    move_ring(P, Kept);
+    drain_partition(P);
+    apply_region_size(P, Grown);
+    partition_active[P] = 1'b1;
+    run_records(P, Grown + 3, first_context);
+    $display("  grown region: first record from context %0d, %0d records", first_context,
+             records_written[P]);
+    if (first_context != region_base[P] + Kept) begin
+      fail($sformatf("first record after the growth from context %0d, expected %0d",
+                     first_context, region_base[P] + Kept));
+    end
+
+    // Drain everything and put the region back
+    partition_active = '0;
+    drain(40000, "region shrink");
+    apply_region_size(P, RegionSize);
+    $display("  partition %0d wrote %0d records beside them", P + 1,
+             records_written[P+1] - neighbour_before);
+    if (records_written[P+1] - neighbour_before < 10) fail("neighbour partition stopped");
+    finish_test("region shrunk below the head and grown", errors_before);
+  endtask
+
   // One upset per triplicated register under traffic
   task automatic test_tmr();
     int errors_before;
@@ -2036,6 +2171,7 @@ module tb_pgh_cpl;
     test_stale_finish_word();
     test_tmr();
     test_late_sector_error();
+    test_region_shrink();
 
     $display("%0d records, %0d bursts, %0d cycles", retired_total, bursts_accepted, cycle);
     $display("%0d passed, %0d failed", passed, failed);

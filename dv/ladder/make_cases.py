@@ -154,6 +154,12 @@ class CaseWriter:
         self.settings[partition] = settings
         self.lines.append(settings_line(partition, enable, base, size, quota, reserve, settings))
 
+    def apply(self, partition, settings, base, size, quota=2, reserve=1):
+        """Settings that the testbench applies once the partition has drained."""
+        self.settings[partition] = settings
+        line = settings_line(partition, True, base, size, quota, reserve, settings)
+        self.lines.append(line.replace("config", "apply", 1))
+
     def desc(self, partition, outcomes, channel=None, patrol=False, malformed=None,
              after_reset=False, late_memory_error=False):
         rng = self.rng
@@ -379,6 +385,31 @@ def write_refresh_error(writer, rng):
         writer.desc(0, script(rng, None), channel=2, late_memory_error=k == 0)
 
 
+def write_region_apply(writer, rng):
+    # Partition 0 drains with its ring at context 5 and takes a region of three contexts,
+    # partition 2 drains at context 3 of 4 and takes a region of six, and partition 1 keeps
+    # reading on the contexts just past partition 0's old region throughout
+    writer.test("region_apply", 300000)
+    for p in range(NUM_PARTITIONS):
+        writer.config(p, make_settings(rng, 3, True), base=(0, 8, 16)[p] if p < 3 else 0,
+                      size=(8, 8, 4)[p] if p < 3 else 0, quota=3, reserve=0, enable=p < 3)
+    for k in range(5):
+        writer.desc(0, script(rng, rng.choice([0, 1, 8])))
+        writer.desc(1, script(rng, rng.choice([0, 3, 8, None])))
+        if k < 3:
+            writer.desc(2, script(rng, rng.choice([0, 2])))
+    for k in range(24):
+        writer.desc(1, script(rng, rng.choice([0, 1, 8, None])))
+    writer.apply(0, make_settings(rng, 1, True), base=0, size=3, quota=3, reserve=0)
+    writer.apply(2, make_settings(rng, 7, False), base=16, size=6, quota=3, reserve=0)
+
+    # Post these after the apply
+    for k in range(9):
+        writer.desc(0, script(rng, rng.choice([0, 1, 8, None])), after_reset=True)
+        writer.desc(2, script(rng, rng.choice([0, 4, 7, None])), after_reset=True)
+        writer.desc(1, script(rng, rng.choice([0, 2])), after_reset=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/ladder/ladder_cases.txt")
@@ -389,7 +420,7 @@ def main():
     for step in (write_ladder_steps, write_errors, write_quota_share, write_bind_wait,
                  write_erased_burst,
                  write_patrol, write_reset, write_scrub_race, write_ram_errors,
-                 write_channel_share, write_refresh_error):
+                 write_channel_share, write_refresh_error, write_region_apply):
         step(writer, rng)
         name = writer.name
         count = sum(writer.summary[name].values())

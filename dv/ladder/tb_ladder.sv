@@ -189,6 +189,8 @@ module tb_ladder;
   int unsigned test_hold_cycles[MaxTests];
   int unsigned test_reset_at[MaxTests];
   partition_config_t [NumPartitions-1:0] test_config[MaxTests];
+  partition_config_t [NumPartitions-1:0] test_apply_config[MaxTests];
+  logic [NumPartitions-1:0] test_apply[MaxTests];
   int unsigned num_tests;
   int unsigned num_cases;
 
@@ -203,6 +205,7 @@ module tb_ladder;
   int unsigned open_list[NumPartitions][$];
   int unsigned ring_list[NumPartitions][$];
   int unsigned admitted[NumPartitions];
+  int unsigned ring_position[NumPartitions];
   int unsigned patrol_retire_list[$];
   scheduled_t schedule[$];
   read_done_t done_queue[$];
@@ -226,6 +229,7 @@ module tb_ladder;
   longint unsigned cycle;
   bit models_enabled;
   bit pace_retire;
+  bit toggle_enable;
   int unsigned finished_count;
   int unsigned refresh_count;
   int unsigned active_first;
@@ -280,28 +284,38 @@ module tb_ladder;
         test_first[num_tests] = num_cases;
         test_count[num_tests] = 0;
         test_config[num_tests] = '0;
+        test_apply_config[num_tests] = '0;
+        test_apply[num_tests] = '0;
         num_tests++;
-      end else if (keyword == "config") begin
+      end else if (keyword == "config" || keyword == "apply") begin
+        partition_config_t settings;
         p = next_number(file);
-        test_config[num_tests-1][p].enable = 1'(next_number(file));
-        test_config[num_tests-1][p].region_base = context_t'(next_number(file));
-        test_config[num_tests-1][p].region_size = (ContextWidth + 1)'(next_number(file));
-        test_config[num_tests-1][p].quota = QuotaWidth'(next_number(file));
-        test_config[num_tests-1][p].reserve = QuotaWidth'(next_number(file));
-        test_config[num_tests-1][p].erased_threshold = ZeroCountWidth'(next_number(file));
-        test_config[num_tests-1][p].retry_count = 3'(next_number(file));
-        test_config[num_tests-1][p].soft_enable = 1'(next_number(file));
-        test_config[num_tests-1][p].refresh_step = step_t'(next_number(file));
-        test_config[num_tests-1][p].refresh_corrected = CorrectedWidth'(next_number(file));
-        test_config[num_tests-1][p].base_offset = offset_t'(next_number(file));
-        test_config[num_tests-1][p].soft_offset = offset_t'(next_number(file));
+        settings = '0;
+        settings.enable = 1'(next_number(file));
+        settings.region_base = context_t'(next_number(file));
+        settings.region_size = (ContextWidth + 1)'(next_number(file));
+        settings.quota = QuotaWidth'(next_number(file));
+        settings.reserve = QuotaWidth'(next_number(file));
+        settings.erased_threshold = ZeroCountWidth'(next_number(file));
+        settings.retry_count = 3'(next_number(file));
+        settings.soft_enable = 1'(next_number(file));
+        settings.refresh_step = step_t'(next_number(file));
+        settings.refresh_corrected = CorrectedWidth'(next_number(file));
+        settings.base_offset = offset_t'(next_number(file));
+        settings.soft_offset = offset_t'(next_number(file));
         for (int unsigned r = 0; r < NumRetries; r++) begin
-          test_config[num_tests-1][p].retry_offset[r] = offset_t'(next_number(file));
+          settings.retry_offset[r] = offset_t'(next_number(file));
         end
-        test_config[num_tests-1][p].hard_limit = 6'd8;
-        test_config[num_tests-1][p].soft_limit = 6'd20;
-        test_config[num_tests-1][p].engine_mask = 4'hF;
-        test_config[num_tests-1][p].weight = 4'd1;
+        settings.hard_limit = 6'd8;
+        settings.soft_limit = 6'd20;
+        settings.engine_mask = 4'hF;
+        settings.weight = 4'd1;
+        if (keyword == "config") begin
+          test_config[num_tests-1][p] = settings;
+        end else begin
+          test_apply_config[num_tests-1][p] = settings;
+          test_apply[num_tests-1][p] = 1'b1;
+        end
       end else if (keyword == "desc") begin
         id = num_cases;
         case_header[id].patrol = 1'(next_number(file));
@@ -624,8 +638,9 @@ module tb_ladder;
     int unsigned id;
     context_t slot_context;
     id = host_list[p].pop_front();
-    slot_context = config_settings[p].region_base +
-        context_t'(admitted[p] % int'(config_settings[p].region_size));
+    slot_context = config_settings[p].region_base + context_t'(ring_position[p]);
+    ring_position[p]++;
+    if (ring_position[p] == int'(config_settings[p].region_size)) ring_position[p] = 0;
     admitted[p]++;
     if (context_case[slot_context] != NoCase) fail("context reused before retirement");
     context_case[slot_context] = id;
@@ -653,6 +668,12 @@ module tb_ladder;
            case_header[id].descriptor.tag
            ));
     end
+    if (slot.context_id < config_settings[p].region_base ||
+        int'(slot.context_id) >= int'(config_settings[p].region_base) +
+        int'(config_settings[p].region_size)) begin
+      fail($sformatf("partition %0d opened tag %0d in context %0d outside its region", p,
+                     slot.tag, slot.context_id));
+    end
     if (context_case[slot.context_id] != id) begin
       fail($sformatf(
            "partition %0d opened tag %0d in context %0d, not in ring order",
@@ -673,6 +694,7 @@ module tb_ladder;
       open_list[p].delete();
       ring_list[p].delete();
       admitted[p] = 0;
+      ring_position[p] = 0;
       claimed[p] = 0;
       held[p] = 0;
     end
@@ -855,6 +877,7 @@ module tb_ladder;
     logic s_refresh;
     refresh_request_t s_refresh_data;
     logic [NumPartitions-1:0] s_can_claim;
+    logic [NumPartitions-1:0] s_admit_enable;
 
     s_descriptor = descriptor_valid & descriptor_ready;
     s_patrol = patrol_valid & patrol_ready;
@@ -878,6 +901,7 @@ module tb_ladder;
     s_refresh = refresh_valid && refresh_ready;
     s_refresh_data = refresh;
     s_can_claim = can_claim;
+    s_admit_enable = admit_enable;
     #1;
     if (rst_n && models_enabled) begin
       cycle++;
@@ -885,6 +909,9 @@ module tb_ladder;
 
       // Take the transfers of this edge
       for (int unsigned p = 0; p < NumPartitions; p++) begin
+        if ((s_descriptor[p] || s_patrol[p]) && !s_admit_enable[p]) begin
+          fail($sformatf("partition %0d admitted while its admission was disabled", p));
+        end
         if (s_descriptor[p]) take_descriptor(p);
         if (s_patrol[p]) begin
           int unsigned id;
@@ -952,6 +979,9 @@ module tb_ladder;
       bind_transfers();
       drive_retire();
       drive_sources();
+
+      // Clear and set the enable of partition 1 in mid-traffic
+      if (toggle_enable) admit_enable[1] = ($urandom % 4) == 0;
     end
   end
 
@@ -967,6 +997,53 @@ module tb_ladder;
       if (case_header[id].after_reset != after_reset) continue;
       if (case_header[id].patrol) patrol_list[case_header[id].partition].push_back(id);
       else host_list[case_header[id].partition].push_back(id);
+    end
+  endtask
+
+  // Apply new settings to partitions once they have drained, while the others keep reading,
+  // and then post the cases of the second phase. A ring position that the new region no
+  // longer holds starts again at the first context of the region.
+  task automatic apply_settings(input int unsigned t);
+    longint unsigned limit;
+    limit = cycle + test_watchdog[t];
+    forever begin
+      bit drained;
+      @(posedge clk);
+      #2;
+      drained = 1'b1;
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        if (test_apply[t][p] && (host_list[p].size() != 0 || ring_list[p].size() != 0 ||
+                                 in_flight[p])) begin
+          drained = 1'b0;
+        end
+      end
+      if (drained) break;
+      if (cycle > limit) begin
+        fail("partitions did not drain before their apply");
+        return;
+      end
+    end
+
+    // Pause their admission for the cycle of the apply, as the register file does
+    admit_enable = ~test_apply[t];
+    @(posedge clk);
+    #2;
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      if (!test_apply[t][p]) continue;
+      config_settings[p] = test_apply_config[t][p];
+      if (ring_position[p] >= int'(config_settings[p].region_size)) ring_position[p] = 0;
+    end
+    @(posedge clk);
+    #2;
+    admit_enable = '1;
+    $display("  applied new settings to partitions %b at cycle %0d", test_apply[t], cycle);
+
+    // Post the second phase behind what the others still hold
+    for (int unsigned k = 0; k < test_count[t]; k++) begin
+      int unsigned id;
+      id = test_first[t] + k;
+      if (!case_header[id].after_reset || case_header[id].patrol) continue;
+      host_list[case_header[id].partition].push_back(id);
     end
   endtask
 
@@ -1057,6 +1134,7 @@ module tb_ladder;
     hold_cycles = test_hold_cycles[t];
     hold_active = (hold_cycles != 0);
     pace_retire = 1'b1;
+    toggle_enable = (test_name[t] == "region_apply");
     clear_upsets();
     upset_enable = 1'b1;
     apply_reset(t);
@@ -1091,7 +1169,11 @@ module tb_ladder;
       models_enabled = 1'b1;
     end
 
+    if (test_apply[t] != '0) apply_settings(t);
+
     wait_done(t, test_first[t], timed_out);
+    toggle_enable = 1'b0;
+    admit_enable = '1;
     upset_enable = 1'b0;
     if (timed_out) fail($sformatf("watchdog expired after %0d cycles", test_watchdog[t]));
     check_end(t);

@@ -43,6 +43,7 @@ module pgh_ram_sweep #(
     logic step_pending;
     logic scrub_read;
     logic scrub_hit;
+    logic read_step;
     logic read_valid;
     logic read_hit;
     logic writeback;
@@ -55,6 +56,7 @@ module pgh_ram_sweep #(
   sweep_state_t state_q;
   logic step;
   logic scrub_read_start;
+  logic read_step_take;
   logic scrub_capture;
   logic read_capture;
   logic capture;
@@ -79,6 +81,13 @@ module pgh_ram_sweep #(
 
   assign capture = scrub_capture || read_capture;
 
+  // Let a functional read of the word under the pointer take the pending step, because its result
+  // is decoded and written back like a scrub read. It takes the step only when no write-back waits
+  // or starts before its result, so that its correction is never dropped.
+  assign read_step_take = step && state_q.init_done && read_i &&
+      read_address_i == state_q.address && !state_q.scrub_read && !state_q.read_step &&
+      !state_q.writeback && !capture;
+
   assign writeback_done = state_q.writeback && !write_busy_i;
   assign writeback_cancel = state_q.writeback && write_i &&
       write_address_i == state_q.writeback_address;
@@ -88,9 +97,10 @@ module pgh_ram_sweep #(
   // Step the sweep
   always_comb begin
     state_d = state_q;
-    state_d.step_pending = step && !scrub_read_start;
+    state_d.step_pending = step && !scrub_read_start && !read_step_take;
     state_d.scrub_read = scrub_read_start;
     state_d.scrub_hit = scrub_read_start && write_i && write_address_i == state_q.address;
+    state_d.read_step = read_step_take;
     state_d.read_valid = read_i;
     state_d.read_hit = read_i && write_i && write_address_i == read_address_i;
 
@@ -102,7 +112,7 @@ module pgh_ram_sweep #(
       state_d.init_done = 1'b1;
     end
 
-    if (!state_q.init_done || state_q.scrub_read) begin
+    if (!state_q.init_done || state_q.scrub_read || state_q.read_step) begin
       state_d.address = next_address;
     end
 
@@ -151,7 +161,8 @@ module pgh_ram_sweep #(
   assign read_valid_o = state_q.read_valid;
   assign scrub_result_o = state_q.scrub_read;
   assign result_address_o = state_q.scrub_read ? state_q.address : state_q.read_address;
-  assign scrub_pass_o = state_q.init_done && state_q.scrub_read && state_q.address == LastAddress;
+  assign scrub_pass_o = state_q.init_done && (state_q.scrub_read || state_q.read_step) &&
+      state_q.address == LastAddress;
   assign init_done_o = state_q.init_done;
 
   // Sweep invariants
@@ -159,9 +170,10 @@ module pgh_ram_sweep #(
   `PGH_ASSERT(SweepReadIdle, read_o |-> !read_busy_i)
   `PGH_ASSERT(SweepOneAtATime, !(state_q.scrub_read && state_q.writeback))
   `PGH_ASSERT(SweepOneResult, !(state_q.scrub_read && state_q.read_valid))
+  `PGH_ASSERT(SweepStepRead, state_q.read_step |-> state_q.read_valid && !state_q.writeback)
 
   if (!Scrub) begin : gen_no_scrub_check
-    `PGH_ASSERT(SweepNoScrub, !(state_q.scrub_read || state_q.writeback))
+    `PGH_ASSERT(SweepNoScrub, !(state_q.scrub_read || state_q.read_step || state_q.writeback))
   end
 
   if (Depth < 2 ** AddressWidth) begin : gen_address_range

@@ -610,6 +610,54 @@ module pgh_ram_bench #(
     finish_test("one scrub read per step and one pass per wrap");
   endtask
 
+  // Functional reads of the word under the scrub pointer take the pending steps
+  task automatic test_scrub_read_steps(input bit with_error, input string label);
+    int passes_before;
+    int corrected_before;
+    int uncorrectable_before;
+    int start;
+    int pointer;
+    int target;
+    stored_t clean;
+    scrub_enable = 1'b0;
+    idle(4);
+    passes_before = pass_count;
+    corrected_before = corrected_count;
+    uncorrectable_before = uncorrectable_count;
+    start = int'(gen_ram.u_ram.u_sweep.state_q.address);
+    pointer = start;
+    target = (start + Depth / 2) % Depth;
+    clean = peek(target);
+    if (with_error) flip(target, $urandom_range(StoredWidth - 1));
+
+    // Read the pointer word in the step cycle, so that no scrub read can start
+    for (int n = 0; n < 2 * Depth; n++) begin
+      scrub_enable = 1'b1;
+      issue_read(pointer);
+      tick();
+      scrub_enable = 1'b0;
+      pointer = (pointer + 1) % Depth;
+
+      // Read every cycle, or leave two idle cycles for a write-back and then reread the word
+      for (int k = 0; k < 3; k++) begin
+        if (with_error && k < 2) tick();
+        else if (with_error) read_word((pointer + Depth - 1) % Depth);
+        else read_word(k == 2 ? pointer : $urandom_range(Depth - 1));
+      end
+    end
+
+    check(pass_count - passes_before == 2, $sformatf(
+          "%0d scrub passes for %0d steps taken by reads, expected 2", pass_count - passes_before,
+          2 * Depth));
+    check(int'(gen_ram.u_ram.u_sweep.state_q.address) == start, "scrub pointer off after two passes");
+    check(corrected_count - corrected_before == (with_error ? 1 : 0), $sformatf(
+          "%0d corrected events, expected %0d", corrected_count - corrected_before,
+          with_error ? 1 : 0));
+    check(uncorrectable_count == uncorrectable_before, "uncorrectable event");
+    check(peek(target) == clean, $sformatf("word %0d not written back", target));
+    finish_test({"functional reads take the scrub steps, ", label});
+  endtask
+
   initial begin
     done_o = 1'b0;
     passed_o = 0;
@@ -645,6 +693,8 @@ module pgh_ram_bench #(
     test_read_writeback();
     test_read_writeback_cancel();
     test_scrub_steps();
+    test_scrub_read_steps(1'b0, "reads in every cycle");
+    test_scrub_read_steps(1'b1, "with a corrected word");
     check(mismatch_count == 0, $sformatf("%0d mismatch cycles without an upset", mismatch_count));
     finish_test("no sweep state mismatch without an upset");
     test_reset();

@@ -11,21 +11,41 @@ import numpy as np
 from pgh_model.matcher import DECISION_PERIOD, NUM_ENGINES, PartitionSettings, Rules, \
     SlotMatcher
 from pgh_model.quota import BufferPool, Release
-from pgh_model.schedule import LOAD_CYCLES, RETIRE_CYCLES, VERDICT_CYCLES, Engine
+from pgh_model.schedule import Engine
 
 NUM_CHANNELS = 8
 NUM_PARTITIONS = 8
 
 # Sequencer and port timing of the testbench
+REQUEST_DELAY = 1
 SENSE_CYCLES = 1600
 TRANSFER_BEATS = 1184
 FIRST_BEAT_DELAY = 2
 OUTSTANDING_READS = 2
 SOFT_TRANSFERS = 3
 
-# Ring refill by the testbench's collect loop, then the descriptor fetch
-POST_CYCLES = 20
-FETCH_CYCLES = 40
+# Ready verdict, counted from the cycle after the last beat. No document gives it, so it is
+# the time that make isolation-trace shows for every read.
+VERDICT_DELAY = 5
+
+# Engine load. The command leaves at the sample of the next slot, one per cycle in channel
+# order, and the engine takes one column per cycle. The buffer unit's read of the first column
+# takes 4 cycles, as traced, and a loaded codeword starts the cycle after the last column or
+# after the report of the decode before it.
+COMMAND_DELAY = DECISION_PERIOD
+FIRST_COLUMN_DELAY = 4
+LOAD_COLUMNS = 148
+START_DELAY = 1
+
+# Ring refill by the testbench's collect loop, then the descriptor fetch, as traced
+POST_CYCLES = 4
+FETCH_CYCLES = 17
+
+# Retirement after the last decode, which covers the BCH decode, the sector and record writes
+# and the testbench's poll. No document gives it, so it is the median that the testbench
+# traced over cycles 50,000 to 250,000 of make isolation-trace, where 80% of the descriptors
+# took 549 to 674 cycles.
+TRACED_RETIRE_CYCLES = 593
 
 WARMUP = 50_000
 WINDOW = 100_000
@@ -40,6 +60,24 @@ APPLY_POLL_CYCLES = 40
 
 STATE_COLUMNS = ("admit", "quota", "other", "own", "behind", "sense", "xfer", "bind",
                  "verdict")
+
+
+RANK_BITS = 21
+
+
+def pack_ranks(ranks):
+    """Ranks of partitions 0 to 7 as one hex number, partition 0 in the low bits."""
+    mask = (1 << RANK_BITS) - 1
+    return f"{sum((r & mask) << (RANK_BITS * p) for p, r in enumerate(ranks)):x}"
+
+
+def unpack_ranks(text):
+    word = int(text, 16)
+    ranks = []
+    for p in range(NUM_PARTITIONS):
+        value = (word >> (RANK_BITS * p)) & ((1 << RANK_BITS) - 1)
+        ranks.append(value - (1 << RANK_BITS) if value >> (RANK_BITS - 1) else value)
+    return ranks
 
 
 @dataclass
@@ -343,9 +381,11 @@ class WindowCounts:
 class VectorSystem:
     """The matcher, buffer pool, engines, ladder and channels of the top-level run, slot by slot."""
 
-    def __init__(self, vectors, rules=Rules(), seed=1, test=None, retire_cycles=RETIRE_CYCLES,
-                 in_order=True, contexts=None, rings=None):
+    def __init__(self, vectors, rules=Rules(), seed=1, test=None,
+                 retire_cycles=TRACED_RETIRE_CYCLES, in_order=True, contexts=None, rings=None,
+                 trace=None):
         self.vectors = vectors
+        self.trace = trace
         self.retire_cycles = retire_cycles
         self.in_order = in_order
         self.test = test or vectors.name
@@ -400,6 +440,11 @@ class VectorSystem:
         self.applies_done = 0
         self.apply_seen = 0
 
+    # Trace lines in the format of the testbench's +trace file
+    def log(self, time, kind, *fields):
+        if self.trace is not None:
+            self.trace.write(f"{time} {kind} " + " ".join(str(f) for f in fields) + "\n")
+
     # Event queue
     def post(self, time, kind, *data):
         heapq.heappush(self.events, (time, self.sequence, kind, data))
@@ -419,6 +464,8 @@ class VectorSystem:
     def queue_read(self, context):
         step, soft, words, cycles = context.descriptor.reads[context.position]
         context.read = Read(context, step, bool(soft), words, cycles, self.cycle)
+        self.log(self.cycle, "queued", context.channel, context.partition,
+                 context.descriptor.index, step)
         self.queue[context.channel][context.partition].append(context.read)
 
     def in_flight(self):
@@ -440,6 +487,10 @@ class VectorSystem:
         return max([self.cycle] + [r.final_beat + 1 for r in open_reads])
 
     def issue(self, c, time):
+        queued = sum(1 << p for p in range(NUM_PARTITIONS) if self.queue[c][p])
+        claimable = 0
+        if self.trace is not None:
+            claimable = sum(1 << p for p in range(NUM_PARTITIONS) if self.pool.can_claim(p))
         chosen = None
         for n in range(NUM_PARTITIONS):
             p = (self.pointer[c] + n) % NUM_PARTITIONS
@@ -455,11 +506,14 @@ class VectorSystem:
         read.state = "sense"
         count = SOFT_TRANSFERS if read.soft else 1
         for k in range(count):
-            self.sense_free[c] = max(self.sense_free[c], time) + SENSE_CYCLES
+            self.sense_free[c] = max(self.sense_free[c], time + REQUEST_DELAY) + SENSE_CYCLES
             read.due.append(self.sense_free[c])
             self.transfers[c].append((read, k))
         self.requests[c].append(read)
         self.counts.add(time // WINDOW_STEP, "reads", chosen, 1)
+        d = read.context.descriptor
+        self.log(time, "issue", c, chosen, d.index, read.step, d.die, d.block, d.page, d.codeword,
+                 queued, claimable)
         self.channel_counts.add(time // WINDOW_STEP, f"r{chosen}", c, 1)
         return True
 
@@ -493,6 +547,7 @@ class VectorSystem:
                 return False
             self.bind_waiting[c] = False
             read.buffer = self.pool.bind_buffer(p)
+            self.log(start + FIRST_BEAT_DELAY, "bind", p, read.buffer)
             read.bound = start
             self.bind_pointer = (c + 1) % NUM_CHANNELS
         self.transfers[c].popleft()
@@ -509,15 +564,17 @@ class VectorSystem:
     def decode_cycles(self, read):
         return read.cycles
 
-    def start_decode(self, e):
+    # Start the next decode the cycle after the last column or the previous usage report
+    def start_decode(self, e, time):
         engine = self.engines[e]
         if engine.decoding is not None or not engine.waiting:
             return
         read, limit, credited = engine.waiting.popleft()
         cycles = self.decode_cycles(read)
         engine.decoding = (read, limit, cycles)
-        self.count_busy(read.context.partition, self.cycle, self.cycle + cycles)
-        self.post(self.cycle + cycles, "decoded", e)
+        self.log(time, "start", e)
+        self.count_busy(read.context.partition, time, time + cycles)
+        self.post(time + cycles, "decoded", e)
 
     def count_busy(self, p, start, end):
         while start < end:
@@ -532,7 +589,7 @@ class VectorSystem:
             c, read = data
             self.requests[c].remove(read)
             read.state = "verdict"
-            self.post(self.event_time + VERDICT_CYCLES, "verdict", read)
+            self.post(self.event_time + VERDICT_DELAY, "verdict", read)
         elif kind == "verdict":
             read, = data
             read.state = "ready"
@@ -540,8 +597,11 @@ class VectorSystem:
             self.buffers[read.buffer] = read
             context = read.context
             self.matcher.add_ready(read.buffer, context.channel, context.partition, 0, read.step)
+            self.log(self.event_time, "verdict", read.buffer, context.channel, context.partition,
+                     context.descriptor.index, read.step, 0)
         elif kind == "loaded":
             e, read, limit, credited = data
+            self.log(self.event_time, "filled", e)
             self.pool.release(read.buffer, Release.LOAD_END)
             if WARMUP <= self.event_time < self.measured_end:
                 hold = self.holds[read.context.partition]
@@ -550,15 +610,16 @@ class VectorSystem:
                 hold[2] += read.ready_at - read.bound
             self.engines[e].loading = False
             self.engines[e].waiting.append((read, limit, credited))
-            self.start_decode(e)
+            self.start_decode(e, self.event_time + START_DELAY)
         elif kind == "decoded":
             e, = data
             engine = self.engines[e]
             read, limit, cycles = engine.decoding
             engine.decoding = None
             self.matcher.usage(e, read.context.partition, limit, cycles)
+            self.log(self.event_time, "usage", e, read.context.partition, cycles)
             self.next_step(read.context)
-            self.start_decode(e)
+            self.start_decode(e, self.event_time + START_DELAY)
         elif kind == "finished":
             context, = data
             context.finished = True
@@ -567,6 +628,7 @@ class VectorSystem:
             p, = data
             count = len(self.vectors.descriptors.get(p, []))
             self.posted[p] = min(count, self.retired[p] + self.ring[p])
+            self.log(self.event_time, "posted", p, self.posted[p])
             self.post(self.event_time + FETCH_CYCLES, "fetched", p, self.posted[p])
         elif kind == "fetched":
             p, posted = data
@@ -579,7 +641,7 @@ class VectorSystem:
             self.queue_read(context)
             return
         context.read = None
-        self.post(self.cycle + self.retire_cycles, "finished", context)
+        self.post(self.event_time + self.retire_cycles, "finished", context)
 
     # Contexts retire in descriptor order, so a finished one waits for every older one
     def retire(self, p):
@@ -588,6 +650,7 @@ class VectorSystem:
                 break
             self.live[p].remove(next(c for c in self.live[p] if c.finished))
             self.retired[p] += 1
+            self.log(self.event_time, "retired", p, self.retired[p])
             self.post(self.event_time + POST_CYCLES, "posted", p)
         self.admit(p)
 
@@ -695,7 +758,9 @@ class VectorSystem:
         end = self.cycle + cycles
         while self.cycle < end:
             self.weight_change()
-            while self.events and self.events[0][0] <= self.cycle:
+
+            # Take the events of earlier cycles, as a slot samples registered inputs
+            while self.events and self.events[0][0] < self.cycle:
                 time, _, kind, data = heapq.heappop(self.events)
                 self.event_time = time
                 self.handle(kind, data)
@@ -706,16 +771,24 @@ class VectorSystem:
             has_ready = set(b.partition for b in self.matcher.ready)
             backlog = [bool((in_flight >> p) & 1) or p in has_ready for p in range(NUM_PARTITIONS)]
             free = sum(1 << e for e, engine in enumerate(self.engines) if engine.free())
+            self.log(self.cycle, "slot", free & ~self.matcher.pending & ~self.matcher.long_busy(),
+                     free)
             ranks = self.matcher.ranks()
             commands, events = self.matcher.slot(free, in_flight)
+            self.log(self.cycle, "ranks", pack_ranks(self.matcher.last_rank))
             granted = set(command.partition for command in commands)
             self.measure(ranks, backlog, granted)
-            for command in commands:
+            for order, command in enumerate(commands):
                 read = self.buffers.pop(command.buffer)
+                sent = self.cycle + COMMAND_DELAY + order
+                self.log(sent, "load", command.engine, command.buffer, command.partition,
+                         read.context.descriptor.index, read.step, command.limit)
                 read.state = "granted"
+                first = sent + FIRST_COLUMN_DELAY
+                self.log(first, "fill", command.engine)
                 self.engines[command.engine].loading = True
-                self.post(self.cycle + DECISION_PERIOD + LOAD_CYCLES, "loaded", command.engine,
-                          read, command.limit, command.partition not in events.uncredited)
+                self.post(first + LOAD_COLUMNS - 1, "loaded", command.engine, read, command.limit,
+                          command.partition not in events.uncredited)
             self.cycle += DECISION_PERIOD
 
     # Windows judged as the testbench judges them
@@ -793,8 +866,8 @@ class VectorSystem:
         return lines
 
 
-def run_vectors(vectors, windows, rules=Rules(), seed=1, test=None, retire_cycles=RETIRE_CYCLES,
-                **options):
+def run_vectors(vectors, windows, rules=Rules(), seed=1, test=None,
+                retire_cycles=TRACED_RETIRE_CYCLES, **options):
     system = VectorSystem(vectors, rules, seed, test, retire_cycles, **options)
     system.measured_end = (WARMUP // WINDOW_STEP + windows + SPAN - 1) * WINDOW_STEP
     system.run(system.measured_end)

@@ -17,6 +17,8 @@ from pgh_model.matcher import (  # noqa: E402
     NUM_CHANNELS,
     NUM_ENGINES,
     NUM_PARTITIONS,
+    QUANTUM,
+    ROUND_STEP,
     PartitionSettings,
     SlotMatcher,
     check_matching,
@@ -277,25 +279,48 @@ class RulesTraffic:
     settings = RULES_SETTINGS
     per_partition = 4
     needed = ("grants", "replenish", "credit_lost", "capped", "weight_changes", "long_held",
-              "held_back", "uncredited", "charged_shared", "second_long", "lone_long")
+              "held_back", "uncredited", "charged_shared", "second_long", "lone_long",
+              "credited_over_cap")
 
     def __init__(self, slots):
         self.slots = slots
         self.switch = slots * 3 // 4
         self.lone = slots * 7 // 8
         self.active = [True] * NUM_PARTITIONS
+        self.lowered = None
 
     def clean(self, k):
         return False
 
-    def changes(self, k):
-        if k != self.switch:
-            return []
+    def changes(self, k, model):
         base = RULES_SETTINGS
-        return [(2, PartitionSettings(base[2].engine_mask, 2, base[2].hard_limit,
-                                      base[2].soft_limit)),
-                (3, PartitionSettings(base[3].engine_mask, 8, base[3].hard_limit,
-                                      base[3].soft_limit))]
+        changed = []
+
+        # Restore partition 2 one slot after lowering it
+        if self.lowered == k - 1:
+            changed.append((2, base[2]))
+
+        # Lower the cap of partition 2 below its deficit in a slot that ends a round
+        # The round still counts the partition, because it was below its old cap, and leaves
+        # the deficit where it is. Before the switch only partitions 2 and 3 can be
+        # backlogged, and a slot that ends the round of both also ends a shorter one.
+        low = PartitionSettings(base[2].engine_mask, 1, base[2].hard_limit, base[2].soft_limit)
+        low_cap = model.rules.credit_cap * QUANTUM * low.weight
+        top = sum(QUANTUM * weight + model.rules.round_bonus
+                  for weight in (low.weight, base[3].weight))
+        round_due = min(model.clock, top) + ROUND_STEP >= top
+        if (self.lowered is None and k < self.switch and not model.capped[2]
+                and model.deficit[2] >= low_cap and round_due):
+            self.lowered = k
+            changed.append((2, low))
+
+        # Switch the weights of partitions 2 and 3
+        if k == self.switch:
+            changed += [(2, PartitionSettings(base[2].engine_mask, 2, base[2].hard_limit,
+                                              base[2].soft_limit)),
+                        (3, PartitionSettings(base[3].engine_mask, 8, base[3].hard_limit,
+                                              base[3].soft_limit))]
+        return changed
 
     def arrivals(self, rng, k, in_use):
         # Cap partition 2 in flight while partition 3 takes every engine without credit
@@ -345,7 +370,7 @@ def write_slots(path, slots, seed, traffic):
     stats = {"grants": 0, "multiple": 0, "replenish": 0, "credit_lost": 0, "credit_kept": 0,
              "credited_in_flight": 0, "floored": 0, "capped": 0, "weight_changes": 0,
              "long_held": 0, "held_back": 0, "uncredited": 0, "charged_shared": 0,
-             "second_long": 0, "lone_long": 0}
+             "second_long": 0, "lone_long": 0, "credited_over_cap": 0}
 
     with open(path, "w") as out:
         for p, s in enumerate(settings):
@@ -355,7 +380,7 @@ def write_slots(path, slots, seed, traffic):
             cycle = k * DECISION_PERIOD
 
             # Apply new settings ahead of the slot
-            for p, new in getattr(traffic, "changes", lambda k: [])(k):
+            for p, new in getattr(traffic, "changes", lambda k, model: [])(k, model):
                 model.settings[p] = new
                 stats["weight_changes"] += 1
                 out.write(f"config {p} {new.engine_mask:x} {new.weight} {new.hard_limit} "
@@ -404,6 +429,7 @@ def write_slots(path, slots, seed, traffic):
             stats["charged_shared"] += len(events.charged_shared)
             stats["second_long"] += len(events.second_long)
             stats["lone_long"] += len(events.lone_long)
+            stats["credited_over_cap"] += len(events.credited_over_cap)
             stats["held_back"] += len(events.held_back)
             stats["uncredited"] += len(events.uncredited)
             if events.replenished:
@@ -439,7 +465,8 @@ def write_slots(path, slots, seed, traffic):
           f"deficit, {stats['long_held']} slots with a spare half held, {stats['held_back']} "
           f"long decodes held back, {stats['second_long']} of them behind an older one, "
           f"{stats['uncredited']} grants without credit, {stats['charged_shared']} of them "
-          f"charged in full, {stats['lone_long']} long decodes granted alone without credit")
+          f"charged in full, {stats['lone_long']} long decodes granted alone without credit, "
+          f"{stats['credited_over_cap']} rounds over a lowered cap")
     missing = [name for name in traffic.needed if not stats[name]]
     assert not missing, f"slot run never saw: {', '.join(missing)}"
 

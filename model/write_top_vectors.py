@@ -12,7 +12,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from pgh_model import bch, die, ladder, scrub  # noqa: E402
-from pgh_model.code import CIRCULANT, CODE_BITS, INFO_BITS, NUM_COLUMNS, Code  # noqa: E402
+from pgh_model.code import CIRCULANT, CODE_BITS, INFO_BITS, NUM_COLUMNS, NUM_LAYERS, Code  # noqa: E402
 from pgh_model.ladder import LadderSettings, Status  # noqa: E402
 from pgh_model.ldpc import DecodeStatus, decode, engine_cycles  # noqa: E402
 
@@ -138,6 +138,7 @@ UPSET_HARD_LIMIT = 8
 UPSET_SLOW = die.DieClass("slow", drift=40, spread=780)
 UPSET_GOOD_DIE = 0
 UPSET_GOOD_EVERY = 8
+UPSET_GOOD_ROUNDS = 2
 UPSET_RING_LOG2 = 3
 UPSET_QUOTA = 4
 UPSET_RESERVE = 1
@@ -203,6 +204,7 @@ class Descriptor:
     bus_error: bool = False
     flips: list = field(default_factory=list)
     settings_from: int = -1
+    data: object = None
 
 
 @dataclass
@@ -226,6 +228,7 @@ class Scenario:
     patrols: list = field(default_factory=list)
     fault_records: bool = False
     strays: list = field(default_factory=list)
+    read_lines: bool = False
 
 
 @dataclass
@@ -473,6 +476,7 @@ def build(scenario, code, out):
     summary = {}
     iterations = []
     spent = {p.index: 0 for p in scenario.partitions}
+    reads = []
     for number, d in enumerate(scenario.descriptors):
         p = partitions[d.partition]
         index = counts[d.partition]
@@ -492,7 +496,7 @@ def build(scenario, code, out):
             if address in used:
                 raise ValueError(f"NAND address {address} used twice")
             used.add(address)
-            data = rng.integers(0, 2, SECTOR_BITS, dtype=np.uint8)
+            data = rng.integers(0, 2, SECTOR_BITS, dtype=np.uint8) if d.data is None else d.data
             info = np.zeros(INFO_BITS, dtype=np.uint8)
             info[: bch.BITS] = bch.encode(data)
             clean = info[: bch.BITS].copy() if not d.erased else np.ones(bch.BITS, np.uint8)
@@ -554,6 +558,9 @@ def build(scenario, code, out):
             scenario.refresh[key] = scenario.refresh.get(key, 0) | reasons
         if scenario.fault_records:
             lines += fault_records(code, stored, d, p, scenario.die_map, steps)
+        if scenario.read_lines:
+            reads.append(f"reads {number} {len(steps)} "
+                         + " ".join(f"{kind} {offset}" for _, kind, offset, *_ in steps))
         if (number + 1) % PROGRESS_DESCRIPTORS == 0:
             print(f"{scenario.name}: {number + 1} of {len(scenario.descriptors)} descriptors",
                   flush=True)
@@ -572,6 +579,7 @@ def build(scenario, code, out):
     patrol_lines = patrol_section(scenario, code, rng, used, partitions, lines)
     lines.append("end")
     lines += patrol_lines
+    lines += reads
     out.write_text("\n".join(lines) + "\n")
     text = ", ".join(f"{name} step {step}: {n}" for (name, step), n in sorted(summary.items()))
     missing = set(range(scenario.every_step)) - {step for _, step in summary}
@@ -880,10 +888,16 @@ def upset_traffic(seed, count):
 
     Descriptor n goes to partition n mod 8 and reads channel (n + n // 32) mod 8, so that
     every round of eight descriptors reads each channel once and each partition moves to
-    the next channel after four rounds. Every partition has no retry. Seven descriptors in
-    eight read a die of the slow class, whose page fails the hard step after eight
-    iterations and converges at the soft step (offset 0), so that soft reads come from
-    every partition. The others read a good die, which passes the hard step.
+    the next channel after four rounds. Every partition has no retry. After the first two
+    rounds, seven descriptors in eight read a die of the slow class, whose page fails the
+    hard step after eight iterations and converges at the soft step (offset 0), so that soft
+    reads come from every partition. The others read a good die, which passes the hard step.
+
+    The first two rounds read good dies only. A BCH decoder takes the second slot of its
+    sector buffer only while the first is busy, and decoder 1 gets a sector only while
+    decoder 0 is busy or not ready, so the scattered good reads of later rounds seldom fill
+    both slots of both decoders. The sixteen hard decodes at the start reach the decoders
+    together and do, while the upset trials on the sector buffers wait for a read.
 
     A buffer is bound only at the first beat of a read's data and the lowest free buffer is
     taken, so buffer b is written only while b others are held. A hard step of eight
@@ -912,7 +926,8 @@ def upset_traffic(seed, count):
     for number in range(count):
         round_number, partition = divmod(number, 8)
         channel = (partition + round_number // UPSET_CHANNEL_ROUNDS) % 8
-        if (partition + round_number) % UPSET_GOOD_EVERY == UPSET_GOOD_EVERY - 1:
+        if (round_number < UPSET_GOOD_ROUNDS
+                or (partition + round_number) % UPSET_GOOD_EVERY == UPSET_GOOD_EVERY - 1):
             die_number = UPSET_GOOD_DIE
         else:
             die_number = int(rng.integers(UPSET_GOOD_DIE + 1, NUM_DIES))
@@ -1061,6 +1076,321 @@ def soft_reset(seed):
     descriptors = [Descriptor(6, *random_address(rng, used, channel, die_number))
                    for channel, die_number in [(5, 1), (6, 3), (0, 0)]]
     return Scenario("softreset", seed, [partition], descriptors)
+
+
+# Limits of the BCH correction, the iteration limit and the ladder
+
+# BCH bits at the ends of the data, metadata and parity fields and at the 64-bit beats of
+# the syndrome, and the last, partial beat of the BCH word
+BCH_EDGES = [0, 63, 64, bch.DATA_BITS - 129, bch.DATA_BITS - 128, bch.DATA_BITS - 1,
+             bch.DATA_BITS, bch.BITS - 1]
+BCH_LAST_BEAT_START = 64 * (bch.BITS // 64)
+BCH_LAST_BEAT = [BCH_LAST_BEAT_START + k for k in (-1, 0, 1, 30, 31, 32)] + [bch.BITS - 2,
+                                                                              bch.BITS - 1]
+NEAR_RETRIES = [1, 31, 2, 30, 3, 29, 0]
+CLEAN = die.DieClass("clean", drift=40, spread=300)
+MIDDLE = die.DieClass("middle", drift=40, spread=720)
+LATE = die.DieClass("late", drift=40, spread=765)
+LATE_DIE = (2, 5)
+LATE_PAGE_PATH = ROOT / "dv/tests/cases/late_page.txt"
+LIMIT_SEARCH = 4096
+LIMIT_BATCH = 128
+LIMIT_TOP = 63
+ERASED_DIE = (5, 1)
+REFRESH_FULL_READS = 20
+
+
+def limit_data(rng):
+    return rng.integers(0, 2, SECTOR_BITS, dtype=np.uint8)
+
+
+def limit_page(code, data, flips=()):
+    info = np.zeros(INFO_BITS, dtype=np.uint8)
+    info[: bch.BITS] = bch.encode(data)
+    info[list(flips)] ^= 1
+    return code.encode(info)[0]
+
+
+def step_layers(code, steps):
+    """Layers processed by the decode of every channel read, 0 for the raw step."""
+    per_iteration = sum(code.layer_word_counts)
+    counts = []
+    for _, _, _, words, _, _ in steps:
+        full, rest = divmod(words, per_iteration)
+        layers = full * len(code.layer_word_counts)
+        partial = 0
+        while rest > 0:
+            rest -= code.layer_word_counts[partial]
+            partial += 1
+        counts.append(layers + partial)
+    return counts
+
+
+def find_page(code, rng, used, partition, die_map, address, wanted, flips=()):
+    """A descriptor whose ladder outcome passes wanted(record, steps, layers)."""
+    for _ in range(LIMIT_SEARCH):
+        d = Descriptor(partition.index, *random_address(rng, used, *address))
+        d.data = limit_data(rng)
+        d.flips = list(flips)
+        stored = limit_page(code, d.data, flips)
+        steps = []
+        record, _ = run_ladder(code, stored, d, partition, die_map, steps=steps)
+        if wanted(record, steps, step_layers(code, steps)):
+            return d
+        used.discard((d.channel, d.die, d.block, d.page, d.codeword))
+    raise ValueError(f"no page of partition {partition.index} on {address} in {LIMIT_SEARCH}")
+
+
+def search_late_page(code, out, seed):
+    """A page of the late class that converges in the extension layers at limit 63."""
+    rng = np.random.default_rng(seed)
+    data = limit_data(np.random.default_rng(seed))
+    stored = limit_page(code, data)
+    die_map = {LATE_DIE: LATE}
+    tried = 0
+    for _ in range(LIMIT_SEARCH // LIMIT_BATCH):
+        addresses = [random_address(rng, set(), *LATE_DIE) for _ in range(LIMIT_BATCH)]
+        llr = np.array([np.where(die.hard_read(stored, 0, *a, die_map=die_map) == 1,
+                                 HARD_LUT[1], HARD_LUT[0]) for a in addresses])
+        result = decode(code, llr, LIMIT_TOP)
+        tried += LIMIT_BATCH
+        hits = np.flatnonzero((result.status == DecodeStatus.CONVERGED) & result.extended)
+        if hits.size:
+            address = addresses[hits[0]]
+            out.write_text("# Page that converges in the extension layers at limit 63\n"
+                           "# Written by model/write_top_vectors.py late-search, do not edit\n"
+                           f"late {seed} " + " ".join(str(v) for v in address) + "\n")
+            print(f"late-search: {tried} pages tried, {address} written to {out}", flush=True)
+            return
+    sys.exit(f"late-search: none of {tried} pages converges in the extension")
+
+
+def late_page(code, partition, die_map):
+    """The stored page of the late search, checked again against the model."""
+    for line in LATE_PAGE_PATH.read_text().splitlines():
+        if line.startswith("late "):
+            seed, *address = (int(v) for v in line.split()[1:])
+    d = Descriptor(partition.index, *address)
+    d.data = limit_data(np.random.default_rng(seed))
+    llr = np.where(die.hard_read(limit_page(code, d.data), 0, *address, die_map=die_map) == 1,
+                   HARD_LUT[1], HARD_LUT[0])
+    result = decode(code, llr, partition.settings.hard_limit)
+    if result.status[0] != DecodeStatus.CONVERGED or not result.extended[0]:
+        raise ValueError(f"page {address} of {LATE_PAGE_PATH.name} no longer converges in the "
+                         "extension, run late-search again")
+    return d
+
+
+def nine_at_edges(rng):
+    """The edge bits and one more, a pattern of nine that the BCH model reports as failed."""
+    while True:
+        extra = int(rng.integers(bch.BITS))
+        positions = sorted(set(BCH_EDGES + [extra]))
+        error = np.zeros(bch.BITS, dtype=np.uint8)
+        error[positions] = 1
+        if len(positions) == 9 and bch.decode(error).status == bch.BchStatus.FAILED:
+            return positions
+
+
+def ends(status, step):
+    return lambda record, steps, layers: record["status"] == status and record["step"] == step
+
+
+def expect_outcome(code, d, partition, die_map, status, step):
+    """Stop the writer when a chosen page does not end as the case needs."""
+    stored = limit_page(code, d.data, d.flips)
+    record, _ = run_ladder(code, stored, d, partition, die_map)
+    if not ends(status, step)(record, [], []):
+        raise ValueError(f"page {d.channel, d.die, d.block, d.page, d.codeword} ends "
+                         f"{Status(record['status']).name} at step {record['step']}, "
+                         f"not {status.name} at step {step}")
+
+
+def bch_limit(code, seed):
+    """Eight and nine BCH errors at the ends of the BCH word, after LDPC converges."""
+    rng = np.random.default_rng(seed)
+    edge = Partition(index=0, region_base=0, region_size=8,
+                     settings=standard_settings(retry_count=0))
+    soft = Partition(index=1, region_base=8, region_size=8,
+                     settings=standard_settings(retry_count=0, refresh_step=ladder.STEP_SOFT))
+    climb = Partition(index=2, region_base=16, region_size=8,
+                      settings=standard_settings(retry_count=7, retry_offset=list(NEAR_RETRIES),
+                                                 soft_offset=0))
+    hard_only = Partition(index=3, region_base=24, region_size=8,
+                          settings=standard_settings(retry_count=7, soft_enable=False,
+                                                     retry_offset=list(NEAR_RETRIES)))
+    nine = nine_at_edges(rng)
+    print(f"bchlimit: nine errors at {nine}", flush=True)
+    plan = [
+        (edge, (0, 0), BCH_EDGES, Status.OK, 0),
+        (edge, (1, 2), BCH_LAST_BEAT, Status.OK, 0),
+        (soft, (5, 1), BCH_EDGES, Status.OK, ladder.STEP_SOFT),
+        (soft, (6, 3), BCH_LAST_BEAT, Status.OK, ladder.STEP_SOFT),
+        (climb, (2, 0), nine, Status.UNCORRECTABLE, ladder.STEP_RAW),
+        (hard_only, (3, 0), nine, Status.UNCORRECTABLE, ladder.STEP_RAW),
+        (edge, (4, 0), [], Status.OK, 0),
+    ]
+    used = set()
+    descriptors = [find_page(code, rng, used, partition, die.DEFAULT_MAP, address,
+                             ends(status, step), flips)
+                   for partition, address, flips, status, step in plan]
+    scenario = Scenario("bchlimit", seed, [edge, soft, climb, hard_only], descriptors)
+    scenario.read_lines = True
+    return scenario
+
+
+def ldpc_limit(code, seed):
+    """Decodes that stop in the last allowed iteration, in the extension and at limit 63."""
+    rng = np.random.default_rng(seed)
+    die_map = dict(die.DEFAULT_MAP)
+    die_map.update({(0, 2): CLEAN, (1, 4): MIDDLE, LATE_DIE: LATE})
+    shortest = Partition(index=0, region_base=0, region_size=8,
+                         settings=standard_settings(retry_count=0, hard_limit=1, soft_limit=1,
+                                                    soft_offset=0))
+    middle = Partition(index=1, region_base=8, region_size=8,
+                       settings=standard_settings(retry_count=0, hard_limit=6,
+                                                  soft_enable=False))
+    longest = Partition(index=2, region_base=16, region_size=8,
+                        settings=standard_settings(retry_count=0, hard_limit=LIMIT_TOP,
+                                                   soft_limit=LIMIT_TOP))
+    used = set()
+    descriptors = []
+
+    def first_step(limit, converged, extended):
+        def wanted(record, steps, layers):
+            return ((record["step"] == 0) == converged and layers[0] > 0
+                    and (layers[0] > NUM_LAYERS * limit) == extended
+                    and (layers[0] > NUM_LAYERS * (limit - 1)))
+        return wanted
+
+    # Converge at once at limit 1, in the extension, or fail in it and pass the soft step
+    descriptors.append(find_page(code, rng, used, shortest, die_map, (0, 2),
+                                 lambda record, steps, layers: layers == [NUM_LAYERS]
+                                 and record["status"] == Status.OK))
+    descriptors.append(find_page(code, rng, used, shortest, die_map, (0, 3),
+                                 first_step(1, True, True)))
+    descriptors.append(find_page(code, rng, used, shortest, die_map, (0, 3),
+                                 first_step(1, False, True)))
+    descriptors.append(find_page(code, rng, used, shortest, die_map, (0, 3),
+                                 lambda record, steps, layers: record["step"] == ladder.STEP_SOFT
+                                 and layers[-1] > NUM_LAYERS))
+
+    # Converge in the last iteration at limit 6, in the extension, or fail in it
+    middle_pages = [find_page(code, rng, used, middle, die_map, (1, 4), wanted)
+                    for wanted in (first_step(6, True, False), first_step(6, True, True),
+                                   first_step(6, False, True))]
+
+    # Refresh from exactly the corrected count of the extension page, and not one below it
+    extended = middle_pages[1]
+    record, _ = run_ladder(code, limit_page(code, extended.data), extended, middle, die_map)
+    threshold = record["ldpc"]
+    middle.settings.refresh_corrected = threshold
+    middle_pages.append(find_page(code, rng, used, middle, die_map, (1, 4),
+                                  lambda record, steps, layers: record["step"] == 0
+                                  and record["ldpc"] == threshold - 1))
+    print(f"ldpclimit: corrected count threshold {threshold}", flush=True)
+    descriptors += middle_pages
+
+    # Fail both decodes of a dead page at limit 63, and converge in the extension
+    descriptors.append(Descriptor(2, *random_address(rng, used, 7, 7)))
+    late = late_page(code, longest, die_map)
+    used.add((late.channel, late.die, late.block, late.page, late.codeword))
+    descriptors.append(late)
+    scenario = Scenario("ldpclimit", seed, [shortest, middle, longest], descriptors, die_map,
+                        slack_cycles=400_000)
+    scenario.read_lines = True
+    return scenario
+
+
+def erased_pair(rng, used, die_map, address):
+    """Two erased pages whose step-0 reads differ by one zero bit, fewest zero bits first."""
+    counts = {}
+    for _ in range(LIMIT_SEARCH):
+        page = random_address(rng, used, *address)
+        read = die.hard_read(np.ones(CODE_BITS, dtype=np.uint8), 0, *page, die_map=die_map)
+        zeros = int((read == 0).sum())
+        for other in (zeros - 1, zeros + 1):
+            if other in counts:
+                return sorted([(zeros, page), (other, counts[other])])
+        counts.setdefault(zeros, page)
+    raise ValueError(f"no two erased pages on {address} one zero bit apart")
+
+
+def ladder_limit(code, seed):
+    """Every retry and the soft step, the raw step from each place, and address limits."""
+    rng = np.random.default_rng(seed)
+    die_map = dict(die.DEFAULT_MAP)
+    die_map.update({(7, 6): die.DAMAGED, (0, 5): die.DEAD})
+    deep = Partition(index=0, region_base=0, region_size=8,
+                     settings=standard_settings(retry_count=7, retry_offset=late_retries(7),
+                                                refresh_step=ladder.STEP_SOFT))
+    hard_only = Partition(index=1, region_base=8, region_size=8, ring_log2=0, cpl_log2=0,
+                          settings=standard_settings(retry_count=7, soft_enable=False))
+    soft_only = Partition(index=2, region_base=16, region_size=8,
+                          settings=standard_settings(retry_count=0))
+    raw_only = Partition(index=3, region_base=24, region_size=8,
+                         settings=standard_settings(retry_count=0, soft_enable=False))
+    used = set()
+    descriptors = []
+
+    # Every retry fails and the soft step passes, or the last retry passes
+    descriptors.append(find_page(code, rng, used, deep, die_map, (7, 6),
+                                 ends(Status.OK, ladder.STEP_SOFT)))
+    descriptors.append(find_page(code, rng, used, deep, die_map, (1, 0),
+                                 ends(Status.OK, ladder.NUM_RETRIES)))
+
+    # Retries to the raw step, on the largest address of every field and across 4 KiB
+    top = Descriptor(1, 7, 7, 4095, 1023, 7)
+    used.add((7, 7, 4095, 1023, 7))
+    top.tag = 0xFFFF
+    top.data = limit_data(rng)
+    expect_outcome(code, top, hard_only, die_map, Status.UNCORRECTABLE, ladder.STEP_RAW)
+    descriptors.append(top)
+    crossing = find_page(code, rng, used, hard_only, die_map, (4, 0), ends(Status.OK, 0))
+    crossing.destination = 0x0200_0FF0
+    descriptors.append(crossing)
+    high = find_page(code, rng, used, hard_only, die_map, (6, 0), ends(Status.OK, 0))
+    high.destination = 0xFFFF_E7F0
+    descriptors.append(high)
+
+    # Step 0 to the soft step and on to the raw step, and step 0 straight to the raw step
+    descriptors.append(find_page(code, rng, used, soft_only, die_map, (0, 5),
+                                 ends(Status.UNCORRECTABLE, ladder.STEP_RAW)))
+    descriptors.append(find_page(code, rng, used, raw_only, die_map, (0, 5),
+                                 ends(Status.UNCORRECTABLE, ladder.STEP_RAW)))
+
+    # Erased pages with exactly the erased threshold of zero bits and with one more
+    erased = Partition(index=4, region_base=32, region_size=8,
+                       settings=standard_settings(retry_count=0, soft_enable=False))
+    low, high = erased_pair(rng, used, die_map, ERASED_DIE)
+    erased.settings.erased_threshold = low[0]
+    for _, address in (low, high):
+        d = Descriptor(4, *address)
+        d.erased = True
+        descriptors.append(d)
+    print(f"ladderlimit: erased threshold {low[0]}", flush=True)
+    scenario = Scenario("ladderlimit", seed, [deep, hard_only, soft_only, raw_only, erased],
+                        descriptors, die_map, slack_cycles=400_000)
+    scenario.read_lines = True
+    return scenario
+
+
+def refresh_full(seed):
+    """More blocks asking for a refresh than the queue holds, none of them popped."""
+    rng = np.random.default_rng(seed)
+    partition = Partition(index=5, region_base=40, region_size=16,
+                          settings=standard_settings(refresh_corrected=1))
+    used = set()
+    blocks = set()
+    descriptors = []
+    while len(descriptors) < REFRESH_FULL_READS:
+        address = random_address(rng, used, len(descriptors) % 8, 0)
+        if address[2] not in blocks:
+            blocks.add(address[2])
+            descriptors.append(Descriptor(5, *address))
+    scenario = Scenario("refreshfull", seed, [partition], descriptors)
+    scenario.read_lines = True
+    return scenario
 
 
 def mixed_lut(rng, soft):
@@ -1223,8 +1553,9 @@ def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
                         "nine, erasedretry, softreset, mix, fullpool, softquota, chanfault, "
+                        "bchlimit, ldpclimit, ladderlimit, refreshfull, "
                         "throughput8, throughput1, isolation, "
-                        "isolation_<variant>, upset, scrub, bfm or bch-search")
+                        "isolation_<variant>, upset, scrub, bfm, bch-search or late-search")
     parser.add_argument("output", type=Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=64)
@@ -1253,6 +1584,10 @@ def main():
         "softquota": lambda: soft_quota(arguments.seed),
         "scrub": lambda: scrub_playback(arguments.seed, arguments.per_channel),
         "chanfault": lambda: channel_faults(arguments.seed),
+        "bchlimit": lambda: bch_limit(code, arguments.seed),
+        "ldpclimit": lambda: ldpc_limit(code, arguments.seed),
+        "ladderlimit": lambda: ladder_limit(code, arguments.seed),
+        "refreshfull": lambda: refresh_full(arguments.seed),
     }
     for name in ISOLATION_WINDOWS:
         builders[name] = lambda name=name: isolation(name, arguments.seed)
@@ -1260,6 +1595,8 @@ def main():
         bfm_reads(code, arguments.output, arguments.seed)
     elif arguments.scenario == "bch-search":
         search_bch_cases(arguments.output, arguments.seed)
+    elif arguments.scenario == "late-search":
+        search_late_page(code, arguments.output, arguments.seed)
     elif arguments.scenario in builders:
         build(builders[arguments.scenario](), code, arguments.output)
     else:

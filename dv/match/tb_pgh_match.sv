@@ -639,7 +639,7 @@ module tb_pgh_match;
       $display("%0d upsets injected", flips);
     end
 
-    // Run the deficit-rule file with its weight change
+    // Run the deficit-rule file with its weight changes
     if ($value$plusargs("rules=%s", rules_path)) begin
       run_file(rules_path, 0, stopped);
     end

@@ -483,6 +483,42 @@ module pgh_invariant_checker
     end
   end
 
+  // Loads of each buffer, all and soft ones, read by the upset trials on the buffers
+  typedef struct {
+    int buffer;
+    bit soft_step;
+  } buffer_load_t;
+
+  int loads_commanded[NumBuffers];
+  int loads_ended[NumBuffers];
+  int soft_loads_commanded[NumBuffers];
+  int soft_loads_ended[NumBuffers];
+  buffer_load_t load_buffers_q[NumEngines][$];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (load_buffers_q[e]) load_buffers_q[e].delete();
+    end else begin
+      // Count the ends before the commands, as the buffer states do
+      for (int e = 0; e < NumEngines; e++) begin
+        if (load_end[e] && load_buffers_q[e].size() != 0) begin
+          automatic buffer_load_t ended = load_buffers_q[e].pop_front();
+          loads_ended[ended.buffer]++;
+          if (ended.soft_step) soft_loads_ended[ended.buffer]++;
+        end
+      end
+
+      // Keep the commands of each engine in order
+      if (load_fire) begin
+        automatic bit soft_step = load_i.job.step == StepSoft;
+        loads_commanded[load_i.buffer]++;
+        if (soft_step) soft_loads_commanded[load_i.buffer]++;
+        load_buffers_q[load_i.engine].push_back('{buffer: int'(load_i.buffer),
+                                                  soft_step: soft_step});
+      end
+    end
+  end
+
   // Reads sent to a channel that have no verdict yet
   function automatic int reads_without_verdict();
     int total = -release_verdicts_q;

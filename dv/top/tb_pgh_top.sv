@@ -879,7 +879,11 @@ module tb_pgh_top;
 
   `include "tb_top_breakdown.svh"
 
+  `include "tb_top_trace.svh"
+
   `include "tb_top_scrub.svh"
+
+  `include "tb_top_windows.svh"
 
   `include "tb_top_upset.svh"
 
@@ -895,7 +899,13 @@ module tb_pgh_top;
 
   `include "tb_top_pool.svh"
 
+  `include "tb_top_region.svh"
+
   `include "tb_top_chanfault.svh"
+
+  `include "tb_top_modes.svh"
+
+  `include "tb_top_limits.svh"
 
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
@@ -946,6 +956,7 @@ module tb_pgh_top;
         traffic(percent, gap);
         if (round == 0 && kind == "upset") reset_with_upset(upset_register, upset_copy);
         else if (round == 0) reset_all();
+        if (round == 0 && (kind == "throughput" || kind == "scrub")) start_windows();
         prepare_memory();
         if (kind == "nine" || kind == "erasedretry" || kind == "stallsoft" || kind == "random3"
             || mixed_run)
@@ -1019,7 +1030,16 @@ module tb_pgh_top;
     end_disable();
     mixed_run = 1'b0;
     watch_reads = 1'b0;
-    if (kind == "throughput" || kind == "scrub") report_throughput(finished);
+    if (kind == "throughput" || kind == "scrub") begin
+      print_windows();
+      report_throughput(finished);
+    end
+    if (kind == "throughput") begin
+      int met;
+      int missed;
+      real lowest;
+      windows_by_sector_data(1'b0, met, missed, lowest);
+    end
     if (kind == "scrub") scrub_finish();
     if (is_isolation(kind)) report_isolation(kind);
   endtask
@@ -1097,12 +1117,23 @@ module tb_pgh_top;
         run_wait_quiesce({directory, "/fullpool.txt"});
       end else if (names[t] == "waitdisable") begin
         run_wait_disable({directory, "/fullpool.txt"});
+      end else if (names[t] == "enableoverlap") begin
+        run_enable_overlap({directory, "/fullpool.txt"});
+      end else if (names[t].substr(0, 3) == "mode") begin
+        run_modes(names[t], {directory, "/fullpool.txt"});
+      end else if (names[t] == "regionshrink") begin
+        run_region_shrink({directory, "/fullpool.txt"});
       end else if (names[t] == "chanfault") begin
         run_chanfault(path);
+      end else if (names[t] == "quiescegap") begin
+        run_quiesce_gap({directory, "/random1.txt"});
+      end else if (is_limit_test(names[t])) begin
+        run_limits(path);
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
       end else if (names[t].substr(0, 4) == "upset") begin
         load_upset_targets(targets, ok);
+        seed_upset_draws();
         if (ok) run_test(path, "upset", "");
       end else if (names[t].substr(0, 9) == "throughput") begin
         run_test(path, "throughput", "");

@@ -77,8 +77,12 @@
     end else begin
       // Keep a count at the edge where the APB target registers the read of its ENGINE_CYCLES
       // word, because a decode still running adds to the monitor until the read returns
+`ifndef PGH_GATE_LEVEL
       if (u_top.u_regs.u_apb.respond && !apb_pwrite && apb_paddr >= RegEngineCycles &&
           apb_paddr < RegEngineCycles + 12'(4 * NumPartitions)) begin
+`else
+      if (1'b0) begin
+`endif
         int index;
         index = int'(apb_paddr - RegEngineCycles) / 4;
         read_cycles[index] = used_cycles[index];
@@ -196,6 +200,7 @@
                partition_words[p][5][28:24]);
     end
     clear_breakdown();
+    open_trace();
     breakdown_on = 1'b1;
     apply_stage = 0;
     applies_done = 0;
@@ -287,6 +292,13 @@
     int target_missed = 0;
     int windows_whole = 0;
     logic [31:0] value;
+
+    // Close the trace
+    if (trace_file != 0) begin
+      $fclose(trace_file);
+      trace_file = 0;
+    end
+
     check(windows >= windows_needed && steps_done > isolation_steps, $sformatf(
           "%0d windows measured, %0d needed", windows < 0 ? 0 : windows, windows_needed));
     if (kind == "isolation_weight")

@@ -451,3 +451,165 @@
     check_pool();
     watch_reads = 1'b0;
   endtask
+
+  // Apply the settings of one partition with the region given, and enable it if asked
+  task automatic apply_with_region(input int p, input logic [31:0] region, input bit enable,
+                                   output bit ok);
+    logic [31:0] value;
+    bit done;
+    for (int w = 0; w < NumPartitionWords; w++)
+      write_reg(part_reg(p, PartitionOffsets[w]),
+                PartitionOffsets[w] == RegRegion ? region : partition_words[p][w]);
+    write_reg(part_reg(p, RegPartControl), 32'h2);
+    poll(part_reg(p, RegPartStatus), 32'(1 << PartApplyPending), 32'h0, 500, done);
+    read_reg(part_reg(p, RegPartStatus), value);
+    check(done && !value[PartApplyRefused], $sformatf(
+          "partition %0d applies region %h, status %h", p, region, value));
+    ok = done && !value[PartApplyRefused];
+    if (!enable) return;
+    write_reg(part_reg(p, RegPartControl), 32'h1);
+    read_reg(part_reg(p, RegPartStatus), value);
+    check(value[PartEnabled], $sformatf("partition %0d enabled, status %h", p, value));
+    ok &= value[PartEnabled];
+  endtask
+
+  // Write enable and check the outcome at PSLVERR, PART_CONTROL and PART_STATUS. A refused
+  // enable leaves the write without effect and sets apply_refused.
+  task automatic try_enable(input int p, input bit accept, input string issue, input string when);
+    logic [31:0] control;
+    logic [31:0] status;
+    bit error;
+    write_reg(part_reg(p, RegPartControl), 32'h1);
+    error = u_apb.last_error;
+    read_reg(part_reg(p, RegPartControl), control);
+    read_reg(part_reg(p, RegPartStatus), status);
+    $display("[%0t] %s: enable of partition %0d %s: PSLVERR %0d, PART_CONTROL %h, PART_STATUS %h",
+             $time, test_name, p, when, error, control, status);
+    check(!error, $sformatf("partition %0d enable %s answered without PSLVERR", p, when));
+    if (accept)
+      check_known(control[0] && status[PartEnabled], issue, $sformatf(
+                  "partition %0d enable %s accepted, PART_CONTROL %h, PART_STATUS %h", p, when,
+                  control, status));
+    else
+      check_known(!control[0] && !status[PartEnabled] && status[PartApplyRefused], issue,
+                  $sformatf("partition %0d enable %s refused, PART_CONTROL %h, PART_STATUS %h", p,
+                            when, control, status));
+  endtask
+
+  // Enable a partition whose active region overlaps that of a disabled partition with
+  // contexts in flight, and one whose region overlaps none. Partition 7 takes the region of
+  // partition 0 before anything is enabled, and partition 6 is applied but left disabled.
+  // Both publish nothing until their enables, and the record writes stay stalled until the
+  // refused enable has been checked.
+  task automatic run_enable_overlap(input string path);
+    logic [31:0] value;
+    bit ok;
+    bit step_ok;
+    bit finished;
+    int p = 0;
+    int overlapping = NumPartitions - 1;
+    int separate = NumPartitions - 2;
+    int admitted;
+    int target;
+    int bring_up_order[$];
+    if (!load(path)) begin
+      check(1'b0, $sformatf("vector file %s", path));
+      return;
+    end
+
+    // Bring up with the overlapping region applied first
+    traffic(100, 0);
+    reset_all();
+    prepare_memory();
+    map_addresses();
+    pool_clear();
+    wait_init(ok);
+    if (!ok) return;
+    load_table(ok);
+    if (!ok) return;
+    bring_up_order.push_back(overlapping);
+    for (int q = 0; q < NumPartitions; q++) if (q != overlapping) bring_up_order.push_back(q);
+    foreach (bring_up_order[k]) begin
+      automatic int q = bring_up_order[k];
+      if (!partition_used[q]) continue;
+      apply_with_region(q, q == overlapping ? partition_words[p][4] : partition_words[q][4],
+                        q != overlapping && q != separate, step_ok);
+      ok &= step_ok;
+    end
+    if (!ok) return;
+
+    // Stall the record writes and publish the rings of the enabled partitions
+    first_doorbell = 0;
+    u_memory.aw_percent = 0;
+    hold_ring[overlapping] = 1'b1;
+    hold_ring[separate] = 1'b1;
+    for (int q = 0; q < NumPartitions; q++) if (partition_used[q]) post(q);
+
+    // Disable partition 0 once it shows a context in flight
+    poll(part_reg(p, RegPartStatus), 32'(1 << PartInFlight), 32'(1 << PartInFlight), ErrorPolls, ok);
+    check(ok, $sformatf("partition %0d shows a context in flight under the write stall", p));
+    if (!ok) return;
+    write_reg(part_reg(p, RegPartControl), 32'h0);
+    repeat (PollCycles) @(posedge clk);
+    admitted = u_top.u_invariant_checker.admitted_total_q[p];
+    read_reg(part_reg(p, RegPartStatus), value);
+    $display("[%0t] %s: partition %0d disabled with %0d of %0d descriptors admitted, status %h",
+             $time, test_name, p, admitted, order[p].size(), value);
+    check(!value[PartEnabled] && value[PartInFlight] && admitted < order[p].size(), $sformatf(
+          "partition %0d disabled with contexts in flight and descriptors left, status %h", p,
+          value));
+
+    // Check that the overlapping enable is refused and its doorbell fetches nothing
+    try_enable(overlapping, 1'b0, "enable_in_flight", "over contexts in flight");
+    hold_ring[overlapping] = 1'b0;
+    post(overlapping);
+    repeat (SettleCycles) @(posedge clk);
+    read_reg(part_reg(overlapping, RegRingConsumer), value);
+    check_known(value[15:0] == 16'd0 && u_top.u_invariant_checker.admitted_total_q[overlapping] == 0,
+                "enable_in_flight", $sformatf(
+                "partition %0d fetched %0d and admitted %0d descriptors after its refused enable",
+                overlapping, value[15:0], u_top.u_invariant_checker.admitted_total_q[overlapping]));
+
+    // Enable a region that overlaps none while contexts are in flight
+    read_reg(part_reg(p, RegPartStatus), value);
+    check(value[PartInFlight], $sformatf("partition %0d still has contexts in flight, status %h",
+                                         p, value));
+    try_enable(separate, 1'b1, "", "beside contexts in flight");
+    read_reg(part_reg(separate, RegPartStatus), value);
+    check(!value[PartApplyRefused], $sformatf(
+          "partition %0d apply_refused clear after its accepted enable, status %h", separate, value));
+    hold_ring[separate] = 1'b0;
+    post(separate);
+
+    // Let the records out until partition 0 has drained what it admitted
+    u_memory.aw_percent = 100;
+    target = descriptors.size() - order[p].size() + admitted - order[overlapping].size();
+    collect(test_name, longint'(slack_cycles), target, finished);
+    poll(part_reg(p, RegPartStatus), 32'(1 << PartInFlight), 32'h0, ErrorPolls, ok);
+    check(ok, $sformatf("partition %0d drained after enable was cleared", p));
+    check(retired[p] == admitted, $sformatf(
+          "partition %0d retired %0d of the %0d descriptors it admitted", p, retired[p], admitted));
+    check(u_top.u_invariant_checker.admitted_total_q[overlapping] == 0, $sformatf(
+          "partition %0d admitted nothing before its enable was accepted", overlapping));
+
+    // Enable the overlapping partition again once partition 0 has drained, then try partition 0
+    try_enable(overlapping, 1'b1, "", "after the drain");
+    try_enable(p, 1'b0, "", "over an enabled partition");
+    target = descriptors.size() - order[p].size() + admitted;
+    collect(test_name, longint'(slack_cycles), target, finished);
+    check(retired[overlapping] == order[overlapping].size() && retired[separate] ==
+          order[separate].size(), $sformatf(
+          "partitions %0d and %0d completed %0d of %0d and %0d of %0d", overlapping, separate,
+          retired[overlapping], order[overlapping].size(), retired[separate],
+          order[separate].size()));
+
+    // Disable the overlapping partition, let it drain and finish partition 0
+    write_reg(part_reg(overlapping, RegPartControl), 32'h0);
+    poll(part_reg(overlapping, RegPartStatus), 32'(1 << PartInFlight), 32'h0, ErrorPolls, ok);
+    check(ok, $sformatf("partition %0d drained after enable was cleared", overlapping));
+    try_enable(p, 1'b1, "", "after the overlapping partition drained");
+    collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
+    finish_checks(finished);
+    check_pool();
+    watch_reads = 1'b0;
+  endtask

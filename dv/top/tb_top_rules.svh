@@ -1,4 +1,5 @@
-// Channel request rule, engine cycles, host refresh requests and enable under traffic
+// Channel request rule, engine cycles, host refresh requests, enable under traffic and
+// quiesce before a request is presented
 
   localparam logic [11:0] RegScrubIrqEnable = 12'h804;
   localparam int ScrubIrqQueued = 0;
@@ -122,7 +123,7 @@
     string names[] = '{"smoke", "random1", "random2", "random3", "quota", "dead", "erased",
                        "stall", "stallsoft", "ringfull", "nine", "erasedretry", "mix1", "mix2",
                        "mix3", "recorderror", "fetcherror", "quiescefull", "throughput8",
-                       "throughput1"};
+                       "throughput1", "quiescegap"};
     foreach (names[k]) if (names[k] == name) return 1'b1;
     return 1'b0;
   endfunction
@@ -388,4 +389,134 @@
     write_reg(part_reg(p, RegPartControl), 32'h1);
     read_reg(part_reg(p, RegPartStatus), value);
     check(value[PartEnabled], $sformatf("partition %0d enabled again, status %h", p, value));
+  endtask
+
+  // Reads issued by the ladder and not yet presented at their channel port
+  localparam int GapIssueSlack = 2;
+  localparam int GapSliceCycles = 1_000;
+  localparam int GapAttempts = 32;
+
+  bit watch_gap = 1'b0;
+  int gap_issued[NumPartitions];
+  int gap_presented[NumPartitions];
+  int gap_run = 0;
+  int longest_issue_wait = 0;
+  logic [NumChannels-1:0] request_held = '0;
+
+  // Count the claim of each issue, less the claims returned for unreadable descriptor
+  // words, and the first cycle in which each request is presented
+  always @(negedge clk) begin
+    if (!rst_n || !watch_gap) begin
+      foreach (gap_issued[p]) begin
+        gap_issued[p] = 0;
+        gap_presented[p] = 0;
+      end
+      gap_run = 0;
+      longest_issue_wait = 0;
+      request_held = '0;
+    end else begin
+      automatic int waiting = 0;
+      if (u_top.claim_valid) gap_issued[int'(u_top.claim_partition)]++;
+      if (u_top.cancel_valid) gap_issued[int'(u_top.cancel_partition)]--;
+      for (int c = 0; c < NumChannels; c++) begin
+        automatic logic [31:0] word = address_word(c, chan_req[c].address);
+        if (chan_req_valid[c] && !request_held[c] && address_partition.exists(word))
+          gap_presented[address_partition[word]]++;
+        request_held[c] = chan_req_valid[c] && !chan_req_ready[c];
+      end
+      foreach (gap_issued[p]) waiting += gap_issued[p] - gap_presented[p];
+      gap_run = waiting > 0 ? gap_run + 1 : 0;
+      if (gap_run > longest_issue_wait) longest_issue_wait = gap_run;
+    end
+  end
+
+  function automatic int sum_of(input int counts[NumPartitions]);
+    int total = 0;
+    foreach (counts[p]) total += counts[p];
+    return total;
+  endfunction
+
+  // Set quiesce while a read issued by the ladder waits to be presented at its channel port.
+  // The read still sends its request, STATUS.idle waits for its transfer and decode, and once
+  // quiesce is cleared every descriptor completes without a reset.
+  task automatic run_quiesce_gap(input string path);
+    logic [31:0] value;
+    bit ok;
+    bit finished;
+    bit idle = 1'b0;
+    int issued = 0;
+    int presented = 0;
+    int waiting = 0;
+    int attempt = 0;
+    longint start;
+    if (!load(path)) begin
+      check(1'b0, $sformatf("vector file %s", path));
+      return;
+    end
+    traffic(80, 10);
+    reset_all();
+    prepare_memory();
+    map_addresses();
+    bring_up(ok);
+    if (!ok) return;
+    first_doorbell = 0;
+    watch_gap = 1'b1;
+    for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
+
+    // Quiesce as soon as a read is issued, because a read reaches its port within a few
+    // cycles (6 at most in a run of these vectors). The specification gives no latency for
+    // the quiesce, so a read issued within two cycles after the write counts as issued
+    // before it. Resume and try again if the read went out before the quiesce.
+    while (waiting == 0 && attempt < GapAttempts) begin
+      attempt++;
+      start = cycle;
+      while (gap_run == 0 && cycle - start < longint'(slack_cycles)) @(posedge clk);
+      if (gap_run == 0) break;
+      write_reg(RegControl, 32'h1);
+      presented = sum_of(gap_presented);
+      repeat (GapIssueSlack) @(posedge clk);
+      issued = sum_of(gap_issued);
+      waiting = issued - presented;
+      $display("[%0t] %s: quiesce %0d set with %0d reads issued, %0d presented", $time,
+               test_name, attempt, issued, presented);
+      if (waiting == 0) write_reg(RegControl, 32'h0);
+    end
+    check(waiting > 0, $sformatf(
+          "quiesce set while an issued read waited to be presented, in %0d attempts (longest wait %0d cycles)",
+          attempt, longest_issue_wait));
+    if (waiting == 0) begin
+      watch_gap = 1'b0;
+      return;
+    end
+
+    // Consume records until idle, then check that the waiting reads went out and finished
+    start = cycle;
+    while (!idle && cycle - start < longint'(slack_cycles)) begin
+      collect(test_name, longint'(GapSliceCycles), descriptors.size(), finished);
+      read_reg(RegStatus, value);
+      idle = value[StatusIdle];
+    end
+    check(idle, "STATUS.idle once the reads issued before the quiesce finish");
+    $display("[%0t] %s: idle with %0d reads issued and %0d presented, %0d of %0d descriptors completed",
+             $time, test_name, sum_of(gap_issued), sum_of(gap_presented),
+             descriptors.size() - open_count(), descriptors.size());
+    check(sum_of(gap_presented) - presented == waiting, $sformatf(
+          "%0d requests presented while quiesced for the %0d reads waiting at the quiesce",
+          sum_of(gap_presented) - presented, waiting));
+    check(sum_of(gap_issued) == issued, $sformatf("%0d reads issued while quiesced",
+                                                  sum_of(gap_issued) - issued));
+    for (int c = 0; c < NumChannels; c++)
+      check(channel_outstanding[c] == 0 && !chan_req_valid[c], $sformatf(
+            "channel %0d has no request open at idle", c));
+    check(u_top.u_invariant_checker.buffers_held() == 0, $sformatf(
+          "%0d buffers held at idle, with a transfer or decode not finished",
+          u_top.u_invariant_checker.buffers_held()));
+    check(open_count() > 0, "descriptors left to complete after the quiesce");
+
+    // Resume without a reset and finish every descriptor
+    write_reg(RegControl, 32'h0);
+    collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
+    finish_checks(finished);
+    watch_gap = 1'b0;
+    watch_reads = 1'b0;
   endtask

@@ -381,17 +381,18 @@ always @(posedge clk) begin
   end
 end
 
-// Host throughput in every budget window between the first and the last completion. A window
-// below the target prints a TARGET MISSED line and counts in the closing target line, not in
-// the passed and failed counts.
+// Host throughput in every budget window between the first and the last completion, first in
+// records and then in sector data. Only the second is judged, and a window below the target
+// there prints a TARGET MISSED line and counts in the closing target line, not in the passed
+// and failed counts.
 task automatic judge_windows();
   longint first;
   longint last;
   longint bounds[$];
   int ok_sectors = 0;
-  real lowest = -1.0;
-  int met = 0;
-  int missed = 0;
+  real lowest;
+  int met;
+  int missed;
   foreach (descriptors[i]) if (descriptors[i].status == int'(StatusOk)) ok_sectors++;
   check(ok_sectors == descriptors.size() && record_cycles.size() == descriptors.size(),
         $sformatf("%0d records at the port for %0d descriptors, %0d of them OK",
@@ -404,23 +405,15 @@ task automatic judge_windows();
   bounds.push_back(last);
   for (int k = 0; k + 1 < bounds.size(); k++) begin
     int records = 0;
-    real rate;
     foreach (record_cycles[i])
       if (record_cycles[i] > bounds[k] && record_cycles[i] <= bounds[k+1]) records++;
-    rate = real'(records) * real'(SectorUserBits) / real'(bounds[k+1] - bounds[k]);
-    $display("%s: cycles %0d to %0d, %0d records, %.1f corrected user bits per cycle", test_name,
-             bounds[k], bounds[k+1], records, rate);
-    if (lowest < 0.0 || rate < lowest) lowest = rate;
-    if (rate >= real'(TargetBitsPerCycle)) begin
-      met++;
-    end else begin
-      missed++;
-      $display("[%0t] TARGET MISSED %s: %.1f corrected user bits per cycle from cycle %0d to %0d, target %0d",
-               $time, test_name, rate, bounds[k], bounds[k+1], TargetBitsPerCycle);
-    end
+    $display("%s: window %0d from the first record, cycles %0d to %0d, %0d records, %.1f corrected user bits per cycle",
+             test_name, k, bounds[k], bounds[k+1], records,
+             real'(records) * real'(SectorUserBits) / real'(bounds[k+1] - bounds[k]));
   end
-  $display("%s: lowest window %.1f corrected user bits per cycle (target %0d)", test_name,
-           lowest, TargetBitsPerCycle);
+  windows_by_sector_data(1'b1, met, missed, lowest);
+  $display("%s: lowest window in sector data %.1f corrected user bits per cycle (target %0d)",
+           test_name, lowest, TargetBitsPerCycle);
   $display("%s: throughput target met by %0d windows, missed by %0d", test_name, met, missed);
 endtask
 

@@ -12,7 +12,10 @@
   import "DPI-C" function int upset_hold_every_write(input int id);
   import "DPI-C" function int upset_hold_end(input int id);
   import "DPI-C" function int upset_hold_intact(input int id, input int word);
+  import "DPI-C" function int upset_hold_watch_reads(input int id);
+  import "DPI-C" function int upset_hold_reads(input int id);
   import "DPI-C" function void upset_hold_clear();
+  import "DPI-C" function int upset_run_seed();
 
   // Safety window
   localparam logic [11:0] RegSafeIrqStatus = 12'hC00;
@@ -85,6 +88,8 @@
   int copy_trials[3];
   int ram_poll = 8;
   int ram_window = 100_000;
+  int plane_window = 400_000;
+  int read_window = 400_000;
   bit tmr_running = 1'b0;
   int arrays_counted = 0;
   int arrays_tried = 0;
@@ -227,6 +232,15 @@
     check(copies_agree(register), $sformatf(
           "%s copies agree after the edge that follows a flip of %s bit %0d",
           upset_registers[register], copy_names[copy], bit_index));
+  endtask
+
+  // Reseed the draws of the trials from the run's seed. The sequencer models seed $urandom at
+  // time 0, after +verilator+seed is applied, so this process starts from the same state on
+  // every seed. A process keeps a generator of its own, so the models' stream stays as it was.
+  task automatic seed_upset_draws();
+    int seed = upset_run_seed();
+    process::self().srandom(seed);
+    $display("[%0t] %s: trials drawn from seed %0d", $time, test_name, seed);
   endtask
 
   // Release reset and flip a copy in the first cycle after the synchronized reset ends
@@ -464,6 +478,12 @@
   // RAM source takes its arrays one at a time, so that an array that waits for rare traffic
   // holds back only its own source. The arrays of a source go from the last listed to the
   // first, which puts plane 1 of a codeword buffer, written by soft reads only, first.
+  // Codeword buffer b is bound only while b others are held, and its plane 1 is written only
+  // by soft reads, so an error in a buffer is held past the window until a load of the buffer
+  // that reads the plane, commanded after the error was put in, has ended, or until
+  // +upset_plane_window cycles have passed. A BCH decoder takes the second slot of its sector
+  // buffer only while the first is busy, so an error in a sector buffer is held past the
+  // window until a read of the array meets it, or until +upset_read_window cycles have passed.
   task automatic single_trials(input int shards, input int run_seed);
     // Keep the state of each source in dynamic arrays. Verilator unrolls a loop over a
     // fixed array of 59, and the unrolled polls exhaust its memory.
@@ -478,6 +498,10 @@
     int injected[] = new[RamSources];
     int restored[] = new[RamSources];
     int rank_skip[] = new[RamSources];
+    int plane_buffer[] = new[RamSources];
+    int plane[] = new[RamSources];
+    int loads_before[] = new[RamSources];
+    longint held_for[] = new[RamSources];
     int counts[RamSources];
     int other_counts[RamSources];
     int tmr_counts[TmrSources];
@@ -500,7 +524,8 @@
       current[r] = -1;
       if (queue[r].size() > 0)
         start_single(queue[r].pop_front(), current[r], ids[r], words[r], scrubbed_ram[r],
-                     state[r], since[r], found[r], injected[r]);
+                     state[r], since[r], found[r], injected[r], plane_buffer[r], plane[r],
+                     loads_before[r]);
     end
 
     // One process keeps the errors up at every falling edge, the other reads the counters
@@ -551,7 +576,10 @@
                   state[r] = SingleSettle;
                   since[r] = cycle;
                 end
-              end else if (cycle - since[r] > longint'(bound)) begin
+              end else if (cycle - since[r] > longint'(bound) && !waits_for_load(
+                           plane_buffer[r], plane[r], loads_before[r], cycle - since[r])
+                           && !waits_for_read(current[r], ids[r], cycle - since[r])) begin
+                held_for[r] = cycle - since[r];
                 restored[r] = upset_hold_end(ids[r]);
                 state[r] = SingleSettle;
                 since[r] = cycle;
@@ -562,20 +590,26 @@
             if (state[r] == SingleSettle && cycle - since[r] >= longint'(SingleSettleCycles)) begin
               read_ram_count(RegCorrectedBase, r, count);
               check_known(count > 0, single_issue(current[r]), $sformatf(
-                          "%s: source %0d counted no corrected error within %0d cycles",
-                          upset_arrays[current[r]], r, bound));
+                          "%s: source %0d counted no corrected error within %0d cycles%s%s",
+                          upset_arrays[current[r]], r, held_for[r] > 0 ? held_for[r] : bound,
+                          loads_text(plane_buffer[r], plane[r], loads_before[r]),
+                          reads_text(current[r], ids[r])));
               if (count > 0) arrays_counted++;
-              $display("[%0t] %s: single error in %s word %0d (source %0d), %0d put in, %s",
+              $display("[%0t] %s: single error in %s word %0d (source %0d), %0d put in, %s%s%s",
                        $time, test_name, upset_arrays[current[r]], words[r], r, injected[r],
                        $sformatf("counted after %0d cycles (%0d), %0d removed afterwards",
                                  found[r] < 0 ? -1 : found[r] - held_since[r], count,
-                                 restored[r]));
+                                 restored[r]), loads_text(plane_buffer[r], plane[r],
+                                                          loads_before[r]),
+                       reads_text(current[r], ids[r]));
               write_reg(RegCorrectedBase + 12'(4 * r), '0);
               state[r] = SingleIdle;
               restored[r] = 0;
+              held_for[r] = 0;
               if (queue[r].size() > 0)
                 start_single(queue[r].pop_front(), current[r], ids[r], words[r], scrubbed_ram[r],
-                             state[r], since[r], found[r], injected[r]);
+                             state[r], since[r], found[r], injected[r], plane_buffer[r],
+                             plane[r], loads_before[r]);
             end
             if (state[r] != SingleIdle) waiting = 1'b1;
           end
@@ -602,10 +636,68 @@
     write_reg(RegSafeIrqStatus, 32'(SafeCorrected | SafeUncorrectable));
   endtask
 
+  // Codeword buffer and plane of an array, or -1
+  function automatic int buffer_of(input int array, output int plane);
+    for (int buffer = 0; buffer < NumBuffers; buffer++)
+      for (plane = 0; plane < 2; plane++)
+        if (contains(upset_arrays[array], $sformatf(".g_buffer[%0d].g_plane[%0d].", buffer,
+                                                    plane)))
+          return buffer;
+    plane = -1;
+    return -1;
+  endfunction
+
+  // Loads of a buffer that read a plane, soft ones only for plane 1, commanded so far
+  function automatic int loads_commanded(input int buffer, input int plane);
+    return plane == 1 ? u_top.u_invariant_checker.soft_loads_commanded[buffer]
+        : u_top.u_invariant_checker.loads_commanded[buffer];
+  endfunction
+
+  // Of those, the ones ended after a count taken at the start of a trial. Loads of one buffer
+  // end in command order, so these were commanded after the count.
+  function automatic int loads_since(input int buffer, input int plane, input int commanded);
+    return (plane == 1 ? u_top.u_invariant_checker.soft_loads_ended[buffer]
+        : u_top.u_invariant_checker.loads_ended[buffer]) - commanded;
+  endfunction
+
+  // Whether an error in a codeword buffer stays held after its window
+  function automatic bit waits_for_load(input int buffer, input int plane, input int commanded,
+                                        input longint held);
+    return buffer >= 0 && loads_since(buffer, plane, commanded) <= 0
+        && held <= longint'(plane_window);
+  endfunction
+
+  // Whether an array is the sector buffer of a BCH decoder
+  function automatic bit sector_buffer(input int array);
+    return contains(upset_arrays[array], ".u_bch.u_buffer.");
+  endfunction
+
+  // Whether an error in a sector buffer stays held after its window
+  function automatic bit waits_for_read(input int array, input int id, input longint held);
+    return sector_buffer(array) && upset_hold_reads(id) == 0 && held <= longint'(read_window);
+  endfunction
+
+  function automatic string reads_text(input int array, input int id);
+    if (!sector_buffer(array)) return "";
+    return $sformatf(", %0d reads met the error", upset_hold_reads(id));
+  endfunction
+
+  function automatic string loads_text(input int buffer, input int plane, input int commanded);
+    int ended;
+    string kind = "";
+    if (buffer < 0) return "";
+    ended = loads_since(buffer, plane, commanded);
+    if (plane == 1) kind = "soft ";
+    return $sformatf(", %0d %sloads of buffer %0d commanded and %0d ended since it was put in",
+                     loads_commanded(buffer, plane) - commanded, kind, buffer,
+                     ended < 0 ? 0 : ended);
+  endfunction
+
   // Start holding a single error in the next array of a source
   task automatic start_single(input int next, output int array, output int id, output int word,
                               output bit one, output int state, output longint since,
-                              output longint found, output int injected);
+                              output longint found, output int injected, output int buffer,
+                              output int plane, output int loads_before);
     int depth = upset_depth(upset_arrays[next]);
     array = next;
     one = upset_scrubbed[array];
@@ -616,6 +708,10 @@
     // A decode rewrites its words with unchanged values, so only a scrubbed word keeps a
     // value that looks corrected
     if (!one && id >= 0) void'(upset_hold_every_write(id));
+
+    // Watch the reads of a sector buffer, whose second slot only a busy decoder takes
+    if (id >= 0 && sector_buffer(array))
+      check(upset_hold_watch_reads(id) == 0, $sformatf("reads of %s watched", upset_arrays[array]));
     check(!descriptors_done(), $sformatf("%s gets errors under traffic", upset_arrays[array]));
     state = id >= 0 ? SingleHeld : SingleSettle;
     since = cycle;
@@ -623,18 +719,39 @@
     found = -1;
     injected = 0;
     arrays_tried++;
+
+    // Take the loads commanded so far, so that only a later one counts as a read
+    buffer = buffer_of(array, plane);
+    loads_before = buffer >= 0 ? loads_commanded(buffer, plane) : 0;
   endtask
 
   task automatic ram_trials(input int shards, input int run_seed, input bit singles,
                             input bit doubles);
     write_reg(RegScrubPeriod, 32'(UpsetScrubPeriod));
     if (singles) begin
+      $display("[%0t] %s: codeword buffer errors held up to %0d cycles for a load of their plane",
+               $time, test_name, plane_window);
+      $display("[%0t] %s: sector buffer errors held up to %0d cycles for a read", $time,
+               test_name, read_window);
       single_trials(shards, run_seed);
       $display("[%0t] %s: single errors counted in %0d of %0d arrays", $time, test_name,
                arrays_counted, arrays_tried);
     end
     if (doubles) double_trials(shards, run_seed);
   endtask
+
+  // Report the loads of every buffer over the run
+  function automatic void show_buffer_loads();
+    string every = "";
+    string soft_text = "";
+    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      every = {every, $sformatf(" %0d", u_top.u_invariant_checker.loads_ended[buffer])};
+      soft_text = {soft_text, $sformatf(" %0d", u_top.u_invariant_checker.soft_loads_ended[buffer])};
+    end
+    $display("[%0t] %s: loads by buffer 0 to %0d:%s", $time, test_name, NumBuffers - 1, every);
+    $display("[%0t] %s: soft loads by buffer 0 to %0d:%s", $time, test_name, NumBuffers - 1,
+             soft_text);
+  endfunction
 
   // Publish nothing more, so that the run ends once the published descriptors complete
   task automatic end_traffic();
@@ -679,6 +796,8 @@
     if (!$value$plusargs("upset_shards=%d", shards)) shards = 1;
     if (!$value$plusargs("upset_poll=%d", ram_poll)) ram_poll = 8;
     if (!$value$plusargs("upset_window=%d", ram_window)) ram_window = 100_000;
+    if (!$value$plusargs("upset_plane_window=%d", plane_window)) plane_window = 400_000;
+    if (!$value$plusargs("upset_read_window=%d", read_window)) read_window = 400_000;
     void'($sscanf(test_name, "upset%d", run_seed));
     registers = kinds == "all" || names_kind(kinds, "registers");
     singles = kinds == "all" || kinds == "arrays" || names_kind(kinds, "singles");
@@ -729,4 +848,5 @@
     end
     $display("[%0t] %s: %0d records with a memory error", $time, test_name,
              memory_error_records);
+    show_buffer_loads();
   endtask

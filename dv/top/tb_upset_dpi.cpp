@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <random>
 #include <string>
 #include <unordered_map>
@@ -14,6 +15,7 @@
 extern "C" void upset_write_copy(int first, int second);
 extern "C" void upset_write_word_1p(int word, int first, int second);
 extern "C" void upset_write_word_1r1w(int word, int first, int second);
+extern "C" int upset_read_word_1r1w();
 
 namespace {
 
@@ -118,6 +120,8 @@ struct Held {
   int width = 0;
   bool paired = false;
   bool every_write = false;
+  svScope read_scope = nullptr;
+  int reads = 0;
   std::mt19937 random;
 };
 
@@ -222,7 +226,35 @@ extern "C" int upset_hold_step(int id) {
     array->injected[index] = read(array->words[index]);
     count++;
   }
+
+  // Count a read of the next rising edge that takes a word still holding its error
+  if (array->read_scope != nullptr) {
+    const svScope previous = svSetScope(array->read_scope);
+    const int word = upset_read_word_1r1w();
+    svSetScope(previous);
+    if (word >= 0 && static_cast<size_t>(word) < array->words.size() && array->active[word] &&
+        !array->injected[word].empty() && read(array->words[word]) == array->injected[word]) {
+      array->reads++;
+    }
+  }
   return count;
+}
+
+// Count the reads that meet a held error, on a two-port array only. A read in the cycle
+// that writes the same word still takes the old word, which the wrapper promises.
+extern "C" int upset_hold_watch_reads(int id) {
+  Held* array = held_at(id);
+  if (array == nullptr) return -1;
+  auto writer = writers.find(array->words[0]);
+  if (writer == writers.end() || writer->second.kind != Kind::Word1r1w) return -1;
+  array->read_scope = writer->second.scope;
+  return array->read_scope == nullptr ? -1 : 0;
+}
+
+// Reads that met a held error so far
+extern "C" int upset_hold_reads(int id) {
+  Held* array = held_at(id);
+  return array == nullptr ? -1 : array->reads;
 }
 
 // Put the error in again after every write, also one that stores the value the word had
@@ -259,3 +291,18 @@ extern "C" int upset_hold_intact(int id, int word) {
 
 // Forget every held array once a trial has ended them all
 extern "C" void upset_hold_clear() { held.clear(); }
+
+// Seed of the run. Verilator applies the last +verilator+seed+ argument, but $value$plusargs
+// returns the first, and the upset targets pass the run's seed after the common one.
+extern "C" int upset_run_seed() {
+  const std::string prefix = "+verilator+seed+";
+  s_vpi_vlog_info info;
+  int seed = 0;
+  if (!vpi_get_vlog_info(&info)) return 0;
+  for (int index = 1; index < info.argc; index++) {
+    const std::string argument = info.argv[index];
+    if (argument.compare(0, prefix.size(), prefix) == 0)
+      seed = std::atoi(argument.c_str() + prefix.size());
+  }
+  return seed;
+}

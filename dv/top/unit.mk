@@ -13,8 +13,8 @@ TOP_TESTS := smoke random1 random2 random3 quota dead erased reset quiesce stall
 TOP_TESTS += tablereload tablequiesce
 TOP_SCENARIOS := smoke random1 random2 random3 quota dead erased reset stall ringfull
 
-# Ladder, reset and mixed-traffic corner cases
-TOP_CORNER_TESTS := nine erasedretry resetsoft stallsoft mix1 mix2 mix3 memerr
+# Ladder, reset, quiesce and mixed-traffic corner cases
+TOP_CORNER_TESTS := nine erasedretry resetsoft stallsoft mix1 mix2 mix3 memerr quiescegap
 TOP_TESTS += $(TOP_CORNER_TESTS)
 TOP_SCENARIOS += nine erasedretry softreset mix1 mix2 mix3
 
@@ -24,20 +24,34 @@ TOP_SCENARIOS += nine erasedretry softreset mix1 mix2 mix3
 TOP_ERROR_TESTS := recorderror fetcherror quiescefull
 TOP_TESTS += $(TOP_ERROR_TESTS)
 
-# A full buffer pool with reads waiting on every channel, soft reads at the quota, and
-# reset, quiesce and a cleared enable while a transfer waits for a buffer
-TOP_POOL_TESTS := fullpool softquota waitreset waitquiesce waitdisable
+# A full buffer pool with reads waiting on every channel, soft reads at the quota, reset,
+# quiesce and a cleared enable while a transfer waits for a buffer, and enables beside a
+# disabled partition with contexts in flight, and a region shrunk below the ring position
+TOP_POOL_TESTS := fullpool softquota waitreset waitquiesce waitdisable enableoverlap
+TOP_POOL_TESTS += regionshrink
 TOP_TESTS += $(TOP_POOL_TESTS)
 TOP_SCENARIOS += fullpool softquota
+
+# Engine mask, weight, quota, reserve, region and ring settings changed under traffic, and
+# applies pending across a disable and a quiesce, on the fullpool vectors
+TOP_MODE_TESTS := modemask modereserve moderings modepause
+TOP_TESTS += $(TOP_MODE_TESTS)
 
 # Channel faults on seven channels beside one clean channel
 TOP_TESTS += chanfault
 TOP_SCENARIOS += chanfault
+
+# Eight and nine BCH errors at the ends of the BCH word, decodes that stop at the iteration
+# limit or in its extension, every ladder step up to the raw step, the erased threshold, and
+# more refresh requests than the queue holds
+TOP_LIMIT_TESTS := bchlimit ldpclimit ladderlimit refreshfull
+TOP_TESTS += $(TOP_LIMIT_TESTS)
+TOP_SCENARIOS += $(TOP_LIMIT_TESTS)
 TOP_KNOWN_ISSUES :=
 
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
-.PHONY: build-top test-top test-top-models test-top-errors test-top-pool throughput
+.PHONY: build-top test-top test-top-models test-top-errors test-top-pool test-top-limits throughput
 
 SIM_OPT_tb_pgh_bfm := -O0
 SIM_OPT_INITIAL_tb_pgh_top := -O0
@@ -98,7 +112,7 @@ $(TOP_BUILD)/obj/tb_pgh_top: $(TOP_SOURCES)
 
 # Write the vectors of every scenario
 $(TOP_VECTORS)/%.txt: model/write_top_vectors.py model/pgh_model/*.py dv/tests/cases/pgh_code_table.hex \
-  dv/tests/cases/bch_nine.txt
+  dv/tests/cases/bch_nine.txt dv/tests/cases/late_page.txt
 	@mkdir -p $(TOP_VECTORS)
 	$(PYTHON) model/write_top_vectors.py $(if $(filter random%,$*),random --seed $(patsubst random%,%,$*) --count $(if $(filter random1,$*),64,32),$(if $(filter mix%,$*),mix --seed $(patsubst mix%,%,$*) --count 32,$*)) $@
 
@@ -141,6 +155,16 @@ test-top-errors: build-top $(TOP_VECTORS)/random2.txt $(TOP_VECTORS)/ringfull.tx
 # The buffer pool tests alone, outside make test
 test-top-pool: build-top $(TOP_VECTORS)/fullpool.txt $(TOP_VECTORS)/softquota.txt
 	$(call TOP_RUN,$(TOP_POOL_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
+
+# The settings tests alone, outside make test
+.PHONY: test-top-modes
+test-top-modes: build-top $(TOP_VECTORS)/fullpool.txt
+	$(call TOP_RUN,$(TOP_MODE_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
+
+# The limit tests alone, outside make test
+.PHONY: test-top-limits
+test-top-limits: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_LIMIT_TESTS)))
+	$(call TOP_RUN,$(TOP_LIMIT_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
 
 throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.txt
 	$(call TOP_RUN,throughput8 throughput1)
@@ -189,6 +213,20 @@ isolation-model: $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_MODEL)
 	$(PYTHON) model/simulate_isolation.py --vectors $^ --tables $(TOP_BUILD)/isolation \
 	  --top $(TOP_BUILD)/runs
 
+# The isolation run and the system model with event traces, compared phase by phase, outside
+# make test. The model's comparison fails while it misses the top level, and the trace
+# comparison still runs.
+.PHONY: isolation-trace
+
+isolation-trace: build-top $(TOP_VECTORS)/isolation.txt
+	@mkdir -p $(TOP_BUILD)/isolation
+	$(call TOP_RUN,isolation,,+trace=$(TOP_BUILD)/isolation/top_isolation.trace)
+	@$(PYTHON) model/simulate_isolation.py --vectors $(TOP_VECTORS)/isolation.txt \
+	  --tables $(TOP_BUILD)/isolation --top $(TOP_BUILD)/runs --trace; status=$$?; \
+	  $(PYTHON) model/compare_traces.py --vectors $(TOP_VECTORS)/isolation.txt \
+	  --top $(TOP_BUILD)/isolation/top_isolation.trace \
+	  --model $(TOP_BUILD)/isolation/model_isolation.trace && exit $$status
+
 # The weighted scenario over 40 windows on two seeds, judged as isolation-target, outside make
 # test
 ISOLATION_LONG_SEEDS := 1 2
@@ -224,11 +262,14 @@ UPSET_COUNT := 256
 UPSET_FULL_COUNT := 512
 UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
 UPSET_WINDOW := 100000
+UPSET_PLANE_WINDOW := 400000
+UPSET_READ_WINDOW := 400000
 UPSET_POLL := 8
-UPSET_KNOWN_ISSUES := upper_buffers
+UPSET_KNOWN_ISSUES :=
 UPSET_KINDS := registers,singles
-UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) +upset_poll=$(UPSET_POLL) \
-  +verilator+seed+$${test\#upset}
+UPSET_ARGS := +targets=$(UPSET_TARGETS) +upset_window=$(UPSET_WINDOW) \
+  +upset_plane_window=$(UPSET_PLANE_WINDOW) +upset_read_window=$(UPSET_READ_WINDOW) \
+  +upset_poll=$(UPSET_POLL) +verilator+seed+$${test\#upset}
 UPSET_FULL := $(TOP_BUILD)/vectors_upset_full
 
 .PHONY: test-upset upset-full

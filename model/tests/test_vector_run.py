@@ -6,7 +6,12 @@ import write_top_vectors as writer
 from pgh_model.ladder import LadderSettings
 from pgh_model.matcher import STEP_RAW, STEP_SOFT
 from isolation_vectors import (
+    COMMAND_DELAY,
     FIRST_BEAT_DELAY,
+    FIRST_COLUMN_DELAY,
+    LOAD_COLUMNS,
+    START_DELAY,
+    VERDICT_DELAY,
     NUM_PARTITIONS,
     SENSE_CYCLES,
     SPAN,
@@ -54,6 +59,17 @@ def synthetic_vectors(count=40, soft_every=0):
             items.append(d)
         descriptors[p] = items
     return Vectors("isolation", partitions, descriptors, {}, {})
+
+
+def traced_run(tmp_path, count, cycles):
+    """Run the vector model on synthetic vectors with its event trace in tmp_path."""
+    vectors = synthetic_vectors(count=count)
+    system = VectorSystem(vectors)
+    path = tmp_path / "model_isolation.trace"
+    with path.open("w") as trace:
+        system.trace = trace
+        system.run(cycles)
+    return vectors, system, path
 
 
 def test_register_words_round_trip():
@@ -218,13 +234,13 @@ def test_decodes_take_the_engine_cycles_of_the_vectors():
     start = system.start_decode
 
     # Add up the engine cycles of every decode as it starts
-    def watch(e):
+    def watch(e, time):
         engine = system.engines[e]
         waiting = engine.decoding is None and engine.waiting
         if waiting:
             read = engine.waiting[0][0]
             started[read.context.partition] += read.cycles
-        start(e)
+        start(e, time)
 
     system.start_decode = watch
     system.run(80_000)
@@ -234,3 +250,86 @@ def test_decodes_take_the_engine_cycles_of_the_vectors():
     assert busy == started
     assert started[1] % 1231 == 0 and started[1] > 0
     assert started[0] % 2463 != 0
+
+
+def test_trace_follows_the_issue_rule_and_retirement_time(tmp_path):
+    from compare_traces import Trace, percentile
+    from isolation_vectors import TRACED_RETIRE_CYCLES
+    from pgh_model.matcher import DECISION_PERIOD
+
+    # Trace a run and read it back as the comparison does
+    vectors, _, path = traced_run(tmp_path, 120, 200_000)
+    followed = Trace(path, "model", vectors)
+    latencies = followed.retirement()
+    phases, reads = followed.phases(4)
+    print(f"{followed.round_robin} of {followed.takes} issues in round-robin order, retirement "
+          f"median {percentile(latencies, 0.5)} over {len(latencies)}, partition 4 {reads} reads "
+          f"{phases}")
+    # Channels that take within one slot see each other's claims in channel order, not in
+    # time order, so a few issues look out of turn
+    assert followed.takes > 100 and followed.round_robin >= 0.98 * followed.takes
+    assert latencies and all(TRACED_RETIRE_CYCLES <= v < TRACED_RETIRE_CYCLES + DECISION_PERIOD
+                             for v in latencies)
+    assert reads > 0 and all(value > 0 for value in phases.values())
+
+
+def test_engine_load_follows_the_slot_and_the_input_half(tmp_path):
+    from compare_traces import Trace
+
+    # Trace a run and follow every read from its verdict to its decode start
+    vectors, _, path = traced_run(tmp_path, 120, 150_000)
+    followed = Trace(path, "model", vectors)
+    reads = [r for r in followed.reads
+             if all(name in r for name in ("verdict", "grant", "fill", "filled", "start"))]
+    print(f"{len(reads)} of {len(followed.reads)} loads followed to their decode start")
+    assert len(reads) > 400
+
+    # A slot sees only verdicts of earlier cycles, and its commands leave at the next sample
+    for read in reads:
+        assert read["verdict"] < read["grant"]
+        assert 0 <= read["load"] - read["grant"] - COMMAND_DELAY < 4
+        assert read["fill"] - read["load"] == FIRST_COLUMN_DELAY
+        assert read["filled"] - read["fill"] == LOAD_COLUMNS - 1
+        assert read["start"] >= read["filled"] + START_DELAY
+
+    # A waiting codeword starts the cycle after the usage report
+    gaps = followed.engine_gaps()
+    assert gaps and min(gaps) == START_DELAY
+    assert sum(gap == START_DELAY for gap in gaps) > 0.9 * len(gaps)
+
+
+def test_verdict_follows_the_last_beat(tmp_path):
+    _, _, path = traced_run(tmp_path, 40, 60_000)
+
+    # Pair every verdict with the bind of its buffer
+    bound = {}
+    spans = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        time, kind = int(fields[0]), fields[1]
+        if kind not in ("bind", "verdict"):
+            continue
+        values = [int(v) for v in fields[2:]]
+        if kind == "bind":
+            bound[(values[0], values[1])] = time
+        elif kind == "verdict":
+            spans.append(time - bound[(values[2], values[0])])
+    print(f"{len(spans)} verdicts, first beat to verdict {min(spans)} to {max(spans)} cycles")
+    assert spans and set(spans) == {TRANSFER_BEATS + VERDICT_DELAY}
+
+
+def test_ranks_are_traced_as_one_word(tmp_path):
+    from compare_traces import read_trace
+    from isolation_vectors import pack_ranks, unpack_ranks
+
+    # Round-trip the extremes of the rank format
+    ranks = [-82176, 6144, 0, -1, 1, (1 << 20) - 1, -(1 << 20), 300]
+    assert unpack_ranks(pack_ranks(ranks)) == ranks
+
+    # Every slot of a traced run logs the ranks that its matcher used
+    _, system, path = traced_run(tmp_path, 20, 30_000)
+    logged = [fields for _, kind, fields in read_trace(path) if kind == "ranks"]
+    print(f"{len(logged)} slots traced, last ranks {logged[-1]}")
+    assert len(logged) == 30_000 // 12
+    assert logged[-1] == system.matcher.last_rank
+    assert any(rank > 0 for fields in logged for rank in fields)

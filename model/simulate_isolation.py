@@ -13,8 +13,8 @@ from pgh_model.matcher import Rules  # noqa: E402
 from pgh_model.schedule import (  # noqa: E402
     BIN, LOSS_CAUSES, NUM_PARTITIONS, WARMUP, WINDOW, WINDOW_STEP, Change, PartitionSetup,
     Scenario, lowest_shares, simulate, window_losses)
-from pgh_model.schedule import RETIRE_CYCLES  # noqa: E402
-from isolation_vectors import decode_reads, read_vectors, run_vectors  # noqa: E402
+from isolation_vectors import TRACED_RETIRE_CYCLES, decode_reads, read_vectors, \
+    run_vectors  # noqa: E402
 
 WEIGHTS = [4, 1, 2, 4, 8, 1, 2, 4]
 HEAVY_WEIGHTS = [1, 5, 1, 1, 1, 1, 1, 1]
@@ -173,9 +173,16 @@ def run_vector_files(args):
         # Run every retirement time, and keep the table of the first
         lowest = []
         for n, retire in enumerate(args.retire_cycles):
+            trace = None
+            if args.trace and n == 0:
+                args.tables.mkdir(parents=True, exist_ok=True)
+                trace = (args.tables / f"model_{test}.trace").open("w")
             system = run_vectors(vectors, windows, args.rules, test=test, retire_cycles=retire,
                                  in_order=not args.retire_any, contexts=args.contexts,
-                                 rings=args.rings)
+                                 rings=args.rings, trace=trace)
+            if trace is not None:
+                trace.close()
+                print(f"{test}: event trace written to {trace.name}", flush=True)
             lines = system.table(windows)
             rows = read_table_lines(lines)
             low = lowest_judged(rows)
@@ -243,10 +250,12 @@ def main():
                         help="folder for model_<test>.txt, compared with top_<test>.txt there")
     parser.add_argument("--top", type=Path, default=Path("build/top/runs"),
                         help="folder of the top-level run logs, used without top_<test>.txt")
-    parser.add_argument("--retire-cycles", default=[RETIRE_CYCLES], type=numbers,
+    parser.add_argument("--retire-cycles", default=[TRACED_RETIRE_CYCLES], type=numbers,
                         help="cycles from decode end to retirement, several separated by commas")
     parser.add_argument("--spread-channels", action="store_true",
                         help="move descriptor k of partition p to channel (k + p) mod 8")
+    parser.add_argument("--trace", action="store_true",
+                        help="write the events of the first run to model_<test>.trace")
     parser.add_argument("--retire-any", action="store_true",
                         help="retire a context as soon as it finishes, not in descriptor order")
     parser.add_argument("--contexts", type=numbers, default=None,

@@ -253,6 +253,7 @@ class SlotEvents:
     charged_shared: list = field(default_factory=list)
     second_long: list = field(default_factory=list)
     lone_long: list = field(default_factory=list)
+    credited_over_cap: list = field(default_factory=list)
 
 
 class SlotMatcher:
@@ -276,6 +277,7 @@ class SlotMatcher:
         self.last_backlog = [False] * self.partitions
         self.capped = [False] * self.partitions
         self.last_value = [0] * self.partitions
+        self.last_rank = [0] * self.partitions
 
     def rank(self, p):
         return self.deficit[p] - self.booking[p]
@@ -375,8 +377,10 @@ class SlotMatcher:
                 if counted[p]:
                     limit = DEFICIT_MAX
                     if self.rules.credit_cap:
-                        limit = max(min(self.deficit[p], DEFICIT_MAX),
-                                    self.rules.credit_cap * QUANTUM * self.settings[p].weight)
+                        cap = self.rules.credit_cap * QUANTUM * self.settings[p].weight
+                        limit = max(min(self.deficit[p], DEFICIT_MAX), cap)
+                        if self.deficit[p] >= cap:
+                            events.credited_over_cap.append(p)
                     self.deficit[p] = min(self.deficit[p] + self.settings[p].weight * QUANTUM
                                           + bonus, limit)
 
@@ -384,6 +388,7 @@ class SlotMatcher:
             self.capped = [self.deficit[p] >= self.rules.credit_cap * QUANTUM
                            * self.settings[p].weight for p in range(self.partitions)]
         self.last_backlog = backlog
+        self.last_rank = self.ranks()
         self.last_value = [self.value(p) for p in range(self.partitions)]
         self.last_estimate = [self.deficit[p] - (self.booking[p] >> 1)
                               for p in range(self.partitions)]

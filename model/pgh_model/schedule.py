@@ -21,7 +21,11 @@ VERDICT_CYCLES = 24
 LOAD_CYCLES = 148
 ITERATION_CYCLES = 304
 DECODE_FILL = 40
-RETIRE_CYCLES = 1200
+
+# The scenarios keep the retirement time assumed before the top level was traced, so that
+# their figures still compare with the rules tried on them. The vector-driven model uses the
+# traced time instead (TRACED_RETIRE_CYCLES in isolation_vectors.py).
+SCENARIO_RETIRE_CYCLES = 1200
 
 WARMUP = 50_000
 WINDOW = 100_000
@@ -263,7 +267,7 @@ class System:
             context.step = STEP_SOFT if context.step == self.setups[p].retries else context.step + 1
             self.queues[context.channel][p].append(context)
         else:
-            self.post(self.cycle + RETIRE_CYCLES, "retired", p)
+            self.post(self.cycle + SCENARIO_RETIRE_CYCLES, "retired", p)
 
     # Start and end idle spells and weight changes
     def apply_changes(self):

@@ -218,6 +218,7 @@ def test_cap_keeps_credit_above_it():
     model.clock = 2 * QUANTUM + 32 - 48
     _, events = model.slot(0, in_flight=0x1)
     assert events.replenished
+    assert events.credited_over_cap == [0]
     assert model.deficit == [5000]
     assert model.capped == [True]
 

@@ -10,7 +10,7 @@ GATE_UNITS := pgh_ldpc $(SYNTH_UNITS_pgh_top)
 GATE_PARAMETERS_pgh_apb_split := NumWindows
 GATE_PARAMETERS_pgh_scrub := NumRams Scrubbed
 
-.PHONY: gate-reset gate-reset-units gate-reset-top gate-reset-top-tied gate-flops gate-top $(addprefix gate-top-,$(GATE_UNITS))
+.PHONY: gate-reset gate-reset-units gate-reset-top gate-reset-top-tied gate-flops gate-top gate-top-rest $(addprefix gate-top-,$(GATE_UNITS))
 
 # Put each unit's netlist behind the ports of its RTL module
 GATE_WRAPPERS_pgh_top := $(foreach unit,$(SYNTH_UNITS_pgh_top) pgh_top,$(GATE_BUILD)/units/$(unit).v)
@@ -61,7 +61,9 @@ gate-reset-top-tied: $(GATE_BUILD)/units/pgh_top.v $(GATE_BUILD)/units/pgh_ldpc_
 # Run the top-level testbench with one unit netlist in place of its RTL. Verilator does not
 # drive the delayed inputs of the timing checks in the cell models, so the copy of the
 # models takes the inputs themselves. It also mis-evaluates their sequential UDPs, so the
-# copy instantiates the flops and latches of syn/gate_flops.sv in their place.
+# copy instantiates the flops and latches of syn/gate_flops.sv in their place. Each flop
+# takes RESET_B itself, so that the flops on one reset net share one Verilator trigger
+# instead of one each behind the inverter of their cell.
 GATE_TOP_TEST ?= smoke
 GATE_TOP_FLAGS = $(TOP_FLAGS) +define+PGH_SRAM_MACROS +define+PGH_GATE_LEVEL -Wno-SPECIFYIGN \
   --vpi syn/verilator_waivers.vlt dv/top/tb_waivers.vlt
@@ -70,13 +72,15 @@ gate-top: $(addprefix gate-top-,$(GATE_UNITS))
 
 # Build and run without coverage, so that the points of every cell instance stay out of
 # the merged coverage data
-$(addprefix gate-top-,$(GATE_UNITS)) $(GATE_BUILD)/flops/passed: COVERAGE_FLAGS :=
-$(addprefix gate-top-,$(GATE_UNITS)) $(GATE_BUILD)/flops/passed: COVERAGE_ARGS :=
+$(addprefix gate-top-,$(GATE_UNITS) rest) $(GATE_BUILD)/flops/passed: COVERAGE_FLAGS :=
+$(addprefix gate-top-,$(GATE_UNITS) rest) $(GATE_BUILD)/flops/passed: COVERAGE_ARGS :=
 
 $(GATE_BUILD)/sg13g2_stdcell_sim.v: $(GATE_CELL_MODELS)/sg13g2_stdcell.v syn/gate.mk
 	@mkdir -p $(GATE_BUILD)
-	sed -e 's/delayed_//g' -e 's/^\(\s*\)ihp_\(dff_r\|dff_sr_1\|latch\|latch_r\) (/\1pgh_gate_\2 u_state (/' $< > $@
+	sed -e 's/delayed_//g' -e 's/^\(\s*ihp_dff_r (.*\), int_fwire_r, \(xcr_0);\)$$/\1, RESET_B, \2/' \
+	  -e 's/^\(\s*\)ihp_\(dff_r\|dff_sr_1\|latch\|latch_r\) (/\1pgh_gate_\2 u_state (/' $< > $@
 	@grep -q '^\s*ihp_\(dff\|latch\)' $@ && { rm -f $@; echo "gate-top: a storage UDP is left in $@"; exit 1; } || true
+	@grep -q 'pgh_gate_dff_r .*int_fwire_r' $@ && { rm -f $@; echo "gate-top: a flop is left on its inverted reset in $@"; exit 1; } || true
 
 # Check the flop models on chains of cells before any top-level build trusts them
 $(GATE_BUILD)/flops/passed: $(GATE_BUILD)/sg13g2_stdcell_sim.v syn/gate_flops.sv dv/gate/tb_gate_flops.sv
@@ -90,16 +94,38 @@ $(GATE_BUILD)/flops/passed: $(GATE_BUILD)/sg13g2_stdcell_sim.v syn/gate_flops.sv
 
 gate-flops: $(GATE_BUILD)/flops/passed
 
+# Run the top-level testbench with the netlists of some units in place of their RTL, and
+# print the peak memory and time of its Verilator run
+#   $(call GATE_TOP,<run name>,<units>)
+define GATE_TOP
+	@for unit in $(2); do grep -qx "rtl/$$unit.sv" rtl/pgh_top.f \
+	  || { echo "gate-top: rtl/$$unit.sv is not in rtl/pgh_top.f"; exit 1; }; done
+	@mkdir -p $(GATE_BUILD)/top_$(1)
+	@grep -vxF $(foreach unit,$(2),-e rtl/$(unit).sv) rtl/pgh_top.f > $(GATE_BUILD)/top_$(1)/pgh_top.f
+	$(call VERILATE,$(GATE_BUILD)/top_$(1)/obj,tb_pgh_top,$(GATE_TOP_FLAGS) \
+	  -f $(GATE_BUILD)/top_$(1)/pgh_top.f $(foreach unit,$(2),$(GATE_BUILD)/units/$(unit).v) \
+	  $(GATE_SRAM_MODELS) $(GATE_BUILD)/sg13g2_stdcell_sim.v syn/gate_flops.sv \
+	  $(GATE_CELL_MODELS)/sg13g2_udp.v $(TOP_MODELS) $(TOP_UPSET) $(TOP_WRITERS) $(TOP_CHECKERS) \
+	  dv/top/tb_pgh_top.sv)
+	@awk -F': ' '/Maximum resident/ { peak = $$2 / 1048576 } /Elapsed/ { time = $$2 } \
+	  END { printf "gate-top $(1): Verilator peak %.1f GB, %s elapsed\n", peak, time }' \
+	  $(GATE_BUILD)/top_$(1)/verilate.time
+	@echo "== gate-top $(1): $(GATE_TOP_TEST)"
+	@set -o pipefail; $(GATE_BUILD)/top_$(1)/obj/tb_pgh_top $(SIM_ARGS) +dir=$(TOP_VECTORS) \
+	  +tests=$(GATE_TOP_TEST) 2>&1 | tee $(GATE_BUILD)/top_$(1)/sim.log | grep -E 'passed|FAIL|watchdog'
+	@$(call GATE_RESULT,$(GATE_BUILD)/top_$(1)/sim.log) || { echo "gate-top $(1): FAILED"; exit 1; }
+endef
+
+# Time the Verilator run of each of these builds, but not of the flop check they wait for
+GATE_VERILATOR := $(VERILATOR)
+$(addprefix gate-top-,$(GATE_UNITS) rest): private VERILATOR = /usr/bin/time -v \
+  -o $(GATE_BUILD)/top_$(@:gate-top-%=%)/verilate.time $(GATE_VERILATOR)
+
 $(addprefix gate-top-,$(GATE_UNITS)): gate-top-%: $(GATE_BUILD)/units/%.v $(GATE_BUILD)/flops/passed \
   $(TOP_VECTORS)/$(GATE_TOP_TEST).txt
-	@grep -qx 'rtl/$*.sv' rtl/pgh_top.f || { echo "gate-top: rtl/$*.sv is not in rtl/pgh_top.f"; exit 1; }
-	@mkdir -p $(GATE_BUILD)/top_$*
-	@grep -vx 'rtl/$*.sv' rtl/pgh_top.f > $(GATE_BUILD)/top_$*/pgh_top.f
-	$(call VERILATE,$(GATE_BUILD)/top_$*/obj,tb_pgh_top,$(GATE_TOP_FLAGS) \
-	  -f $(GATE_BUILD)/top_$*/pgh_top.f $(GATE_BUILD)/units/$*.v $(GATE_SRAM_MODELS) \
-	  $(GATE_BUILD)/sg13g2_stdcell_sim.v syn/gate_flops.sv $(GATE_CELL_MODELS)/sg13g2_udp.v \
-	  $(TOP_MODELS) $(TOP_UPSET) $(TOP_CHECKERS) dv/top/tb_pgh_top.sv)
-	@echo "== gate-top $*: $(GATE_TOP_TEST)"
-	@set -o pipefail; $(GATE_BUILD)/top_$*/obj/tb_pgh_top $(SIM_ARGS) +dir=$(TOP_VECTORS) \
-	  +tests=$(GATE_TOP_TEST) 2>&1 | tee $(GATE_BUILD)/top_$*/sim.log | grep -E 'passed|FAIL|watchdog'
-	@$(call GATE_RESULT,$(GATE_BUILD)/top_$*/sim.log) || { echo "gate-top $*: FAILED"; exit 1; }
+	$(call GATE_TOP,$*,$*)
+
+# Every unit of the top as a netlist, with the engines in RTL
+gate-top-rest: $(foreach unit,$(SYNTH_UNITS_pgh_top),$(GATE_BUILD)/units/$(unit).v) \
+  $(GATE_BUILD)/flops/passed $(TOP_VECTORS)/$(GATE_TOP_TEST).txt
+	$(call GATE_TOP,rest,$(SYNTH_UNITS_pgh_top))

@@ -4,20 +4,22 @@
 // when the data input falls on the same clock edge, as it does behind another flop. The
 // gate-level top build swaps these modules in for the UDPs, with the same port order.
 
+// Take the active-low reset of the cell, so that every flop on one reset net shares one
+// trigger in Verilator instead of waiting on an inverter of its own
 module pgh_gate_dff_r (
     output logic q,
     input  logic notifier,
     input  logic clk,
     input  logic d,
-    input  logic reset,
+    input  logic reset_n,
     input  logic xcr
 );
 
   logic unused;
   assign unused = notifier ^ xcr;
 
-  always_ff @(posedge clk or posedge reset) begin
-    if (reset) q <= 1'b0;
+  always_ff @(posedge clk or negedge reset_n) begin
+    if (!reset_n) q <= 1'b0;
     else q <= d;
   end
 

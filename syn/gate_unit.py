@@ -101,6 +101,10 @@ def main():
     ports = bus_ports(modules[root])
     lines = [f"// Netlist of {args.unit} from {args.netlist}", "",
              f"module {args.unit} ({', '.join(ports)});"]
+
+    # Keep the netlist in one Verilator module however often the top instantiates it, since
+    # inlining copies every cell into each instance and multiplies the build's memory
+    lines.append("  /*verilator no_inline_module*/")
     lines += [f"  parameter {name} = 0;" for name in args.parameters.split()]
     connections = []
     for base, entry in ports.items():

@@ -51,6 +51,11 @@ ifneq ($(filter $(PNR_UNIT),pgh_rst_sync pgh_apb_split),)
 # Give the smallest units a fixed core, because the power ring needs 100 um or more
 export DIE_AREA = 0 0 160 160
 export CORE_AREA = 20 20 140 140
+else ifeq ($(PNR_UNIT),pgh_llr_load)
+# Spread the LLR load block for its pins
+# Its 4,728 ports need a die perimeter of 4,539 um at the pin placer's spacing of two tracks,
+# and a core at 40 % utilization gives 2,966 um.
+export CORE_UTILIZATION = 15
 else
 export CORE_UTILIZATION = 40
 endif

@@ -153,7 +153,8 @@ iteration.
 
 The iteration count reported is the number of layers processed divided by 18, rounded
 up. An error-free codeword reports 1, and one that converges in the extension reports
-one more than its limit.
+one more than its limit. The 6-bit iteration field of the completion record holds at
+most 63, so a decode at limit 63 that converges in the extension reports 63.
 
 Results
 -------

@@ -284,6 +284,9 @@ cases that the specification left open, each now settled in it.
      - ``test-regs`` cases ``test_apply_in_flight`` and the enable cases, and
        ``waitdisable`` of ``make test-top`` (an overlapping apply refused while the
        disabled partition has contexts in flight, accepted after they retire).
+       ``enableoverlap`` of ``make test-top`` refuses the overlapping enable as
+       specified, accepts one of a separate region, and accepts the refused enable once
+       the disabled partition has drained (747 checks passed).
    * - Whether a partition is backlogged, and how many buffers it holds against its
        reserve, cannot be seen at the ports, so the isolation target cannot be judged
        from the registers alone.
@@ -305,7 +308,9 @@ cases that the specification left open, each now settled in it.
        retires, including every wait for a booking, so an apply can wait one budget
        window for each of its steps (interface specification, section on the patrol
        budget).
-     - Read of the interface specification.
+     - Read of the interface specification. No top-level case was written, because the
+       patrol settings of a run that holds a step on its booking did not fit in the
+       time given to these cases.
    * - Open case. A request that a sequencer accepted before a reset of the block is
        still sensing after it. The channel tag restarts at 0, so its late data could
        match a new read.
@@ -314,15 +319,21 @@ cases that the specification left open, each now settled in it.
        does not cover a request that a sequencer still holds. The specification (section
        Reset and quiesce) now requires you to reset a sequencer with the block whenever
        its channel has had a fault since the sequencer was last reset.
-     - Read of the interface specification. No test covers it (known issues).
+     - Read of the interface specification. No test covers it (known issues). A case
+       needs a channel model that keeps sensing a request after its timeout and a rerun
+       from fresh vectors after the reset, and it was not written in the time given to
+       these cases. The specification gives no outcome for a sequencer left out of the
+       reset, so only the required sequence can be checked.
    * - Open case. Quiesce is set after a read is issued to its channel and before the
        channel presents its request.
      - low
      - A read issued before the quiesce still sends its request, and ``STATUS.idle``
        stays clear until its transfer and any decode of it end (section Reset and
        quiesce).
-     - Not placed in that gap on purpose by any test. ``quiesce`` and
-       ``waitquiesce`` of ``make test-top`` wait for ``STATUS.idle`` under traffic.
+     - ``quiescegap`` of ``make test-top`` sets quiesce while one of four issued
+       reads waits to be presented. It was presented after the quiesce, and idle came
+       only once its transfer and decode had ended. The run passed with 529 checks.
+       ``quiesce`` and ``waitquiesce`` wait for ``STATUS.idle`` under traffic.
    * - Open case. ``CPL_BASE`` or ``RING_BASE`` is rewritten while a disabled partition
        still has contexts in flight, whose records would then be written at the new
        address.
@@ -679,5 +690,67 @@ the fix or the reason for none, and the run that shows it.
      - The upset traffic now reads a slow die on seven reads in eight, whose pages need
        the soft step, so reads wait for the engines with their buffers bound and the
        pool fills.
-     - ``make test-upset``. One plane-1 trial of buffer 8 can still end its window
-       unread, listed as ``upper_buffers``.
+     - ``make test-upset`` and ``make upset-full``. A trial on a codeword buffer is
+       held open until an engine load of its plane has read it, so buffers 8 to 15 are
+       no longer a known issue.
+   * - A partition that is disabled with no context in flight keeps an active host
+       context region that overlaps the region of an enabled partition. The apply and
+       enable rules allow this, but the completion unit's assertion ``RetireFinished``
+       then fails and the run stops. Partition 7 applied the region of partition 0
+       (contexts 0 to 7) before any partition was enabled and stayed disabled. A copy of
+       the testbench that only applies partition 7 this way, with no enable cleared and
+       no write stall, stops the same way at 64,355 ns, and with partition 7 on a region
+       of its own the same run completes every descriptor.
+     - high
+     - Each slot keeps the partition that opened it beside its progress flags, and a
+       partition's retirement takes the slot at the head of its ring only when that
+       partition opened it. A partition whose region overlaps another's then never
+       takes the other's slots, whether it is disabled or not.
+     - ``enableoverlap`` of ``make test-top``. Before the fix the completion unit's
+       assertion ``RetireFinished`` stopped it at 64,375 ns. With the fix it passes with
+       747 checks.
+   * - Under full playback for longer than two budget windows, the code tables of
+       engines 0, 1 and 2 went 133,088, 136,858 and 141,732 cycles between scrub passes,
+       above the bound of 131,072 cycles in the interface specification (section SRAM
+       scrub schedule). ``RAM_LATE`` stayed 0, because its intervals are fixed. The table
+       is read in nearly every cycle of a decode, so its scrub reads wait for the idle
+       cycles between decodes.
+     - low
+     - A functional read of the word at the scrub position takes a waiting scrub step
+       when no write-back is pending or starts before its result. Its result is decoded,
+       counted and written back as a scrub read would be, and the position then moves on
+       and a pass ends at the last word in the same cycle as after a scrub read.
+     - ``test-common`` case "functional reads take the scrub steps", with the pointer word
+       read in every step cycle and with a corrected word, which fails before the fix.
+       ``make scrub-playback SCRUB_PER_CHANNEL=64`` now passes with 3,889 checks, and
+       every scrubbed RAM finishes its passes within 131,072 cycles.
+   * - A partition drained with its context ring at position 5 of a region of eight
+       contexts and then applied a region of three. The ladder admitted its next
+       descriptors into contexts 5, 6 and 7, outside the new region, and would have gone
+       on into the contexts of other partitions and of the patrol reads before it wrapped.
+       The ladder case ``region_apply`` failed the region check of the first admission
+       and stopped on its watchdog with nine descriptors unfinished.
+     - high
+     - An empty ring whose position lies at or past the end of the region starts again
+       at the first context of the region. The assertion ``AdmitWithinRegion`` checks
+       every host admission. The completion unit keeps its own retirement position with
+       the same wrap, and its head now starts again at the first context by the same
+       rule. Its head can only reach the end of the region through an apply, which waits
+       for the partition to drain, so the completion unit checks the position alone,
+       without the empty-ring condition of the ladder. The assertion
+       ``HeadRestartWhenIdle`` checks that the restart happens only while the retirement
+       is idle.
+     - ``test-ladder`` case ``region_apply`` (partition 0 shrinks from eight contexts to
+       three and partition 2 grows from four to six while partition 1 keeps reading).
+       ``test-cpl`` case "region shrunk below the head and grown" (partition 2 drains
+       with its head at 10 of 15, shrinks to four contexts and then grows to 12 while
+       partition 3 keeps writing records). It passes. On a copy with the head restart
+       taken out again, partition 2 wrote none of its 12 records after the shrink and the
+       run stopped on the assertion ``OpenFreeSlot``.
+       ``regionshrink`` of ``make test-top`` (partition 0 disabled at position 6 of
+       eight, shrunk to three contexts, then grown back to eight by an apply that waits
+       for its contexts in flight, while partition 1 streams in the region right after
+       it). It passes with 747 checks, with one restart of partition 0's ring among 96
+       host admissions and retirements. On a copy with the completion unit's restart
+       taken out again, partition 0 wrote none of its records after the shrink, its
+       next apply stayed pending and the run failed 6 of 703 checks.

@@ -218,7 +218,7 @@ partitions are not affected.
      - Ladder step that finished the read, 0 to 9
    * - 0
      - 29:24
-     - Iterations of the final decode, 0 when there was none
+     - Iterations of the final decode, 0 when there was none, held at 63
    * - 0
      - 30
      - Refresh flag, the read crossed a refresh threshold
@@ -718,6 +718,14 @@ set and admission resumes. The apply is refused when any of the following holds.
 * The patrol budget is not zero and is smaller than the booked cost of the most
   expensive enabled step, ``(limit + 1) * 320 + 64`` engine cycles, or larger than
   8,192.
+
+A partition takes the contexts of its host context region in turn, from the first to the
+last and then from the first again, and its records are written in the same order. The
+position in the region is kept across an apply, so admission goes on at the context after
+the last one admitted. When you shrink the region so that it no longer reaches that
+position, admission starts again at the first context of the region. The completion
+records follow the same rule, and no context is skipped, because the apply has waited
+until the partition had no context in flight.
 
 ``PART_CONTROL.enable`` can be set only while the table is loaded, the partition
 has applied settings without refusal since reset, and its active host context region
@@ -1367,9 +1375,11 @@ interval of ``SCRUB_LIMIT`` cycles, and the instances that miss one are set in
      - 128
      - 102
 
-A scrubbed RAM finishes a pass after one read of each word, and each read needs a
-scrub step and an idle cycle of the RAM's read port. With ``SCRUB_PERIOD`` at 15 or
-less, every scrubbed RAM must finish a pass within 131,072 cycles (2.05 ms) under
+A scrubbed RAM finishes a pass after one check of each word, and each check needs a
+scrub step. The check is a scrub read in an idle cycle of the RAM's read port, or a
+functional read of the word at the scrub position while the step waits. Such a read
+takes the step only when no write-back is pending or starts in its cycle, and its
+errors are counted once. With ``SCRUB_PERIOD`` at 15 or less, every scrubbed RAM must finish a pass within 131,072 cycles (2.05 ms) under
 full playback, and ``SCRUB_LIMIT`` should be set to that bound. This is also the
 longest time from an upset to its correction. A code table word that a decode reads
 is found sooner, because every iteration reads every word of the table (304 cycles).

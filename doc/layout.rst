@@ -40,6 +40,15 @@ macros (see the chapter on memories). The flow maps with ABC after Yosys's own
 corners, and their LEF and GDS views join the cells'. Timing repair keeps 0.1 ns of setup
 and 0.2 ns of hold margin.
 
+The core of a unit is sized for 40 % utilization, with 20 um between the core and the die
+edge, so that the power ring stays clear of the pins. ``pgh_rst_sync`` and
+``pgh_apb_split`` get a fixed core of 120 by 120 um, because the power ring needs 100 um
+or more. The pin placer keeps two routing tracks between pins, on Metal2 (0.42 um tracks)
+at the top and bottom edges and on Metal3 (0.48 um) at the sides. ``pgh_llr_load`` has
+4,728 ports, which need a die perimeter of 4,539 um at that spacing, while its die at 40 %
+has 2,966 um. Its core is therefore sized for 15 %, which gives a die of 1,186 um with
+5,276 pin positions.
+
 The power grid (``syn/pnr/pdn.tcl``) is the platform's grid of Metal1 rails, TopMetal1 and
 TopMetal2 stripes and a TopMetal ring, with one addition for the macros. A macro brings
 ``VDD!``, ``VDDARRAY!`` and ``VSS!`` up as Metal4 columns. Metal5 stripes at a 15.12 um
@@ -394,7 +403,24 @@ Results
 The table gives the figures of each unit that has been run, at 64 MHz. Slack is in ns,
 and the recovery and removal columns are the worst reset checks (none where the unit has
 no timed asynchronous reset). The run time is the time of the flow's stages on the given
-number of cores of a shared machine.
+number of cores of a shared machine. The last column gives the version of
+``syn/pnr/pgh.sdc`` that the unit was run with, and version 3 is the current one.
+
+.. list-table:: Constraint versions
+   :header-rows: 1
+
+   * - Version
+     - Reset delays counted from
+     - Output delays counted from
+   * - 1
+     - The ideal clock edge
+     - The ideal clock edge
+   * - 2
+     - The clock pin of one of the unit's flops
+     - The ideal clock edge
+   * - 3
+     - The clock pin of one of the unit's flops
+     - The clock pin of one of the unit's flops
 
 .. list-table:: Layout results (``make pnr-<unit>``)
    :header-rows: 1
@@ -412,19 +438,21 @@ number of cores of a shared machine.
      - TMR bits (copy flops)
      - Cores
      - Minutes
+     - Constraints
    * - ``pgh_rst_sync``
-     - 29
+     - 33
      - 0
      - 0.014
-     - 3.8 %
-     - 9.208 / 9.861
-     - 0.777 / 0.263
+     - 4.3 %
+     - 7.818 / 9.267
+     - 0.607 / 0.188
      - none / none
      - 0
      - yes
      - 2 (6)
      - 1
-     - 4
+     - 1
+     - 3
    * - ``pgh_apb_split``
      - 223
      - 0
@@ -437,20 +465,22 @@ number of cores of a shared machine.
      - yes
      - 0 (0)
      - 1
-     - 10
+     - 1
+     - 3
    * - ``pgh_bch_arb``
-     - 881
+     - 882
      - 0
      - 0.022
-     - 57.5 %
-     - 4.320 / 4.793
-     - 0.421 / 0.214
-     - 9.003 / 0.272
+     - 57.6 %
+     - 4.537 / 4.889
+     - 0.462 / 0.183
+     - 8.788 / 0.369
      - 0
      - yes
      - 8 (24)
-     - 1
-     - 36
+     - 2
+     - 7
+     - 3
    * - ``pgh_cpl_source``
      - 1,134
      - 0
@@ -464,6 +494,7 @@ number of cores of a shared machine.
      - 54 (162)
      - 2
      - 4
+     - 2
    * - ``pgh_ldpc_control``
      - 2,726
      - 0
@@ -477,6 +508,7 @@ number of cores of a shared machine.
      - 170 (510)
      - 2
      - 10
+     - 2
    * - ``pgh_scrub_patrol``
      - 2,778
      - 0
@@ -490,19 +522,21 @@ number of cores of a shared machine.
      - 55 (165)
      - 2
      - 11
+     - 2
    * - ``pgh_cpl_retire``
-     - 2,996
+     - 3,471
      - 0
-     - 0.109
-     - 44.6 %
-     - 2.796 / 4.210
-     - 0.382 / 0.174
-     - 4.442 / 0.400
+     - 0.112
+     - 49.6 %
+     - 2.665 / 4.152
+     - 0.298 / 0.185
+     - 4.374 / 0.443
      - 0
      - yes
      - 154 (462)
      - 2
-     - 9
+     - 8
+     - 3
    * - ``pgh_ldpc_hard``
      - 3,391
      - 4
@@ -516,6 +550,7 @@ number of cores of a shared machine.
      - 173 (519)
      - 2
      - 21
+     - 2
    * - ``pgh_ldpc_queue``
      - 3,636
      - 6
@@ -529,6 +564,7 @@ number of cores of a shared machine.
      - 56 (168)
      - 2
      - 14
+     - 2
    * - ``pgh_ldpc_input``
      - 4,824
      - 4
@@ -542,6 +578,7 @@ number of cores of a shared machine.
      - 171 (513)
      - 2
      - 13
+     - 2
    * - ``pgh_bch_syndrome``
      - 5,118
      - 0
@@ -555,6 +592,7 @@ number of cores of a shared machine.
      - 120 (360)
      - 2
      - 9
+     - 2
    * - ``pgh_scrub_refresh``
      - 5,703
      - 0
@@ -568,6 +606,7 @@ number of cores of a shared machine.
      - 414 (1242)
      - 2
      - 13
+     - 2
    * - ``pgh_llr_quota``
      - 7,471
      - 0
@@ -581,6 +620,7 @@ number of cores of a shared machine.
      - 189 (567)
      - 2
      - 22
+     - 3
    * - ``pgh_chan_port``
      - 7,876
      - 3
@@ -594,6 +634,21 @@ number of cores of a shared machine.
      - 249 (747)
      - 2
      - 26
+     - 3
+   * - ``pgh_ldpc_issue``
+     - 9,086
+     - 3
+     - 0.727
+     - 40.7 %
+     - 1.077 / 4.131
+     - 0.543 / 0.152
+     - 1.267 / 0.422
+     - 0
+     - yes
+     - 529 (1587)
+     - 2
+     - 78
+     - 3
    * - ``pgh_cpl_writer``
      - 10,232
      - 0
@@ -607,6 +662,7 @@ number of cores of a shared machine.
      - 318 (954)
      - 2
      - 34
+     - 3
    * - ``pgh_ldpc_app``
      - 10,415
      - 10
@@ -620,6 +676,105 @@ number of cores of a shared machine.
      - 336 (1008)
      - 2
      - 39
+     - 3
+   * - ``pgh_ldpc_check``
+     - 11,499
+     - 2
+     - 0.955
+     - 43.1 %
+     - 0.950 / 3.707
+     - 0.249 / 0.057
+     - 4.675 / 0.579
+     - 0
+     - yes
+     - 80 (240)
+     - 2
+     - 45
+     - 3
+   * - ``pgh_ldpc_update``
+     - 11,990
+     - 0
+     - 0.412
+     - 51.3 %
+     - 4.196 / 7.908
+     - 0.536 / 0.150
+     - 4.196 / 0.441
+     - 0
+     - yes
+     - 198 (594)
+     - 2
+     - 40
+     - 3
+   * - ``pgh_match_core``
+     - 10,549
+     - 0
+     - 0.279
+     - 39.5 %
+     - 0.406 / 3.230
+     - 0.493 / 0.203
+     - 6.712 / 0.357
+     - 0
+     - yes
+     - 53 (159)
+     - 2
+     - 124
+     - 3
+   * - ``pgh_bch_output``
+     - 11,743
+     - 0
+     - 0.424
+     - 45.4 %
+     - 1.100 / 4.409
+     - 0.560 / 0.176
+     - 1.100 / 0.422
+     - 0
+     - yes
+     - 514 (1542)
+     - 2
+     - 105
+     - 3
+   * - ``pgh_bch_solver``
+     - 12,749
+     - 0
+     - 0.364
+     - 42.1 %
+     - 3.189 / 7.534
+     - 0.537 / 0.167
+     - 3.189 / 0.403
+     - 0
+     - yes
+     - 10 (30)
+     - 2
+     - 105
+     - 3
+   * - ``pgh_bch_chien``
+     - 13,152
+     - 0
+     - 0.492
+     - 41.9 %
+     - 0.999 / 6.685
+     - 0.552 / 0.175
+     - 0.999 / 0.377
+     - 0
+     - yes
+     - 378 (1134)
+     - 2
+     - 36
+     - 3
+   * - ``pgh_llr_load``
+     - 16,116
+     - 0
+     - 1.307
+     - 21.5 %
+     - 3.174 / 4.342
+     - 0.517 / 0.155
+     - 3.371 / 0.367
+     - 0
+     - yes
+     - 65 (195)
+     - 2
+     - 96
+     - 3
    * - ``pgh_safe``
      - 23,704
      - 0
@@ -633,28 +788,40 @@ number of cores of a shared machine.
      - 41 (123)
      - 3
      - 139
+     - 1
+   * - ``pgh_regs``
+     - 38,181
+     - 0
+     - 1.597
+     - 42.8 %
+     - 0.280 / 3.241
+     - 0.426 / 0.146
+     - 0.485 / 0.347
+     - 0
+     - yes
+     - 2091 (6273)
+     - 2
+     - 148
+     - 3
 
 Every total negative slack above is 0. The minutes are those that ``syn/pnr/check.py`` adds
-up from the stage logs. ``pgh_rst_sync``, ``pgh_apb_split`` and ``pgh_bch_arb`` were run
-again one after the other on one core, with the Metal2 reserve and the TMR check, and took
-12, 16 and 42 minutes of wall time with the sign-off report. Each TMR check found three
+up from the stage logs. ``pgh_rst_sync`` and ``pgh_apb_split`` were run again on the current constraints, one
+after the other on one core, and their rows come from those runs. ``pgh_bch_arb`` was run
+again on the current constraints on two cores, and its row comes from that run. Its first
+run on them stopped when the machine's disk filled. Each TMR check found three
 copy flops for every protected bit in the synthesized and in the final netlist.
 ``pgh_apb_split`` has no flops, so its paths run from port to port. The ``pgh_safe`` row
 comes from the run with the Metal2 reserve. The first run of ``pgh_bch_arb``, with the
 platform's core margin of 17.5 um, ended with six Metal3 spacing violations between its
 pins and the power ring and led to the 20 um margin.
 
-The rows of ``pgh_rst_sync``, ``pgh_apb_split``, ``pgh_bch_arb`` and ``pgh_safe`` were
-measured while the reset delays were still counted from the ideal clock edge. The nine
-blocks from ``pgh_cpl_source`` to ``pgh_scrub_refresh`` were run with the reset launched
-from a flop's clock pin (see Constraints), two at a time on two cores each, while other
-work shared the machine. Their output delays were still counted from the ideal clock edge.
-``pgh_chan_port``, ``pgh_cpl_writer``, ``pgh_ldpc_app`` and ``pgh_llr_quota`` were run with
-the output delays counted from the flop's clock pin as well, up to three at a time on two
-cores each. The rows measured before that change were not run again with it. Each TMR
-check of the thirteen blocks found three copy flops for every protected bit in both
-netlists. The blocks of ``pgh_ldpc`` run at ``Lanes`` = 8 and place the macros of their
-full width.
+The rows of version 1 were measured before the reset delays were counted from a flop's
+clock pin, and the nine rows of version 2 before the output delays followed. The blocks of
+version 2 were run two at a time on two cores each, while other work shared the machine,
+and those of version 3 up to three at a time on two cores each. The rows measured before
+a change of constraints were not run again with it. Each TMR check of the blocks found
+three copy flops for every protected bit in both netlists. The blocks of ``pgh_ldpc`` run
+at ``Lanes`` = 8 and place the macros of their full width.
 
 The first run of ``pgh_chan_port``, with the output delays counted from the ideal clock
 edge, failed sign-off. Its two worst paths at the slow corner ran from the read data of a
@@ -682,13 +849,47 @@ Its hold slack at the fast corner, 0.074 ns, is below the repair's hold margin o
 Detailed routing of ``pgh_llr_quota`` converged in seven iterations (4,721, 2,327, 2,105,
 67, 1, 1 and 0 violations).
 
-``pgh_llr_load`` stopped at pin placement with PPL-0024. The block has 4,728 pins, and its
-die at 40 % core utilization has a perimeter of 2,966.40 um with room for 3,294 pins two
-tracks apart. The pin placer asked for 4,538.88 um. The block needs a larger die or a
-closer pin spacing in ``syn/pnr/config.mk`` and was not run again.
+Detailed routing of ``pgh_ldpc_update`` converged in five iterations (5,004, 1,626, 1,496,
+44 and 0 violations). The block ends with 11,990 cells against 8,775 by the flow's
+synthesis, and its hold slack at the fast corner, 0.150 ns, is below the repair's hold
+margin of 0.2 ns.
 
-``pgh_ldpc_update``, ``pgh_ldpc_issue``, ``pgh_ldpc_check``, ``pgh_match_core``,
-``pgh_bch_output``, ``pgh_bch_solver`` and ``pgh_bch_chien`` have not been run.
+``pgh_ldpc_check`` routes clean at both corners. Its hold slack at the fast corner,
+0.057 ns, is the smallest of any block and below the repair's hold margin of 0.2 ns.
+
+Detailed routing of ``pgh_ldpc_issue`` converged in eight iterations (5,830, 2,571, 2,257,
+196, 11, 1, 1 and 0 violations). The antenna check then found 2 violations, the repair
+inserted 5 diodes, and the router cleared the violations of the new diodes in three
+iterations (44, 15 and 0). The block has no ``Lanes`` parameter and runs as in the full
+engine. Its hold slack at the fast corner is 0.152 ns.
+
+The first run of ``pgh_llr_load`` stopped at pin placement with PPL-0024. The block has
+4,728 pins, and its die at 40 % core utilization had a perimeter of 2,966.40 um with room
+for 3,294 pins two tracks apart. The pin placer asked for 4,538.88 um. Run again with a core sized
+for 15 % (see Flow settings), its pins took 4,728 of 5,276 positions and the run ended
+clean. The block ends with 16,116 cells against 7,838 by the flow's synthesis. Most of the
+difference is the 4,711 buffers that the flow puts at the ports, 1,459 buffers for fanout
+and 2,701 hold buffers. Detailed routing converged in six iterations (8,981, 2,748, 2,676,
+103, 5 and 0 violations), and two rounds of antenna repair inserted 42 and 3 diodes.
+
+Detailed routing of ``pgh_bch_output`` converged in eight iterations (7,005, 2,903,
+2,889, 443, 49, 1, 1 and 0 violations), and the router cleared the violations of the
+antenna repair's diode in five more (40, 50, 30, 1 and 0). Its setup slack at the slow
+corner, 1.100 ns, is the smallest of the BCH blocks. Detailed routing of
+``pgh_bch_solver`` converged in six iterations (7,388, 3,354, 3,150, 218, 22 and 0), and
+the antenna repair's diodes took three more (27, 2 and 0). Both ran on the current
+constraints, three blocks at a time on two cores each, and both took 105 minutes.
+``pgh_cpl_retire`` was run again on the current constraints after its head restart for a
+region that an apply has shrunk, and its row comes from that run (2,996 cells and 2.796 ns
+of setup slack at the slow corner before the change, on version 2). ``pgh_ladder`` has
+the same restart in its admission ring since its second run, which was not repeated.
+Detailed routing of ``pgh_match_core`` at the full size converged in six iterations
+(7,984, 4,845, 4,887, 277, 6 and 0 violations), and the antenna repair's diodes took two
+more (9 and 0). It took 124 minutes, and its setup slack at the slow corner is 0.406 ns.
+Detailed routing of ``pgh_bch_chien``, the largest block, converged in six iterations
+(8,204, 3,500, 3,356, 109, 1 and 0 violations), and the antenna repair's diodes took two
+more (8 and 0). It ran in 36 minutes on two cores, with less other work on the machine
+than the three before it.
 
 The first run of ``pgh_ldpc_queue`` stopped in the repair after global routing with
 GRT-0183, a heap underflow in the maze router, on a read data net of one of its macros.
@@ -702,7 +903,7 @@ seven iterations (3,320, 1,057, 958, 45, 3, 3 and 0).
 Reset removal in the larger units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After clock tree synthesis, the runs of ``pgh_ladder`` and ``pgh_regs`` kept hold
+After clock tree synthesis, the first runs of ``pgh_ladder`` and ``pgh_regs`` kept hold
 violations that the flow's repair did not clear. The stage log gives a worst hold slack of
 -0.899 ns for ``pgh_ladder`` and -0.776 ns for ``pgh_regs``, both at the reset pin of a
 triplicated register, while the repair fixed every data pin. A timing report on the clock
@@ -717,9 +918,9 @@ unit of this size arrives about 0.9 ns late. The flop of ``pgh_rst_sync`` that d
 reset sees a similar clock latency, so the constraint made the reset earlier than it can
 be. ``pgh_safe`` met removal with 0.491 ns at 23,704 cells. The repair after global routing
 left -0.887 ns in ``pgh_ladder`` and -0.812 ns in ``pgh_regs``, at the same pins, with a
-worst setup slack of 0.098 and 0.148 ns. Both runs were cut off in the first iteration of
-detailed routing, ``pgh_ladder`` at 30% with 3,426 violations and ``pgh_regs`` at 50% with
-3,482, so they have no row in the table above.
+worst setup slack of 0.098 and 0.148 ns. Both runs were cut off after three hours in the
+first iteration of detailed routing, ``pgh_ladder`` at 30% with 3,426 violations and
+``pgh_regs`` at 50% with 3,482.
 
 The reset delays are now counted from the clock pin of one of the unit's flops (see
 Constraints). In the worst removal path of each of the ten blocks run with it, the
@@ -728,8 +929,59 @@ removal slack at that corner came to 0.311 to 0.447 ns. Read with the former con
 file, through the flow's ``run`` target on the same final layouts and parasitics, the same
 blocks have 0.069 to 0.231 ns of removal slack at the fast corner and 0.002 to 0.348 ns at
 the slow one. None of these blocks had the violations of the ladder and the register file,
-whose clocks arrive about 0.9 ns late. Whether the change closes removal in those two units
-is not shown, because they were not run again.
+whose clocks arrive about 0.9 ns late.
+
+The second runs of ``pgh_ladder`` and ``pgh_regs``, with version 3 of the constraints,
+close removal. The figures below are the worst of both corners in the flow's stage reports
+(``4_cts_final.rpt`` and ``5_global_route.rpt``). The repair after clock tree synthesis
+started from a recovery slack of -8.671 ns in ``pgh_ladder`` and -12.427 ns in
+``pgh_regs``, at the reset pins of triplicated registers, and closed it by sizing up 478
+and 656 cells. It then inserted 4,735 and 1,250 hold buffers.
+
+.. list-table:: Reset and hold slack of the second runs of the ladder and the register file (ns)
+   :header-rows: 1
+
+   * - Unit and stage
+     - Removal
+     - Hold
+     - Recovery
+   * - ``pgh_ladder`` after clock tree synthesis
+     - 0.42
+     - 0.20
+     - 0.09
+   * - ``pgh_ladder`` after global routing
+     - 0.58
+     - 0.19
+     - 0.05
+   * - ``pgh_regs`` after clock tree synthesis
+     - 0.37
+     - 0.20
+     - 0.05
+   * - ``pgh_regs`` after global routing
+     - 0.35
+     - 0.18
+     - 0.10
+
+Detailed routing converged in five iterations for ``pgh_ladder`` (18,113, 5,694, 5,248, 253
+and 0 violations) and in six for ``pgh_regs`` (19,258, 7,319, 6,664, 233, 2 and 0). The
+first iteration took 20 and 19 minutes on two cores. The antenna repair inserted 7 and 14
+diodes. ``pgh_regs`` then passed sign-off (see Results), with 0.347 ns of removal slack at
+the fast corner and 0.485 ns of recovery slack at the slow one. ``pgh_ladder`` routed clean
+with 0.426 ns of removal slack at the fast corner and 0.827 ns of recovery slack at the slow
+one, and failed sign-off on setup at the slow corner, with -0.296 ns of worst and -0.758 ns
+of total slack.
+
+The four failing paths of ``pgh_ladder`` run from ``config_i`` through a few gates to
+``patrol_refund_cost_o`` and ``patrol_cost_o``, with no flop between the ports. The worst
+holds eight hold buffers, which add 5.117 ns at the slow corner to 1.219 ns of logic and
+port buffers. The
+hold repair put them there because the two ends of such a path are counted from different
+clocks. The minimum output delay follows the reference flop's clock, 0.932 ns late, while
+the minimum input delay is counted from the ideal clock edge, so the path had to be slower
+than the clock latency and the 0.2 ns hold margin. At the slow corner the same buffers
+leave less than the 6.040 ns that the port budgets allow. Counting the data inputs from the
+reference pin too would remove the hold requirement of every path from port to port. That
+change and a new run of the ladder have not been made.
 
 Routing of ``pgh_safe``
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -1162,8 +1162,8 @@ of every partition. The model then follows the rules below.
        partition lines
    * - Descriptors
      - In ring order, each on its own channel. The testbench publishes up to 16 past the
-       last record it has read, 20 cycles after the record, and the block admits a
-       descriptor 40 cycles after it is published
+       last record it has read, 4 cycles after the record, and the block admits a
+       descriptor 17 cycles after it is published
    * - Reads and decodes
      - Every channel read of every descriptor in ladder order, each decode taking the
        engine cycles of its usage report (interface specification, section Engine
@@ -1172,18 +1172,26 @@ of every partition. The model then follows the rules below.
      - Per channel round-robin among partitions whose oldest queued read may claim,
        taken once every open request has delivered the first beat of its final transfer
    * - Sequencer
-     - One sense of 1,600 cycles at a time from the request, three for a soft read, and
-       transfers of 1,184 beats without gaps in request order, the first beat two cycles
-       after it is presented
+     - One sense of 1,600 cycles at a time from the cycle after the issue, three for a
+       soft read, and transfers of 1,184 beats without gaps in request order, the first
+       beat two cycles after it is presented
    * - Buffers
      - Claimed at the issue, bound at the first beat of the first transfer (the center
        transfer of a soft read), one channel after another from a rotating pointer. A
        raised reserve waits as the buffer unit does
-   * - Verdict and load
-     - The verdict 24 cycles after the last beat, the load ending 160 cycles after its
-       slot
+   * - Verdict
+     - 6 cycles after the last beat
+   * - Slot inputs
+     - A slot sees the verdicts, usage reports and load ends of earlier cycles only,
+       because the matcher samples registered inputs
+   * - Load
+     - The command leaves at the sample of the next slot, one per cycle in channel order.
+       The engine takes the first column 4 cycles after the command and one column per
+       cycle after that, and the last of the 148 columns releases the buffer
+   * - Decode start
+     - The cycle after the last column, or after the usage report of the decode before it
    * - Retirement
-     - In descriptor order, 1,200 cycles after the last decode (``--retire-cycles``)
+     - In descriptor order, 593 cycles after the last decode (``--retire-cycles``)
    * - Weight change
      - From cycle 150,000 after the first doorbell, partition 4 applies the settings of
        partition 5 once its contexts have drained, and then partition 5 those of
@@ -1194,81 +1202,259 @@ The model writes the breakdown of the top-level tables, line for line, to
 the run log in ``build/top/runs``, it prints the judged shares of both side by side and
 fails unless the lowest shares are within one point and every judged share within two.
 
-The top-level tables compared here come from ``make isolation`` and the
-``isolation_weight`` run of ``make isolation-scenarios`` on the current design, with the
-breakdown in the testbench. ``isolation`` gave 95.1% (partition 4, window 5) and
-``isolation_weight`` 62.4% (partition 5, window 15). Each decode of the model now takes
-the engine cycles that the vector file gives for it, ``T + 31`` for a decode and 68 for a
-raw job (interface specification, section Engine shares), in place of the table words
-plus 40 cycles and no raw job. This moved the lowest share of ``isolation`` from 84.3% to
-84.9% and left the comparison as it was.
+No document gives the time from the last decode to retirement, the time from the last
+beat to the verdict or the time that the buffer unit takes to send the first column. The
+first covers the BCH decode, the sector and record writes and the testbench's poll. The
+model takes all three from the event traces below (``TRACED_RETIRE_CYCLES``,
+``VERDICT_DELAY`` and ``FIRST_COLUMN_DELAY``), and the testbench's publish and fetch
+times as well. The system scenarios of
+``model/pgh_model/schedule.py`` keep the 1,200 cycles of retirement that were assumed
+before the traces (``SCENARIO_RETIRE_CYCLES``), so that their figures in this chapter
+still compare with the rules tried on them.
 
-.. list-table:: Mean breakdown of partition 4 per window of isolation (cycles unless said), top level against the model with retirement in descriptor order after 1,200 cycles (make isolation-model)
+Event traces
+^^^^^^^^^^^^
+
+The two runs can also be compared event by event::
+
+    make isolation-trace
+
+This runs the ``isolation`` test with ``+trace=build/top/isolation/top_isolation.trace``,
+the model with ``--trace``, which writes ``model_isolation.trace`` beside its table, and
+``model/compare_traces.py`` on both. Each trace line holds the cycle from the first
+doorbell, the event and its fields. The testbench names a read by its context and the
+model by its descriptor index, and the comparison maps both to the descriptor through its
+NAND address.
+
+.. list-table:: Trace events
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 15 85
+
+   * - Event
+     - Fields
+   * - ``queued``
+     - Channel, partition, context, step, when a read enters the queue of its channel
+   * - ``issue``
+     - Channel, partition, context, step, die, block, page and codeword index of a read
+       that the channel takes, then the partitions with a queued read on that channel and
+       the partitions that may claim (bit masks). The testbench samples the masks in the
+       cycle of the take, after the ladder has chosen, so the comparison rebuilds both
+       from the other events
+   * - ``present``, ``request``
+     - Channel, partition, context and step of a command when the ladder first presents
+       it, and channel and read kind of a request that the sequencer accepts (testbench
+       only)
+   * - ``bind``, ``verdict``
+     - Partition and buffer at the first beat, and the buffer, channel, partition,
+       context, step and verdict of a finished read
+   * - ``slot``, ``ranks``
+     - At the sample of every slot, the free engines that the slot may request (bit mask,
+       after the pending loads and long decodes) and the ``engine_free_i`` inputs, and the
+       ranks of partitions 0 to 7 as one hex word of 21 bits per partition, partition 0
+       lowest
+   * - ``load``, ``fill``, ``filled``, ``start``, ``usage``
+     - Engine, buffer, partition, context, step and limit of a load command at its
+       handshake, the engine at its first and last column and at the decode start, and
+       engine, partition and cycles of a usage report
+   * - ``posted``, ``retired``
+     - Partition and count, when the testbench publishes descriptors and reads records
+
+The sequences of reads differ from the first issues on, because the block admits the
+descriptors one by one as they are fetched, about one every 3 cycles, while the model
+admits all of them at cycle 0. The comparison therefore measures the rules that the model
+takes as given, and the time that each descriptor spends in each phase. It cuts both traces
+where the model's ends, after the last judged window, and counts the reads issued from
+cycle 50,000 to 20,000 cycles before that end.
+
+.. list-table:: Timing rules, top level against the model (make isolation-trace)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Rule
+     - Top level
+     - Model
+   * - Channel issues that take the first partition after the previous one among those
+       with a queued read that may claim
+     - 589 of 590
+     - 592 of 593
+   * - Retirement after the last decode, median (10% to 90%)
+     - 602 (550 to 675)
+     - 593 (593 to 593)
+   * - Next load command of an engine after its usage report, median
+     - 19
+     - 19
+   * - Next decode start of an engine after its usage report, median
+     - 1
+     - 1
+
+The comparison also splits the time of every read from its verdict to its decode start.
+The first step ends at the first slot that samples after the verdict with a free engine
+in the partition's mask, and the second at the slot that grants the read, one period
+before its load command. The third and fourth steps end at the first and last column
+that the engine takes, and the fifth at the decode start, which waits for the decode
+already in the engine.
+
+.. list-table:: Mean cycles per read of partition 4 from verdict to decode start, top level against the model (make isolation-trace)
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Step
+     - Top level
+     - Model, before
+     - Model
+   * - Verdict to the first slot with a free engine
+     - 213
+     - 216
+     - 209
+   * - To the granting slot
+     - 428
+     - 185
+     - 407
+   * - To the first column
+     - 16
+     - 12
+     - 16
+   * - To the last column
+     - 147
+     - 148
+     - 147
+   * - To the decode start
+     - 842
+     - 860
+     - 877
+
+The model before took the events of a slot's own sample cycle into that slot, started
+the load 12 cycles after the slot and ended it 148 cycles later, and started a decode at
+the first slot after its load end or the report before it. The median decode start after
+a usage report was then 6 cycles against 1 at the top level, and the verdict came 25
+cycles after the last beat against 6. With the new load, verdict and decode start timing
+but the old sampling, partition 4 still waited 134 cycles from the first free slot to
+its grant. Sampling only the events of earlier cycles, as the matcher's registers do,
+brought this to 407 cycles, against 428 at the top level. Partitions 1, 2, 3 and 5 to 7
+follow within 49 to 359 cycles in the second step, and partition 0, with 10 soft
+decodes in the span, within 4,656. The ranks sampled by the slots agree as well.
+Partition 4 has credit in 10.1% of the slots at the top level and in 9.3% in the model,
+with mean ranks of -7,702 and -8,129 engine cycles. The largest difference is that of
+partition 6, with credit in 11.5% and 14.0% of the slots.
+
+.. list-table:: Mean cycles per descriptor of partition 4 by phase, top level against the model (make isolation-trace)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Phase
+     - Top level
+     - Model, before
+     - Model
+   * - Reads issued
+     - 202
+     - 193
+     - 204
+   * - Queued, from entry to issue
+     - 3,653
+     - 3,472
+     - 3,554
+   * - Issue to verdict
+     - 2,803
+     - 2,815
+     - 2,794
+   * - Verdict to load command
+     - 654
+     - 392
+     - 629
+   * - Load command to usage report
+     - 2,022
+     - 2,050
+     - 2,055
+   * - Usage report to retirement
+     - 4,430
+     - 5,448
+     - 4,310
+
+The model before logged a load at its granting slot, 12 cycles before the command, so
+its verdict to load time is short by that much. Most of the time from the last decode to
+retirement is the wait for older descriptors, because records retire in descriptor
+order. Before, the model granted partition 4's
+reads sooner but held each of its descriptors about 1,000 cycles longer in this wait, so
+fewer of its 16 ring entries held a read, and the partition ran short of reads while it
+had credit.
+
+Breakdown
+^^^^^^^^^
+
+The breakdown tables of ``make isolation`` and ``make isolation-model`` compare as
+follows. The top-level run gave 96.6% (partition 4, window 5).
+
+.. list-table:: Mean breakdown of partition 4 per window of isolation (cycles unless said), top level against the model (make isolation-model)
+   :header-rows: 1
+   :widths: 46 18 18 18
 
    * - Item
      - Top level
+     - Model, before
      - Model
    * - Share
-     - 98.9%
-     - 93.2%
+     - 99.5%
+     - 95.7%
+     - 100.4%
    * - Cycles with a ready buffer
-     - 45,643
-     - 26,860
+     - 55,738
+     - 35,924
+     - 53,965
    * - Backlogged with credit
-     - 14,144
-     - 25,068
+     - 10,211
+     - 15,809
+     - 9,180
    * - Starved (credit, no ready buffer)
-     - 9,858
-     - 19,672
+     - 6,449
+     - 11,678
+     - 6,352
    * - Of these, no descriptor admitted
-     - 378
-     - 11
+     - 346
+     - 605
+     - 0
    * - Queued, blocked by quota
-     - 2,051
-     - 4,357
+     - 2,053
+     - 646
+     - 232
    * - Queued behind another partition's read
-     - 14
-     - 3,337
+     - 490
+     - 1,439
+     - 151
    * - Issued, behind the channel's earlier read
-     - 9
-     - 28
+     - 6
+     - 20
+     - 10
    * - Sensing
-     - 1,737
-     - 4,718
+     - 929
+     - 4,315
+     - 2,278
    * - Transferring
-     - 5,638
-     - 7,098
+     - 2,610
+     - 4,549
+     - 3,682
    * - Waiting for the verdict
-     - 26
-     - 122
+     - 11
+     - 104
+     - 0
    * - Ready but not granted
-     - 4,286
-     - 5,256
+     - 3,761
+     - 3,996
+     - 2,648
    * - Reads claimed, buffers held (mean)
-     - 4.1, 2.2
-     - 3.7, 1.9
+     - 4.3, 2.4
+     - 3.9, 2.0
+     - 4.3, 2.4
    * - Reads issued
-     - 118.3
-     - 111.9
+     - 119.4
+     - 114.4
+     - 119.8
 
-The model starves partition 4 twice as long as the top level does. The largest
-difference is the wait of a queued read behind another partition's read on its channel,
-which the top level almost never shows for partition 4 and the model counts for 3,337
-cycles per window. The model's reads also sense and transfer for longer while the
-partition has credit, and its quota blocks it twice as long. The channels agree in their
-totals (92% to 100% of the cycles with a request outstanding in the model and 95% to 98%
-at the top level, and 41 to 47 reads per channel and window in both), so the model hands a channel's reads to partition 4 less often
-than the block does. The partitions of weight 1 and 2 differ in the other direction.
-At the top level they hold credit with a ready buffer that is not granted for 4,300 to
-6,600 cycles per window, and in the model for 50 to 370.
-
-In the weight change run the apply of partition 5 waits until its 16 contexts have
-drained. It ends at cycle 182,640 at the top level and at cycle 206,964 in the model, so
-the model cannot judge windows 14 to 22, which are the judged windows of the top level.
-Only window 0 is judged in both. The drain is the same queue wait as above, for a
-partition of weight 1 with a quota of two.
+The breakdown counts only cycles in which the partition has credit, so a supply that
+runs short shows in every queue state at once. Partition 4 now has a ready buffer, claims
+and holds buffers, and issues reads as at the top level, and is starved for as many
+cycles, though more of them fall on reads in the channel than in the queue. The
+partitions of weight 1 and 2 held credit with a ready buffer that was not granted for
+9,721 to 12,804 cycles per window, against 9,887 to 11,855 at the top level.
 
 .. list-table:: Judged shares of both runs, top level against the model (make isolation-model)
    :header-rows: 1
@@ -1276,44 +1462,61 @@ partition of weight 1 with a quota of two.
 
    * - Run
      - Top level
-     - Model, decodes of table words plus 40 cycles
-     - Model, decodes of the engine cycles of the vectors
+     - Model, before
+     - Model
    * - ``isolation``, lowest share
-     - 95.1% (partition 4, window 5)
-     - 84.3% (partition 4, window 0)
-     - 84.9% (partition 4, window 1)
+     - 96.6% (partition 4, window 5)
+     - 92.3% (partition 4, window 5)
+     - 97.9% (partition 4, window 7)
    * - ``isolation``, largest window difference
      -
-     - 20.5 points
-     - 21.5 points
-   * - ``isolation_weight``, lowest share
-     - 62.4% (partition 5, window 15)
-     - 62.7% (partition 5, window 27)
-     - 65.8% (partition 5, window 23)
-   * - ``isolation_weight``, windows judged
-     - 10 of 30
-     - 5 of 30
-     - 5 of 30
-   * - ``isolation_weight``, largest difference in window 0
+     - 9.2 points
+     - 8.0 points
+   * - ``isolation``, mean window difference
      -
-     - 10.7 points
-     - 13.5 points
+     - 2.98 points
+     - 1.81 points
+   * - ``isolation``, judged shares within two points
+     -
+     - 29 of 70
+     - 45 of 70
+   * - ``isolation_weight``, lowest share
+     - 59.9% (partition 5, window 16)
+     - 89.6% (partition 4, window 0)
+     - 71.7% (partition 5, window 26)
+   * - ``isolation_weight``, windows judged
+     - 13 of 30
+     - 1 of 30
+     - 11 of 30
+   * - ``isolation_weight``, largest window difference
+     -
+     - 12.5 points
+     - 42.4 points
 
-Over retirement times of 200 to 1,200 cycles in steps of 100 (``--retire-cycles``), the
-lowest share of ``isolation`` in the model runs from 84.9% to 97.6%, and that of
-``isolation_weight`` from 59.2% to 98.0% in the 1 to 14 windows judged. The model is
-deterministic but moves by up to 7 points between retirement times 100 cycles apart. The
-time from the last decode to retirement is not specified. It covers the BCH decode, the
-sector and record writes, the testbench's poll of the completion ring and the descriptor
-fetch, and none of these is modelled cycle by cycle.
+The model now follows the top level closely in windows 0 to 3 of ``isolation``, where no
+judged share differs by more than 2.9 points and the mean difference is 0.7 to 1.1
+points per window. From window 4 on the two runs drift apart, with differences of 3.0
+to 8.0 points and a mean of 2.2 to 3.1 per window.
 
-Neither criterion is met. The lowest share of ``isolation`` is 10.2 points below the top
-level, against the one point required, and single windows differ by up to 21.5 points,
-against two. The weight change run cannot be compared in the windows that the top level
-judges. The difference that explains the gap was not found. The breakdown places it in
-the issue of queued reads on a shared channel and in the grants to light partitions, and
-the next step is to record, at the top level, the order in which each channel takes its
-reads and compare it with the model's round-robin order, read by read.
+In ``isolation_weight`` both runs judge window 0 and windows 17 to 26, after the weights
+have changed. In those ten windows the model gives partition 5, now at weight 8, 71.7%
+to 85.4% of its share against 62.5% to 72.2% at the top level, and partition 3 81.7% to
+91.9% against 92.7% to 107.2%. The shares of these windows differ by 11.9 points on
+average, so the model does not predict the weight change run. The top-level run of
+``isolation_weight`` was started directly on the build with the arguments that ``make``
+passes and took 310 CPU-seconds.
+
+Neither criterion is met. The lowest share of ``isolation`` is 1.3 points above the top
+level, against one point, and single shares differ by up to 8.0 points, against two. The
+model is also not stable against its retirement time. Over 550 to 675 cycles in steps of
+25 its lowest share of ``isolation`` is 97.2%, 94.5%, 85.8%, 90.2%, 99.0% and 86.1%
+(``python3 model/simulate_isolation.py --vectors build/top/vectors/isolation.txt
+--retire-cycles 550,575,600,625,650,675``). Times of 585, 590, 593 and 596 cycles all give
+97.9%, and 599 cycles gives 85.8%. The top level spreads its retirement times over 550 to
+675 cycles, most of them near 550 and many near 650, which the fixed time of the model
+does not. A model of that time from the BCH decode, the writes and the testbench's poll
+is the next step, because the fixed steps of the traces (verdict, load command, columns
+and decode start) now agree to the cycle.
 
 
 Measured matching quality

@@ -189,7 +189,8 @@ Unit tests
      - RAM wrappers against a reference array, every single-bit error corrected, double
        errors flagged, the clearing sweep, the scrubber with functional writes in the
        cycle of its read, the next cycle and its write-back cycle, write-back of
-       corrected reads, scrub steps and pass pulses, TMR copies flipped one at a time,
+       corrected reads, scrub steps and pass pulses, scrub steps taken by functional
+       reads of the word at the scrub position, TMR copies flipped one at a time,
        FIFO against a queue with pointer copies flipped under traffic (entry copies too
        on a voted FIFO), reset in mid-traffic.
    * - ``test-ldpc``
@@ -223,7 +224,8 @@ Unit tests
        slots (deficits, bookings, the round clock with its bonus, credit caps and
        capped partitions out of the round, credit loss, long decodes held to credit
        and to one per partition and slot, decodes without credit charged in full or
-       down to zero, weight changes, oldest buffer) with a reset in mid-decision. Through the 20,000 slots one copy of a voted register of the
+       down to zero, weight changes, a round over a lowered cap, oldest buffer) with a
+       reset in mid-decision. Through the 20,000 slots one copy of a voted register of the
        matcher is inverted in every cycle, in turn over the nine registers and their
        copies, and each inversion must give one mismatch cycle and no change in the
        loads or ranks.
@@ -263,19 +265,20 @@ Unit tests
        enable of a partition cleared while its transfer waits, reserve 0 beside other
        reserves that add up to 16, and reset in mid-load with a transfer waiting.
    * - ``test-ladder``
-     - Every ladder path against the model's step rule, erased pages, channel,
-       descriptor and memory errors, two partitions sharing a channel at quota,
-       reads that wait at their first beat for a buffer while another partition's loads
-       are held back (``bind_wait``), the claim dropped by a read whose descriptor word
-       is lost, round-robin issue on a shared channel, patrol contexts, the scrubber racing a
-       queue append, reset in mid-traffic. Two small testbenches check the arbiter
-       against a round-robin reference, with every bit of each pointer copy flipped
-       and with two copies placed past the last request, and the event stage on a
-       patrol refresh whose descriptor word is unreadable and on a booking offer that
-       moves between the pick and its use. The event stage cases are run again with
-       one copy of each voted register inverted in every cycle, against a second
-       stage on the same inputs, and each flip must give one mismatch cycle and no
-       change at the outputs.
+     - Every ladder path against the model's step rule, erased pages, channel, descriptor
+       and memory errors, two partitions sharing a channel at quota, reads that wait at
+       their first beat for a buffer while another partition's loads are held back
+       (``bind_wait``), the claim dropped by a read whose descriptor word is lost,
+       round-robin issue on a shared channel, patrol contexts, the scrubber racing a queue
+       append, reset in mid-traffic, and applies that shrink and grow the context regions
+       of drained partitions while another partition keeps reading with its admission
+       enable cleared and set at random (``region_apply``). Two small testbenches check the
+       arbiter against a round-robin reference, with every bit of each pointer copy flipped
+       and with two copies placed past the last request, and the event stage on a patrol
+       refresh whose descriptor word is unreadable and on a booking offer that moves
+       between the pick and its use. The event stage cases are run again with one copy of
+       each voted register inverted in every cycle, against a second stage on the same
+       inputs, and each flip must give one mismatch cycle and no change at the outputs.
    * - ``test-safe``
      - The safety unit against a counter model in its testbench that numbers the
        sources from the unit list on its own: the register map and access errors, one
@@ -310,11 +313,12 @@ Unit tests
        where the die on channel 7 is damaged, the first codeword on channel 5 carries
        twelve planted BCH errors and the codewords after the first three or four of each
        page are erased. The run checks every completion record and prints the host
-       throughput of every budget window between the first and the last completion
-       against 47 bits per cycle (``scrub-playback-target`` fails on a miss). It checks
-       the patrol engine cycles of every window against the budget twice, once from the
-       engines' usage reports and once from the patrol reads at the channel ports, each
-       costed at the table words that the model's decode of that step reads. Every
+       throughput of every budget window in sector data against 47 bits per cycle, as
+       section Throughput judging describes (``scrub-playback-target`` fails on a
+       miss). It checks the patrol engine cycles of every window against the budget
+       twice, once from the engines' usage reports and once from the patrol reads at
+       the channel ports, each costed at the table words that the model's decode of
+       that step reads. Every
        patrol read must have the kind and offset of the model's step, the usage reports
        must lie between the table words and the booked cost of decodes stopped where the
        model stops, and the patrol result counters must match the model's walk. The
@@ -353,6 +357,26 @@ waits more than 32 cycles while its partition could bind a buffer (the free buff
 exceed what the other partitions still lack of their reserves), the test fails,
 because a read may wait only while no buffer may be bound. ``make test-top-pool`` runs
 the five alone.
+
+The four settings tests change the schedule, region and ring registers of one partition
+while the others stream, on the ``fullpool`` vectors. None of these settings changes
+what a read decodes, so every record and sector is still compared with the model, and
+``ENGINE_CYCLES`` with the model's count. The testbench follows the admissions, claims,
+binds and engine loads that the invariant checker sees, and judges them against the
+settings it wrote, not against the block's active copy. ``make test-top-modes`` runs
+the four alone. None of them has found a fault in the design as it lands, and with them
+``make test-top`` passed its 41 tests with 15,244 checks in the last ``.ci/run``.
+
+The four limit tests (``bchlimit``, ``ldpclimit``, ``ladderlimit`` and ``refreshfull``)
+also follow every channel request to its descriptor and compare the reads of each
+descriptor, in order and with their kind and offset, with the steps of the model's ladder.
+After the last record they compare ``ENGINE_CYCLES`` of every partition with the model's
+count and drain the refresh queue against the model's blocks and reasons as the random
+tests do. They then check that ``IRQ_STATUS`` holds the record bit of exactly the
+partitions that wrote records and the apply bit, that ``irq_o`` rises for one enabled
+record bit and falls when that bit is cleared, and that ``SAFE_IRQ_STATUS`` is clear,
+because the runs have no upset and no channel fault. ``make test-top-limits`` runs the
+four alone.
 
 .. list-table::
    :header-rows: 1
@@ -488,6 +512,18 @@ the five alone.
        that record waits, and must be set once the records are consumed and written.
        Clearing quiesce then finishes the run against the model. It passed with 169
        checks (276 CPU-seconds on a build at ``-O0``).
+   * - ``quiescegap``
+     - The ``random1`` vectors. ``CONTROL.quiesce`` is written as soon as the ladder
+       issues a read (a claim on the quota) that no channel port has presented yet,
+       and the trial is repeated, up to four times, if every issued read was presented
+       by the end of the write. A read issued within two cycles after the write counts
+       as issued before it. Every read issued before the quiesce must then present its
+       request, no other read may be issued or presented, and when ``STATUS.idle`` is
+       first read as set no channel request or transfer may be open and no buffer held.
+       Quiesce is cleared without a reset and every descriptor must complete as the
+       model gives, with ``ENGINE_CYCLES`` equal to the model's count. It passed with
+       529 checks (26 CPU-seconds). The quiesce was set in the first trial with four
+       reads issued and three presented, and idle was seen after the fourth.
    * - ``fullpool``
      - 96 descriptors of eight partitions, each reading every channel with a quota of 4
        and a reserve of 1, so that the quotas add up to twice the 16 buffers. Partitions 6
@@ -525,6 +561,94 @@ the five alone.
        predicts. The apply is accepted and both writes take effect (748 checks passed,
        3 failed, 51 CPU-seconds). With that check and the held ring registers the run
        passed with 751 checks (52 CPU-seconds).
+   * - ``enableoverlap``
+     - The ``fullpool`` vectors and write stall. Partition 7 applies the region of
+       partition 0 before any partition is enabled and stays disabled, and partition 6
+       is applied and left disabled. Every apply must be accepted, and so must the
+       enables of partitions 0 to 5. Once ``PART_STATUS[4]`` of partition 0 is set,
+       its ``enable`` is cleared. The enable of partition 7 must then be ignored, which
+       shows as ``PART_CONTROL[0]`` and ``PART_STATUS.enabled`` clear and
+       ``apply_refused`` set, with no ``PSLVERR``, and its doorbell must fetch and admit
+       nothing. The enable of partition 6 must be accepted with ``apply_refused``
+       clear. Once the writes resume and partition 0 has retired what it admitted, the
+       enable of partition 7 must be accepted and every descriptor of it must complete,
+       an enable of partition 0 must now be refused, and after partition 7 is disabled
+       and drained the enable of partition 0 must be accepted and every descriptor must
+       complete as the model gives. It passed with 747 checks.
+   * - ``modemask``
+     - Partition 0 publishes five descriptors. Once two of its records are written and a
+       context is in flight, it applies a new ``SCHEDULE`` with engine mask 0x2, weight 9
+       and quota 2, and publishes up to ten while the apply is pending. After seven
+       records it applies its first ``SCHEDULE`` again the same way and publishes the
+       rest. Each apply must still be pending when ``PART_STATUS`` is first read after
+       it. The active settings must change in one cycle with no context of the partition
+       open, no descriptor of the partition may be admitted from the apply write to that
+       cycle, and other partitions must write records meanwhile. Between the two applies
+       every engine load of partition 0 must go to engine 1, and no read may be issued
+       while the partition has two counted. The partition must have loaded more than one
+       engine before the first apply, and must load and claim between the applies. In
+       ``make test-top-modes`` it passed with 745 checks (31 CPU-seconds). The first apply
+       copied about 1,200 cycles after its write, while the other partitions wrote seven
+       records, and partition 0 then made five loads, all on engine 1, with at most two
+       reads counted.
+   * - ``modereserve``
+     - The ``fullpool`` write stall with partition 7 idle, until the only free buffers
+       are those kept for reserves. A ``SCHEDULE`` of partition 7 with reserve 10 must
+       be refused (the reserves would add up to 17). Reserve 7 and quota 8 must be
+       accepted, and partition 7 then publishes its ring. Until the free buffers cover
+       what every partition lacks of the new reserves, a partition may take a buffer only
+       below its previous reserve, and a first beat that may bind by the previous
+       reserves must not wait more than 32 cycles. From then on a partition may issue a
+       read only while it has fewer than its quota and fewer than 16 less the reserves of
+       the others counted, and a first beat that may bind by the new reserves must not
+       wait more than 32 cycles. In ``make test-top-modes`` it passed with 738 checks (35
+       CPU-seconds). The raise was applied with 14 buffers held and took effect 7,710
+       cycles later with eight free. Three binds were judged before it and 75 claims
+       after it.
+   * - ``moderings``
+     - Partition 1 runs with a completion ring of one record and a descriptor ring of
+       two entries. It publishes three descriptors at a time and is disabled as soon as
+       the third is admitted, with a context in flight. Each other partition publishes
+       three more descriptors at every disable, and must write records before the
+       partition is enabled again. The partition must drain what it admitted,
+       with ``RING_CONSUMER`` and ``CPL_PRODUCER`` kept. Both ring bases are then moved,
+       and the old rings are filled with a malformed descriptor and a marker word.
+       In the second gap the partition applies a region of contexts 64 to 71, which no
+       partition uses, and in the third its own region again. The next three
+       descriptors are published while it is disabled, and for 2,000 cycles nothing may
+       be fetched or admitted. Every record must come from the ring in use, the marker
+       of each ring left behind must stay, and every record must match the model.
+       In ``make test-top-modes`` it passed with 765 checks (28 CPU-seconds). Each disable
+       found two contexts in flight, and the other partitions wrote 15, 4 and 15 records in the three gaps.
+   * - ``modepause``
+     - Partition 2 publishes four descriptors and applies a ``SCHEDULE`` with weight 3
+       once a record is written and a context is in flight. Its ``enable`` is cleared
+       while the apply is pending, and it publishes up to eight. The apply must finish,
+       accepted and copied in one cycle with no context open, and the partition must stay
+       disabled and fetch and admit nothing for 4,000 cycles. After the enable it
+       applies its first ``SCHEDULE`` again with a context in flight, the block is
+       quiesced while that apply is pending, and the rest is published. For 4,000 cycles
+       nothing may be fetched or admitted, and ``STATUS.idle`` must be set. Contexts that
+       the quiesce parks keep the apply pending, so it must finish, under the same rules,
+       once the quiesce is cleared. In ``make test-top-modes`` it passed with 738 checks
+       (33 CPU-seconds). The first apply copied about 8,600 cycles after the disable. Under the quiesce the block went idle with contexts of
+       partition 2 still parked and its apply pending, and the apply copied once the
+       quiesce was cleared.
+   * - ``regionshrink``
+     - The ``fullpool`` vectors. Partition 0 (contexts 0 to 7) publishes six descriptors
+       and partition 1 (contexts 8 to 15) four. Once partition 0 has completed its six,
+       partition 1 publishes four more, and partition 0 clears ``enable``, drains,
+       applies a region of three contexts and is enabled again. Its next admission must
+       take context 0. After partition 0 has admitted four more descriptors it applies
+       its region of eight again with ``enable`` set, and the apply waits for the
+       contexts still in flight. Admission must go on at position 1. A ring model in the
+       testbench follows every host admission and retirement of every partition and
+       checks its context against the region and the rule of the interface
+       specification (section Shadow settings and apply), and every record is checked
+       against the model as in the other runs. It passed with 747 checks (32 CPU-seconds),
+       following 96 host admissions and retirements with one restart of partition 0's
+       ring. With the completion unit's restart taken out on a copy, partition 0 stopped
+       at six records and the run failed 6 of 703 checks.
    * - ``chanfault``
      - Eight partitions, each reading seven pages on its own channel with
        ``CHAN_TIMEOUT`` at 8,192 cycles (about five senses). Channel 0 drops the last of
@@ -549,6 +673,67 @@ the five alone.
        matched the model, and ``CHANNEL_FAULT`` read 2, 3, 2, 3, 2, 2, 2 and 0 for
        channels 0 to 7, as the channel model predicted. The test was not run on the
        design before request tags.
+   * - ``bchlimit``
+     - Pages with BCH errors planted in the stored codeword, so that every decode that
+       converges hands exactly these errors to the BCH decoder. One set of eight lies at the
+       ends of the data, metadata and parity fields and on a boundary of the 64-bit
+       syndrome beats (BCH bits 0, 63, 64, 16,383, 16,384, 16,511, 16,512 and 16,631), and
+       another in and around the last, partial beat of the BCH word and at a 32-bit
+       boundary of the Chien search. Each set is read at step 0 from a good die and at the
+       soft step from a damaged die, and all four pages must complete as OK with a BCH count
+       of 8. Nine errors, the first set and one more that the model cannot correct, climb
+       every retry and the soft step of a partition whose seven retries lie close to the
+       base offset, so that every decode converges and BCH fails at every step, and every
+       retry of a partition without the soft step. Both must complete as uncorrectable at
+       step 9 with the raw read.
+   * - ``ldpclimit``
+     - Decodes that end at the iteration limit (code chapter, section Early stop). At a
+       hard and soft limit of 1, an error-free page converges in iteration 1, a page
+       converges in the extension layers and reports 2, and two pages fail at step 0 and
+       converge in the extension of the soft step. At a hard limit of 6, pages converge in
+       iteration 6, in the extension (7), or fail in the extension and go to the raw step.
+       The corrected-count threshold of the refresh equals the LDPC count of the extension
+       page, so that page must ask for a refresh and a page with one bit fewer must not.
+       At limits of 63, a dead page fails both decodes and goes to the raw step, and the
+       page of ``dv/tests/cases/late_page.txt`` (found with ``write_top_vectors.py
+       late-search``) converges in the extension, in iteration 64. The iteration field of
+       the record holds at 63 (interface specification, section Completion ring), as
+       the model's field does, and the test expects 63.
+   * - ``ladderlimit``
+     - A partition with seven retries and the soft step, whose last retry offset is the
+       threshold of a worn die. A page of a damaged die fails every retry and passes at the
+       soft step, and a page of the worn die passes at retry step 7. The step threshold of
+       the refresh is 8, so only the first asks for a refresh. A partition with seven
+       retries, no soft step and rings of one entry (``RING_SIZE`` and ``CPL_SIZE`` 0)
+       reads a dead page at the largest value of every address field (channel 7, die 7,
+       block 4,095, page 1,023, codeword 7, tag 0xFFFF) through every retry to the raw
+       step, and two good pages whose sectors start at 0x02000FF0, across a 4 KiB
+       boundary, and at 0xFFFFE7F0. Dead pages go from step 0 through the soft step to the
+       raw step in one partition and from step 0 straight to the raw step in another. Two
+       erased pages of a damaged die, whose step-0 reads have 29 and 30 zero bits, are read
+       with an erased threshold of 29. The first must complete as erased and the second
+       as uncorrectable at step 9.
+
+       On the design as it lands ``bchlimit`` passed with 117 checks (27 CPU-seconds),
+       ``ldpclimit`` with 135 (28 CPU-seconds) and ``ladderlimit`` with 141 (36 CPU-seconds)
+       in ``make test-top``, which passed with 15,244 checks in all in the last ``.ci/run``. Every record, sector,
+       read sequence and counter equalled the model's, and the iteration field of the page
+       that converges in iteration 64 at limit 63 read 63. With the expected iterations of
+       the extension page at limit 6, the offset of one soft read and one ``ENGINE_CYCLES``
+       count changed in a copy of the ``ldpclimit`` vectors, the run failed exactly those
+       three checks.
+   * - ``refreshfull``
+     - Twenty reads of one partition on twenty blocks, each with at least one bit corrected
+       by LDPC and a corrected-count threshold of 1, so that every read asks for a refresh
+       and the queue of 16 entries overflows. Nothing is popped during the run. Afterwards
+       ``REFRESH_COUNT`` must read 16, ``REFRESH_DROPPED`` 4 and ``SCRUB_IRQ_STATUS`` must
+       have both the queued and the dropped bit. Each of the 16 entries must be a block of
+       the model's, none twice, with the corrected reason, and the queue must then be
+       empty. ``irq_o`` must rise for the dropped bit with its enable alone and fall when
+       the bit is cleared. Which four requests are dropped depends on the order in which
+       the reads finish, so the entries are compared as a set. It passed with 228 checks (15
+       CPU-seconds) in the same run. With one of the model's twenty blocks left out of a
+       copy of the vectors, it failed on ``REFRESH_DROPPED`` and on the entry of that block.
 
 Requirements and their tests
 ----------------------------
@@ -577,7 +762,8 @@ yet.
      -
    * - Sector bursts, strobes, 256-byte boundary, record after every response of its
        sector
-     - AXI memory model in every top-level run
+     - AXI memory model in every top-level run, ``ladderlimit`` (sectors at 0x02000FF0
+       and 0xFFFFE7F0)
      -
    * - Record fields and phase for every status
      - every top-level run against the model (bus error records of ``random1`` to
@@ -585,8 +771,14 @@ yet.
      -
    * - Ladder steps, erased threshold, raw step, refresh flag
      - ``mix1`` to ``mix3``, ``nine``, ``erased``, ``erasedretry``, ``dead``,
-       ``test-ladder``, ``model-test``
+       ``ladderlimit`` (every retry, the raw step from retry 7, the soft step and step 0,
+       each read's kind and offset), ``test-ladder``, ``model-test``
      -
+   * - Iteration limit and extension layers, BCH correction of 8 bits and failure at 9
+     - ``ldpclimit`` (limits 1, 6 and 63), ``bchlimit`` (errors at the ends of the BCH
+       word), ``nine``, ``test-ldpc``, ``test-bch``
+     - The iteration field of a convergence in iteration 64 at limit 63, which the
+       interface specification leaves open (``ldpclimit`` expects the model's 63)
    * - Channel errors and the transfer after them
      - ``erased`` (hard reads, a failed centre and a failed low transfer of a soft
        sense), ``test-chan``
@@ -617,16 +809,26 @@ yet.
      - ``test-regs``, ``test-scrub``, ``test-safe``, ``mix1`` to ``mix3`` (apply under
        traffic), ``random3`` (``enable`` cleared under traffic), ``waitdisable``
        (``enable`` cleared while a transfer waits, and the region check and ring
-       registers of a disabled partition with contexts in flight)
-     -
+       registers of a disabled partition with contexts in flight), ``enableoverlap``
+       (enable refused over a disabled partition with contexts in flight), ``modemask``
+       (apply with contexts in flight), ``modepause`` (apply pending across a disable
+       and a quiesce), ``moderings`` (ring bases and region moved between repeated
+       disables, one-record completion ring),
+       ``regionshrink`` and ``test-cpl`` (a region shrunk below the ring position and
+       grown again)
+     - The enable of the same cycle as another partition's apply check, which one APB
+       master cannot place on purpose. A weight change is applied in ``modemask``, but
+       the shares that follow it are not judged there
    * - Interrupts and ``irq_o``
      - ``test-regs``, ``test-safe``, ``test-scrub``, ``test-upset``,
        ``test-upset-doubles``, ``recorderror``, ``fetcherror``, ``random1`` to
-       ``random3`` (``SCRUB_IRQ_STATUS`` at ``irq_o``)
+       ``random3`` (``SCRUB_IRQ_STATUS`` at ``irq_o``), ``bchlimit``, ``ldpclimit`` and
+       ``ladderlimit`` (record bits of ``IRQ_STATUS`` at ``irq_o``)
      -
    * - Quotas, reserves, engine masks, valid matchings
      - ``test-llr``, ``test-match``, ``make formal``, invariant checker, ``quota``,
-       ``isolation``, ``fullpool``, ``softquota``
+       ``isolation``, ``fullpool``, ``softquota``, ``modemask`` (mask and quota changed
+       under traffic), ``modereserve`` (reserve raised with every buffer held)
      -
    * - Code table reload, ``PSLVERR`` while an engine holds a codeword
      - ``tablereload``, ``tablequiesce``, ``test-regs``, ``test-upset-doubles``
@@ -636,14 +838,16 @@ yet.
      -
    * - Patrol walk, budget, result counters, refresh queue, SRAM scrub passes
      - ``test-scrub``, ``scrub-playback``, ``random1`` to ``random3`` (refresh requests
-       of host reads)
+       of host reads), ``refreshfull`` (a full queue, dropped requests and
+       ``SCRUB_IRQ_STATUS[1]`` at ``irq_o``)
      -
    * - Reset: quiet ports, reset in each AXI phase and soft-sense point, access in the
        first cycle after
      - ``quiet_in_reset`` in every run, ``reset``, ``resetsoft``, ``test-regs``
      -
    * - Quiesce, reset of the block alone, resume, idle held by a waiting record
-     - ``quiesce``, ``mix1`` to ``mix3``, ``quiescefull``, ``waitquiesce``, ``waitreset``
+     - ``quiesce``, ``mix1`` to ``mix3``, ``quiescefull``, ``waitquiesce``, ``waitreset``,
+       ``quiescegap`` (quiesce while an issued read waits to be presented)
      -
    * - One completion per descriptor, in order
      - invariant checker and record checks of every top-level run
@@ -655,6 +859,107 @@ yet.
    * - Throughput, isolation and matching targets
      - ``throughput``, ``isolation``, ``test-match``, ``match-top``
      -
+
+Throughput judging
+------------------
+
+The throughput target counts corrected user bits, 16,384 for every sector written.
+``make throughput`` judges each run after start-up, from the first completion record
+at the AXI port to the last. It counts the sectors after the first, at 16,384 bits
+each, over the cycles between the two records. The figure from the first doorbell is
+printed beside it and is not judged.
+
+Records leave in order within a partition, while sector writes leave as their decodes
+end. Every partition's descriptors are spread over all eight channels, and on each
+channel a partition's first read waits behind the first reads of the others, so the
+last partition delivers its first record about 35,000 cycles after reset. Until then
+the engines run at full load and most decoded sectors wait for their records. In both
+playback runs only 11 records leave in the first 24,585 cycles, while the engines end
+72 and 67 host decodes, and from then on about 30 to 55 decoded sectors wait for their
+records at any time. The span of ``make throughput`` ends with its last record, so it
+contains both this fill and the drain that balances it.
+
+A budget window closes in mid-run, with the fill or the drain but rarely both, so
+``make scrub-playback`` judges each window in sector data instead. A window is judged
+from the later of the first record and its opening edge to the earlier of its closing
+edge and the end of streaming, which is the last host read of the first channel to run
+out. After that, not every channel streams, which the target's conditions require. The
+window's figure is its sector write beats, counted in the cycle of their burst's write
+address at 16,384 user bits per 129 beats, over those cycles, and it must reach 47 bits
+per cycle. A window that lies wholly after the
+end of streaming is printed as not judged. The run also prints every window's records
+from the first record and its whole-run figures after start-up and from the first
+doorbell, none of them judged. ``make throughput`` prints its sector data on the same
+rule beside its judged figure.
+
+The breakdown below comes from the bins of 8,192 cycles that both runs print. Engine
+cycles are taken from each engine's busy output and the context of its job, and a
+decode counts in the bin of its usage report.
+
+.. list-table:: Host and patrol load in budget window 0
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - ``throughput8``
+     - ``scrub``
+     - ``scrub``, 64 reads per channel
+   * - Records, and host decodes ended
+     - 192 and 192
+     - 159 and 214
+     - 162 and 215
+   * - Engine cycles with host, patrol and no decode
+     - 83.9%, 0% and 16.1%
+     - 86.1%, 6.5% and 7.5%
+     - 86.0%, 6.6% and 7.5%
+   * - Engine cycles without a decode in each of bins 1 to 5
+     - 0.1%
+     - 0.1% to 0.7%
+     - 0.1% to 0.7%
+   * - Records in bins 1 and 2, and host decodes ended
+     - 9 and 64
+     - 10 and 62
+     - 15 and 61
+   * - Patrol decodes and bookings
+     - none
+     - 22 and 28
+     - 22 and 28
+
+Window 0 therefore holds the same fill as ``make throughput``, which also starts at the
+first record, and patrol does not starve playback in it. Patrol took 6.5% of its engine
+cycles, where eight budgets of 8,192 cycles allow 25%, and the engines stood idle in
+0.1% to 0.7% of the cycles of each of bins 1 to 7. Each of partitions 0 to 6 books at
+most two steps from a fresh budget, because a hard step books 6,784 cycles and returns
+most of them only when its decode ends. In the longer run, whose window 1 streams
+throughout with the carried balance, patrol took 10.7% of that window's engine cycles.
+
+Of the figures below, only the sector data of the ``scrub`` windows is judged by the
+rule above, and ``throughput8`` is judged in records.
+
+.. list-table:: Window figures in corrected user bits per cycle
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run and window
+     - Records from the first record
+     - Sector data
+     - Make target
+   * - ``throughput8``, whole run
+     - 62.1
+     - 63.5
+     - ``make throughput``
+   * - ``scrub``, window 0
+     - 45.0
+     - 59.7
+     - ``make scrub-playback``
+   * - ``scrub``, window 1
+     - 61.1
+     - not judged, streaming ended at cycle 64,929
+     - ``make scrub-playback``
+   * - ``scrub`` at 64 reads per channel, windows 0, 1 and 2
+     - 45.9, 60.0 and 53.0
+     - 59.9, 56.5 and 60.4
+     - outside ``make test``
 
 Invariants inside the block
 ---------------------------
@@ -842,13 +1147,21 @@ every engine decodes. Scenario ``upset<seed>`` of ``model/write_top_vectors.py``
 eight partitions, each of which stops its hard step after eight iterations and has no
 retry. Descriptor ``n`` belongs to partition ``n mod 8`` and reads channel
 ``(n + n / 32) mod 8``, so every round of eight descriptors reads each channel once and
-a partition stays on one channel for four rounds. Seven descriptors in eight read a die
-of a slow class (noise spread 780), fail the hard step and go to a soft step at offset 0
-that converges in about five iterations. The rest read a good die and pass the hard
-step. Soft reads therefore come from every partition and on every channel, which the
-merge planes and plane 1 of the codeword buffers need, because only soft reads write
-them. Every record and sector is checked against the model as it retires, so a trial
+a partition stays on one channel for four rounds. After the first two rounds, seven
+descriptors in eight read a die of a slow class (noise spread 780), fail the hard step
+and go to a soft step at offset 0 that converges in about five iterations. The rest
+read a good die and pass the hard step. Soft reads therefore come from every partition
+and on every channel, which the merge planes and plane 1 of the codeword buffers need,
+because only soft reads write them. Every record and sector is checked against the model as it retires, so a trial
 that corrupts data fails there.
+
+The first two rounds read good dies only. A BCH decoder takes slot 1 of its sector
+buffer (its second 129 words) only while slot 0 is busy, and the BCH arbiter gives
+decoder 1 a sector only while decoder 0 is busy or not ready. The scattered good reads
+of later rounds seldom bring three or four sectors to the decoders at once, so slot 1 of
+decoder 1 is rarely written. The sixteen hard decodes at the start reach the decoders
+together and fill both slots of both, while the trials on the sector buffers, which
+start with the traffic, wait for a read.
 
 A read binds the lowest free codeword buffer at the first beat of its data, so buffer
 ``b`` is written only while ``b`` others are held. The long hard step and the soft step
@@ -874,9 +1187,10 @@ bits by hierarchical name (``dv/top/tb_upset_dpi.cpp``). Only ``copy_q`` of
 ``pgh_tmr_copy``, ``d_i`` of ``pgh_tmr_reg`` and ``words_q`` of the two array modules
 are made public, for reading through VPI, in ``dv/top/tb_upset_public.vlt``, and the
 flips are written through the writers that ``dv/top/pgh_upset_*_writer*.sv`` bind into the
-copy and array modules. The product itself has no injection switch. A flip is made at
-a falling clock edge, so it is seen by the next rising edge. Every count is read over
-APB from the safety window.
+copy and array modules. The writer of a two-port array also reports the word that the
+array reads at the next rising edge. The product itself has no injection switch. A flip
+is made at a falling clock edge, so it is seen by the next rising edge. Every count is
+read over APB from the safety window.
 
 The register trials run beside the RAM trials. A register trial checks only the TMR
 counters and ``SAFE_IRQ_STATUS[0]``, and a RAM trial only the RAM counters and
@@ -915,7 +1229,21 @@ counters is still found by the next check of those counters.
        the pass bound of "SRAM scrub schedule". The word must then be written back
        within 64 cycles of the count, except in a code table, which is allowed 20,000
        cycles because it writes back only in a cycle without a table read. Every other
-       array must count within 100,000 cycles (``+upset_window``). Counts are read
+       array must count within 100,000 cycles (``+upset_window``). Codeword
+       buffer ``b`` is bound only while ``b`` others are held, and its plane 1 is
+       written only by soft reads. An error in a buffer is therefore held past that window until an
+       engine load of the buffer that reads the plane (a soft load for plane 1),
+       commanded after the error was put in, has ended, or for at most 400,000 cycles
+       (``+upset_plane_window``). It is judged then, and a trial that no such load has
+       read fails. An error in a BCH sector buffer is held past the window in the same
+       way until a read of the array meets it, or for at most 400,000 cycles
+       (``+upset_read_window``), and a trial that no read has met fails. The reads are
+       seen at the read port of the array, which the array's writer reports at each
+       falling edge, and a read in the cycle of a write of the word takes the old word,
+       as the wrapper promises. A word that is written before any read gets its error
+       again, as in every array that is not scrubbed, so the write neither ends the
+       trial nor draws a new one. An error that no read has met when a trial ends is
+       removed and printed as removed afterwards. Counts are read
        every 8 cycles (``+upset_poll``), and a source's count is judged and cleared 64
        cycles after its error is removed. When the last array is done, every
        ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` must read 0 and
@@ -982,9 +1310,15 @@ Each trial reads the counters before its flip and expects them at zero, so an ev
 that no flip caused also fails. Each trial and each array must start before the last
 descriptor completes. The seed of a run chooses its vectors and, through
 ``+verilator+seed``, the registers, copies, bits, words and arrays that the testbench
-draws. The plusarg ``+upset_kinds`` takes a comma-separated list of ``registers``,
-``singles`` and ``doubles``, and ``arrays`` stands for the last two and ``all`` (the
-default) for all three. The flip after reset is made and checked in every run. With
+draws. The AXI memory and NAND channel models seed ``$urandom`` with fixed values at
+time 0, which would start the testbench's process from the same random state on every
+seed. The upset run therefore reseeds that process with ``process::self().srandom``
+from the run's seed before the flip after reset, and prints the seed it used. Verilator
+applies the last ``+verilator+seed`` argument while ``$value$plusargs`` returns the
+first, so ``upset_run_seed`` in ``dv/top/tb_upset_dpi.cpp`` reads it from the command
+line through VPI. The models keep their own stream. The plusarg ``+upset_kinds``
+takes a comma-separated list of ``registers``, ``singles`` and ``doubles``, and
+``arrays`` stands for the last two and ``all`` (the default) for all three. The flip after reset is made and checked in every run. With
 ``+upset_shards=2``, the arrays of each RAM source alternate between the two seeds, and
 the first array goes to the first seed on every other source, so that the slow planes
 are shared out as well.
@@ -1001,10 +1335,9 @@ are shared out as well.
        the arrays (``+upset_kinds=registers,singles``, ``+upset_shards=2``), so that
        each of the 103 arrays is covered once. Failures of the known issues named in
        ``UPSET_KNOWN_ISSUES`` print a ``KNOWN ISSUE`` line and a closing count instead
-       of failing the run. The list holds ``upper_buffers``, the single-bit trials of
-       codeword buffers 8 to 15, because the traffic binds those buffers only while the
-       pool is nearly full, and a trial on a plane that only soft reads write can end
-       its window unread.
+       of failing the run. The list is empty. It held ``upper_buffers``, the single-bit
+       trials of codeword buffers 8 to 15, until the trials on the codeword buffers were
+       held open for a load of their plane.
    * - ``upset-full``
      - Seeds 3 to 10, 512 descriptors and 250 register flips each, every array and
        kind in every seed. Not part of ``make test``.
@@ -1019,11 +1352,11 @@ are shared out as well.
        every seed. Not part of ``make test``. Seed 2 of ``test-upset-doubles`` used
        about 180 descriptors for its eight kinds, so 320 would not last for all 15.
 
-The last ``make test-upset`` passed with 7,750 checks and no known-issue failure, on
-the merged design with 536 TMR registers and 103 arrays. Its two simulations took 231
-and 242 CPU-seconds side by side on a machine loaded with other jobs (116 and 113 in an
-earlier run on a quieter machine), about 100,000 cycles each, and the vectors of both
-seeds 84 CPU-seconds. The results are below.
+The last ``make test-upset`` passed with 7,681 checks and an empty known-issue list, on
+the design as it lands with 643 TMR registers and 103 arrays, with each run drawing its
+trials from its own seed. Its two simulations took 54 and 65 CPU-seconds side by side
+(104,000 and 134,000 cycles), and the make took 80 seconds of wall time. The results are
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1032,25 +1365,30 @@ seeds 84 CPU-seconds. The results are below.
    * - Check
      - Result
    * - Register flips (200, and 2 after reset)
-     - every one counted once in its own source and nowhere else, 54 and 46 of 100 met
+     - every one counted once in its own source and nowhere else, 66 and 69 of 100 met
        a transition in seeds 1 and 2, and each copy was flipped 33 or 34 times
    * - Single-bit errors counted in their own source only, data unchanged
-     - 103 of 103 arrays, half of them within 4,100 cycles and 90% within 17,400
+     - 103 of 103 arrays, half of them within 3,900 cycles and 90% within 34,700
    * - Arrays that depend on soft reads
-     - the merge planes within 11,400 to 13,900 cycles, plane 1 of the codeword
-       buffers within 12,500 to 23,900 cycles, the last being buffers 14 and 15
+     - the merge planes within 22,400 to 41,400 cycles, plane 1 of the codeword
+       buffers within 25,700 to 67,000 cycles, the last being buffer 10. No trial was
+       held past its 100,000-cycle window
+   * - BCH sector buffers
+     - decoder 0 in word 255 (seed 1) and decoder 1 in word 105 (seed 2), each met by
+       one read and counted within 4,350 cycles
    * - Hard-decision banks
-     - within 1,000 to 33,200 cycles
+     - within 2,800 to 5,900 cycles
    * - Scrubbed words written back
      - every one within its limit
    * - Traffic
-     - ran until the last trial ended, with 130 and 131 of 256 descriptors left
-       unpublished
+     - ran until the last trial ended, with 140 and 130 of 256 descriptors left
+       unpublished. Every codeword buffer took 4 to 23 loads over a run, of them 1 to
+       12 soft loads
 
-``make upset-full`` was run for seeds 3 and 4 only (``UPSET_FULL_SEEDS="3 4"``), on the
-earlier traffic in which a partition moved to the next channel every round, and stopped
-after 16 CPU-minutes per seed, at about 910,000 cycles. It has not been run on the
-present traffic. The results are below.
+The last ``make upset-full`` ran seeds 3 to 10 two at a time, each seed drawing its own
+trials, on the traffic that starts with two rounds of good dies. It took 2,273
+CPU-seconds and 35 minutes of wall time on a machine shared with other jobs, and it
+ended with 82,872 checks passed and 0 failed. The results are below.
 
 .. list-table::
    :header-rows: 1
@@ -1059,19 +1397,38 @@ present traffic. The results are below.
    * - Check
      - Result
    * - Register flips (250 per seed)
-     - every one counted once in its own source and nowhere else, 28 (11%) and 17 (6%)
-       met a transition, so seed 4 fails the 10% rule
+     - every one counted once in its own source and nowhere else, 50% to 61% met a
+       transition
    * - Single-bit errors
-     - 99 and 98 of 103 arrays. Plane 1 of codeword buffers 12, 14 and 15 (seed 3) and
-       13, 14 and 15 (seed 4) missed, and after them plane 0 of buffer 15 (seed 3) and
-       of buffers 14 and 15 (seed 4) was not written within 100,000 cycles
+     - 103 of 103 arrays on every seed, half of them within 3,900 cycles and 90% within
+       37,500
+   * - Codeword buffers
+     - every trial counted. One, on plane 1 of buffer 6 (seed 9), was held past its
+       window for a soft load and counted after 122,000 cycles. Every buffer took at
+       least one soft load on every seed
+   * - BCH sector buffers
+     - every trial was met by a read and counted within 3,932 to 4,320 cycles. Of the
+       16 errors, 13 lay in slot 1, among them words 197, 251, 224, 156 and 140 of
+       decoder 1 on seeds 3, 4, 5, 8 and 10
    * - Double-bit errors
-     - not judged. The 320 descriptors ran out during the first trial (ladder queue
-       links, from cycle 203,000), so no later trial ran under traffic and every one
-       failed
+     - 15 of 15 kinds on every seed
 
-The ``make test-upset-doubles`` run on the traffic that the trials were written for,
-before ``test-upset`` moved to soft reads with four-entry rings, passed with 2,563
+On the earlier traffic, whose first two rounds read slow dies like the rest, the same
+run failed the trial on the sector buffer of decoder 1 on seeds 3, 4, 5, 8 and 10, which
+counted no corrected error within 100,000 cycles. Each of those errors was put in once
+and never written over, and every one lay in slot 1 of decoder 1. With the trial held
+for a read on that traffic, seeds 3 and 4 counted after 225,339 and 387,801 cycles, the
+second close to the bound of 400,000.
+
+The last ``make test-upset-doubles``, on the traffic that starts with two rounds of good
+dies, passed with 2,416 checks and 0 failed. Seed 1 counted its 7 kinds and seed 2 its
+8, in 79 and 120 CPU-seconds side by side (2 minutes 46 seconds of wall time). Seed 2
+drew the code table of engine 1, which was loaded again after its fault. The last
+``make upset-doubles-full`` on the same traffic passed with 9,547 checks and 0 failed,
+every seed counting 15 of 15 kinds, in 746 CPU-seconds with two seeds at a time.
+
+An earlier ``make test-upset-doubles`` run on the traffic that the trials were written
+for, before ``test-upset`` moved to soft reads with four-entry rings, passed with 2,563
 checks and two known issues, since fixed (``double_finish``, a rule that the interface
 specification now states, and ``double_admission``, fixed in the completion unit). It
 took 9.9 CPU-minutes on a machine shared with other jobs, 4.8 for seed 1 (325,000
@@ -1405,6 +1762,19 @@ The run was read for untested behaviour in the safety, scrub, register, completi
 ladder units and in the SECDED and RAM wrapper code, and two cases were added to the
 unit testbenches.
 
+The last ``.ci/run`` left one more point unreached, the matcher's rank for a partition
+credited at or above its cap (``pgh_match.sv`` lines 358 to 360). These lines can be
+reached and are not excluded. A round credits only the partitions that were below their
+cap at the previous slot, and a deficit only falls between slots, so a partition takes
+these lines only when its cap falls between two slots, that is when its weight is
+lowered. The round then leaves the deficit where it is, as the engine scheduling chapter
+describes. In the block a weight changes only by an apply, which waits until the
+partition has no context in flight. The partition must therefore drain, apply and hold a
+context again within one decision slot, and no top-level test does that. The rules run
+of ``test-match``, in the last row below, reaches the lines, and ``test-match`` alone
+covers every line and branch of ``pgh_match``, ``pgh_match_core`` and
+``pgh_match_argmax`` after the exclusions.
+
 .. list-table:: Cases added for unreached points
    :header-rows: 1
    :widths: 25 75
@@ -1422,6 +1792,12 @@ unit testbenches.
        error. The read must complete with status memory error and no refresh request,
        with its raw sector already streamed, while a second read of the partition posts
        its own request
+   * - ``test-match``, rules run
+     - Partition 2 holds 3,872 cycles of credit below its cap of 23,040 when its weight
+       drops from 15 to 1 in a slot that ends a round, and it gets the weight back a slot
+       later. The new cap is 1,536, so the model keeps the deficit at 3,872 and caps the
+       partition, and the RTL must give the same ranks. The vector generator fails when
+       the run has no such round
 
 Cover points
 ~~~~~~~~~~~~
@@ -1535,6 +1911,9 @@ sets and ignores them, because the netlist was built with those values.
    * - ``make gate-top-<unit>``
      - the top-level testbench on ``smoke``, with that unit's netlist in place of its
        RTL (``GATE_TOP_TEST=throughput8`` runs that scenario instead)
+   * - ``make gate-top-rest``
+     - the same test with every unit of ``SYNTH_UNITS_pgh_top`` as a netlist and the
+       four engines in RTL
    * - ``make gate-reset``, ``make gate-top``
      - both reset runs, and ``gate-top-<unit>`` for the engine and every unit
 
@@ -1562,9 +1941,14 @@ Top-level test on netlists
 
 ``gate-top-<unit>`` builds the top-level testbench with Verilator, leaves out the
 unit's RTL module and compiles its netlist with the cell models and the macro models
-instead. Verilator does not drive the delayed copies of the cell inputs that the
-timing checks of the cell models declare, so the build uses a copy of the cell models
-in which each delayed net is the input itself.
+instead. ``gate-top-rest`` does the same for every unit of ``SYNTH_UNITS_pgh_top`` at
+once and keeps the four engines in RTL. Each target prints the peak memory and the
+time of its Verilator run, which ``/usr/bin/time`` records in
+``build/synth/gate/top_<run>/verilate.time``, and then the result line of ``smoke``.
+
+Verilator does not drive the delayed copies of the cell inputs that the timing checks
+of the cell models declare, so the build uses a copy of the cell models in which each
+delayed net is the input itself.
 
 Verilator 5.052 also evaluates the sequential UDPs of the cell models wrongly. A flop
 that must rise at a clock edge stays low when its data input falls at that same edge,
@@ -1572,19 +1956,37 @@ which is what happens behind any flop that held a one for a single cycle. A chai
 ``sg13g2_dfrbpq_1`` cells loses such a pulse at every stage, and ``make gate-flops``
 with the PDK's UDPs fails 499 of its 500 cycles. The copy of the cell models therefore
 instantiates the plain flops and latches of ``syn/gate_flops.sv`` in place of the
-storage UDPs, and ``make gate-flops`` must pass before a top-level build starts. Icarus
+storage UDPs, and ``make gate-flops`` must pass before a top-level build starts. Each
+flop takes the ``RESET_B`` input of its cell, so that the flops on one reset net share
+one Verilator trigger instead of one each behind the inverter of their cell. Icarus
 Verilog runs the reset check with the PDK's UDPs unchanged, because it evaluates them
 correctly (the same chain passes there).
 
-The build defines ``PGH_GATE_LEVEL``,
-which removes the testbench's few references into the units and fails every test other
-than ``smoke`` and ``throughput<n>``. Verilator is a two-state simulator, so this test
-checks function and not X.
+The build defines ``PGH_GATE_LEVEL``, which removes the testbench's references into
+the units and fails every test other than ``smoke`` and ``throughput<n>``. ``smoke``
+then checks from the ports of ``pgh_top``, the AXI memory model and the invariant
+checker, which is bound into the RTL of ``pgh_top`` and watches only the connections
+between its units. The build also takes the upset writers of the RTL build, because
+the upset helper of the testbench calls them, although no upset test runs. Verilator
+is a two-state simulator, so this test checks function and not X.
 
-A build of the whole top with every netlist was not tried. One build of the top-level
-testbench with the RTL takes about 7 GB and 20 CPU-minutes, and the netlists hold about
-1.6 million cells with four engines, so each unit is run on its own. A unit that is not
-named in the results below has not been run.
+Shared netlist modules
+~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/gate_unit.py`` marks each wrapper ``no_inline_module``, so Verilator keeps each
+unit's netlist in one module of its own. The four engines share one engine netlist
+module, and the two BCH decoders share the netlist of the first. Note that this saves
+less memory than the shared module suggests. Verilator reads and optimizes the module
+once, but the Verilator run of ``gate-top-pgh_ldpc`` then grew from 4.8 GB to past
+14 GB, about what a copy of the engine's 238,977 cells for each of the four instances
+would take. That build needs more memory than a shared 24 GB machine can give it.
+
+The eight channel ports do not share a module. Synthesis keeps ``pgh_chan`` as one
+unit and flattens its eight ``pgh_chan_port`` instances into it, each with TMR copies
+of its own, so the netlist of ``pgh_chan`` holds eight copies of the port logic
+(47,163 cells in all). Its Verilator run peaked at 1.8 GB in 2.5 minutes, against
+1.2 GB in 1.3 to 1.6 minutes for the three smallest units, so the channel unit with its
+eight copies adds about 0.6 GB and one minute to the Verilator run.
 
 Results
 ~~~~~~~
@@ -1603,22 +2005,121 @@ below.
        cycles after reset (1,100 samples). The Icarus compile peaked at 7.3 GB, and the
        run took 10 minutes (344 CPU-seconds)
    * - ``make gate-reset-top``
-     - not run. A compile of the engine netlist alone with the same command, run by hand,
-       peaked at 2.6 GB, so the four engines and the rest of the top need about 18 GB,
-       more than the shared machine had free
-   * - ``make gate-flops``
-     - passed, 500 of 500 cycles
-   * - ``make gate-top-pgh_ldpc``
-     - not finished. Built without coverage, Verilator held 5.0 GB for 40 minutes on
-       the four engine netlists inside the RTL top and 15.2 GB after 42 minutes, much as
-       an earlier build with coverage did, and was stopped while still verilating at 43
-       minutes. Neither the C++ compile nor ``smoke`` ran
+     - passed. With the netlists of four engines in place, the 11 control outputs (25
+       bits) of ``pgh_top`` are known in all 100 cycles after reset (1,100 samples).
+       The Icarus compile peaked at 16.4 GB, and the target took 13.5 minutes (648
+       CPU-seconds) with no other build on the machine. It ran on the engine netlist of
+       the design as it lands and on the rest-of-top netlist from before the retirement
+       fix of the completion unit, and it was not run again on the netlist with that fix
    * - ``make gate-reset-units``
      - passed. All 13 netlists leave reset with their 76 control outputs (157 bits)
        known in all 100 cycles (7,600 samples). The Icarus compile peaked at 9.5 GB,
        and the target took 9 minutes (487 CPU-seconds)
-   * - ``make gate-top-<unit>`` for the units of ``pgh_top``
-     - not run on these netlists
+   * - ``make gate-flops``
+     - passed, 500 of 500 cycles
+
+The top-level runs on the netlists are below. Every one ran ``smoke`` (6 descriptors)
+without coverage on a machine shared with layout runs, so the times are wall-clock
+times under load. The target time covers the Verilator run, the C++ compile with
+``make -j2``, the run, and the flop check where it ran again. They used the
+rest-of-top netlist from before the retirement fix of the completion unit, except the
+last row, which ran ``gate-top-pgh_cpl`` again on the netlist of the design as it lands.
+
+.. list-table:: Top-level ``smoke`` on the netlists
+   :header-rows: 1
+   :widths: 28 20 14 14 24
+
+   * - Target
+     - Result
+     - Verilator peak
+     - Verilator time (min:s)
+     - Target time (min:s)
+   * - ``make gate-top-pgh_rst_sync``
+     - 63 passed, 0 failed
+     - 1.2 GB
+     - 1:23
+     - 7:55
+   * - ``make gate-top-pgh_bch_arb``
+     - 63 passed, 0 failed
+     - 1.2 GB
+     - 1:16
+     - 7:50
+   * - ``make gate-top-pgh_apb_split``
+     - 63 passed, 0 failed
+     - 1.2 GB
+     - 1:33
+     - 6:11
+   * - ``make gate-top-pgh_safe``
+     - 63 passed, 0 failed
+     - 1.3 GB
+     - 1:31
+     - 7:59
+   * - ``make gate-top-pgh_scrub``
+     - 63 passed, 0 failed
+     - 1.7 GB
+     - 2:37
+     - 8:24
+   * - ``make gate-top-pgh_bch``
+     - 63 passed, 0 failed
+     - 1.7 GB
+     - 2:30
+     - 11:07
+   * - ``make gate-top-pgh_cpl``
+     - 63 passed, 0 failed
+     - 1.8 GB
+     - 2:53
+     - 11:37
+   * - ``make gate-top-pgh_chan``
+     - 63 passed, 0 failed
+     - 1.8 GB
+     - 2:28
+     - 8:43
+   * - ``make gate-top-pgh_match``
+     - 63 passed, 0 failed
+     - 2.8 GB
+     - 3:51
+     - 11:27
+   * - ``make gate-top-pgh_ladder``
+     - 63 passed, 0 failed
+     - 3.3 GB
+     - 4:36
+     - 11:51
+   * - ``make gate-top-pgh_llr``
+     - 63 passed, 0 failed
+     - 3.5 GB
+     - 7:12
+     - 15:25
+   * - ``make gate-top-pgh_regs``
+     - 63 passed, 0 failed
+     - 4.0 GB
+     - 6:38
+     - 16:02
+   * - ``make gate-top-pgh_ldpc``
+     - stopped while verilating, no result line
+     - 14.3 GB
+     - 20:26
+     - 20:26
+   * - ``make gate-top-rest``
+     - stopped while verilating, no result line
+     - 7.2 GB
+     - 27:23
+     - 27:23
+   * - ``make gate-top-pgh_cpl``, design as it lands
+     - 63 passed, 0 failed
+     - 2.0 GB
+     - 3:31
+     - not timed
+
+The runs of ``pgh_rst_sync``, ``pgh_bch_arb``, ``pgh_apb_split`` and ``pgh_chan`` were
+made while each flop model still took the inverted reset of its cell. Both Verilator
+runs that did not finish were stopped, so their figures are those at the stop. The run
+of ``gate-top-pgh_ldpc`` held 4.8 GB for about 15 CPU-minutes, then rose to 14.3 GB
+within three more and was still rising when it was stopped, before the shared machine
+ran out of memory. The run of ``gate-top-rest``, with the 634,675 cells of the twelve
+unit netlists (the BCH decoder counted once), held 7.2 GB for 26 CPU-minutes and was
+stopped at the end of the time given to these runs. Neither reached
+its C++ compile, so ``smoke`` has not run with the engine netlist or with every unit of
+the top at once.
 
 The results on earlier netlists are below. Those are the netlists of the
 ``make synth-pgh_top`` and ``make synth-pgh_ldpc`` runs on the commit of the fixes named
@@ -1653,15 +2154,3 @@ in the first row.
      - not run on these netlists. An earlier Icarus compile of the top with four
        engines held 10.7 GB after 12 minutes and was stopped, so that the other checks
        had memory
-   * - ``make gate-top-<unit>``
-     - not run with the corrected flop models. The build of ``gate-top-pgh_cpl`` was
-       stopped while verilating after 17 minutes, because the three cores shared by the
-       checks gave it about a fifth of a core. The earlier results of this target
-       (``smoke`` passed for ``pgh_safe`` and ``pgh_bch_arb`` and failed for
-       ``pgh_cpl`` with 34 checks passed and 22 failed) were taken with the PDK's UDPs
-       and do not count. The failure of ``pgh_cpl`` is put down to the lost pulses,
-       because the completion unit passes one-cycle grants and replies from flop to
-       flop, but ``smoke`` has not been run on its netlist since
-   * - ``make gate-top-pgh_ldpc``
-     - not run. An earlier build held 15.6 GB after 40 minutes of verilating the engine
-       netlist and was stopped, because the machine ran short of memory

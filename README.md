@@ -52,50 +52,52 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Patrol scrub (`pgh_scrub`): patrol reads under a per-partition engine budget, refresh queue with merging by block, SRAM scrub pacing and pass counts | built, checked against the model |
 | Safety unit (`pgh_safe`): a saturating counter per TMR source and per RAM, first uncorrectable error, safety interrupts | built, checked against a counter model in its testbench |
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
-| Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce | built |
+| Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce, schedule, reserve, region and ring settings changed under traffic, with an apply pending across a disable and a quiesce (`make test-top-modes`), and cases at the limits of the BCH correction, the iteration limit, the ladder and the refresh queue (`make test-top-limits`), all also in `make test-top` | built |
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (103 of 103 counted in the last run of `make test-upset`) and the double-bit trials of every RAM kind in `make test` |
-| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists meet 64 MHz before placement (engine 0.914 ns, rest of the top 0.078 ns), run before the lone partition rule of the matcher, which `make synth-pgh_match` timed alone |
+| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists of the design as it lands meet 64 MHz before placement (engine 0.825 ns, rest of the top 1.575 ns) |
 | Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven, in CI |
-| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.7% of lines and 99.8% of branches, see the measured results | `make coverage-report` |
+| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.0% of lines and 99.7% of branches, see the measured results | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
 | Channel faults: tagged requests, a per-channel response timeout (`CHAN_TIMEOUT`), framing by the last flag or the beat count, `CHANNEL_FAULT` counters and `SAFE_IRQ` bit 3 | built, `chanfault` checks seven faulty channels beside a clean one |
-| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, `pgh_safe`, three small units and thirteen blocks routed clean, `pgh_llr_load` stopped at pin placement, seven blocks and the ladder and register file not laid out, see the known issues |
+| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, `pgh_safe`, `pgh_regs`, three small units and seventeen blocks routed clean, `pgh_ladder` routed with a setup failure on its second attempt, four blocks without a routed result, see the known issues |
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 64.0 (58.5) | `make throughput` |
-| The same, one partition | at least 47 | 63.6 (58.5) | `make throughput` |
-| The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in every budget window between the first and the last completion (lowest window; after start-up and overall in parentheses) | at least 47 in every window | 48.8 in window 0 and 61.5 in window 1 (52.4 and 48.8) | `make scrub-playback` |
-| Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 8,375 (partition 4) and 9,325 (partition 7) at most | `make scrub-playback` |
+| Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 62.1 (57.2) | `make throughput` |
+| The same, one partition | at least 47 | 63.7 (58.6) | `make throughput` |
+| The same two runs in sector data from the first completion to the end of streaming, the rule of `make scrub-playback`, for comparison | none, not judged | 63.5 with eight partitions and 63.0 with one | `make throughput` |
+| The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in sector data in every budget window from the first completion to the end of streaming on every channel (verification chapter, section Throughput judging; lowest judged window, then the records of each window from the first completion, and after start-up and overall, in parentheses) | at least 47 in every window | 59.7 in window 0 (cycles 8,082 to 64,929), and window 1 not judged because channel 3 took its last host read at cycle 64,929 (records 45.0 and 61.1, not judged; 50.0 and 47.0) | `make scrub-playback` |
+| Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 9,573 engine cycles by the usage reports and 9,325 table words at the ports at most, both partition 7, from the last `.ci/run` | `make scrub-playback` |
 | Refresh queue after partition 7's pass over its 24 codewords (damaged die, planted BCH errors, erased tails) | the model's queue | 3 of 3 entries in the model's order, with reasons 7, 2 and 3 merged from 2, 2 and 4 requests | `make scrub-playback` |
-| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 95.1% (partition 4, window 5, met in the last run; an earlier run gave 97.0% and an earlier design 91.5%, and the sequencer models share one random stream, so the figure is one sample) | `make isolation` |
+| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 96.6% (partition 4, window 5, met in the last `.ci/run`; earlier runs gave 95.1% and 97.0% and an earlier design 91.5%, and the sequencer models share one random stream, so the figure is one sample) | `make isolation` |
 | The same over 40 judged windows on each of two vector seeds | at least 95% | missed on the design as it lands: seed 1 91.5% (partition 4, window 23), seed 2 94.2% (partition 4, window 27), every other partition at 98.8% or more, 40 of 40 windows judged in each, every other check passed (13,540 and 13,547, 232 and 234 CPU-seconds). The design before the lone partition rule gave 96.8% and 86.9% | `make isolation-long` |
-| The same in the system model of the scheduler, seeds 1 to 5 | at least 95% | 98.3% (partition 3, seed 4) with the rules built, and 97.4% or more in each of the five scenarios (equal weights 98.5%, engine mask 98.4%, idle and back 97.4%, weight change 98.6%). Driven from the vectors of the top-level runs instead, it gives 84.9% (partition 4, window 1) against 95.1% for `isolation` and 65.8% (partition 5, window 23) against 62.4% for `isolation_weight`, with single windows up to 21.5 points apart. It misses the one-point and two-point agreement with the top level (`make isolation-model`) | `python3 model/simulate_isolation.py` |
+| The same in the system model of the scheduler, seeds 1 to 5 | at least 95% | 98.3% (partition 3, seed 4) with the rules built, and 97.4% or more in each of the five scenarios (equal weights 98.5%, engine mask 98.4%, idle and back 97.4%, weight change 98.6%). Driven from the vectors of the top-level runs instead, with the retirement time traced at the top level, it gives 92.3% (partition 4, window 5) against 96.6% for `isolation`, with single windows up to 9.2 points apart, and 89.6% in the one window it judges of `isolation_weight`, against 59.9%. It misses the one-point and two-point agreement with the top level (`make isolation-model`) | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,310 of 1,310, of which 22 have two possible pairs and the rest one), and every one of the 54,509 slots accepts exactly the model's engines | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
-| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 98.8% of 1,631 lines and 99.7% of 1,060 branches, and every bin of the 15 test-plan cover points hit, from the last `.ci/run`, in which every top-level run passed. Not reached: the size functions of the ladder package, which run only at elaboration, and the matcher's rank for a partition at its credit cap in a round that credits it (`build/coverage/uncovered.txt`) | `make coverage-report` |
+| Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.0% of 1,636 lines and 99.7% of 1,064 branches, and every bin of the 15 test-plan cover points hit, from the last `.ci/run`, in which every top-level run passed. That run left 20 points unreached (`build/coverage/uncovered.txt`): the size and mask functions of the ladder package, the RAM arrays and the top level, which run only at elaboration, and the branch of the register unit's check that two enabled partitions share a context, which the apply and enable rules keep from happening. The matcher's rank for a partition credited at or above its cap is reached by the rules run of `make test-match` | `make coverage-report` |
 | Formal property sets | every task proven | 7 of 7 sets proven (k-induction, depths in the formal chapter) | `make formal` |
 | Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (922 bindings, 922 loads and 884 records checked in `isolation` alone) | `make test` |
+| Top-level limit cases: eight and nine BCH errors at the ends of the BCH word, decodes that end at iteration limits 1, 6 and 63 or in their extension, every ladder step to the raw step, the erased threshold, a sector across 4 KiB, twenty refresh requests for a queue of 16 | every record, sector, channel read, `ENGINE_CYCLES`, refresh entry, drop count and interrupt bit equal to the model | `bchlimit` 117, `ldpclimit` 135, `ladderlimit` 141 and `refreshfull` 228 checks passed, 0 failed, in a `make test-top` of 15,244 checks | `make test-top-limits` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
-| Register flips that meet a transition of their register | at least 10% per run | 57% and 49% (seeds 1 and 2) over 633 triplicated registers, measured before the channel fault registers were added, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
-| RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 103 of 103 (seeds 1 and 2) | `make test-upset` |
-| RAM kinds whose double-bit error is counted, raises `irq_o` and the first-error registers, and follows the rule of the RAM source table | every kind | 15 of 15 (7 and 8 over seeds 1 and 2) | `make test-upset-doubles` |
-| The whole upset campaign, 250 register flips and every array and RAM kind on each of seeds 3 to 10, 512 descriptors | every flip and array | 83,077 checks passed and 3 failed. Every register flip was corrected and counted (49% to 66% in a transition), double errors counted in 15 of 15 kinds on every seed, single errors in 103 of 103 arrays on six seeds, 102 on seed 7 and 101 on seed 5. The three trials on plane 1 of buffers 1, 3 and 7 ended their 100,000-cycle window unread (see the known issues) | `make upset-full` |
-| Double-bit trials alone, every RAM kind on each of seeds 3 to 6, 512 descriptors | every kind | 15 of 15 on every seed, 9,051 checks passed, 0 failed | `make upset-doubles-full` |
+| Register flips that meet a transition of their register | at least 10% per run | 67% and 60% (seeds 1 and 2) over 643 triplicated registers, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
+| RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 103 of 103 (seeds 1 and 2), 7,681 checks passed and 0 failed with no known issue listed, 54 and 65 CPU-seconds and 80 seconds of wall time. Every trial on a codeword buffer counted within its 100,000-cycle window, and each trial on a BCH sector buffer within 4,350 cycles | `make test-upset` |
+| RAM kinds whose double-bit error is counted, raises `irq_o` and the first-error registers, and follows the rule of the RAM source table | every kind | 15 of 15 (7 and 8 over seeds 1 and 2), 2,416 checks passed and 0 failed, 79 and 120 CPU-seconds | `make test-upset-doubles` |
+| The whole upset campaign, 250 register flips and every array and RAM kind on each of seeds 3 to 10, 512 descriptors | every flip and array | 82,872 checks passed and 0 failed, 2,273 CPU-seconds and 35 minutes of wall time with two seeds at a time on a loaded machine, each seed drawing its own trials. Every register flip was corrected and counted (50% to 61% in a transition), double errors counted in 15 of 15 kinds and single errors in 103 of 103 arrays on every seed. Every trial on a codeword buffer counted, one of them after its 100,000-cycle window while it waited for a soft load of its plane (122,001 cycles). The 16 trials on the BCH sector buffers, 13 of them in slot 1 (7 in decoder 1), were each met by a read and counted within 3,932 to 4,320 cycles | `make upset-full` |
+| Double-bit trials alone, every RAM kind on each of seeds 3 to 6, 512 descriptors | every kind | 15 of 15 on every seed, 9,547 checks passed, 0 failed, 746 CPU-seconds and 7 minutes of wall time with two seeds at a time | `make upset-doubles-full` |
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
-| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.914 ns (sign RAM to the `ram_event_o` port), 3.113 ns between registers, no failing endpoint | `make synth` |
-| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 1.575 ns, from a ladder context entry to a patrol state copy of the scrub unit, no failing endpoint, on the design as it lands. By unit the worst endpoints keep 1.581 ns in the register file, 2.229 ns in the safety unit, 2.301 ns in the ladder, 3.675 ns in the matcher (0.078 ns before its rank paths were reworked), 4.496 ns in the buffer unit, 4.857 ns in the completion unit and 5.260 ns in the channel ports. 76,779 of 76,779 TMR copy flops kept, 670,940 cells, 33 minutes (`make synth-pgh_top`) | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.825 ns (sign RAM of the check unit to the `ram_event_o` port), 2.937 ns at the worst endpoint inside a block (`u_check`), no failing endpoint, 5,139 of 5,139 TMR copy flops kept, 238,762 cells, 17 minutes with its timing run, on the design as it lands (`make synth-pgh_ldpc`) | `make synth` |
+| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 1.575 ns, from a ladder context entry to a patrol state copy of the scrub unit, no failing endpoint, on the design as it lands. By unit the worst endpoints keep 2.229 ns in the safety unit, 2.372 ns in the ladder, 2.518 ns in the register file, 3.161 ns in the matcher (0.078 ns before its rank paths were reworked), 4.567 ns in the buffer unit, 4.822 ns in the completion unit and 5.260 ns in the channel ports. 77,931 of 77,931 TMR copy flops kept, 680,573 cells, 41 minutes with its timing run on a loaded machine (`make synth-pgh_top`). The slot owner kept beside each completion slot's flags for the retirement fix adds 1,152 copy flops and about 9,400 cells to the completion unit | `make synth` |
 | The matcher alone, a third of the period at its ports, worst path between registers | at least 2 ns | 3.705 ns, from the start index in the slot control through the accept to the load command queue (`u_control`). The rank and estimate snapshots keep 4.120 ns and the booking sums 4.619 ns, where they kept 0.003 ns and 0.995 ns before the ranks were taken from every candidate deficit and the offers priced ahead of the accept. Paths from the input ports now meet with a third of the period taken outside the unit, the worst (0.099 ns) from `config_i` to a value register and 0.293 ns from `in_flight_i`, where they missed by 3.221 ns before. The unit grew from 83,785 to 99,585 cells | `make synth-pgh_match` |
-| Cell and macro area of four engines and the rest of the top, before placement | none given | about 109 mm2 (engine 21.80 mm2 with 238,762 cells, rest of the top 21.40 mm2 with 670,940 cells and 101,273 flip-flops in its last run), of which 80.3 mm2 are SRAM macros | `make synth` |
-| Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_safe` 23,704 cells, 49.9% of 0.706 mm2, setup 0.403 and 6.443 ns, hold 0.569 and 0.169 ns, recovery 0.711 ns, removal 0.491 ns, 0 violations, 123 of 123 TMR copy flops, 139 minutes on three cores. `pgh_rst_sync` 29 cells, setup 9.208 and 9.861 ns, hold 0.777 and 0.263 ns, 6 of 6 copy flops. `pgh_apb_split` 223 cells, setup 3.343 and 4.411 ns, hold 0.579 and 0.356 ns. `pgh_bch_arb` 881 cells, 57.5% of 0.022 mm2, setup 4.320 and 4.793 ns, hold 0.421 and 0.214 ns, recovery 9.003 ns, removal 0.272 ns, 24 of 24 copy flops. With the reset launched from a flop's clock pin, on two cores each: `pgh_cpl_source` 1,134 cells, worst setup 4.567 ns, hold 0.188 ns, removal 0.414 ns, 4 minutes. `pgh_ldpc_control` 2,726 cells, setup 2.905 ns, hold 0.181 ns, removal 0.336 ns, 10 minutes. `pgh_scrub_patrol` 2,778 cells, setup 0.444 ns, hold 0.198 ns, removal 0.418 ns, 11 minutes. `pgh_cpl_retire` 2,996 cells, setup 2.796 ns, hold 0.174 ns, removal 0.400 ns, 9 minutes. `pgh_ldpc_hard` 3,391 cells and 4 macros, setup 1.246 ns, hold 0.171 ns, removal 0.346 ns, 21 minutes. `pgh_ldpc_queue` 3,636 cells and 6 macros, setup 0.125 ns, hold 0.016 ns, removal 0.447 ns, 14 minutes. `pgh_ldpc_input` 4,824 cells and 4 macros, setup 0.515 ns, hold 0.175 ns, removal 0.311 ns, 13 minutes. `pgh_bch_syndrome` 5,118 cells, setup 2.752 ns, hold 0.182 ns, removal 0.411 ns, 9 minutes. `pgh_scrub_refresh` 5,703 cells, setup 1.863 ns, hold 0.227 ns, removal 0.377 ns, 13 minutes. Each of these nine has 0 violations and three copy flops for every protected bit. With the output delays also counted from a flop's clock pin, on two cores each: `pgh_chan_port` 7,876 cells and 3 macros, setup 0.454 ns, hold 0.167 ns, removal 0.360 ns, 26 minutes, where the run with the former output delays missed setup by 0.318 ns. `pgh_cpl_writer` 10,232 cells, setup 1.008 ns, hold 0.173 ns, removal 0.381 ns, 34 minutes. `pgh_ldpc_app` 10,415 cells and 10 macros, setup 0.456 ns, hold 0.074 ns, removal 0.426 ns, 39 minutes. `pgh_llr_quota` 7,471 cells, setup 0.504 ns, hold 0.188 ns, removal 0.421 ns, 22 minutes. Each of these four has 0 violations and three copy flops for every protected bit. `pgh_llr_load` stopped at pin placement. Seven blocks, `pgh_ladder` and `pgh_regs` not laid out | `make pnr-<unit>` |
+| Cell and macro area of four engines and the rest of the top, before placement | none given | about 109 mm2 (engine 21.79 mm2 with 238,762 cells, rest of the top 21.53 mm2 with 680,573 cells and 102,425 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
+| Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_safe` 23,704 cells, 49.9% of 0.706 mm2, setup 0.403 and 6.443 ns, hold 0.569 and 0.169 ns, recovery 0.711 ns, removal 0.491 ns, 0 violations, 123 of 123 TMR copy flops, 139 minutes on three cores. `pgh_rst_sync` 33 cells, setup 7.818 and 9.267 ns, hold 0.607 and 0.188 ns, 6 of 6 copy flops, and `pgh_apb_split` 223 cells, setup 3.343 and 4.411 ns, hold 0.579 and 0.356 ns, both on the current constraints. `pgh_bch_arb` 882 cells, 57.6% of 0.022 mm2, setup 4.537 and 4.889 ns, hold 0.462 and 0.183 ns, recovery 8.788 ns, removal 0.369 ns, 24 of 24 copy flops, on the current constraints. With the reset launched from a flop's clock pin, on two cores each: `pgh_cpl_source` 1,134 cells, worst setup 4.567 ns, hold 0.188 ns, removal 0.414 ns, 4 minutes. `pgh_ldpc_control` 2,726 cells, setup 2.905 ns, hold 0.181 ns, removal 0.336 ns, 10 minutes. `pgh_scrub_patrol` 2,778 cells, setup 0.444 ns, hold 0.198 ns, removal 0.418 ns, 11 minutes. `pgh_ldpc_hard` 3,391 cells and 4 macros, setup 1.246 ns, hold 0.171 ns, removal 0.346 ns, 21 minutes. `pgh_ldpc_queue` 3,636 cells and 6 macros, setup 0.125 ns, hold 0.016 ns, removal 0.447 ns, 14 minutes. `pgh_ldpc_input` 4,824 cells and 4 macros, setup 0.515 ns, hold 0.175 ns, removal 0.311 ns, 13 minutes. `pgh_bch_syndrome` 5,118 cells, setup 2.752 ns, hold 0.182 ns, removal 0.411 ns, 9 minutes. `pgh_scrub_refresh` 5,703 cells, setup 1.863 ns, hold 0.227 ns, removal 0.377 ns, 13 minutes. Each of these eight has 0 violations and three copy flops for every protected bit. With the output delays also counted from a flop's clock pin, on two cores each: `pgh_chan_port` 7,876 cells and 3 macros, setup 0.454 ns, hold 0.167 ns, removal 0.360 ns, 26 minutes, where the run with the former output delays missed setup by 0.318 ns. `pgh_cpl_writer` 10,232 cells, setup 1.008 ns, hold 0.173 ns, removal 0.381 ns, 34 minutes. `pgh_ldpc_app` 10,415 cells and 10 macros, setup 0.456 ns, hold 0.074 ns, removal 0.426 ns, 39 minutes. `pgh_llr_quota` 7,471 cells, setup 0.504 ns, hold 0.188 ns, removal 0.421 ns, 22 minutes. `pgh_ldpc_update` 11,990 cells, setup 4.196 ns, hold 0.150 ns, removal 0.441 ns, 40 minutes. `pgh_ldpc_issue` 9,086 cells and 3 macros, setup 1.077 ns, hold 0.152 ns, removal 0.422 ns, 78 minutes. `pgh_llr_load` 16,116 cells on a core sized for 15% utilization (1.307 mm2), setup 3.174 ns, hold 0.155 ns, removal 0.367 ns, 96 minutes. `pgh_ldpc_check` 11,499 cells and 2 macros, setup 0.950 ns, hold 0.057 ns, removal 0.579 ns, 45 minutes. `pgh_cpl_retire`, with its head restart, 3,471 cells, setup 2.665 ns, hold 0.185 ns, removal 0.443 ns, 8 minutes. `pgh_match_core` at full size 10,549 cells, setup 0.406 ns, hold 0.203 ns, removal 0.357 ns, 124 minutes. `pgh_bch_output` 11,743 cells, setup 1.100 ns, hold 0.176 ns, removal 0.422 ns, 105 minutes. `pgh_bch_solver` 12,749 cells, setup 3.189 ns, hold 0.167 ns, removal 0.403 ns, 105 minutes. `pgh_bch_chien` 13,152 cells, setup 0.999 ns, hold 0.175 ns, removal 0.377 ns, 36 minutes. Each of these thirteen has 0 violations and three copy flops for every protected bit. `pgh_regs` at 2 partitions 38,181 cells, 42.8% of 1.597 mm2, setup 0.280 ns, hold 0.146 ns, recovery 0.485 ns, removal 0.347 ns, 0 violations, 6,273 of 6,273 copy flops, 148 minutes on two cores. `pgh_ladder` at 2 partitions, 2 channels and 32 contexts routed clean (39,312 cells, 0 violations, removal 0.426 ns, 5,814 of 5,814 copy flops, 152 minutes) and failed setup at the slow corner by 0.296 ns, the one unit run that misses | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
-| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | not measured alone. On six cores (`taskset -c 2-7`) beside a layout run, a synthesis run and the long campaigns, the run passed in 2,799 s (46.6 minutes) | `bash .ci/run` |
-| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 100 minutes | 3,843 s (64.1 minutes), passed, with no other job on cores 0 and 1 while the other six cores ran the work above | `bash .ci/run` |
+| `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | passed in 1,531 s (25.5 minutes) on six cores (`taskset -c 2-7`) of the shared machine, beside the two-core run below on the other two cores, fresh clone, empty HOME. The last run on all eight cores, on the earlier release beside one small layout run, took 970 s | `bash .ci/run` |
+| `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 100 minutes | 4,026 s (67.1 minutes), with no other job on cores 0 and 1 while the other six cores ran the six-core run above and two layout runs. That run was one commit before the landing design and failed one check, the coverage report, on a stale exclusion line, which took 3 s. With the line fixed, the coverage report passed in the six-core run | `bash .ci/run` |
 
 The throughput runs use pages at the operating point's bit error rate, where the
 model's mean iteration count is 3.78. They count 16,384 data bits per sector completed
@@ -113,6 +115,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make mutants` | the committed mutant table against each unit's test |
 | `make test-top` | the top-level scenarios, corner cases, mixed traffic and error cases (part of `make test`) |
 | `make test-top-errors` | the failed record write, failed descriptor fetch and quiesce at a full ring alone (also part of `make test-top`) |
+| `make test-top-limits` | eight and nine BCH errors at the ends of the BCH word, decodes that end at the iteration limit or in its extension, every ladder step up to the raw step, the erased threshold and a refresh queue that overflows, alone (also part of `make test-top`) |
 | `make throughput` | the throughput target (part of `make test`) |
 | `make scrub-playback` | patrol at the largest budget beside full playback, with SRAM scrubbing on, which prints its throughput per budget window (part of `make test`) |
 | `make scrub-playback-target` | the same run, failing while a budget window misses 47 bits per cycle (not part of `make test`) |
@@ -122,6 +125,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make isolation-scenarios` | equal weights, engine mask, idle partition and weight change (not part of `make test`) |
 | `make isolation-fixed` | the isolation run with every quota 4 and reserve 2, printed as a figure (not part of `make test`) |
 | `make isolation-model` | the system model driven by the vectors of `isolation` and `isolation_weight`, compared with their breakdown tables when the top-level runs have written them (model only, not part of `make test`) |
+| `make isolation-trace` | the `isolation` run and the system model with event traces, compared phase by phase and step by step from verdict to decode start for every partition, with the issue order of the channels, the retirement time, the engine loads and the credit at each slot (not part of `make test`) |
 | `make test-upset` | the register flips and the single-bit errors of every RAM array, on two seeds (part of `make test`) |
 | `make upset-full` | the whole upset campaign with the double-bit trials, on eight seeds (not part of `make test`) |
 | `make test-upset-doubles`, `make upset-doubles-full` | the double-bit RAM trials alone, each RAM kind once over seeds 1 and 2 (part of `make test`), and every kind on each of seeds 3 to 6 with 512 descriptors (not part of `make test`) |
@@ -134,7 +138,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make synth` | Yosys synthesis to SG13G2 cells and SRAM macros, and slow-corner timing at 64 MHz with OpenROAD (not part of `make test`) |
 | `make synth-cells` | cells of each unit two levels deep (not part of `make test`) |
 | `make synth-pgh_match`, `make synth-pgh_ladder` | one unit alone with a third of the period at its ports (not part of `make test`) |
-| `make gate-reset-units`, `make gate-reset-top`, `make gate-top-<unit>`, `make gate-flops` | gate-level checks on the netlists of `make synth`: control outputs known after reset from X in Icarus, the top-level `smoke` test with one unit netlist in place, and the flop models that it uses checked in Verilator (not part of `make test`) |
+| `make gate-reset-units`, `make gate-reset-top`, `make gate-top-<unit>`, `make gate-top-rest`, `make gate-flops` | gate-level checks on the netlists of `make synth`: control outputs known after reset from X in Icarus, the top-level `smoke` test with one unit netlist in place or with every unit of the top but the engines as netlists, and the flop models that it uses checked in Verilator (not part of `make test`) |
 | `make pnr`, `make pnr-<unit>` | the OpenROAD flow on IHP SG13G2, unit by unit, and the check of each run's reports (not part of `make test`) |
 | `bash .ci/run` | lint, test, elab, formal, the coverage report and the mutants of every unit whose tests passed, as CI runs them |
 
@@ -157,19 +161,20 @@ and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit, grants at most one long decode per partition and slot, and offers long decodes without credit to a partition that shares no engine with another backlogged partition. On the design as it lands `make isolation` meets the target (95.1%, partition 4, window 5, with partition 4 starved for 9,858 cycles per window), `make isolation-long` misses it on both vector seeds (91.5% and 94.2%, partition 4), and of the other scenarios the idle and return run (86.2%, partition 1) and the weight change run (62.4%, partition 5) miss it. `make isolation-target` stays out of `make test`. The system model gives 97.4% or more in all five of its own scenarios, but driven from the vectors of the `isolation` run (`make isolation-model`) it gives 84.9% and starves partition 4 for 19,672 cycles per window. It does not reproduce the top level within one point of the lowest share or two points of every share, on `isolation` or on `isolation_weight`, and the difference that explains the gap was not found. Its breakdown differs most in the wait of a queued read behind another partition's read on its channel (3,337 cycles per window in the model, 14 at the top level) and in the grants to the partitions of weight 1 and 2, which hold credit with a ready buffer for 4,300 to 6,600 cycles per window at the top level and 50 to 370 in the model. The time from the last decode to retirement is not specified, and the model's lowest share moves from 84.9% to 97.6% over retirement times of 200 to 1,200 cycles (engine scheduling chapter, section Top-level runs in the model). Rules tried earlier are listed in the engine scheduling chapter; issue of reads by owed share on each channel, named by the review of the isolation rules, was not tried |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit, grants at most one long decode per partition and slot, and offers long decodes without credit to a partition that shares no engine with another backlogged partition. On the design as it lands `make isolation` meets the target (96.6%, partition 4, window 5, with partition 4 starved for 9,858 cycles per window), `make isolation-long` misses it on both vector seeds (91.5% and 94.2%, partition 4), and of the other scenarios the idle and return run (86.2%, partition 1) and the weight change run (62.4%, partition 5) miss it. `make isolation-target` stays out of `make test`. The system model gives 97.4% or more in all five of its own scenarios. Driven from the vectors of the `isolation` run (`make isolation-model`), with the verdict, load command, first column, load length and decode start timed as the event traces of `make isolation-trace` show them, and with each slot sampling only the events of earlier cycles, it gives 97.9% (partition 4, window 7) against 96.6% (partition 4, window 5) at the top level, where it gave 92.3% before. Partition 4 now waits 407 cycles from the first slot with a free engine to its grant, against 428 at the top level and 134 before the sampling rule. In windows 0 to 3 no judged share differs by more than 2.9 points, but later windows differ by up to 8.0 points, so the model still misses one point of the lowest share and two points of every share. On `isolation_weight` it judges 11 windows instead of one, with a lowest share of 71.7% (partition 5, window 26) against 59.9% (partition 5, window 16) at the top level, and after the weight change its shares differ from those of the top level by 11.9 points on average. The model is not stable against its retirement time, which it takes as the traced median of 593 cycles while the top level spreads it over 550 to 675. Its lowest share moves between 85.8% and 99.0% over retirement times of 550 to 675 cycles (engine scheduling chapter, section Top-level runs in the model). A model of the retirement from the BCH decode, the writes and the testbench's poll was not built. Rules tried earlier are listed in the engine scheduling chapter; issue of reads by owed share on each channel, named by the review of the isolation rules, was not tried |
 | Other isolation scenarios | `make isolation-scenarios` on the design as it lands: with equal weights the lowest share is 98.8% (partition 5, window 8) and with partition 0 on engines 0 and 1 it is 97.1% (partition 4, window 8), so these two meet the target. While partition 4 drains, stays idle and returns, partition 1 (weight 1) gets 86.2% in window 25 and the others 96.7% or more, where the design before the lone partition rule gave 97.7%. After partitions 4 and 5 swap weights, partition 5 at weight 8 gets 62.4% (window 15), partition 7 79.2% and partition 3 84.1%. Every run passed all its other checks (6,107, 6,348, 10,988 and 10,778), in 119 to 193 CPU-seconds |
 | Channel placement in the weight change vectors | `model/write_top_vectors.py` deals the descriptors of partitions 1 to 7 to the channels in turn across the partitions that still have some. With the swapped counts of `isolation_weight`, six, four or two partitions are left for long stretches, so each keeps to four or two channels, and the ladder issues the reads of a channel round-robin whatever the weight. In window 17 partition 5 (weight 8) had 54 of its 60 reads on channels 0, 2, 4 and 6, which had a request outstanding in 92% to 100% of the cycles against 69% to 74% for the odd channels, and it received 52.0% of its share. The scenario therefore measures this placement as much as the scheduler. The vectors were not changed (engine scheduling chapter, section Top-level breakdown) |
 | One random stream for the sequencer models | every `pgh_nand_channel` and the AXI memory model seed `$urandom` with their own values, but Verilator keeps one random state per simulation, so the last seed wins and all of them draw their gaps and stalls from one stream in evaluation order. Any change of the testbench or the design that moves the order or number of draws changes the traffic, and a top-level isolation figure is one sample. `make isolation` gave 97.0% (partition 4, window 1) on the design of this README after it had given 91.5% on an earlier one, and which change moved it was not found |
-| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test`. The upset traffic keeps each partition on one channel for four rounds, so that queue links are read, and seven reads in eight come from a slow die whose pages fail the hard step and converge at the soft step, so reads wait for the engines with their buffers bound and the pool fills. `make upset-full` and `make upset-doubles-full` ran to the end on the design as it lands (about 1,850 and 570 CPU-seconds, eight and four seeds side by side). `upset-full` failed three single-bit trials, listed below with the buffer trials, and `upset-doubles-full` passed |
-| Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 3 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
+| Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test`. The upset traffic keeps each partition on one channel for four rounds, so that queue links are read, and after the first two rounds seven reads in eight come from a slow die whose pages fail the hard step and converge at the soft step, so reads wait for the engines with their buffers bound and the pool fills. The first two rounds read good dies only, so that their hard decodes reach both BCH decoders together and fill both slots of each sector buffer while the trials on the sector buffers wait for a read. `make upset-full` and `make upset-doubles-full` ran to the end on the design as it lands (2,273 and 746 CPU-seconds), and both passed |
+| Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 1 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
+| Scrub playback length | `make scrub-playback` streams on every channel only in budget window 0, so the window that follows, with the carried patrol balance, is judged only in a longer run. In records, window 0 gave 45.0, because records leave in order within a partition and the last partition delivers its first record only after about 35,000 cycles, while the engines already decode at full load (verification chapter, section Throughput judging). Patrol took 6.5% of the window's engine cycles, where eight budgets allow 25%. With 64 reads per channel (`make scrub-playback SCRUB_PER_CHANNEL=64`, after removing `build/top/vectors/scrub.txt`) windows 0 to 2 give 59.9, 56.5 and 60.4 in sector data (45.9, 60.0 and 53.0 in records), patrol takes 10.7% of window 1, and every scrubbed RAM finishes its passes within 131,072 cycles (3,889 checks) |
 | Scrub playback patrol count at the ports | each patrol read at a channel port is costed at the table words that the model's decode of that step reads, which is a lower bound of its engine cycles. The bound lies about 3% below the usage reports in this run, so an overrun of the budget smaller than that is seen only by the count from the usage reports. The window edges are taken from the scrub unit, checked against the 65,536-cycle spacing and the reset |
 | RAM shapes | the APP banks (74 x 1152) and message queues (32 x 2317) of the engines fill a small part of each two-port macro and take 43.1 of the 80.3 mm2 of macros. Both are read and written at full width in every cycle. A one-port APP in two banks needs a code table that keeps the read and the write-back of a cycle in different banks, and no queue shape is much smaller, so they are only narrowed (the APP word without the channel sign, 36 columns instead of 41, and the queue with 72-bit SECDED segments, 73 columns instead of 74). The check summaries are stored in eight parts per layer (144 x 312, 10 macros instead of 77), which needs at least nine words in every layer of the code table |
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
 | Plain control flops left | the partition settings (shadow and active, LUTs included), control FIFO entries, the load, sector and WLAST last flags (voted top bits of their FIFOs), input poison flags, scrub interrupt registers, the APB PREADY and PSLVERR flags, both stages of the reset synchronizer (TMR source 15), the even input beat of each BCH decoder and the matcher's usage cost and committed cost sums are triplicated and counted (`test-regs`, `test-common`, `test-scrub`, `test-bch`, `test-match`). Every register still held once is listed with its reason in the interface specification, section Safety, checked against a flop list of the elaborated top level. The reset synchronizer's flops are in the upset campaign's list, from which its runs draw at random, so a run may not flip them. Their flips are checked in `test-common` |
-| Synthesis timing | `make synth` ran on the design with the short hold and the new matcher rules but before the lone partition rule, and both netlists met 64 MHz. In that run the rest of the top kept only 0.078 ns on the matcher's path from a deficit copy to its rank snapshot, and an earlier matcher missed by 0.047 ns in the top while it met timing alone. The matcher now charges both usage sums in one step, takes the booking off every deficit the credit rule may pick before it picks one, and prices the buffer of every channel and engine before the accept. A Yosys equivalence proof of the old and new matcher at 2 and 3 channels with 2 engines found them equal, `make match-top` gives the same 54,509 slots as before, and `make synth-pgh_match` keeps 3.705 ns between registers. `make synth-pgh_top` on the design as it lands keeps 1.575 ns, 3.675 ns in the matcher. The engine netlist was not synthesized again in this release. The settings triplication keeps `pgh_regs` at about 121,700 cells, most of them in the eight partition register blocks, and whether their LUTs could be held in a SECDED RAM was not examined. A run of `make synth` takes about 77 minutes for the rest of the top and 39 for the engine |
-| Gate-level checks | started from X in Icarus, all 13 unit netlists of the last `make synth` leave reset with their 76 control outputs known (`make gate-reset-units`), and so does the rest-of-top netlist with every engine output held low, for 25 output bits over 100 cycles (`make gate-reset-top-tied`), which checks nothing of the engines or the paths through them. `make gate-flops` passes. `make gate-reset-top` with four engine netlists needs about 18 GB and was not run, and `make gate-top-pgh_ldpc` was stopped after 43 minutes of verilation at 15 GB. A run of the rest-of-top netlist with RTL engines needs the top-level testbench to stop reading internal signals that a netlist does not have, and has no target. Verilator 5.052 simulates the SG13G2 flop cells wrongly, so the gate-level Verilator runs use plain flop models, checked by `make gate-flops` |
+| Synthesis timing | Both netlists of the design as it lands meet 64 MHz. An earlier run of the rest of the top, before the matcher change below, kept only 0.078 ns on the matcher's path from a deficit copy to its rank snapshot, and an earlier matcher missed by 0.047 ns in the top while it met timing alone. The matcher now charges both usage sums in one step, takes the booking off every deficit the credit rule may pick before it picks one, and prices the buffer of every channel and engine before the accept. A Yosys equivalence proof of the old and new matcher at 2 and 3 channels with 2 engines found them equal, `make match-top` gives the same 54,509 slots as before, and `make synth-pgh_match` keeps 3.705 ns between registers. `make synth-pgh_top` on the design as it lands keeps 1.575 ns, 3.161 ns in the matcher. `make synth-pgh_ldpc` on the design as it lands keeps 0.825 ns. The settings triplication keeps `pgh_regs` at about 121,700 cells, most of them in the eight partition register blocks, and whether their LUTs could be held in a SECDED RAM was not examined. A run of `make synth` took 33 minutes for the rest of the top, with Yosys at 3.3 GB, and 17 minutes for the engine at 1.7 GB, each with its timing run |
+| Gate-level checks | started from X in Icarus, all 13 unit netlists of the last `make synth` leave reset with their 76 control outputs known (`make gate-reset-units`), and so does the rest-of-top netlist with every engine output held low, for 25 output bits over 100 cycles (`make gate-reset-top-tied`), which checks nothing of the engines or the paths through them. `make gate-reset-top`, with the four engine netlists in place, passes too (1,100 samples, Icarus at 16.4 GB, 13.5 minutes alone on the machine), on the rest-of-top netlist from before the retirement fix of the completion unit. The `smoke` runs below used that netlist as well, and `make gate-top-pgh_cpl` passed `smoke` again on the netlist of the design as it lands (63 of 63, Verilator at 2.0 GB). The top-level `smoke` test passes, 63 checks of 63, with the netlist of each of the 12 units of `pgh_top` in place of its RTL (`make gate-top-<unit>`), with Verilator peaks from 1.2 GB (`pgh_rst_sync`) to 4.0 GB (`pgh_regs`). `make gate-top-pgh_ldpc` does not fit on the shared machine. Verilator keeps the engine netlist in one module, but its memory still grew from 4.8 GB to about four times the engine's share, and the run was stopped at 14.3 GB while still verilating. `make gate-top-rest`, with every unit of the top as a netlist and the engines in RTL, held 7.2 GB for 26 CPU-minutes and was stopped while still verilating. A second run of it, at 7.5 GB after 28 minutes of verilating, was stopped when the machine's disk filled, so neither target has a result after two attempts each. The eight channel ports are flattened into the `pgh_chan` netlist and share no module, which adds about 0.6 GB and one minute to its Verilator run (1.8 GB in 2.5 minutes). Verilator 5.052 simulates the SG13G2 flop cells wrongly, so the gate-level Verilator runs use plain flop models, checked by `make gate-flops` |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. `make test-invariant-checker` drives the checker alone with legal reads and one deliberate test fault per case, and every rule fires on its faults. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
@@ -177,13 +182,13 @@ and the design review.
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | a run that fails stops before Verilator writes a usable coverage file, so a failed check of any top-level run also fails the coverage report. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
-| CI time | the two-core run meets its 100 minutes (64.1 minutes). The 30 minutes on 8 cores were not measured on an idle machine, and the run on six loaded cores took 46.6 minutes. Every top-level test runs on one build, whose Verilator run peaks at 1.2 GB in 52 s without coverage and at 1.4 GB in 64 s with it (`make build-top`), down from 19.6 GB, since the long checking tasks of the testbench are compiled once instead of inlined at every call. The top-level runs take about half their former CPU time (`smoke` 5.0, `random1` 16.9 and `isolation` 117 CPU-seconds, against 9.1, 32.7 and 227, both builds run side by side with the arguments of `make test-top` and `make isolation`) |
-| Layout | missed. `make pnr` cannot pass, because 10 of its 27 unit runs have no routed result. The output delays in `syn/pnr/pgh.sdc` are now counted from the clock pin of one of the unit's flops, like the reset delays, because the flop that captures an output in the neighbouring unit sits on the same balanced clock tree. With that change `pgh_chan_port` passes sign-off with 0.454 ns of setup slack at the slow corner. Its path from a merge memory macro through the SECDED decode to `ram_event_o` missed by 0.318 ns when the output delay was counted from the ideal clock edge and now has 0.622 ns. `pgh_cpl_writer` and `pgh_ldpc_app` route clean at both corners with it, in 34 and 39 minutes on two cores. `pgh_llr_quota` routes clean in 22 minutes. `pgh_llr_load` stops at pin placement (PPL-0024), because its 4,728 pins do not fit on the perimeter of its die at 40% utilization, which has room for 3,294. It needs a larger die or a closer pin spacing. The data inputs are still counted from the ideal clock edge, so each input path is credited with the clock latency of its capturing flop. Nine blocks of the previous batch route clean at both corners with the output delays counted from the ideal clock edge: `pgh_cpl_source`, `pgh_ldpc_control`, `pgh_scrub_patrol`, `pgh_cpl_retire`, `pgh_ldpc_hard`, `pgh_ldpc_queue`, `pgh_ldpc_input`, `pgh_bch_syndrome` and `pgh_scrub_refresh`, each at 1,134 to 5,703 cells in 4 to 21 minutes on two cores. They and the rows of `pgh_rst_sync`, `pgh_apb_split`, `pgh_bch_arb` and `pgh_safe`, which come from the former reset constraint as well, were not run again. `pgh_ldpc_queue` stopped twice in the repair after global routing with a maze router error (GRT-0183) at the same net and runs with that repair skipped. The reset delays are counted from a flop's clock pin because the reset comes from a flop of `pgh_rst_sync` on the same clock tree. The ten blocks first run with it met removal with 0.311 to 0.447 ns at the fast corner, against 0.069 to 0.231 ns on the same layouts with the former constraint. None of them had removal violations before, so whether the change closes removal in `pgh_ladder` and `pgh_regs` is not shown. Not laid out: `pgh_ladder` and `pgh_regs` (over three hours each), `pgh_llr_load` (pin placement), `pgh_ldpc_update`, `pgh_ldpc_issue`, `pgh_ldpc_check`, `pgh_match_core`, `pgh_bch_output`, `pgh_bch_solver` and `pgh_bch_chien` (8,775 to 13,216 cells by the flow's synthesis). A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
+| CI time | the two-core run meets its 100 minutes (67.1 minutes, one commit before the landing design, beside a six-core run on the other cores). The six-core run took 25.5 minutes, and no eight-core run was made on the landing design. The mutant stage deletes each mutant's build once it has its outcome, because the copies of all 52 builds (about 13 GB) filled the disk of a CI machine, and a clone now peaks at about 5.4 GB. Every top-level test runs on one build, whose Verilator run peaks at 1.2 GB in 52 s without coverage and at 1.4 GB in 64 s with it (`make build-top`), down from 19.6 GB, since the long checking tasks of the testbench are compiled once instead of inlined at every call. The top-level runs take about half their former CPU time (`smoke` 5.0, `random1` 16.9 and `isolation` 117 CPU-seconds, against 9.1, 32.7 and 227, both builds run side by side with the arguments of `make test-top` and `make isolation`) |
+| Layout | missed. `make pnr` cannot pass, because `pgh_ladder` at 2 partitions, 2 channels and 32 contexts fails setup at the slow corner by 0.296 ns (total -0.758 ns) on its second attempt. Its four failing paths run from `config_i` to `patrol_cost_o` and `patrol_refund_cost_o` with no flop between, and hold repair filled the worst with eight delay buffers (5.117 ns at the slow corner), because the minimum output delay follows a flop's clock 0.932 ns late while the minimum input delay is counted from the ideal clock edge. Counting the data inputs from the same clock pin would remove that hold requirement, and has not been done. Under the rule of two attempts the ladder is listed here with its best figure. Every other unit run, 26 of 27, routes clean with no negative slack at either corner and three copy flops for every protected bit (layout chapter). Nine blocks of version 2 of the constraints and `pgh_safe` of version 1 were not run again on version 3, and the ladder's row predates the restart of its admission ring after an apply that shrinks a region. `pgh_ldpc_queue` runs with the repair after global routing skipped, because that repair stopped twice with GRT-0183 at the same net. A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. The `tablequiesce` case of `make test-top` faults the table under traffic, quiesces, reloads and then waits for idle. It passed with 591 checks, and 2 of the 9 reads that had ended at the fault were recorded with status memory error |
 | Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered by a test: its tag restarts at 0 and its stale data could match a new read, so the interface specification (section Reset and quiesce) requires you to reset the sequencer of a channel that has had a fault together with the block |
 | Top-level error checks | `fetcherror` holds the AXI writes until the error state and requires the contexts admitted before the error to retire in it in order; it passed on the design as it lands (316 checks). `ENGINE_CYCLES` is compared exactly with the model's count of every decode (interface specification, section Engine shares). The committed table never stalls the read stream, so the stall part of that rule is checked only by the model tests on small tables. The refresh queue is compared with the model as a set, because its order depends on timing |
-| Apply, enable and ring register rules with contexts in flight | the region check of an apply counts a disabled partition whose contexts are still in flight (`PART_STATUS[4]`), setting `enable` is refused while the partition's active region overlaps such a partition or an enabled one, and `RING_BASE`, `RING_SIZE`, `CPL_BASE` and `CPL_SIZE` hold their values until a disabled partition has drained. `test-regs` checks all three rules. At the top level `waitdisable` checks the apply and ring register rules on the partition it disables, with partition 7 as the applying one (known issue keys `apply_in_flight` and `ring_in_flight`, not listed). On the register unit before the change its three checks made with contexts in flight failed (apply accepted, both bases moved). The enable rule has no top-level case |
-| Plane 1 of the codeword buffers in the single-bit trials | the upset traffic binds buffers 8 to 15 only while the pool is nearly full, and the plane-1 half of every buffer is written and read only by soft reads, so a trial there can end its 100,000-cycle window unread. In the last run of `make test-upset` the trial on plane 1 of buffer 15 (seed 1) did, and the others counted. These trials are listed as known issue `upper_buffers`, which covers buffers 8 to 15 only. In `make upset-full` the trials on plane 1 of buffers 3 and 7 (seed 5) and of buffer 1 (seed 7) ended unread and failed the run. The testbench does not yet hold a plane-1 trial open until a soft read has bound its buffer. Verilator starts a process of its own for some nonblocking writes of the out-of-line testbench tasks, so the upset draws of `$urandom` differ from those of the earlier build, while the logs of `smoke`, `random1` and `isolation` stay the same line for line. With the earlier draws, seed 2 failed a trial outside this list, on the buffer of BCH decoder 1 (source 56, no corrected error counted within 100,000 cycles) |
+| Apply, enable and ring register rules with contexts in flight | the region check of an apply counts a disabled partition whose contexts are still in flight (`PART_STATUS[4]`), setting `enable` is refused while the partition's active region overlaps such a partition or an enabled one, and `RING_BASE`, `RING_SIZE`, `CPL_BASE` and `CPL_SIZE` hold their values until a disabled partition has drained. `test-regs` checks all three rules. At the top level `waitdisable` checks the apply and ring register rules on the partition it disables, with partition 7 as the applying one (known issue keys `apply_in_flight` and `ring_in_flight`, not listed). On the register unit before the change its three checks made with contexts in flight failed (apply accepted, both bases moved). `enableoverlap` of `make test-top` checks the enable rule at the top level. With partition 0 disabled and two of its contexts in flight, the enable of partition 7, whose region overlaps it, was ignored with `apply_refused` set and no `PSLVERR` (`PART_STATUS` 0x4), and the enable of partition 6, whose region overlaps none, was accepted, and the refused enable was accepted once partition 0 had drained (747 checks). The case first stopped on the completion unit's assertion `RetireFinished`, because a disabled partition whose region overlapped partition 0's retired partition 0's slots into its own ring. Each slot now keeps the partition that opened it, and a partition retires only its own slots (design review, section Findings of verification). The enable in the same cycle as another partition's apply check has no top-level case, because one APB master cannot place it there on purpose |
+| Single-bit trials of the upset campaign | codeword buffer `b` is bound only while `b` others are held, and its plane 1 is written only by soft reads, so a trial on a buffer is held past its 100,000-cycle window until an engine load of its plane (a soft load for plane 1), commanded after the error was put in, has ended, or for at most 400,000 cycles (`UPSET_PLANE_WINDOW`). A BCH decoder takes slot 1 of its sector buffer only while slot 0 is busy, and the BCH arbiter gives decoder 1 a sector only while decoder 0 is busy or not ready, so a trial on a sector buffer is held in the same way until a read at the array's read port meets its error, or for at most 400,000 cycles (`UPSET_READ_WINDOW`). A trial that nothing reads in that time still fails. On the earlier upset traffic, slot 1 of decoder 1 was first read after 225,339 and 387,801 cycles on seeds 3 and 4 of `make upset-full`, so the traffic now starts with two rounds of good dies, and `make test-upset` and `make upset-full` pass every trial, each sector buffer trial within 4,350 cycles. What remains is that the sector buffer trials rest on that start. On other traffic, slot 1 of decoder 1 may go unread for the whole 400,000 cycles |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
 | Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` equal to the model's count). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds). The AXI memory model now holds `random3`'s descriptor fetches of the disabled partition from before its doorbell until after the clear, so a published descriptor is unfetched at the clear for certain, and the case passes with 313 checks (`RING_CONSUMER` 4 of 6 published after the one waiting address went through) |

@@ -722,7 +722,9 @@ set and admission resumes. The apply is refused when any of the following holds.
 A partition takes the contexts of its host context region in turn, from the first to the
 last and then from the first again, and its records are written in the same order. The
 position in the region is kept across an apply, so admission goes on at the context after
-the last one admitted. When you shrink the region so that it no longer reaches that
+the last one admitted. That position wrapped to the first context when the last context
+of the old region was admitted, so a region grown after such an admission goes on at its
+first context. When you shrink the region so that it no longer reaches that
 position, admission starts again at the first context of the region. The completion
 records follow the same rule, and no context is skipped, because the apply has waited
 until the partition had no context in flight.

@@ -190,7 +190,9 @@ Unit tests
        errors flagged, the clearing sweep, the scrubber with functional writes in the
        cycle of its read, the next cycle and its write-back cycle, write-back of
        corrected reads, scrub steps and pass pulses, scrub steps taken by functional
-       reads of the word at the scrub position, TMR copies flipped one at a time,
+       reads of the word at the scrub position (with a functional write to that word in
+       the cycle of the read or of its result, and refused beside a write-back that waits
+       or starts in the step cycle), TMR copies flipped one at a time,
        FIFO against a queue with pointer copies flipped under traffic (entry copies too
        on a voted FIFO), reset in mid-traffic.
    * - ``test-ldpc``
@@ -272,7 +274,8 @@ Unit tests
        round-robin issue on a shared channel, patrol contexts, the scrubber racing a queue
        append, reset in mid-traffic, and applies that shrink and grow the context regions
        of drained partitions while another partition keeps reading with its admission
-       enable cleared and set at random (``region_apply``). Two small testbenches check the
+       enable cleared and set at random (``region_apply``), and applies that move them with
+       the ring position kept (``region_move``). Two small testbenches check the
        arbiter against a round-robin reference, with every bit of each pointer copy flipped
        and with two copies placed past the last request, and the event stage on a patrol
        refresh whose descriptor word is unreadable and on a booking offer that moves
@@ -815,7 +818,8 @@ yet.
        and a quiesce), ``moderings`` (ring bases and region moved between repeated
        disables, one-record completion ring),
        ``regionshrink`` and ``test-cpl`` (a region shrunk below the ring position and
-       grown again)
+       grown again, and a drained partition's region moved onto the region of another
+       drained partition and back)
      - The enable of the same cycle as another partition's apply check, which one APB
        master cannot place on purpose. A weight change is applied in ``modemask``, but
        the shares that follow it are not judged there

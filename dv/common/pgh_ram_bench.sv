@@ -658,6 +658,96 @@ module pgh_ram_bench #(
     finish_test({"functional reads take the scrub steps, ", label});
   endtask
 
+  // Wait until no write-back or read result is pending, then give the scrub pointer
+  task automatic settle(output int pointer);
+    scrub_enable = 1'b0;
+    idle(4);
+    pointer = int'(gen_ram.u_ram.u_sweep.state_q.address);
+  endtask
+
+  // A functional write to the pointer word meets the read that takes the step, in its cycle or
+  // in the cycle of its result
+  task automatic test_read_step_write(input int offset, input string label);
+    int pointer;
+    int next;
+    int corrected_before;
+    int uncorrectable_before;
+    data_t new_data;
+    for (int n = 0; n < 6; n++) begin
+      settle(pointer);
+      next = (pointer + 1) % Depth;
+      new_data = random_data();
+      flip(pointer, $urandom_range(StoredWidth - 1));
+      uncorrectable_before = uncorrectable_count;
+
+      // Read the pointer word in the step cycle
+      scrub_enable = 1'b1;
+      issue_read(pointer);
+      if (offset == 0) issue_write(pointer, new_data);
+      tick();
+      scrub_enable = 1'b0;
+      if (offset == 1) write_word(pointer, new_data);
+      idle(4);
+      check(int'(gen_ram.u_ram.u_sweep.state_q.address) == next, $sformatf(
+            "pointer at %0d after the read of word %0d took the step, expected %0d",
+            gen_ram.u_ram.u_sweep.state_q.address, pointer, next));
+      check(peek(pointer)[Width-1:0] == new_data, $sformatf(
+            "word %0d lost the functional write", pointer));
+
+      // Reread the word, which must now be clean
+      corrected_before = corrected_count;
+      read_word(pointer);
+      idle(2);
+      check(corrected_count == corrected_before, $sformatf("word %0d still corrected", pointer));
+      check(uncorrectable_count == uncorrectable_before, "uncorrectable event");
+    end
+    read_all();
+    finish_test({"read that takes the step meets a write ", label});
+  endtask
+
+  // A write-back that waits or starts in the step cycle keeps the pointer read from taking the
+  // step, and the step then goes to a scrub read of the same word
+  task automatic test_read_step_writeback(input bit starts, input string label);
+    int pointer;
+    int other;
+    int uncorrectable_before;
+    stored_t clean_pointer;
+    stored_t clean_other;
+    for (int n = 0; n < 6; n++) begin
+      settle(pointer);
+      other = (pointer + 2 + $urandom_range(Depth - 4)) % Depth;
+      clean_pointer = peek(pointer);
+      clean_other = peek(other);
+      flip(pointer, $urandom_range(StoredWidth - 1));
+      flip(other, $urandom_range(StoredWidth - 1));
+      uncorrectable_before = uncorrectable_count;
+
+      // Find the error in the other word by a functional read, and let its write-back wait
+      read_word(other);
+      if (!starts) begin
+        tick();
+        check(gen_ram.u_ram.u_sweep.state_q.writeback, "no write-back of the corrected word");
+      end
+
+      // Read the pointer word in the step cycle
+      scrub_enable = 1'b1;
+      issue_read(pointer);
+      tick();
+      scrub_enable = 1'b0;
+      check(!gen_ram.u_ram.u_sweep.state_q.read_step, $sformatf(
+            "read of word %0d took the step beside a write-back", pointer));
+      idle(Depth);
+      check(int'(gen_ram.u_ram.u_sweep.state_q.address) == (pointer + 1) % Depth, $sformatf(
+            "pointer at %0d, expected %0d after one step", gen_ram.u_ram.u_sweep.state_q.address,
+            (pointer + 1) % Depth));
+      check(peek(pointer) == clean_pointer, $sformatf("word %0d not scrubbed", pointer));
+      check(peek(other) == clean_other, $sformatf("word %0d not written back", other));
+      check(uncorrectable_count == uncorrectable_before, "uncorrectable event");
+    end
+    read_all();
+    finish_test({"pointer read beside a write-back ", label});
+  endtask
+
   initial begin
     done_o = 1'b0;
     passed_o = 0;
@@ -695,6 +785,10 @@ module pgh_ram_bench #(
     test_scrub_steps();
     test_scrub_read_steps(1'b0, "reads in every cycle");
     test_scrub_read_steps(1'b1, "with a corrected word");
+    if (TwoPort) test_read_step_write(0, "in its cycle");
+    test_read_step_write(1, "in the cycle of its result");
+    test_read_step_writeback(1'b0, "that waits");
+    test_read_step_writeback(1'b1, "that starts in the step cycle");
     check(mismatch_count == 0, $sformatf("%0d mismatch cycles without an upset", mismatch_count));
     finish_test("no sweep state mismatch without an upset");
     test_reset();

@@ -574,12 +574,18 @@ module tb_pgh_cpl;
     return uid;
   endfunction
 
-  // Find the partition whose region holds a host context
+  // Find the partition whose region holds a host context. Where regions overlap, the one with
+  // contexts in flight owns it, because the apply rules leave the others drained.
   function automatic int region_owner(int c);
+    int owner;
+    owner = -1;
     for (int p = 0; p < NumPartitions; p++) begin
-      if (c >= region_base[p] && c < region_base[p] + region_size[p]) return p;
+      if (c >= region_base[p] && c < region_base[p] + region_size[p] &&
+          (owner < 0 || (ring_count[owner] == 0 && ring_count[p] != 0))) begin
+        owner = p;
+      end
     end
-    return -1;
+    return owner;
   endfunction
 
   // Check one record and its sector once it is reported written
@@ -1980,7 +1986,7 @@ module tb_pgh_cpl;
       run_cycle();
       waited++;
       if (first_context < 0 && retire_valid && int'(retire_context) < NumHostContexts &&
-          region_owner(int'(retire_context)) == p) begin
+          written[p]) begin
         first_context = int'(retire_context);
       end
     end
@@ -2085,6 +2091,79 @@ module tb_pgh_cpl;
     finish_test("region shrunk below the head and grown", errors_before);
   endtask
 
+  // Move the region of a drained partition onto the region of another drained partition and
+  // back, with both ring positions inside the region. Each partition goes on at its own
+  // position and writes records only for the slots it opened.
+  task automatic test_region_move();
+    localparam int P = 6;
+    localparam int Q = 7;
+    localparam int PositionP = 3;
+    localparam int PositionQ = 9;
+    int errors_before;
+    int first_context;
+    int written_before;
+    int expected_context;
+    errors_before = errors;
+    $display("region of partition %0d moved onto the region of partition %0d and back", Q, P);
+    set_defaults();
+    patrol_percent = 0;
+    issue_per_mille = 30;
+    partition_active = '0;
+
+    // Leave both rings inside their regions
+    move_ring(P, PositionP);
+    drain_partition(P);
+    move_ring(Q, PositionQ);
+    drain_partition(Q);
+
+    // Stream partition Q on the region of partition P
+    config_value[Q].region_base = context_t'(region_base[P]);
+    region_base[Q] = region_base[P];
+    written_before = records_written[P];
+    partition_active[Q] = 1'b1;
+    run_records(Q, 2 * RegionSize, first_context);
+    $display("  moved region: first record of partition %0d from context %0d", Q, first_context);
+    if (first_context != region_base[P] + PositionQ) begin
+      fail($sformatf("first record after the move from context %0d, expected %0d", first_context,
+                     region_base[P] + PositionQ));
+    end
+    drain_partition(Q);
+    if (records_written[P] != written_before) begin
+      fail($sformatf("partition %0d wrote %0d records for slots of partition %0d", P,
+                     records_written[P] - written_before, Q));
+    end
+
+    // Stream partition P on its own region beside the drained partition Q
+    written_before = records_written[Q];
+    partition_active[P] = 1'b1;
+    run_records(P, 2 * RegionSize, first_context);
+    $display("  own region: first record of partition %0d from context %0d", P, first_context);
+    if (first_context != region_base[P] + PositionP) begin
+      fail($sformatf("first record of partition %0d from context %0d, expected %0d", P,
+                     first_context, region_base[P] + PositionP));
+    end
+    drain_partition(P);
+    if (records_written[Q] != written_before) begin
+      fail($sformatf("partition %0d wrote %0d records for slots of partition %0d", Q,
+                     records_written[Q] - written_before, P));
+    end
+
+    // Move partition Q back and expect it at the position it left
+    config_value[Q].region_base = context_t'(Q * RegionSize);
+    region_base[Q] = Q * RegionSize;
+    expected_context = region_base[Q] + ring_head[Q];
+    partition_active[Q] = 1'b1;
+    run_records(Q, RegionSize, first_context);
+    $display("  moved back: first record of partition %0d from context %0d", Q, first_context);
+    if (first_context != expected_context) begin
+      fail($sformatf("first record after the move back from context %0d, expected %0d",
+                     first_context, expected_context));
+    end
+    partition_active = '0;
+    drain(40000, "region move");
+    finish_test("region moved onto a drained region and back", errors_before);
+  endtask
+
   // One upset per triplicated register under traffic
   task automatic test_tmr();
     int errors_before;
@@ -2172,6 +2251,7 @@ module tb_pgh_cpl;
     test_tmr();
     test_late_sector_error();
     test_region_shrink();
+    test_region_move();
 
     $display("%0d records, %0d bursts, %0d cycles", retired_total, bursts_accepted, cycle);
     $display("%0d passed, %0d failed", passed, failed);

@@ -410,6 +410,31 @@ def write_region_apply(writer, rng):
         writer.desc(1, script(rng, rng.choice([0, 2])), after_reset=True)
 
 
+def write_region_move(writer, rng):
+    # Partition 0 drains at context 5 of 8 and moves to contexts 24 to 31, where it must go on
+    # at context 29. Partition 2 drains at context 2 of 4 and moves to contexts 40 to 45, where
+    # it must go on at context 42. Partition 1 keeps reading between them throughout.
+    writer.test("region_move", 300000)
+    for p in range(NUM_PARTITIONS):
+        writer.config(p, make_settings(rng, 3, True), base=(0, 8, 16)[p] if p < 3 else 0,
+                      size=(8, 8, 4)[p] if p < 3 else 0, quota=3, reserve=0, enable=p < 3)
+    for k in range(5):
+        writer.desc(0, script(rng, rng.choice([0, 1, 8])))
+        writer.desc(1, script(rng, rng.choice([0, 3, 8, None])))
+        if k < 2:
+            writer.desc(2, script(rng, rng.choice([0, 2])))
+    for k in range(24):
+        writer.desc(1, script(rng, rng.choice([0, 1, 8, None])))
+    writer.apply(0, make_settings(rng, 1, True), base=24, size=8, quota=3, reserve=0)
+    writer.apply(2, make_settings(rng, 7, False), base=40, size=6, quota=3, reserve=0)
+
+    # Post these after the apply
+    for k in range(9):
+        writer.desc(0, script(rng, rng.choice([0, 1, 8, None])), after_reset=True)
+        writer.desc(2, script(rng, rng.choice([0, 4, 7, None])), after_reset=True)
+        writer.desc(1, script(rng, rng.choice([0, 2])), after_reset=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/ladder/ladder_cases.txt")
@@ -420,7 +445,8 @@ def main():
     for step in (write_ladder_steps, write_errors, write_quota_share, write_bind_wait,
                  write_erased_burst,
                  write_patrol, write_reset, write_scrub_race, write_ram_errors,
-                 write_channel_share, write_refresh_error, write_region_apply):
+                 write_channel_share, write_refresh_error, write_region_apply,
+                 write_region_move):
         step(writer, rng)
         name = writer.name
         count = sum(writer.summary[name].values())

@@ -1134,7 +1134,7 @@ module tb_ladder;
     hold_cycles = test_hold_cycles[t];
     hold_active = (hold_cycles != 0);
     pace_retire = 1'b1;
-    toggle_enable = (test_name[t] == "region_apply");
+    toggle_enable = (test_name[t] == "region_apply" || test_name[t] == "region_move");
     clear_upsets();
     upset_enable = 1'b1;
     apply_reset(t);

@@ -18,6 +18,7 @@ sets=(
   "reserve-quiescent|llr_quota|$lemmas reserve_quiescent_prove"
   "load|llr_load|load_prove load_cover"
   "conserve|llr|conserve_prove conserve_cover"
+  "ring|ladder_admit|ring_prove ring_cover"
 )
 
 # Keep only the sets named in FORMAL_SETS, when it is given

@@ -2,7 +2,8 @@
 
 LADDER_BUILD := $(BUILD)/ladder
 LADDER_CASES := $(LADDER_BUILD)/ladder_cases.txt
-LADDER_SOURCES := $(shell cat rtl/pgh_ladder.f) dv/ladder/tb_ladder.sv
+LADDER_SOURCES := $(shell cat rtl/pgh_ladder.f) dv/formal/pgh_ladder_admit_props.sv \
+  dv/ladder/tb_ladder.sv
 
 .PHONY: test-ladder
 
@@ -10,7 +11,8 @@ $(LADDER_CASES): dv/ladder/make_cases.py $(wildcard model/pgh_model/*.py)
 	$(PYTHON) dv/ladder/make_cases.py --out $@
 
 # Unused package parameters and the assertion macros' use of rst_ni are common to every unit. The
-# testbench writes register copies as upsets would.
+# testbench writes register copies as upsets would. The admission ring properties of the formal
+# set are bound into the admission unit.
 $(LADDER_BUILD)/obj/tb_ladder: $(LADDER_SOURCES) dv/ladder/tb_ladder_scrub.svh \
   dv/ladder/tb_ladder_upset.svh rtl/pgh_ladder.f
 	$(call VERILATE,$(LADDER_BUILD)/obj,tb_ladder,-Idv/ladder --timescale 1ns/1ps \

@@ -3,14 +3,18 @@ Formal verification
 
 The formal proofs check, at small sizes, the rules that random simulation reaches least
 often: every grant of the matcher is a requested pair, a decision ends in a fixed number of
-cycles, a partition never has more reads issued than its quota, and every codeword buffer is
-released exactly once. They run in SymbiYosys with the Yosys ``read_slang`` front end, and
+cycles, a partition never has more reads issued than its quota, every codeword buffer is
+released exactly once, and every host context is handed out inside its partition's region to
+one owner at a time and retired in admission order. They run in SymbiYosys with the Yosys ``read_slang`` front end, and
 with the Yices solver except for the quota and reserve sets, which use Bitwuzla.
 
 Each property set is a property module in ``dv/formal`` that is bound into the unit under
 proof, so that it can read the unit's state without changing the RTL, and a ``.sby`` file
 that names its tasks. The properties are immediate assertions in ``always_comb`` blocks,
-because the proof flow takes no richer SVA. Inputs are free except for the assumptions
+because the proof flow takes no richer SVA. The admission ring set instead writes each
+property as a clocked assertion of one expression (``assert property`` with ``disable iff``),
+which SymbiYosys and Verilator both take, so its property module is also bound into the
+ladder testbench. Inputs are free except for the assumptions
 listed below for each set, and every set starts in reset and may assert reset again at any
 cycle. Proofs use k-induction (``mode prove``). Each cover task shows that the
 assumptions still let the unit reach the cases that matter.
@@ -36,7 +40,11 @@ core takes ``Channels`` and ``Engines`` as parameters, and ``pgh_llr`` and
 ``pgh_llr_load`` take ``Lanes``, which is the circulant size. The buffer count (16), the
 partition count (8), the column count (148) and the engine and channel counts inside
 ``pgh_llr`` (4 and 8) come from ``pgh_pkg`` and have no parameter, so the buffer proofs run
-with those full counts. ``pgh_llr_quota`` has no parameters at all.
+with those full counts. ``pgh_llr_quota`` has no parameters at all. ``pgh_ladder_admit``
+takes ``Partitions`` and ``Contexts``, and the ring set runs it at 2 partitions and 7
+contexts, of which 5 are host contexts and 2 are patrol contexts. The partition count of a
+reduced ladder must be a power of two, so 3 partitions cannot be built. Context numbers and
+region fields keep their full widths.
 
 Results
 -------
@@ -217,15 +225,120 @@ released in the same cycle. Claims are free inputs here, since they change no bu
 which returns reads one cycle later with no data and no errors, so the LLR contents and the
 ECC paths are not checked here.
 
+Admission ring
+--------------
+
+The ``ring`` set checks the admission ring of ``pgh_ladder_admit`` together with the retire
+walk that hands contexts back. Its top, ``pgh_ladder_admit_formal``, holds the unit, one
+``pgh_cpl_retire`` per partition and small models of the register file and of the completion
+slot flags. The properties are in ``pgh_ladder_admit_props``, which is bound into the unit.
+A host context counts as handed out when the unit accepts a descriptor, and as in use until
+the ladder's retirement input names it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Rule
+   * - ``AdmitInRegion``
+     - A host context handed out lies in the active region of its partition.
+   * - ``AdmitNotOwned``
+     - A host context is not handed out while it is in use.
+   * - ``RetireOwned``
+     - A host retirement names a context in use.
+   * - ``RetireInOrder``
+     - A host retirement names the oldest context in use of its partition.
+   * - ``RetireHeadOldest``
+     - The retire walk of each partition waits on that oldest context, except while a
+       retirement of the partition is on its way to the ladder. It is checked in the
+       formal top only.
+   * - ``RingWithinSize``
+     - The ring count of every partition is at most its region size.
+   * - ``RingCountsHandouts``
+     - The ring count of every partition equals its contexts in use.
+
+The register model takes the apply and enable rules of the interface specification
+(section Shadow settings and apply) as follows.
+
+* A region changes only through an apply. An apply pauses admission of its partition and is
+  checked only while the partition has no host context in flight (``host_in_flight_o``).
+* An applied region ends at or below the last host context and overlaps no region of another
+  partition that is enabled, has host contexts in flight or is enabled in the same cycle. A
+  region of zero contexts overlaps none. A refused apply leaves the region unchanged.
+* An enable is accepted only when the partition's region overlaps no region of another
+  partition that is enabled or has host contexts in flight. A disable can come at any cycle,
+  and admission is otherwise free while the partition is enabled and no apply waits.
+
+The model is looser in timing than the register file: an apply can be checked in the cycle
+after it is written, and an enable needs no loaded table or earlier apply. At most one apply
+is checked per cycle, where the register file checks one every other cycle.
+
+The completion side is modelled as ``pgh_cpl`` drives the retire walk. A slot opens at the
+admission handshake with the admission's partition, which is also written to the context's
+entry. The ladder may finish any open slot, once, at any cycle, and in any order. A
+retirement clears the slot and reaches the unit one cycle later, with the partition read from
+the entry. Lookup and write grants, replies, write errors and resumes are free, and one write
+response per cycle can reach a waiting write. The completion ring is never full, because a
+full ring only holds a finished record in place, as a withheld lookup grant does. Patrol
+requests are tied off.
+
+The induction is carried by invariants in the formal top: every region lies in the host
+contexts and the regions of two partitions that are enabled or have contexts in flight are
+apart, an empty ring has its head at its tail, a ring in use has its head inside the region
+and its tail ``count`` contexts further on, the contexts in use are those of the ring in
+order, each open slot is a context in use of the slot's partition, and the retire walk's
+head equals the ring head, or is one further while a retirement is on its way. The proof
+closes at depth 2. The cover task reaches a restart of an empty ring past a shrunk region, a
+full ring of three or more contexts, a retirement at the last context of a region and a
+retirement while the other partition is drained with an overlapping region.
+
+Each of the following faults, planted in a copy of the RTL, failed the properties named in
+a bounded run of depth 20 without the invariants.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Fault
+     - Properties failed
+   * - ``pgh_ladder_admit`` without the restart of an empty ring past its region
+     - ``AdmitInRegion``, ``AdmitNotOwned``
+   * - ``pgh_cpl_retire`` without the restart of its head
+     - ``RetireHeadOldest``
+   * - Admission allowed while the ring count equals the region size
+     - ``AdmitInRegion``
+   * - Ring tail not advanced on an admission
+     - ``AdmitNotOwned``
+   * - Retire walk without the partition check of the head slot
+     - ``RetireOwned``, ``RetireInOrder``
+   * - Retire walk without the finished check of the head slot
+     - ``RetireOwned``, ``RetireInOrder``
+   * - Retire walk head advanced on a write error
+     - ``RetireHeadOldest``
+   * - Ring count not lowered on a retirement
+     - ``RingCountsHandouts``
+   * - Ring count raised by two on an admission
+     - ``RingCountsHandouts``, ``RingWithinSize``
+
+``make test-ladder`` binds the same property module into the unit at full size (8
+partitions, 128 contexts), where the testbench drives retirements in ring order and applies
+settings to drained partitions.
+
 Limits
 ------
 
-* The quota, reserve and conservation proofs merge the three copies of every triplicated
-  register after elaboration, which is exact when no upset is injected and makes the solver
+* The quota, reserve, conservation and admission ring proofs merge the three copies of every
+  triplicated register after elaboration, which is exact when no upset is injected and makes the solver
   several times faster. Upsets are therefore outside these proofs, and their TMR mismatch
   checks hold trivially.
-* The properties are written only as immediate assertions for SymbiYosys. They are not yet
-  also written as concurrent SVA and run in Verilator.
+* Except for the admission ring set, the properties are written only as immediate
+  assertions for SymbiYosys. They are not yet also written as concurrent SVA and run in
+  Verilator.
+* ``read_slang`` defines ``SYNTHESIS``, so the units' own assertions (``PGH_ASSERT``) are
+  left out of every proof. Only the property modules are proven.
+* The admission ring set ties off the patrol requests, so the patrol contexts and the
+  arbitration between host and patrol requests are outside it.
 * That every buffer is released eventually is a liveness property and is not proven. The
   proofs show that a commanded buffer always has a loader that will release it when the
   engine takes the last column, and that a held buffer without a command waits for the

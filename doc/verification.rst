@@ -279,6 +279,8 @@ Unit tests
        between the pick and its use. The event stage cases are run again with one copy of
        each voted register inverted in every cycle, against a second stage on the same
        inputs, and each flip must give one mismatch cycle and no change at the outputs.
+       The admission ring properties of the formal ``ring`` set are bound into the
+       admission unit of the main testbench as concurrent assertions.
    * - ``test-safe``
      - The safety unit against a counter model in its testbench that numbers the
        sources from the unit list on its own: the register map and access errors, one
@@ -815,7 +817,9 @@ yet.
        and a quiesce), ``moderings`` (ring bases and region moved between repeated
        disables, one-record completion ring),
        ``regionshrink`` and ``test-cpl`` (a region shrunk below the ring position and
-       grown again)
+       grown again), ``make formal`` (``ring``, contexts inside their regions, one owner
+       at a time and retired in admission order under every apply and enable the rules
+       allow, at 2 partitions and 7 contexts), ``test-ladder`` (the same properties)
      - The enable of the same cycle as another partition's apply check, which one APB
        master cannot place on purpose. A weight change is applied in ``modemask``, but
        the shares that follow it are not judged there

@@ -101,6 +101,12 @@ Results
      - k-induction, depth 2. Cover, depth 12
      - proven, covers reached
      - 182
+   * - ``ring``
+     - ``pgh_ladder_admit``, ``pgh_cpl_retire``
+     - 2 partitions, 7 contexts (5 host contexts)
+     - k-induction, depth 2. Cover, depth 24
+     - proven, covers reached
+     - 17
 
 The times are the sums of the wall times of the tasks printed by ``make formal
 FORMAL_JOBS=2``. The two match sets ran on a machine shared with other jobs. The five buffer
@@ -109,7 +115,8 @@ on a machine whose load average was about 22 on 8 cores. The two reserve sets sh
 which ran once. That run took 16 minutes 30 seconds of wall time, and its slowest task was
 ``quota_p0`` at 301 seconds of wall time and 66 seconds of process time, within the limit
 of 300 CPU seconds per task. The quota tasks took up to 170 seconds each with Yices before
-the quota counted issued reads.
+the quota counted issued reads. The ``ring`` time comes from a later ``make formal FORMAL_JOBS=2`` of
+all eight sets, which took 3 minutes of wall time with every task proven.
 
 Matcher core
 ------------
@@ -323,7 +330,9 @@ a bounded run of depth 20 without the invariants.
 
 ``make test-ladder`` binds the same property module into the unit at full size (8
 partitions, 128 contexts), where the testbench drives retirements in ring order and applies
-settings to drained partitions.
+settings to drained partitions. On copies with the restart removed, with admission allowed
+at a full ring, with the tail held and with the count not lowered, the testbench stopped at
+``AdmitInRegion``, ``AdmitNotOwned``, ``AdmitNotOwned`` and ``RingCountsHandouts``.
 
 Limits
 ------

@@ -55,7 +55,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce, schedule, reserve, region and ring settings changed under traffic, with an apply pending across a disable and a quiesce (`make test-top-modes`), and cases at the limits of the BCH correction, the iteration limit, the ladder and the refresh queue (`make test-top-limits`), all also in `make test-top` | built |
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (103 of 103 counted in the last run of `make test-upset`) and the double-bit trials of every RAM kind in `make test` |
 | Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists of the design as it lands meet 64 MHz before placement (engine 0.825 ns, rest of the top 1.575 ns) |
-| Formal proofs of matching validity, the passing bound, quotas and buffer conservation (`make formal`) | all seven property sets proven, in CI |
+| Formal proofs of matching validity, the passing bound, quotas, buffer conservation and the admission ring's ownership and retirement order (`make formal`) | all eight property sets proven, in CI, and the ring properties also bound into `make test-ladder` |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.0% of lines and 99.7% of branches, see the measured results | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
 | Channel faults: tagged requests, a per-channel response timeout (`CHAN_TIMEOUT`), framing by the last flag or the beat count, `CHANNEL_FAULT` counters and `SAFE_IRQ` bit 3 | built, `chanfault` checks seven faulty channels beside a clean one |
@@ -78,7 +78,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,310 of 1,310, of which 22 have two possible pairs and the rest one), and every one of the 54,509 slots accepts exactly the model's engines | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.0% of 1,636 lines and 99.7% of 1,064 branches, and every bin of the 15 test-plan cover points hit, from the last `.ci/run`, in which every top-level run passed. That run left 20 points unreached (`build/coverage/uncovered.txt`): the size and mask functions of the ladder package, the RAM arrays and the top level, which run only at elaboration, and the branch of the register unit's check that two enabled partitions share a context, which the apply and enable rules keep from happening. The matcher's rank for a partition credited at or above its cap is reached by the rules run of `make test-match` | `make coverage-report` |
-| Formal property sets | every task proven | 7 of 7 sets proven (k-induction, depths in the formal chapter) | `make formal` |
+| Formal property sets | every task proven | 8 of 8 sets proven (k-induction, depths in the formal chapter) | `make formal` |
 | Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (922 bindings, 922 loads and 884 records checked in `isolation` alone) | `make test` |
 | Top-level limit cases: eight and nine BCH errors at the ends of the BCH word, decodes that end at iteration limits 1, 6 and 63 or in their extension, every ladder step to the raw step, the erased threshold, a sector across 4 KiB, twenty refresh requests for a queue of 16 | every record, sector, channel read, `ENGINE_CYCLES`, refresh entry, drop count and interrupt bit equal to the model | `bchlimit` 117, `ldpclimit` 135, `ladderlimit` 141 and `refreshfull` 228 checks passed, 0 failed, in a `make test-top` of 15,244 checks | `make test-top-limits` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
@@ -179,7 +179,7 @@ and the design review.
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. `make test-invariant-checker` drives the checker alone with legal reads and one deliberate test fault per case, and every rule fires on its faults. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |
 | Matching figure at the top level | `make match-top` judges 1,295 slots with a request, and only 27 of them have more than one possible pair, because the engines are busy most of the time and two rarely free within one slot. The 98% figure over 100,000 matrices rests on `make test-match` |
-| Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them |
+| Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them. The admission ring proof runs at 2 partitions and 7 contexts with the patrol requests tied off. `read_slang` defines `SYNTHESIS`, so the units' own `PGH_ASSERT` checks are in no proof |
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | a run that fails stops before Verilator writes a usable coverage file, so a failed check of any top-level run also fails the coverage report. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
 | CI time | the two-core run meets its 100 minutes (67.1 minutes, one commit before the landing design, beside a six-core run on the other cores). The six-core run took 25.5 minutes, and no eight-core run was made on the landing design. The mutant stage deletes each mutant's build once it has its outcome, because the copies of all 52 builds (about 13 GB) filled the disk of a CI machine, and a clone now peaks at about 5.4 GB. Every top-level test runs on one build, whose Verilator run peaks at 1.2 GB in 52 s without coverage and at 1.4 GB in 64 s with it (`make build-top`), down from 19.6 GB, since the long checking tasks of the testbench are compiled once instead of inlined at every call. The top-level runs take about half their former CPU time (`smoke` 5.0, `random1` 16.9 and `isolation` 117 CPU-seconds, against 9.1, 32.7 and 227, both builds run side by side with the arguments of `make test-top` and `make isolation`) |

@@ -114,9 +114,9 @@ module pgh_ladder_admit_formal
       logic clear;
       clear = 1'b1;
       for (int unsigned q = 0; q < Partitions; q++) begin
-        if (q != p && live[q] &&
-            regions_overlap(region_base_q[p], region_size_q[p], region_base_q[q],
-                            region_size_q[q])) begin
+        if (q != p && live[q] && regions_overlap(
+                region_base_q[p], region_size_q[p], region_base_q[q], region_size_q[q]
+            )) begin
           clear = 1'b0;
         end
       end
@@ -127,8 +127,9 @@ module pgh_ladder_admit_formal
       logic clear;
       clear = position_t'(apply_base_i) + position_t'(apply_size_i) <= position_t'(HostContexts);
       for (int unsigned q = 0; q < Partitions; q++) begin
-        if (q != p && (live[q] || enable_accept[q]) &&
-            regions_overlap(apply_base_i, apply_size_i, region_base_q[q], region_size_q[q])) begin
+        if (q != p && (live[q] || enable_accept[q]) && regions_overlap(
+                apply_base_i, apply_size_i, region_base_q[q], region_size_q[q]
+            )) begin
           clear = 1'b0;
         end
       end
@@ -219,7 +220,7 @@ module pgh_ladder_admit_formal
       for (int unsigned c = 0; c < HostContexts; c++) begin
         if (head_context[p] == context_t'(c)) begin
           head_flags[p].partition = slot_partition_q[c];
-          head_flags[p].finished = slot_finished_q[c];
+          head_flags[p].finished  = slot_finished_q[c];
         end
       end
     end
@@ -262,11 +263,11 @@ module pgh_ladder_admit_formal
 
   // Pick the retirement and register it for the ladder
   always_comb begin
-    retire_valid_d = 1'b0;
+    retire_valid_d   = 1'b0;
     retire_context_d = '0;
     for (int unsigned p = 0; p < Partitions; p++) begin
       if (host_retire[p]) begin
-        retire_valid_d = 1'b1;
+        retire_valid_d   = 1'b1;
         retire_context_d = head_context[p];
       end
     end
@@ -306,7 +307,7 @@ module pgh_ladder_admit_formal
         if (burst_valid[p] && burst_grant_i[p]) waiting_q[p] <= 1'b1;
         if (record_response[p]) waiting_q[p] <= 1'b0;
       end
-      retire_valid_q <= retire_valid_d;
+      retire_valid_q   <= retire_valid_d;
       retire_context_q <= retire_context_d;
     end
   end
@@ -343,7 +344,7 @@ module pgh_ladder_admit_formal
 
   always_comb begin
     queued = '0;
-    held = '0;
+    held   = '0;
     for (int unsigned p = 0; p < Partitions; p++) begin
       for (int unsigned i = 0; i < HostContexts; i++) begin
         for (int unsigned c = 0; c < HostContexts; c++) begin
@@ -363,7 +364,8 @@ module pgh_ladder_admit_formal
   for (genvar p = 0; p < Partitions; p++) begin : gen_region
     always_comb begin
       if (rst_ni) begin
-        RegionInRange : assert (position_t'(region_base_q[p]) + position_t'(region_size_q[p]) <=
+        RegionInRange :
+        assert (position_t'(region_base_q[p]) + position_t'(region_size_q[p]) <=
                                 position_t'(HostContexts));
       end
     end
@@ -371,9 +373,10 @@ module pgh_ladder_admit_formal
     for (genvar q = p + 1; q < Partitions; q++) begin : gen_pair
       always_comb begin
         if (rst_ni) begin
-          LiveApart : assert (!(live[p] && live[q]) ||
-                              !regions_overlap(region_base_q[p], region_size_q[p],
-                                               region_base_q[q], region_size_q[q]));
+          LiveApart :
+          assert (!(live[p] && live[q]) || !regions_overlap(
+              region_base_q[p], region_size_q[p], region_base_q[q], region_size_q[q]
+          ));
         end
       end
     end
@@ -408,15 +411,16 @@ module pgh_ladder_admit_formal
 
         // Retire head of the completion side
         if (retire_pending[p]) begin
-          RetireHeadAhead : assert (count != '0 &&
-                                    retire_head == wrap(position_t'(head) + 1'b1, size));
+          RetireHeadAhead :
+          assert (count != '0 && retire_head == wrap(position_t'(head) + 1'b1, size));
         end else begin
           RetireHeadEqual : assert (retire_head == head);
         end
         AskedInReply : assert (asked_q[p] == (state == RetireReply));
         WaitingInWait : assert (waiting_q[p] == (state == RetireWait));
         if (state != RetireIdle) begin
-          BusyOnFinished : assert (state <= RetireStopped && head_flags[p].finished &&
+          BusyOnFinished :
+          assert (state <= RetireStopped && head_flags[p].finished &&
                                    head_flags[p].partition == partition_t'(p) &&
                                    !retire_pending[p]);
         end
@@ -426,8 +430,10 @@ module pgh_ladder_admit_formal
     for (genvar i = 0; i < HostContexts; i++) begin : gen_queue
       always_comb begin
         if (rst_ni && i < int'(count)) begin
-          QueueInRing : assert (u_admit.u_ring_props.order_q[p][i] ==
-                                base + wrap(position_t'(head) + position_t'(i), size));
+          QueueInRing :
+          assert (u_admit.u_ring_props.order_q[p][i] == base + wrap(
+              position_t'(head) + position_t'(i), size
+          ));
         end
       end
     end
@@ -464,7 +470,8 @@ module pgh_ladder_admit_formal
         OwnedQueued : assert (u_admit.u_ring_props.owned_q[c] == queued_any[c]);
         FinishedOpen : assert (!slot_finished_q[c] || slot_open_q[c]);
         if (slot_open_q[c]) begin
-          OpenQueued : assert (!held[c] && entry_partition_q[c] == slot_partition_q[c] &&
+          OpenQueued :
+          assert (!held[c] && entry_partition_q[c] == slot_partition_q[c] &&
                                int'(slot_partition_q[c]) < Partitions);
         end
         if (held[c]) begin
@@ -507,16 +514,19 @@ module pgh_ladder_admit_formal
 
     always_comb begin
       if (rst_ni) begin
-        CoverRestart : cover (handout && u_admit.ring_q[p].count == '0 &&
+        CoverRestart :
+        cover (handout && u_admit.ring_q[p].count == '0 &&
                               (ContextWidth + 1)'(u_admit.ring_q[p].tail) >= size &&
                               u_admit.ring_q[p].tail != '0);
         CoverFullRing : cover (u_admit.ring_q[p].count == size && size >= 3);
-        CoverWrapRetire : cover (host_retire[p] && size >= 2 &&
+        CoverWrapRetire :
+        cover (host_retire[p] && size >= 2 &&
                                  (ContextWidth + 1)'(gen_retire[p].u_retire.retire_q.head) ==
                                  size - 1'b1);
-        CoverStaleOverlap : cover (host_retire[p] && !live[Partitions-1-p] &&
-                                   regions_overlap(region_base_q[0], region_size_q[0],
-                                                   region_base_q[1], region_size_q[1]));
+        CoverStaleOverlap :
+        cover (host_retire[p] && !live[Partitions-1-p] && regions_overlap(
+            region_base_q[0], region_size_q[0], region_base_q[1], region_size_q[1]
+        ));
       end
     end
   end

@@ -63,7 +63,7 @@ module pgh_ladder_admit_props
       end
       if (retire_partition_i == partition_t'(p)) begin
         retire_admitted = admitted_q[p];
-        retire_oldest = order_q[p][0];
+        retire_oldest   = order_q[p][0];
       end
     end
     handout_end = (ContextWidth + 2)'(handout_base) + (ContextWidth + 2)'(handout_size);
@@ -115,7 +115,7 @@ module pgh_ladder_admit_props
 
   always_comb begin
     handout_owned = 1'b0;
-    retire_owned = 1'b0;
+    retire_owned  = 1'b0;
     for (int unsigned c = 0; c < HostContexts; c++) begin
       if (winner_context == context_t'(c)) handout_owned = owned_q[c];
       if (retire_context_i == context_t'(c)) retire_owned = owned_q[c];
@@ -145,8 +145,7 @@ module pgh_ladder_admit_props
       ring_state[p].count <= count_t'(config_i[p].region_size));
 
     RingCountsHandouts :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_state[p].count == admitted_q[p]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ring_state[p].count == admitted_q[p]);
   end
 
 endmodule

@@ -5,19 +5,20 @@ The formal proofs check, at small sizes, the rules that random simulation reache
 often: every grant of the matcher is a requested pair, a decision ends in a fixed number of
 cycles, a partition never has more reads issued than its quota, every codeword buffer is
 released exactly once, and every host context is handed out inside its partition's region to
-one owner at a time and retired in admission order. They run in SymbiYosys with the Yosys ``read_slang`` front end, and
-with the Yices solver except for the quota and reserve sets, which use Bitwuzla.
+one owner at a time and retired in admission order. They run in SymbiYosys with the Yosys
+``read_slang`` front end, and with the Yices solver except for the quota and reserve sets,
+which use Bitwuzla.
 
 Each property set is a property module in ``dv/formal`` that is bound into the unit under
 proof, so that it can read the unit's state without changing the RTL, and a ``.sby`` file
 that names its tasks. The properties are immediate assertions in ``always_comb`` blocks,
 because the proof flow takes no richer SVA. The admission ring set instead writes each
-property as a clocked assertion of one expression (``assert property`` with ``disable iff``),
-which SymbiYosys and Verilator both take, so its property module is also bound into the
-ladder testbench. Inputs are free except for the assumptions
+property as a clocked assertion of one expression with a reset condition (``assert
+property`` with ``disable iff``), which SymbiYosys and Verilator both take, so its property
+module is also bound into the ladder testbench. Inputs are free except for the assumptions
 listed below for each set, and every set starts in reset and may assert reset again at any
-cycle. Proofs use k-induction (``mode prove``). Each cover task shows that the
-assumptions still let the unit reach the cases that matter.
+cycle. Proofs use k-induction (``mode prove``). Each cover task shows that the assumptions
+still let the unit reach the cases that matter.
 
 Running the proofs
 ------------------
@@ -111,12 +112,13 @@ Results
 The times are the sums of the wall times of the tasks printed by ``make formal
 FORMAL_JOBS=2``. The two match sets ran on a machine shared with other jobs. The five buffer
 sets ran after the quota was counted from the read issue, with ``FORMAL_SETS`` naming them,
-on a machine whose load average was about 22 on 8 cores. The two reserve sets share nine lemma tasks (314 seconds),
-which ran once. That run took 16 minutes 30 seconds of wall time, and its slowest task was
-``quota_p0`` at 301 seconds of wall time and 66 seconds of process time, within the limit
-of 300 CPU seconds per task. The quota tasks took up to 170 seconds each with Yices before
-the quota counted issued reads. The ``ring`` time comes from a later ``make formal FORMAL_JOBS=2`` of
-all eight sets, which took 3 minutes of wall time with every task proven.
+on a machine whose load average was about 22 on 8 cores. The two reserve sets share nine
+lemma tasks (314 seconds), which ran once. That run took 16 minutes 30 seconds of wall time,
+and its slowest task was ``quota_p0`` at 301 seconds of wall time and 66 seconds of process
+time, within the limit of 300 CPU seconds per task. The quota tasks took up to 170 seconds
+each with Yices before the quota counted issued reads. The ``ring`` time comes from a later
+``make formal FORMAL_JOBS=2`` of all eight sets, which took 3 minutes of wall time with
+every task proven.
 
 Matcher core
 ------------
@@ -338,9 +340,9 @@ Limits
 ------
 
 * The quota, reserve, conservation and admission ring proofs merge the three copies of every
-  triplicated register after elaboration, which is exact when no upset is injected and makes the solver
-  several times faster. Upsets are therefore outside these proofs, and their TMR mismatch
-  checks hold trivially.
+  triplicated register after elaboration, which is exact when no upset is injected and makes
+  the solver several times faster. Upsets are therefore outside these proofs, and their TMR
+  mismatch checks hold trivially.
 * Except for the admission ring set, the properties are written only as immediate
   assertions for SymbiYosys. They are not yet also written as concurrent SVA and run in
   Verilator.

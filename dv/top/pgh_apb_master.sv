@@ -22,6 +22,8 @@ module pgh_apb_master
   int   errors = 0;
   int   timeouts = 0;
   logic last_error = 1'b0;
+  logic [2:0] protection = '0;
+  bit hold_select = 1'b0;
 
   initial begin
     psel_o = 1'b0;
@@ -46,6 +48,7 @@ module pgh_apb_master
     paddr_o <= address;
     pwdata_o <= write ? write_data : '0;
     pstrb_o <= write ? strobe : '0;
+    pprot_o <= protection;
     @(posedge clk_i);
     penable_o <= 1'b1;
 
@@ -64,7 +67,7 @@ module pgh_apb_master
     read_data = prdata_i;
     error = pslverr_i;
     @(posedge clk_i);
-    psel_o <= 1'b0;
+    psel_o <= hold_select;
     penable_o <= 1'b0;
     transfers++;
     if (error) errors++;

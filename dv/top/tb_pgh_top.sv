@@ -907,6 +907,8 @@ module tb_pgh_top;
 
   `include "tb_top_limits.svh"
 
+  `include "tb_top_audit.svh"
+
   // Run one test from reset to the last completion
   task automatic run_test(input string path, input string kind, input string phase);
     /*verilator no_inline_task*/
@@ -1129,6 +1131,8 @@ module tb_pgh_top;
         run_quiesce_gap({directory, "/random1.txt"});
       end else if (is_limit_test(names[t])) begin
         run_limits(path);
+      end else if (names[t].substr(0, 4) == "audit") begin
+        run_audit(names[t], directory);
       end else if (names[t] == "quiesce") begin
         run_test({directory, "/reset.txt"}, "quiesce", "");
       end else if (names[t].substr(0, 4) == "upset") begin

@@ -47,7 +47,13 @@ TOP_SCENARIOS += chanfault
 TOP_LIMIT_TESTS := bchlimit ldpclimit ladderlimit refreshfull
 TOP_TESTS += $(TOP_LIMIT_TESTS)
 TOP_SCENARIOS += $(TOP_LIMIT_TESTS)
-TOP_KNOWN_ISSUES :=
+
+# Unmapped addresses, partial strobes, PPROT and back-to-back transfers in every register window,
+# a reset in mid-traffic with a read started in reset and every stated reset value, and the scrub
+# pace, enable, pass limit and late flags
+TOP_AUDIT_TESTS := auditapb auditreset auditscrub
+TOP_TESTS += $(TOP_AUDIT_TESTS)
+TOP_KNOWN_ISSUES := irq_enable_reserved,scrub_period_zero
 
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
@@ -165,6 +171,11 @@ test-top-modes: build-top $(TOP_VECTORS)/fullpool.txt
 .PHONY: test-top-limits
 test-top-limits: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_LIMIT_TESTS)))
 	$(call TOP_RUN,$(TOP_LIMIT_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
+
+# The audit cases alone, outside make test
+.PHONY: test-top-audit
+test-top-audit: build-top $(TOP_VECTORS)/refreshfull.txt $(TOP_VECTORS)/random2.txt $(TOP_VECTORS)/smoke.txt
+	$(call TOP_RUN,$(TOP_AUDIT_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
 
 throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.txt
 	$(call TOP_RUN,throughput8 throughput1)

@@ -378,6 +378,13 @@ record bit and falls when that bit is cleared, and that ``SAFE_IRQ_STATUS`` is c
 because the runs have no upset and no channel fault. ``make test-top-limits`` runs the
 four alone.
 
+The three audit tests (``auditapb``, ``auditreset`` and ``auditscrub``) check register,
+reset and scrub rules that the other runs leave to the unit tests, or read back without
+their effect. Their expected values are coded from the interface specification, and the
+records and sectors of their traffic are compared with the model as in every other run.
+``make test-top-audit`` runs the three alone. Together they add about 160 CPU-seconds to
+``make test-top``.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82
@@ -734,6 +741,70 @@ four alone.
        the reads finish, so the entries are compared as a set. It passed with 228 checks (15
        CPU-seconds) in the same run. With one of the model's twenty blocks left out of a
        copy of the vectors, it failed on ``REFRESH_DROPPED`` and on the entry of that block.
+   * - ``auditapb``
+     - The ``refreshfull`` vectors, which leave the refresh queue full with four requests
+       dropped. With the block idle, one bit of a word of engine 1's code table and two bits
+       of word 100 of each completion slot RAM are flipped, and the SRAM scrubber finds them.
+       ``FIRST_ERROR`` must name the finish slot RAM (source 58, word 100) and keep it after
+       the open slot RAM (source 57) fails too, and ``ECC_CORRECTED`` of the table must read
+       1. With the scrubber off, 34 unmapped addresses across the three windows (gaps between
+       registers, partition and patrol blocks past the eighth, ``RAM_PASSES[103]`` and the
+       counters past the last source) must answer a read and a write of all ones with
+       ``PSLVERR``. So must 29 writes whose strobes are not all ones, in every window and on
+       W1C, write-clear and action registers (``REFRESH_POP``, ``TABLE_DATA``,
+       ``TABLE_CONTROL``, ``PART_CONTROL``, ``FIRST_ERROR``). Neither kind may change any of
+       the 334 registers that the test reads before and after, or send a table word to an
+       engine. Transfers with each ``PPROT`` bit set must behave as with zero, and 16
+       transfers back to back across the windows, with an unmapped read and a partial-strobe
+       write among them, must each return their own data and error with ``PSEL`` held high.
+       Every read-write field of the global, scrub and safety windows and of a spare
+       partition is written with ones and must read back with its reserved bits zero. A
+       ``TABLE_DATA`` write while the table is loaded and the engines are idle must reach no
+       engine. An apply of all-zero settings must be refused and set ``IRQ_STATUS[21]``, and
+       the enable that follows must be ignored. ``SAFE_IRQ_STATUS[2]`` must raise ``irq_o``
+       with its own enable bit only, each W1C write must clear only its bits, and a write must
+       clear ``FIRST_ERROR`` and each counter. The refresh queue is then drained against the
+       model as in ``refreshfull``. On the design as it lands it passed with 389 checks (21
+       CPU-seconds) in ``make test-top-audit``, with one failure of the known issue
+       ``irq_enable_reserved``: ``IRQ_ENABLE`` written with ones reads 0x003FFFFF, where its
+       fields are 0x0030FFFF. Every unmapped address and partial-strobe write got
+       ``PSLVERR`` and changed none of the 334 registers.
+   * - ``auditreset``
+     - The ``random2`` vectors with every interrupt enable and ``CONTROL.scrub`` set and
+       patrol and LUT shadow settings written. Once four records are written and a refresh
+       request is queued, the block and its models are reset while a sector write or a
+       channel transfer is open. A read of ``IRQ_ENABLE`` started two cycles into the reset
+       must wait and then complete without ``PSLVERR`` and read 0, between 2 and 16 cycles
+       after ``rst_ni`` rises. Every register whose reset value the interface specification
+       gives must then hold it: ``CONTROL``, the table bits of ``STATUS``, the three interrupt
+       status and enable pairs, the refresh queue, every ring index, ``PART_CONTROL``,
+       ``PART_STATUS`` and every shadow register, with the LUT defaults. ``irq_o`` must be
+       low. An enable after an accepted apply but before the table load, and an enable
+       without an apply since the reset, must both be ignored with ``apply_refused`` set.
+       The full run follows against the model, with the refresh queue drained as in the
+       random runs. A ``TABLE_CONTROL.unload`` written while a transfer is open before the
+       reset must be ignored. Once the block is idle after the run, an unload must clear
+       ``table_loaded``, an enable must then be ignored, and after a reload it must be
+       accepted. Throughout, no valid output and no ``irq_o`` may be high in reset or before
+       the second edge after ``rst_ni`` rises, and the k-th request of every channel port
+       since the last reset must carry tag k mod 8. It passed with 508 checks (40
+       CPU-seconds). The reset fell with 26 of the 32 records written and a transfer of
+       channel 6 under way.
+   * - ``auditscrub``
+     - An idle block with ``CONTROL.scrub`` set. At ``SCRUB_PERIOD`` 15, 3, 1 and 0,
+       ``RAM_PASSES`` of each of the nine scrubbed instances must grow by the elapsed cycles
+       divided by its words times ``SCRUB_PERIOD + 1``, within one pass, over at least
+       20,000 cycles, and no other instance may count a pass. With ``CONTROL.scrub`` clear no
+       instance may count a pass. With ``SCRUB_LIMIT`` at 6,000, above the 4,864-cycle pass
+       of a code table at period 15, no RAM may be late. At 3,000 exactly the four code tables
+       (instances 47, 61, 75 and 89) must be set in ``RAM_LATE`` with
+       ``SCRUB_IRQ_STATUS[2]``, which must raise ``irq_o`` with its own enable bit only.
+       With ``SCRUB_LIMIT`` at 0 the flags must clear bit by bit and stay clear for 20,000
+       cycles. It passed with 535 checks (101 CPU-seconds), with nine failures of the known
+       issue ``scrub_period_zero``: at ``SCRUB_PERIOD`` 0 every scrubbed RAM passed at the
+       pace of period 1 (318 passes of the 32-word prefetch RAM in 20,412 cycles, where
+       637.9 are due). At periods 1, 3 and 15 every count was within one pass, and the late
+       flags named exactly the four code tables.
 
 Requirements and their tests
 ----------------------------
@@ -815,36 +886,61 @@ yet.
        and a quiesce), ``moderings`` (ring bases and region moved between repeated
        disables, one-record completion ring),
        ``regionshrink`` and ``test-cpl`` (a region shrunk below the ring position and
-       grown again)
+       grown again), ``auditapb`` (unmapped addresses and partial strobes in all three
+       windows, ``PPROT``, back-to-back transfers, reserved bits, an apply of zero settings
+       refused and the enable after it ignored), ``auditreset`` (every stated reset value
+       after a reset in mid-traffic, enables ignored before the table load and without an
+       apply since reset)
      - The enable of the same cycle as another partition's apply check, which one APB
        master cannot place on purpose. A weight change is applied in ``modemask``, but
-       the shares that follow it are not judged there
+       the shares that follow it are not judged there. At the top level, the apply refusals
+       for a zero soft limit with the soft step, for the patrol budget bounds and for a
+       region past context 119, applies of several partitions pending at once, and
+       ``RANK``, which no top-level test reads. A register read in the cycle in which its
+       value changes is checked in the unit tests only
    * - Interrupts and ``irq_o``
      - ``test-regs``, ``test-safe``, ``test-scrub``, ``test-upset``,
        ``test-upset-doubles``, ``recorderror``, ``fetcherror``, ``random1`` to
        ``random3`` (``SCRUB_IRQ_STATUS`` at ``irq_o``), ``bchlimit``, ``ldpclimit`` and
-       ``ladderlimit`` (record bits of ``IRQ_STATUS`` at ``irq_o``)
-     -
+       ``ladderlimit`` (record bits of ``IRQ_STATUS`` at ``irq_o``), ``auditscrub``
+       (``SCRUB_IRQ_STATUS[2]``), ``auditapb`` (``SAFE_IRQ_STATUS[2]``, W1C of single bits),
+       ``auditreset`` (enables clear after reset)
+     - A status event in the cycle of its clearing write, which one APB master cannot place
+       on purpose (unit tests only)
    * - Quotas, reserves, engine masks, valid matchings
      - ``test-llr``, ``test-match``, ``make formal``, invariant checker, ``quota``,
        ``isolation``, ``fullpool``, ``softquota``, ``modemask`` (mask and quota changed
        under traffic), ``modereserve`` (reserve raised with every buffer held)
      -
    * - Code table reload, ``PSLVERR`` while an engine holds a codeword
-     - ``tablereload``, ``tablequiesce``, ``test-regs``, ``test-upset-doubles``
+     - ``tablereload``, ``tablequiesce``, ``test-regs``, ``test-upset-doubles``,
+       ``auditapb`` (``TABLE_DATA`` ignored with the table loaded and the engines idle),
+       ``auditreset`` (unload ignored while busy and accepted while idle)
      -
    * - SECDED and TMR events, counters, first error
-     - ``test-upset``, ``test-upset-doubles``, ``test-safe``, unit upset cases
-     -
+     - ``test-upset``, ``test-upset-doubles``, ``test-safe``, unit upset cases, ``auditapb``
+       (first error kept while a later one arrives, a write clears it and each counter, a
+       partial-strobe write clears none)
+     - At the top level, the lowest bank of the lowest source when several RAMs fail in one
+       cycle, two banks that fail in one cycle, and counter saturation (all three in
+       ``test-safe`` only), and the count of a stale double error of a completion slot in
+       every scrub pass
    * - Patrol walk, budget, result counters, refresh queue, SRAM scrub passes
      - ``test-scrub``, ``scrub-playback``, ``random1`` to ``random3`` (refresh requests
        of host reads), ``refreshfull`` (a full queue, dropped requests and
-       ``SCRUB_IRQ_STATUS[1]`` at ``irq_o``)
-     -
+       ``SCRUB_IRQ_STATUS[1]`` at ``irq_o``), ``auditscrub`` (scrub pace at ``SCRUB_PERIOD``
+       0, 1, 3 and 15, no pass with ``CONTROL.scrub`` clear, ``SCRUB_LIMIT``, ``RAM_LATE``)
+     - At the top level, ``PATROL_POSITION`` and ``PATROL_BALANCE``, a patrol region applied
+       while the walk is outside it, saturation of ``REFRESH_DROPPED`` and the wrap of
+       ``RAM_PASSES``
    * - Reset: quiet ports, reset in each AXI phase and soft-sense point, access in the
        first cycle after
-     - ``quiet_in_reset`` in every run, ``reset``, ``resetsoft``, ``test-regs``
-     -
+     - ``quiet_in_reset`` in every run, ``reset``, ``resetsoft``, ``test-regs``,
+       ``auditreset`` (a read started in reset, the reset values of every window, valid
+       outputs and ``irq_o`` up to the second edge, request tags from 0)
+     - The reset values that the interface specification does not give: ``ENGINE_CYCLES``,
+       ``TABLE_INDEX``, ``SCRUB_PERIOD``, ``SCRUB_LIMIT``, the ring bases and sizes, the
+       safety and patrol counters, ``FIRST_ERROR`` and ``RAM_LATE``
    * - Quiesce, reset of the block alone, resume, idle held by a waiting record
      - ``quiesce``, ``mix1`` to ``mix3``, ``quiescefull``, ``waitquiesce``, ``waitreset``,
        ``quiescegap`` (quiesce while an issued read waits to be presented)
@@ -855,7 +951,7 @@ yet.
    * - ``ENGINE_CYCLES``
      - ``isolation`` (shares), ``stallsoft`` (growth), every ``test-top`` run from one
        reset against the model's count
-     -
+     - A read while a decode runs, which must include the cycles that decode has spent
    * - Throughput, isolation and matching targets
      - ``throughput``, ``isolation``, ``test-match``, ``match-top``
      -

@@ -357,7 +357,7 @@ module pgh_regs
       irq_d.status = irq_q.status | irq_event;
     end
     if (global_write && global_index == RegIrqEnable) begin
-      irq_d.enable = wdata[IrqBits-1:0];
+      irq_d.enable = wdata[IrqBits-1:0] & IrqFields;
     end
   end
 

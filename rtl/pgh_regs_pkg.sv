@@ -53,6 +53,7 @@ package pgh_regs_pkg;
   localparam int unsigned IrqError = 8;
   localparam int unsigned IrqTableFault = 20;
   localparam int unsigned IrqApply = 21;
+  localparam logic [IrqBits-1:0] IrqFields = 22'h30_FFFF;
 
   // LUT reset values: +4 -4 +7 -7 for hard steps, +2 -2 +7 -7 for the soft step
   localparam lut_step_t LutHardDefault = 16'h97C4;

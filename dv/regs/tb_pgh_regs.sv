@@ -258,7 +258,7 @@ module tb_pgh_regs;
     registers.push_back('{12'h000, AccessRo, 32'h5047_4831, '0});
     registers.push_back('{12'h004, AccessRw, 0, 32'h3});
     registers.push_back('{12'h00C, AccessW1c, 0, '0});
-    registers.push_back('{12'h010, AccessRw, 0, 32'h3F_FFFF});
+    registers.push_back('{12'h010, AccessRw, 0, 32'h30_FFFF});
     registers.push_back('{12'h014, AccessRw, 0, 32'h1FF});
     registers.push_back('{12'h018, AccessWo, 0, '0});
     registers.push_back('{12'h020, AccessRw, 32'h0001_0000, 32'hFF_FFFF});

@@ -435,6 +435,43 @@ def write_region_move(writer, rng):
         writer.desc(1, script(rng, rng.choice([0, 2])), after_reset=True)
 
 
+def write_region_edge(writer, rng):
+    # Partition 0 drains at context 5 and takes a region of exactly five contexts, so that its
+    # first descriptor after the apply, which waits at the admission, must go to context 0.
+    # Partition 1 reads before the apply only, so that nothing else waits in that cycle.
+    writer.test("region_edge", 300000)
+    for p in range(NUM_PARTITIONS):
+        writer.config(p, make_settings(rng, 3, True), base=(0, 8)[p] if p < 2 else 0,
+                      size=8 if p < 2 else 0, quota=3, reserve=0, enable=p < 2)
+    for k in range(5):
+        writer.desc(0, script(rng, rng.choice([0, 1, 8])))
+        writer.desc(1, script(rng, rng.choice([0, 3, 8, None])))
+    writer.apply(0, make_settings(rng, 1, True), base=0, size=5, quota=3, reserve=0)
+
+    # Post these after the apply
+    for k in range(12):
+        writer.desc(0, script(rng, rng.choice([0, 1, 8, None])), after_reset=True)
+
+
+def write_region_wrap(writer, rng):
+    # Partition 2 fills its region of four, which wraps its ring to the first context, and must
+    # go on there after the region grows to six, while partition 1 keeps reading
+    writer.test("region_wrap", 300000)
+    for p in range(NUM_PARTITIONS):
+        writer.config(p, make_settings(rng, 3, True), base=(0, 8, 16)[p] if p < 3 else 0,
+                      size=(8, 8, 4)[p] if p < 3 else 0, quota=3, reserve=0, enable=0 < p < 3)
+    for k in range(4):
+        writer.desc(2, script(rng, rng.choice([0, 2])))
+    for k in range(16):
+        writer.desc(1, script(rng, rng.choice([0, 1, 8, None])))
+    writer.apply(2, make_settings(rng, 7, False), base=16, size=6, quota=3, reserve=0)
+
+    # Post these after the apply
+    for k in range(9):
+        writer.desc(2, script(rng, rng.choice([0, 4, 7, None])), after_reset=True)
+        writer.desc(1, script(rng, rng.choice([0, 2])), after_reset=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/ladder/ladder_cases.txt")
@@ -446,7 +483,7 @@ def main():
                  write_erased_burst,
                  write_patrol, write_reset, write_scrub_race, write_ram_errors,
                  write_channel_share, write_refresh_error, write_region_apply,
-                 write_region_move):
+                 write_region_move, write_region_edge, write_region_wrap):
         step(writer, rng)
         name = writer.name
         count = sum(writer.summary[name].values())

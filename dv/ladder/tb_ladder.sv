@@ -1000,9 +1000,9 @@ module tb_ladder;
     end
   endtask
 
-  // Apply new settings to partitions once they have drained, while the others keep reading,
-  // and then post the cases of the second phase. A ring position that the new region no
-  // longer holds starts again at the first context of the region.
+  // Apply new settings to partitions once they have drained, while the others keep reading.
+  // The cases of the second phase wait at the admission during the apply, and a ring position
+  // that the new region no longer holds starts again at the first context of the region.
   task automatic apply_settings(input int unsigned t);
     longint unsigned limit;
     limit = cycle + test_watchdog[t];
@@ -1024,27 +1024,25 @@ module tb_ladder;
       end
     end
 
-    // Pause their admission for the cycle of the apply, as the register file does
+    // Pause their admission and post the second phase behind what the others still hold
     admit_enable = ~test_apply[t];
-    @(posedge clk);
-    #2;
-    for (int unsigned p = 0; p < NumPartitions; p++) begin
-      if (!test_apply[t][p]) continue;
-      config_settings[p] = test_apply_config[t][p];
-      if (ring_position[p] >= int'(config_settings[p].region_size)) ring_position[p] = 0;
-    end
-    @(posedge clk);
-    #2;
-    admit_enable = '1;
-    $display("  applied new settings to partitions %b at cycle %0d", test_apply[t], cycle);
-
-    // Post the second phase behind what the others still hold
     for (int unsigned k = 0; k < test_count[t]; k++) begin
       int unsigned id;
       id = test_first[t] + k;
       if (!case_header[id].after_reset || case_header[id].patrol) continue;
       host_list[case_header[id].partition].push_back(id);
     end
+    repeat (4) @(posedge clk);
+    #2;
+
+    // Resume admission in the cycle that takes the new settings, as the register file does
+    for (int unsigned p = 0; p < NumPartitions; p++) begin
+      if (!test_apply[t][p]) continue;
+      config_settings[p] = test_apply_config[t][p];
+      if (ring_position[p] >= int'(config_settings[p].region_size)) ring_position[p] = 0;
+    end
+    admit_enable = '1;
+    $display("  applied new settings to partitions %b at cycle %0d", test_apply[t], cycle);
   endtask
 
   task automatic apply_reset(input int unsigned t);
@@ -1134,7 +1132,8 @@ module tb_ladder;
     hold_cycles = test_hold_cycles[t];
     hold_active = (hold_cycles != 0);
     pace_retire = 1'b1;
-    toggle_enable = (test_name[t] == "region_apply" || test_name[t] == "region_move");
+    toggle_enable = (test_name[t] == "region_apply" || test_name[t] == "region_move" ||
+                     test_name[t] == "region_wrap");
     clear_upsets();
     upset_enable = 1'b1;
     apply_reset(t);

@@ -748,6 +748,70 @@ module pgh_ram_bench #(
     finish_test({"pointer read beside a write-back ", label});
   endtask
 
+  // Steps in two cycles in a row, the second beside a read of the word that the first checked.
+  // That read is not of the scrub position, so the second step must check the next word.
+  task automatic test_read_checked_word(input bit read_first, input string label);
+    int pointer;
+    int next;
+    int corrected_before;
+    stored_t clean_next;
+    for (int n = 0; n < 6; n++) begin
+      settle(pointer);
+      next = (pointer + 1) % Depth;
+      clean_next = peek(next);
+      flip(next, $urandom_range(StoredWidth - 1));
+      corrected_before = corrected_count;
+
+      // Check the pointer word by a scrub read or by a functional read, then read it again
+      scrub_enable = 1'b1;
+      if (read_first) issue_read(pointer);
+      tick();
+      issue_read(pointer);
+      tick();
+      scrub_enable = 1'b0;
+      idle(8);
+      check(int'(gen_ram.u_ram.u_sweep.state_q.address) == (pointer + 2) % Depth, $sformatf(
+            "pointer at %0d after two steps from %0d, expected %0d",
+            gen_ram.u_ram.u_sweep.state_q.address, pointer, (pointer + 2) % Depth));
+      check(peek(next) == clean_next, $sformatf("word %0d skipped by the second step", next));
+      check(corrected_count == corrected_before + 1 && event_address == next, $sformatf(
+            "%0d corrected events at word %0d, expected one at word %0d",
+            corrected_count - corrected_before, event_address, next));
+    end
+    read_all();
+    finish_test({"second step beside a reread of the checked word ", label});
+  endtask
+
+  // A step that waits behind a read of another word is taken by the next read of the pointer
+  // word, with no idle cycle of the read port before or after it
+  task automatic test_waiting_step_read();
+    int pointer;
+    int other;
+    for (int n = 0; n < 6; n++) begin
+      settle(pointer);
+      other = (pointer + 2 + $urandom_range(Depth - 4)) % Depth;
+
+      // Step beside a read of another word, then read the pointer word
+      scrub_enable = 1'b1;
+      issue_read(other);
+      tick();
+      scrub_enable = 1'b0;
+      issue_read(pointer);
+      tick();
+      for (int k = 0; k < 6; k++) read_word(other);
+      check(int'(gen_ram.u_ram.u_sweep.state_q.address) == (pointer + 1) % Depth, $sformatf(
+            "pointer at %0d with the read port busy, expected %0d after the read of word %0d",
+            gen_ram.u_ram.u_sweep.state_q.address, (pointer + 1) % Depth, pointer));
+
+      // Leave the port idle, which must not take a second step
+      idle(4);
+      check(int'(gen_ram.u_ram.u_sweep.state_q.address) == (pointer + 1) % Depth, $sformatf(
+            "pointer at %0d after idle cycles, expected %0d", gen_ram.u_ram.u_sweep.state_q.address,
+            (pointer + 1) % Depth));
+    end
+    finish_test("waiting step taken by a later read of the pointer word");
+  endtask
+
   initial begin
     done_o = 1'b0;
     passed_o = 0;
@@ -789,6 +853,9 @@ module pgh_ram_bench #(
     test_read_step_write(1, "in the cycle of its result");
     test_read_step_writeback(1'b0, "that waits");
     test_read_step_writeback(1'b1, "that starts in the step cycle");
+    test_read_checked_word(1'b0, "after a scrub read");
+    test_read_checked_word(1'b1, "after a functional read");
+    test_waiting_step_read();
     check(mismatch_count == 0, $sformatf("%0d mismatch cycles without an upset", mismatch_count));
     finish_test("no sweep state mismatch without an upset");
     test_reset();

@@ -2031,19 +2031,16 @@ module tb_pgh_cpl;
     end
   endtask
 
-  // Shrink the region of a drained partition below its head, then grow it again, while the
-  // partition whose region follows it keeps streaming
-  task automatic test_region_shrink();
-    localparam int P = 2;
-    localparam int Position = 10;
-    localparam int Shrunk = 4;
-    localparam int Grown = 12;
-    localparam int Kept = 2;
+  // Shrink the region of a drained partition so that it no longer reaches the head, then grow
+  // it again from another ring position, while the partition whose region follows it keeps
+  // streaming
+  task automatic test_region_shrink(int P, int Position, int Shrunk, int Grown, int Kept,
+                                    string name);
     int errors_before;
     int first_context;
     int neighbour_before;
     errors_before = errors;
-    $display("region of partition %0d shrunk from %0d contexts to %0d below its head at %0d, then grown to %0d",
+    $display("region of partition %0d shrunk from %0d contexts to %0d with its head at %0d, then grown to %0d",
              P, RegionSize, Shrunk, Position, Grown);
     set_defaults();
     patrol_percent = 0;
@@ -2088,7 +2085,7 @@ module tb_pgh_cpl;
     $display("  partition %0d wrote %0d records beside them", P + 1,
              records_written[P+1] - neighbour_before);
     if (records_written[P+1] - neighbour_before < 10) fail("neighbour partition stopped");
-    finish_test("region shrunk below the head and grown", errors_before);
+    finish_test(name, errors_before);
   endtask
 
   // Move the region of a drained partition onto the region of another drained partition and
@@ -2250,7 +2247,8 @@ module tb_pgh_cpl;
     test_stale_finish_word();
     test_tmr();
     test_late_sector_error();
-    test_region_shrink();
+    test_region_shrink(2, 10, 4, 12, 2, "region shrunk below the head and grown");
+    test_region_shrink(4, 6, 6, 9, 0, "region shrunk to the head and grown after a wrap");
     test_region_move();
 
     $display("%0d records, %0d bursts, %0d cycles", retired_total, bursts_accepted, cycle);

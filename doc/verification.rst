@@ -192,7 +192,9 @@ Unit tests
        corrected reads, scrub steps and pass pulses, scrub steps taken by functional
        reads of the word at the scrub position (with a functional write to that word in
        the cycle of the read or of its result, and refused beside a write-back that waits
-       or starts in the step cycle), TMR copies flipped one at a time,
+       or starts in the step cycle), steps in two cycles in a row beside a reread of the
+       word that the first step checked, a waiting step taken by a later read of the
+       word with the read port busy throughout, TMR copies flipped one at a time,
        FIFO against a queue with pointer copies flipped under traffic (entry copies too
        on a voted FIFO), reset in mid-traffic.
    * - ``test-ldpc``
@@ -274,8 +276,12 @@ Unit tests
        round-robin issue on a shared channel, patrol contexts, the scrubber racing a queue
        append, reset in mid-traffic, and applies that shrink and grow the context regions
        of drained partitions while another partition keeps reading with its admission
-       enable cleared and set at random (``region_apply``), and applies that move them with
-       the ring position kept (``region_move``). Two small testbenches check the
+       enable cleared and set at random (``region_apply``), applies that move them with
+       the ring position kept (``region_move``), a region shrunk to exactly the ring
+       position (``region_edge``) and a region grown after its ring wrapped to the first
+       context (``region_wrap``). Admission resumes in the cycle that takes the new
+       settings, with the next descriptors already waiting, as the register file resumes
+       it. Two small testbenches check the
        arbiter against a round-robin reference, with every bit of each pointer copy flipped
        and with two copies placed past the last request, and the event stage on a patrol
        refresh whose descriptor word is unreadable and on a booking offer that moves
@@ -818,8 +824,10 @@ yet.
        and a quiesce), ``moderings`` (ring bases and region moved between repeated
        disables, one-record completion ring),
        ``regionshrink`` and ``test-cpl`` (a region shrunk below the ring position and
-       grown again, and a drained partition's region moved onto the region of another
-       drained partition and back)
+       grown again, a region shrunk to exactly the ring position and grown after a wrap,
+       and a drained partition's region moved onto the region of another drained
+       partition and back), ``test-ladder`` (``region_apply``, ``region_move``,
+       ``region_edge``, ``region_wrap``)
      - The enable of the same cycle as another partition's apply check, which one APB
        master cannot place on purpose. A weight change is applied in ``modemask``, but
        the shares that follow it are not judged there
@@ -1533,6 +1541,146 @@ all three are control rows. The channel wrap in
 the matcher core lost a second subtraction that no caller reaches. Its row, which had
 survived on that line because the full-size core wraps by truncation, now points at
 the remaining subtraction, and the three-channel core run kills it.
+
+Probe of the newest logic
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The newest rules were probed with 20 deliberate test faults written by hand: the restart
+of an empty admission ring that lies past its region (``rtl/pgh_ladder_admit.sv``,
+admit in the table), the restart of the retire head and the check that a slot was
+opened by the retiring partition (``rtl/pgh_cpl_retire.sv``, retire), with the owner
+kept in the slot flags (``rtl/pgh_cpl.sv``, cpl), and the scrub step taken by a
+functional read of the word at the scrub position (``rtl/pgh_ram_sweep.sv``, sweep).
+Each fault changes one line and was applied to its own copy of the repository, never to
+the product, and run against the unit test of its block (``make test-ladder``, ``make
+test-cpl``, ``make test-common``). A fault that the unit test missed was also run
+against the top-level cases aimed at its rule, with ``make test-top
+TOP_TESTS="regionshrink enableoverlap"`` and ``TOP_TESTS="moderings modemask"`` for the
+rings and ``make scrub-playback`` for the sweep. These faults are not rows of the mutant
+table, and their line numbers are those of the RTL that was probed.
+
+.. list-table:: Faults of the newest logic
+   :header-rows: 1
+   :widths: 6 14 36 44
+
+   * - Fault
+     - Line
+     - Change
+     - Caught by
+   * - P01
+     - admit 70
+     - ``count == '0`` inverted
+     - ``test-ladder`` ``region_apply`` (assertion ``AdmitWithinRegion``)
+   * - P02
+     - admit 71
+     - ``>=`` to ``>`` on the tail
+     - Missed by ``test-ladder`` and the four top-level cases. Caught by ``region_edge``
+       (assertion ``AdmitWithinRegion``)
+   * - P03
+     - admit 72
+     - Head kept instead of restarted
+     - ``region_apply`` (assertion ``RetireInRingOrder``)
+   * - P04
+     - admit 81
+     - Request count taken from ``ring_q``
+     - Equivalent
+   * - P05
+     - admit 115
+     - Admitted context from the tail in ``ring_q``
+     - Missed by ``test-ladder`` and the four top-level cases. Caught by ``region_edge``
+       (context outside the region)
+   * - P06
+     - admit 171
+     - ``ring_d`` starts from ``ring_q``
+     - ``region_apply`` (assertion ``RetireInRingOrder``)
+   * - P07
+     - admit 179
+     - Head advanced from ``ring_q``
+     - Equivalent
+   * - P08
+     - retire 80
+     - ``>=`` to ``>`` on the head
+     - Missed by ``test-cpl`` and the four top-level cases. Caught by the shrink to exactly
+       the head (no record written)
+   * - P09
+     - retire 80
+     - Head restarted at ``region_size_i - 1``
+     - ``test-cpl`` random traffic (wrong record)
+   * - P10
+     - retire 85
+     - Owner ``==`` to ``!=``
+     - ``test-cpl`` random traffic (cycle watchdog, no record written)
+   * - P11
+     - retire 86
+     - ``head_owned`` dropped
+     - ``test-cpl`` region move (record for a slot of another partition)
+   * - P12
+     - retire 121
+     - Restarted head not stored
+     - ``test-cpl`` region shrink (assertion ``HeadRestartWhenIdle``)
+   * - P13
+     - retire 151
+     - Head advanced from ``retire_q.head``
+     - Equivalent
+   * - P14
+     - cpl 490
+     - Owner stored as partition 0
+     - ``test-cpl`` random traffic (partitions never drain)
+   * - P15
+     - sweep 87
+     - ``step`` to ``scrub_step_i``
+     - Missed by ``test-common`` and ``scrub-playback``. Caught by the waiting step case
+   * - P16
+     - sweep 88
+     - ``!state_q.scrub_read`` dropped
+     - Missed by ``test-common`` and ``scrub-playback``. Caught by the second step after a
+       scrub read
+   * - P17
+     - sweep 88
+     - ``!state_q.read_step`` dropped
+     - Missed by ``test-common`` and ``scrub-playback``. Caught by the second step after a
+       functional read
+   * - P18
+     - sweep 89
+     - ``!capture`` dropped
+     - ``test-common`` pointer read beside a write-back (assertion ``SweepStepRead``)
+   * - P19
+     - sweep 100
+     - ``!read_step_take`` dropped
+     - ``test-common`` steps taken by functional reads (pointer off)
+   * - P20
+     - sweep 164
+     - ``read_step`` dropped from the pass
+     - ``test-common`` steps taken by functional reads (no pass)
+
+Three faults are equivalent, and each survived its unit test (P04 and P07 with the new
+ladder cases too). The restart changes only the head and tail of a ring, never its
+count, so the request of P04 reads the same count from either copy. A partition retires
+a context only while its ring holds one (the assertion ``RetireNeedsContext``), and an
+empty ring is the only one that the restart changes, so P07 advances the same head. For
+P13, the register head differs from the restarted head only in the cycle after an apply,
+and only in ``RetireIdle`` (the assertion ``HeadRestartWhenIdle``). The walk from there
+to ``RetireWait`` takes four cycles, and the region of a partition cannot change while
+it retires a slot, because the apply waits until the partition has no context in flight.
+
+The faults that were missed point at three gaps in the tests. No apply shrank a region
+to exactly the ring position or the head. The ladder testbench paused admission for one
+cycle after the apply had taken the new settings, which the register file does not do,
+and it posted the next descriptors only after the apply, so that no admission met the
+first cycle of a new region. No scrub step came in the cycle after another step, and none
+waited behind a read of another word while the read port stayed busy. The new cases are
+written from the rules of the interface specification:
+
+* The ladder testbench posts the next descriptors while admission is paused and resumes
+  admission in the cycle that takes the new settings. ``region_edge`` shrinks a region to
+  exactly the ring position with a descriptor waiting, and ``region_wrap`` grows a region
+  after its ring wrapped to the first context.
+* ``test-cpl`` runs its shrink case a second time, with the region shrunk to exactly the
+  head and grown after a wrap.
+* ``test-common`` gives two steps in a row beside a reread of the word that the first step
+  checked, which is no longer the word at the scrub position, and a step that waits
+  behind a read of another word and must be taken by the next read of the word at the
+  scrub position while the read port stays busy.
 
 Coverage
 --------

@@ -403,7 +403,7 @@ def write_region_apply(writer, rng):
     writer.apply(0, make_settings(rng, 1, True), base=0, size=3, quota=3, reserve=0)
     writer.apply(2, make_settings(rng, 7, False), base=16, size=6, quota=3, reserve=0)
 
-    # Post these after the apply
+    # Post these while admission is paused for the apply
     for k in range(9):
         writer.desc(0, script(rng, rng.choice([0, 1, 8, None])), after_reset=True)
         writer.desc(2, script(rng, rng.choice([0, 4, 7, None])), after_reset=True)
@@ -428,7 +428,7 @@ def write_region_move(writer, rng):
     writer.apply(0, make_settings(rng, 1, True), base=24, size=8, quota=3, reserve=0)
     writer.apply(2, make_settings(rng, 7, False), base=40, size=6, quota=3, reserve=0)
 
-    # Post these after the apply
+    # Post these while admission is paused for the apply
     for k in range(9):
         writer.desc(0, script(rng, rng.choice([0, 1, 8, None])), after_reset=True)
         writer.desc(2, script(rng, rng.choice([0, 4, 7, None])), after_reset=True)
@@ -448,7 +448,7 @@ def write_region_edge(writer, rng):
         writer.desc(1, script(rng, rng.choice([0, 3, 8, None])))
     writer.apply(0, make_settings(rng, 1, True), base=0, size=5, quota=3, reserve=0)
 
-    # Post these after the apply
+    # Post these while admission is paused for the apply
     for k in range(12):
         writer.desc(0, script(rng, rng.choice([0, 1, 8, None])), after_reset=True)
 
@@ -466,7 +466,7 @@ def write_region_wrap(writer, rng):
         writer.desc(1, script(rng, rng.choice([0, 1, 8, None])))
     writer.apply(2, make_settings(rng, 7, False), base=16, size=6, quota=3, reserve=0)
 
-    # Post these after the apply
+    # Post these while admission is paused for the apply
     for k in range(9):
         writer.desc(2, script(rng, rng.choice([0, 4, 7, None])), after_reset=True)
         writer.desc(1, script(rng, rng.choice([0, 2])), after_reset=True)

@@ -775,11 +775,11 @@ records and sectors of their traffic are compared with the model as in every oth
        the enable that follows must be ignored. ``SAFE_IRQ_STATUS[2]`` must raise ``irq_o``
        with its own enable bit only, each W1C write must clear only its bits, and a write must
        clear ``FIRST_ERROR`` and each counter. The refresh queue is then drained against the
-       model as in ``refreshfull``. On the design as it lands it passed with 389 checks (21
-       CPU-seconds) in ``make test-top-audit``, with one failure of the known issue
-       ``irq_enable_reserved``: ``IRQ_ENABLE`` written with ones reads 0x003FFFFF, where its
-       fields are 0x0030FFFF. Every unmapped address and partial-strobe write got
-       ``PSLVERR`` and changed none of the 334 registers.
+       model as in ``refreshfull``. It first found ``IRQ_ENABLE`` written with ones reading
+       0x003FFFFF, where its fields are 0x0030FFFF, and the reserved bits are now kept at
+       zero. On the design as it lands it passed with 390 checks (20 CPU-seconds) in
+       ``make test-top``. Every unmapped address and partial-strobe write got ``PSLVERR``
+       and changed none of the 334 registers.
    * - ``auditreset``
      - The ``random2`` vectors with every interrupt enable and ``CONTROL.scrub`` set and
        patrol and LUT shadow settings written. Once four records are written and a refresh

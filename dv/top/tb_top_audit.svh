@@ -355,8 +355,7 @@
     // Write ones to every read-write field and read back only the fields
     foreach (AuditGlobalAddresses[k]) begin
       write_reg(AuditGlobalAddresses[k], '1);
-      audit_expect_known(AuditGlobalAddresses[k], '1, AuditGlobalMasks[k],
-                         AuditGlobalAddresses[k] == RegIrqEnable ? "irq_enable_reserved" : "",
+      audit_expect_known(AuditGlobalAddresses[k], '1, AuditGlobalMasks[k], "",
                          "reserved bits read zero");
       write_reg(AuditGlobalAddresses[k], '0);
     end

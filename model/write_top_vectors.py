@@ -122,6 +122,21 @@ CHANFAULT_SOFT_POSITIONS = (1, 3)
 CHANFAULT_STRAY = (4, 4, 3, 40)
 CHANFAULT_SLACK_CYCLES = 150_000
 
+# Channel limit cases. Each silent read is named by its partition and its position in the
+# partition, and the merge-plane cases read the damaged die 1 of channel 5 softly.
+CHANZERO_READS = 5
+CHANZERO_SILENT = (0, 1)
+CHANZERO_FRAMING = (1, 1)
+CHANREWRITE_READS = 6
+CHANREWRITE_SILENT = (1, 3)
+CHANWAIT_SILENT = (2, 2)
+CHANSATURATE_CHANNEL = 3
+CHANSATURATE_READS = 6
+CHANMEMERR_CHANNEL = 5
+CHANMEMERR_DIE = 1
+CHANMEMERR_PLAN = ("clean", "merge", "clean", "merge_short", "clean")
+CHANLIMIT_SLACK_CYCLES = 300_000
+
 POOL_PARTITIONS = 8
 POOL_PER_PARTITION = 12
 POOL_CONTEXTS = 8
@@ -205,6 +220,7 @@ class Descriptor:
     flips: list = field(default_factory=list)
     settings_from: int = -1
     data: object = None
+    merge_error: bool = False
 
 
 @dataclass
@@ -293,9 +309,12 @@ def run_ladder(code, stored, descriptor, partition, die_map, trace=None, steps=N
         offset = ladder.read_offset(step, s)
         lut = np.array(partition.lut[step], dtype=np.int16)
         if ladder.read_kind(step) == ladder.ReadKind.SOFT:
-            # A failed transfer of the soft sense ends the read at this step
+            # A failed transfer of the soft sense ends the read at this step, and a
+            # merge-plane memory error of the same read gives way to it
             if failing:
                 return dict(status=Status.CHANNEL_ERROR, step=step), None
+            if descriptor.merge_error:
+                return dict(status=Status.MEMORY_ERROR, step=step), None
             center, low, high = die.soft_sense(stored, offset, *address, die_map=die_map)
             llr = lut[2 * (low == high).astype(np.int64) + center]
         else:
@@ -517,6 +536,8 @@ def build(scenario, code, out):
         record, sector = run_ladder(code, stored, d, p, scenario.die_map, trace, steps)
         if d.fault_transfer >= 0 and record["step"] != ladder.STEP_SOFT:
             raise ValueError(f"descriptor {number} never reaches the soft sense of its fault")
+        if d.merge_error and record["step"] != ladder.STEP_SOFT:
+            raise ValueError(f"descriptor {number} never reaches the soft sense of its merge error")
         spent[d.partition] += sum(cycles for *_, cycles in steps)
         if trace is not None:
             report_residuals(scenario.name, number, d, trace, clean, record)
@@ -597,10 +618,10 @@ def fault_records(code, stored, d, partition, die_map, steps):
     a neighbouring read can end this descriptor at any read it would have sent."""
     if malformed(d):
         return []
-    if d.fault in FAILING_FAULTS:
+    if d.fault in FAILING_FAULTS or d.merge_error:
         steps = []
-        run_ladder(code, stored, replace(d, fault=FAULT_NONE, fault_transfer=-1), partition,
-                   die_map, None, steps)
+        clean = replace(d, fault=FAULT_NONE, fault_transfer=-1, merge_error=False)
+        run_ladder(code, stored, clean, partition, die_map, None, steps)
     lines = []
     for read, (step, *_) in enumerate(steps):
         refresh = int(ladder.needs_refresh(Status.CHANNEL_ERROR, step, 0, partition.settings))
@@ -807,6 +828,84 @@ def channel_faults(seed):
                         slack_cycles=CHANFAULT_SLACK_CYCLES)
     scenario.fault_records = True
     scenario.strays = [CHANFAULT_STRAY]
+    return scenario
+
+
+def one_channel_each(rng, partitions, reads, faults):
+    """Descriptors of partitions that each read their own channel, with faults by position."""
+    used = set()
+    descriptors = []
+    for position in range(reads):
+        for p in partitions:
+            d = Descriptor(p.index, *random_address(rng, used, p.index, 0))
+            d.fault = faults.get((p.index, position), FAULT_NONE)
+            descriptors.append(d)
+    return descriptors
+
+
+def channel_zero_timeout(seed):
+    """A silent read under a disabled timer beside a framing fault and a clean channel."""
+    rng = np.random.default_rng(seed)
+    partitions = even_partitions(3)
+    faults = {CHANZERO_SILENT: FAULT_SILENT, CHANZERO_FRAMING: FAULT_EXTRA_LAST}
+    descriptors = one_channel_each(rng, partitions, CHANZERO_READS, faults)
+    scenario = Scenario("chanzero", seed, partitions, descriptors,
+                        slack_cycles=CHANLIMIT_SLACK_CYCLES)
+    scenario.fault_records = True
+    return scenario
+
+
+def channel_rewrite(seed):
+    """Two silent reads of one partition on channel 0."""
+    rng = np.random.default_rng(seed)
+    partitions = even_partitions(1)
+    faults = {(0, position): FAULT_SILENT for position in CHANREWRITE_SILENT}
+    descriptors = one_channel_each(rng, partitions, CHANREWRITE_READS, faults)
+    scenario = Scenario("chanrewrite", seed, partitions, descriptors,
+                        slack_cycles=CHANLIMIT_SLACK_CYCLES)
+    scenario.fault_records = True
+    return scenario
+
+
+def channel_wait(seed):
+    """The full buffer pool with one silent read."""
+    scenario = full_pool(seed)
+    partition, position = CHANWAIT_SILENT
+    d = [d for d in scenario.descriptors if d.partition == partition][position]
+    d.fault = FAULT_SILENT
+    scenario.name = "chanwait"
+    scenario.fault_records = True
+    return scenario
+
+
+def channel_saturate(seed):
+    """Clean reads of one partition on the channel that takes the stray beats."""
+    rng = np.random.default_rng(seed)
+    partitions = even_partitions(1)
+    used = set()
+    descriptors = [Descriptor(0, *random_address(rng, used, CHANSATURATE_CHANNEL, 0))
+                   for _ in range(CHANSATURATE_READS)]
+    return Scenario("chansaturate", seed, partitions, descriptors,
+                    slack_cycles=CHANLIMIT_SLACK_CYCLES)
+
+
+def channel_memory_error(seed):
+    """Soft senses of a damaged die, two of them with a merge-plane memory error and the
+    second of these with a high transfer cut short."""
+    rng = np.random.default_rng(seed)
+    partitions = [Partition(index=0, region_base=0, region_size=8, quota=2, reserve=1,
+                            settings=standard_settings(retry_count=0))]
+    used = set()
+    descriptors = []
+    for kind in CHANMEMERR_PLAN:
+        d = Descriptor(0, *random_address(rng, used, CHANMEMERR_CHANNEL, CHANMEMERR_DIE))
+        d.merge_error = kind != "clean"
+        if kind == "merge_short":
+            d.fault, d.fault_transfer = FAULT_SHORT, 2
+        descriptors.append(d)
+    scenario = Scenario("chanmemerr", seed, partitions, descriptors,
+                        slack_cycles=CHANLIMIT_SLACK_CYCLES)
+    scenario.fault_records = True
     return scenario
 
 
@@ -1552,7 +1651,8 @@ def bfm_reads(code, out, seed):
 def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
-                        "nine, erasedretry, softreset, mix, fullpool, softquota, chanfault, "
+                        "nine, erasedretry, softreset, mix, fullpool, softquota, chanfault, chanzero, "
+                        "chanrewrite, chanwait, chansaturate, chanmemerr, "
                         "bchlimit, ldpclimit, ladderlimit, refreshfull, "
                         "throughput8, throughput1, isolation, "
                         "isolation_<variant>, upset, scrub, bfm, bch-search or late-search")
@@ -1584,6 +1684,11 @@ def main():
         "softquota": lambda: soft_quota(arguments.seed),
         "scrub": lambda: scrub_playback(arguments.seed, arguments.per_channel),
         "chanfault": lambda: channel_faults(arguments.seed),
+        "chanzero": lambda: channel_zero_timeout(arguments.seed),
+        "chanrewrite": lambda: channel_rewrite(arguments.seed),
+        "chanwait": lambda: channel_wait(arguments.seed),
+        "chansaturate": lambda: channel_saturate(arguments.seed),
+        "chanmemerr": lambda: channel_memory_error(arguments.seed),
         "bchlimit": lambda: bch_limit(code, arguments.seed),
         "ldpclimit": lambda: ldpc_limit(code, arguments.seed),
         "ladderlimit": lambda: ladder_limit(code, arguments.seed),

@@ -64,6 +64,7 @@ package pgh_die_pkg;
 
   int chan_timeout = int'(ChanTimeoutReset);
   int stray_beats[NumChannels];
+  bit stray_alternate[NumChannels];
   channel_fault_t channel_faults[$];
   faulted_read_t faulted_reads[$];
   int dropped_runs[NumChannels];
@@ -135,6 +136,7 @@ package pgh_die_pkg;
       framings_seen[c] = 0;
       stalled_drops[c] = 0;
       stray_beats[c] = 0;
+      stray_alternate[c] = 1'b0;
     end
   endfunction
 

@@ -42,6 +42,7 @@ module pgh_nand_channel
     longint due;
     int request;
     bit closes_request;
+    bit alternate;
   } transfer_t;
 
   // Requests that the port still waits for, oldest first
@@ -132,6 +133,7 @@ module pgh_nand_channel
       item.resume = 1'b0;
       item.tag = last_tag;
       item.request = serial;
+      item.alternate = 1'b0;
       if (t == fault_at) begin
         case (fault)
           FaultFlag: item.error_beat = FlagBeat;
@@ -273,11 +275,13 @@ module pgh_nand_channel
     data_o <= (beat < BeatsPerCodeword) ? item.bits[beat*ChannelBeatWidth+:ChannelBeatWidth] : '0;
     data_last_o <= (beat == item.beats - 1 && !item.no_last) || beat == item.extra_last;
     data_error_o <= (beat == item.error_beat);
-    data_tag_o <= item.tag;
+    data_tag_o <= (item.alternate && beat % 2 == 1) ? item.tag ^ RequestTagWidth'(WrongTagFlip) :
+        item.tag;
   endfunction
 
   // Queue a run of beats under the tag of the last request, which no later request reuses
-  // before seven more requests
+  // before seven more requests. Alternate beats may carry a second tag, so that every beat
+  // starts a run of its own.
   function automatic void start_stray();
     transfer_t item;
     item.bits = {CodeBits{1'b1}};
@@ -291,10 +295,12 @@ module pgh_nand_channel
     item.due = cycle;
     item.request = -1;
     item.closes_request = 1'b0;
+    item.alternate = stray_alternate[Channel];
     transfers.push_back(item);
     stray_beats[Channel] = 0;
-    $display("[%0t] channel %0d model: %0d stray beats under tag %0d", $time, Channel, item.beats,
-             item.tag);
+    $display("[%0t] channel %0d model: %0d stray beats under tag %0d%s", $time, Channel,
+             item.beats, item.tag, item.alternate ? $sformatf(
+             " and %0d in turn", item.tag ^ RequestTagWidth'(WrongTagFlip)) : "");
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin

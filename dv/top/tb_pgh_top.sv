@@ -903,6 +903,8 @@ module tb_pgh_top;
 
   `include "tb_top_chanfault.svh"
 
+  `include "tb_top_chanlimits.svh"
+
   `include "tb_top_modes.svh"
 
   `include "tb_top_limits.svh"
@@ -1127,6 +1129,8 @@ module tb_pgh_top;
         run_region_shrink({directory, "/fullpool.txt"});
       end else if (names[t] == "chanfault") begin
         run_chanfault(path);
+      end else if (is_channel_limit_test(names[t])) begin
+        run_channel_limits(names[t], path, targets);
       end else if (names[t] == "quiescegap") begin
         run_quiesce_gap({directory, "/random1.txt"});
       end else if (is_limit_test(names[t])) begin

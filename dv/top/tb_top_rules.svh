@@ -123,7 +123,7 @@
     string names[] = '{"smoke", "random1", "random2", "random3", "quota", "dead", "erased",
                        "stall", "stallsoft", "ringfull", "nine", "erasedretry", "mix1", "mix2",
                        "mix3", "recorderror", "fetcherror", "quiescefull", "throughput8",
-                       "throughput1", "quiescegap"};
+                       "throughput1", "quiescegap", "chanrewrite", "chansaturate"};
     foreach (names[k]) if (names[k] == name) return 1'b1;
     return 1'b0;
   endfunction

@@ -41,6 +41,14 @@ TOP_TESTS += $(TOP_MODE_TESTS)
 TOP_TESTS += chanfault
 TOP_SCENARIOS += chanfault
 
+# A disabled timeout, a timeout rewritten under a running count, reads that wait for a buffer
+# for longer than the timeout, the fault counter at its limit with the interrupt, and a
+# merge-plane error under a framing fault. The merge case takes its array from the upset
+# target list.
+TOP_CHANNEL_TESTS := chanzero chanrewrite chanwait chansaturate chanmemerr
+TOP_TESTS += $(TOP_CHANNEL_TESTS)
+TOP_SCENARIOS += $(TOP_CHANNEL_TESTS)
+
 # Eight and nine BCH errors at the ends of the BCH word, decodes that stop at the iteration
 # limit or in its extension, every ladder step up to the raw step, the erased threshold, and
 # more refresh requests than the queue holds
@@ -58,6 +66,7 @@ TOP_KNOWN_ISSUES := scrub_period_zero
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 
 .PHONY: build-top test-top test-top-models test-top-errors test-top-pool test-top-limits throughput
+.PHONY: test-top-channel
 
 SIM_OPT_tb_pgh_bfm := -O0
 SIM_OPT_INITIAL_tb_pgh_top := -O0
@@ -151,8 +160,9 @@ endef
 # each, so that the last of them does not end long after the short ones.
 TOP_SHORT_PRIORITY := nice -n 10
 
-test-top: test-top-models build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_SCENARIOS)))
-	$(call TOP_RUN,$(TOP_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES),,$(TOP_SHORT_PRIORITY))
+test-top: test-top-models build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_SCENARIOS))) \
+  $(UPSET_TARGETS)
+	$(call TOP_RUN,$(TOP_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES) +targets=$(UPSET_TARGETS),,$(TOP_SHORT_PRIORITY))
 
 # The error and full-ring tests alone, outside make test
 test-top-errors: build-top $(TOP_VECTORS)/random2.txt $(TOP_VECTORS)/ringfull.txt
@@ -176,6 +186,11 @@ test-top-limits: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_LI
 .PHONY: test-top-audit
 test-top-audit: build-top $(TOP_VECTORS)/refreshfull.txt $(TOP_VECTORS)/random2.txt $(TOP_VECTORS)/smoke.txt
 	$(call TOP_RUN,$(TOP_AUDIT_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
+
+# The channel limit tests alone, outside make test
+test-top-channel: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_CHANNEL_TESTS))) \
+  $(UPSET_TARGETS)
+	$(call TOP_RUN,$(TOP_CHANNEL_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES) +targets=$(UPSET_TARGETS))
 
 throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.txt
 	$(call TOP_RUN,throughput8 throughput1)

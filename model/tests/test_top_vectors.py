@@ -111,3 +111,21 @@ def test_erased_gives_every_read_a_fault_record(code, tmp_path):
     for words, records in blocks:
         assert records and [r[0] for r in records] == list(range(len(records)))
         assert all(r[1] == int(Status.CHANNEL_ERROR) for r in records)
+
+
+def test_merge_error_gives_way_to_a_channel_fault(code, tmp_path):
+    # Both merge-plane reads end at the soft sense, and each keeps a record for every read
+    path = tmp_path / "chanmemerr.txt"
+    vectors.build(vectors.channel_memory_error(1), code, path)
+    lines = path.read_text().splitlines()
+    blocks = descriptor_blocks(lines[: lines.index("end")])
+    expects = [line.split() for line in lines if line.startswith("expect ")]
+    outcomes = [(int(e[1]), int(e[2])) for e in expects]
+    assert outcomes[1] == (int(Status.MEMORY_ERROR), ladder.STEP_SOFT)
+    assert outcomes[3] == (int(Status.CHANNEL_ERROR), ladder.STEP_SOFT)
+    for index in (0, 2, 4):
+        assert outcomes[index] == (int(Status.OK), ladder.STEP_SOFT)
+    for words, records in blocks:
+        assert [r[2] for r in records] == [ladder.STEP_HARD, ladder.STEP_SOFT]
+    sectors = [line.split()[1] for line in lines if line.startswith("sector ")]
+    assert sectors[1] == "none" and sectors[3] == "none"

@@ -396,6 +396,19 @@ records and sectors of their traffic are compared with the model as in every oth
 ``make test-top-audit`` runs the three alone. Together they add about 160 CPU-seconds to
 ``make test-top``.
 
+The five channel limit tests (``chanzero``, ``chanrewrite``, ``chanwait``, ``chansaturate``
+and ``chanmemerr``) use the fault injection of the channel model and the records of
+``model/write_top_vectors.py`` for every read that a fault can end, as ``chanfault`` does.
+A read that the channel model finds outstanding or presented at a fault must complete as
+channel error at its step, every other record and sector must equal the model's, and
+``CHANNEL_FAULT`` must equal the count of the channel model, except where a case checks the
+counter's limit. For the timeout cases, note that the silence of a read starts at the later
+of its accept and the last beat taken as data on its channel, because every such beat
+clears the timer. A read accepted while the transfer before it streams therefore times out
+about 1,300 cycles later than the accept alone gives. ``make test-top-channel`` runs the
+five alone. On the design as it lands they passed with 190, 119, 791, 86 and 114 checks
+(12, 9, 25, 27 and 11 CPU-seconds) on a build without coverage.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82
@@ -691,6 +704,59 @@ records and sectors of their traffic are compared with the model as in every oth
        matched the model, and ``CHANNEL_FAULT`` read 2, 3, 2, 3, 2, 2, 2 and 0 for
        channels 0 to 7, as the channel model predicted. The test was not run on the
        design before request tags.
+   * - ``chanzero``
+     - Three partitions each read five pages on their own channel, with ``CHAN_TIMEOUT``
+       written to 0 before any read. Channel 0 never answers its second read, channel 1
+       sends an extra last in its second read, and channel 2 is clean. For 20,000 cycles
+       after the silent request is accepted, ``CHANNEL_FAULT[0]`` must stay 0, partition 0
+       may write no record past the silent read and ``STATUS.idle`` must stay clear, while
+       the framing fault on channel 1 is counted as usual. ``CHAN_TIMEOUT`` is then
+       written with 4,096, far below the running count, and the timeout must be counted
+       within 32 cycles of the write. It was counted 4 cycles after the write, and the
+       silent read completed as channel error at step 0.
+   * - ``chanrewrite``
+     - One partition reads six pages on channel 0 with ``CHAN_TIMEOUT`` at 8,192, and its
+       second and fourth reads are never answered. 4,096 cycles into the first silence the
+       limit is raised to 12,288. No timeout may be counted at the old limit, and the
+       timeout must be counted 12,288 to 12,321 cycles into the silence. 3,000 cycles into
+       the second silence the limit is lowered to 1,000 and set back to 8,192 in the next
+       write, and the timeout must be counted within 32 cycles of the lowering write.
+       ``ENGINE_CYCLES`` is compared with the model's count. The raised timeout was
+       counted 12,292 cycles into the silence and the lowered one 8 cycles after its
+       write.
+   * - ``chanwait``
+     - The ``fullpool`` vectors with ``CHAN_TIMEOUT`` at 4,096 and the third read of
+       partition 2, on channel 4, never answered. AXI writes are stalled until every other
+       channel has held a first beat at its ready for 64 cycles with all 16 buffers held,
+       and then for 12,288 cycles more, in which no record may be written. Because the
+       timer holds while a beat of the oldest live read waits for its buffer, these reads
+       must not time out, and ``CHANNEL_FAULT`` must match the channel model under the
+       stall. The silent read must time out with every buffer held, so that the bind of
+       its verdict waits for a buffer and its channel waits behind it. Each channel but 4
+       held a first beat for 13,927 to 16,396 cycles, and the silent read timed out with
+       16 of 16 buffers held and completed as channel error after the stall.
+   * - ``chansaturate``
+     - One partition reads three pages on channel 3. The channel model then sends 65,534
+       stray beats whose tags alternate, so that each beat is a run of dropped beats of
+       its own. ``CHANNEL_FAULT[3]`` must read 65,534 and the channel model's count of
+       runs must agree. ``SAFE_IRQ_STATUS[3]`` must be set, and ``irq_o`` must stay low
+       with every enable clear or only bits 0 to 2 enabled, rise when bit 3 is enabled and
+       fall when bit 3 is cleared. Five more runs must leave the counter at 65,535 and
+       raise ``irq_o`` again, and the other channels must read 0. After a write clears the
+       counter, the last three pages must read as the model gives, with no fault counted.
+   * - ``chanmemerr``
+     - One partition with no retries reads five pages of the damaged die 1 on channel 5,
+       each to the soft step. Double errors are held in every word of the channel's merge
+       plane from the last beat of the low transfer of the second and fourth reads to the
+       end of their high transfers, and the high transfer of the fourth read is cut short
+       (a last flag at beat 600). The second read must complete as memory error at step 8
+       without a sector, as the model gives for a merge-plane error, and the fourth as
+       channel error at step 8, because the merge-plane error gives way to the channel
+       error. ``ECC_UNCORRECTABLE[8]`` must rise during each of the two reads,
+       ``FIRST_ERROR`` must name source 8 and ``SAFE_IRQ_STATUS`` must hold bits 2 and 3.
+       The count rose to 1 and then to 2, and the framing fault also ended the fifth read,
+       which completed as channel error at step 8 as the model's record for that read
+       gives.
    * - ``bchlimit``
      - Pages with BCH errors planted in the stored codeword, so that every decode that
        converges hands exactly these errors to the BCH decoder. One set of eight lies at the
@@ -867,11 +933,14 @@ yet.
      -
    * - Framing faults, timeouts, request tags, dropped beats, the reads they end,
        ``CHAN_TIMEOUT``, ``CHANNEL_FAULT``, ``SAFE_IRQ_STATUS[3]``
-     - ``chanfault``, ``test-chan``, ``test-safe``, ``test-regs`` (``CHAN_TIMEOUT``),
+     - ``chanfault``, ``chanzero`` (``CHAN_TIMEOUT`` of 0), ``chanrewrite`` (a new value
+       while a timer counts), ``chanwait`` (reads that wait for a buffer past the timeout,
+       a timeout with the pool full), ``chansaturate`` (saturation of ``CHANNEL_FAULT``,
+       ``irq_o`` from bit 3), ``chanmemerr`` (a merge-plane memory error and a framing
+       fault on one read), ``test-chan``, ``test-safe``, ``test-regs`` (``CHAN_TIMEOUT``),
        channel model self-test in ``test-top-models``
-     - At the top level: ``CHAN_TIMEOUT`` of 0, a new value while a timer counts, a
-       timeout while a read waits for a buffer, saturation of ``CHANNEL_FAULT``,
-       ``irq_o`` from bit 3, a memory error and a channel fault on one read
+     - At the top level: two faults of one channel in one cycle (a timeout and a dropped
+       beat). ``test-safe`` steps a counter by two up to its limit
    * - Two requests per channel, next request after the first beat of the final transfer
      - request check in every top-level run, ``random1`` (channel model's ready held
        high), ``test-chan``

@@ -58,7 +58,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Formal proofs of matching validity, the passing bound, quotas, buffer conservation and the admission ring's ownership and retirement order (`make formal`) | all eight property sets proven, in CI, and the ring properties also bound into `make test-ladder` |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.0% of lines and 99.7% of branches, see the measured results | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
-| Channel faults: tagged requests, a per-channel response timeout (`CHAN_TIMEOUT`), framing by the last flag or the beat count, `CHANNEL_FAULT` counters and `SAFE_IRQ` bit 3 | built, `chanfault` checks seven faulty channels beside a clean one |
+| Channel faults: tagged requests, a per-channel response timeout (`CHAN_TIMEOUT`), framing by the last flag or the beat count, `CHANNEL_FAULT` counters and `SAFE_IRQ` bit 3 | built, `chanfault` checks seven faulty channels beside a clean one, and `make test-top-channel` a disabled timeout, a timeout rewritten under a running count, reads that wait for a buffer past the timeout, the counter at its limit with `irq_o`, and a merge-plane error under a framing fault |
 | Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, `pgh_safe`, `pgh_regs`, three small units and seventeen blocks routed clean, `pgh_ladder` routed with a setup failure on its second attempt, four blocks without a routed result, see the known issues |
 
 ## Measured results
@@ -81,6 +81,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Formal property sets | every task proven | 8 of 8 sets proven (k-induction, depths in the formal chapter) | `make formal` |
 | Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (922 bindings, 922 loads and 884 records checked in `isolation` alone) | `make test` |
 | Top-level limit cases: eight and nine BCH errors at the ends of the BCH word, decodes that end at iteration limits 1, 6 and 63 or in their extension, every ladder step to the raw step, the erased threshold, a sector across 4 KiB, twenty refresh requests for a queue of 16 | every record, sector, channel read, `ENGINE_CYCLES`, refresh entry, drop count and interrupt bit equal to the model | `bchlimit` 117, `ldpclimit` 135, `ladderlimit` 141 and `refreshfull` 228 checks passed, 0 failed, in a `make test-top` of 15,244 checks | `make test-top-limits` |
+| Top-level channel limit cases: a disabled timeout, a timeout raised and lowered under a running count, reads that wait for a buffer more than three times as long as the timeout, `CHANNEL_FAULT` to its limit of 65,535 with `irq_o`, a merge-plane error alone and under a framing fault | every record, sector and counter equal to the model or the interface specification's rule | `chanzero` 190, `chanrewrite` 119, `chanwait` 791, `chansaturate` 86 and `chanmemerr` 114 checks passed, 0 failed, 84 CPU-seconds in all, on a build without coverage | `make test-top-channel` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
 | Register flips that meet a transition of their register | at least 10% per run | 67% and 60% (seeds 1 and 2) over 643 triplicated registers, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
 | RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 103 of 103 (seeds 1 and 2), 7,681 checks passed and 0 failed with no known issue listed, 54 and 65 CPU-seconds and 80 seconds of wall time. Every trial on a codeword buffer counted within its 100,000-cycle window, and each trial on a BCH sector buffer within 4,350 cycles | `make test-upset` |
@@ -116,6 +117,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make test-top` | the top-level scenarios, corner cases, mixed traffic and error cases (part of `make test`) |
 | `make test-top-errors` | the failed record write, failed descriptor fetch and quiesce at a full ring alone (also part of `make test-top`) |
 | `make test-top-limits` | eight and nine BCH errors at the ends of the BCH word, decodes that end at the iteration limit or in its extension, every ladder step up to the raw step, the erased threshold and a refresh queue that overflows, alone (also part of `make test-top`) |
+| `make test-top-channel` | a disabled and a rewritten `CHAN_TIMEOUT`, reads that wait for a buffer past the timeout, `CHANNEL_FAULT` at its limit with `irq_o`, and a merge-plane error under a framing fault, alone (also part of `make test-top`) |
 | `make throughput` | the throughput target (part of `make test`) |
 | `make scrub-playback` | patrol at the largest budget beside full playback, with SRAM scrubbing on, which prints its throughput per budget window (part of `make test`) |
 | `make scrub-playback-target` | the same run, failing while a budget window misses 47 bits per cycle (not part of `make test`) |

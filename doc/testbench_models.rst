@@ -391,12 +391,18 @@ applies it once, to the first request of that address. A test can also fill
    * - 10
      - ``FaultStaleTag``
      - the final transfer is sent twice, the copy under the same, by then retired, tag
+   * - 11
+     - ``FaultStopTimeout``
+     - stops after 300 beats and sends the rest from the cycle of the port's timeout, so
+       that the timeout and a dropped beat fall in one cycle
 
 Stray beats are asked for by the test. Write a count into ``stray_beats[c]``, and the
 model sends that many beats, the last with a last flag, as soon as it has no request
 open, no transfer queued and no request presented. The beats carry the tag of the most
-recent request, which the port does not give out again for seven requests. The model
-clears ``stray_beats[c]`` when the run starts.
+recent request, which the port does not give out again for seven requests. With
+``stray_alternate[c]`` set, every second beat carries that tag with bit 2 inverted, so
+each beat is a run of dropped beats of its own. The model clears ``stray_beats[c]`` when
+the run starts.
 
 The model of the port's view
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -429,4 +435,6 @@ and whether its request was still presented. The test matches the ordinal with t
 descriptor's channel reads in the model, which gives the step at which the read ends.
 ``framings_seen[c]``, ``timeouts_seen[c]``, ``dropped_runs[c]`` and ``dropped_beats[c]``
 count the faults and dropped beats of each channel, and the sum of the first three is
-the value that ``CHANNEL_FAULT[c]`` must hold. ``clear_channel_faults()`` clears all of them.
+the value that ``CHANNEL_FAULT[c]`` must hold below its limit of 65,535.
+``timeout_drops[c]`` counts the beats dropped in the cycle of a timeout.
+``clear_channel_faults()`` clears all of them.

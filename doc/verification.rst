@@ -406,8 +406,8 @@ counter's limit. For the timeout cases, note that the silence of a read starts a
 of its accept and the last beat taken as data on its channel, because every such beat
 clears the timer. A read accepted while the transfer before it streams therefore times out
 about 1,300 cycles later than the accept alone gives. ``make test-top-channel`` runs the
-five alone. On the design as it lands they passed with 190, 119, 791, 86 and 114 checks
-(12, 9, 25, 27 and 11 CPU-seconds) on a build without coverage.
+five alone. On the design as it lands they passed with 190, 119, 791, 91 and 114 checks
+(12, 10, 28, 34 and 10 CPU-seconds) on a build without coverage.
 
 .. list-table::
    :header-rows: 1
@@ -736,14 +736,22 @@ five alone. On the design as it lands they passed with 190, 119, 791, 86 and 114
        held a first beat for 13,927 to 16,396 cycles, and the silent read timed out with
        16 of 16 buffers held and completed as channel error after the stall.
    * - ``chansaturate``
-     - One partition reads three pages on channel 3. The channel model then sends 65,534
-       stray beats whose tags alternate, so that each beat is a run of dropped beats of
-       its own. ``CHANNEL_FAULT[3]`` must read 65,534 and the channel model's count of
-       runs must agree. ``SAFE_IRQ_STATUS[3]`` must be set, and ``irq_o`` must stay low
-       with every enable clear or only bits 0 to 2 enabled, rise when bit 3 is enabled and
-       fall when bit 3 is cleared. Five more runs must leave the counter at 65,535 and
-       raise ``irq_o`` again, and the other channels must read 0. After a write clears the
-       counter, the last three pages must read as the model gives, with no fault counted.
+     - One partition reads three pages on channel 3 with ``CHAN_TIMEOUT`` at 8,192. The
+       channel model then sends 65,534 stray beats whose tags alternate, so that each beat
+       is a run of dropped beats of its own. ``CHANNEL_FAULT[3]`` must read 65,534 and the
+       channel model's count of runs must agree. ``SAFE_IRQ_STATUS[3]`` must be set, and
+       ``irq_o`` must stay low with every enable clear or only bits 0 to 2 enabled, rise
+       when bit 3 is enabled and fall when bit 3 is cleared. The fourth page then stops
+       after 300 beats and sends its next beat in the cycle of its timeout
+       (``FaultStopTimeout``), so that the timeout and a dropped beat add two in one cycle
+       from 65,534. The counter must read 65,535, ``irq_o`` must rise again, and the read
+       must complete as channel error at step 0. Five more stray beats must leave the counter at
+       65,535, and the other channels must read 0. After a write clears the counter, the
+       last two pages must read as the model gives, with no fault counted. The beat lies in
+       the timeout cycle by the channel model's timer. A port that took the timeout a cycle
+       later would take the beat as data and finish the read, which fails the record check,
+       while one that took it a cycle earlier would count the two faults in two cycles,
+       which the counter cannot tell apart.
    * - ``chanmemerr``
      - One partition with no retries reads five pages of the damaged die 1 on channel 5,
        each to the soft step. Double errors are held in every word of the channel's merge
@@ -935,12 +943,12 @@ yet.
        ``CHAN_TIMEOUT``, ``CHANNEL_FAULT``, ``SAFE_IRQ_STATUS[3]``
      - ``chanfault``, ``chanzero`` (``CHAN_TIMEOUT`` of 0), ``chanrewrite`` (a new value
        while a timer counts), ``chanwait`` (reads that wait for a buffer past the timeout,
-       a timeout with the pool full), ``chansaturate`` (saturation of ``CHANNEL_FAULT``,
-       ``irq_o`` from bit 3), ``chanmemerr`` (a merge-plane memory error and a framing
+       a timeout with the pool full), ``chansaturate`` (saturation of ``CHANNEL_FAULT``, a
+       timeout and a dropped beat in one cycle at its limit, ``irq_o`` from bit 3),
+       ``chanmemerr`` (a merge-plane memory error and a framing
        fault on one read), ``test-chan``, ``test-safe``, ``test-regs`` (``CHAN_TIMEOUT``),
        channel model self-test in ``test-top-models``
-     - At the top level: two faults of one channel in one cycle (a timeout and a dropped
-       beat). ``test-safe`` steps a counter by two up to its limit
+     -
    * - Two requests per channel, next request after the first beat of the final transfer
      - request check in every top-level run, ``random1`` (channel model's ready held
        high), ``test-chan``

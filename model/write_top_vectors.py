@@ -30,9 +30,12 @@ NUM_DIES = 8
 FAULT_NONE, FAULT_FLAG, FAULT_SHORT, FAULT_LONG = 0, 1, 2, 3
 FAULT_NO_LAST, FAULT_EXTRA_LAST, FAULT_STOP, FAULT_STOP_RESUME = 4, 5, 6, 7
 FAULT_SILENT, FAULT_WRONG_TAG, FAULT_STALE_TAG = 8, 9, 10
+# A transfer that stops and sends its next beat in the cycle of its timeout
+FAULT_STOP_AT_TIMEOUT = 11
 # A stale tag repeats a finished transfer, which the port drops, so its read completes normally
 FAILING_FAULTS = {FAULT_FLAG, FAULT_SHORT, FAULT_LONG, FAULT_NO_LAST, FAULT_EXTRA_LAST,
-                  FAULT_STOP, FAULT_STOP_RESUME, FAULT_SILENT, FAULT_WRONG_TAG}
+                  FAULT_STOP, FAULT_STOP_RESUME, FAULT_SILENT, FAULT_WRONG_TAG,
+                  FAULT_STOP_AT_TIMEOUT}
 PROGRESS_DESCRIPTORS = 500
 
 # Retry offsets that walk the threshold down towards a worn die
@@ -132,6 +135,7 @@ CHANREWRITE_SILENT = (1, 3)
 CHANWAIT_SILENT = (2, 2)
 CHANSATURATE_CHANNEL = 3
 CHANSATURATE_READS = 6
+CHANSATURATE_STOP = 3
 CHANMEMERR_CHANNEL = 5
 CHANMEMERR_DIE = 1
 CHANMEMERR_PLAN = ("clean", "merge", "clean", "merge_short", "clean")
@@ -879,14 +883,18 @@ def channel_wait(seed):
 
 
 def channel_saturate(seed):
-    """Clean reads of one partition on the channel that takes the stray beats."""
+    """Reads of one partition on the channel that takes the stray beats, one of them stopped
+    until its timeout."""
     rng = np.random.default_rng(seed)
     partitions = even_partitions(1)
     used = set()
     descriptors = [Descriptor(0, *random_address(rng, used, CHANSATURATE_CHANNEL, 0))
                    for _ in range(CHANSATURATE_READS)]
-    return Scenario("chansaturate", seed, partitions, descriptors,
-                    slack_cycles=CHANLIMIT_SLACK_CYCLES)
+    descriptors[CHANSATURATE_STOP].fault = FAULT_STOP_AT_TIMEOUT
+    scenario = Scenario("chansaturate", seed, partitions, descriptors,
+                        slack_cycles=CHANLIMIT_SLACK_CYCLES)
+    scenario.fault_records = True
+    return scenario
 
 
 def channel_memory_error(seed):

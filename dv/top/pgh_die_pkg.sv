@@ -25,6 +25,7 @@ package pgh_die_pkg;
   localparam int FaultSilent = 8;
   localparam int FaultWrongTag = 9;
   localparam int FaultStaleTag = 10;
+  localparam int FaultStopTimeout = 11;
 
   // Channel faults as the port sees them
   localparam int CauseFraming = 1;
@@ -72,6 +73,7 @@ package pgh_die_pkg;
   int timeouts_seen[NumChannels];
   int framings_seen[NumChannels];
   int stalled_drops[NumChannels];
+  int timeout_drops[NumChannels];
 
   function automatic logic [31:0] fmix32(input logic [31:0] value);
     logic [31:0] h;
@@ -135,6 +137,7 @@ package pgh_die_pkg;
       timeouts_seen[c] = 0;
       framings_seen[c] = 0;
       stalled_drops[c] = 0;
+      timeout_drops[c] = 0;
       stray_beats[c] = 0;
       stray_alternate[c] = 1'b0;
     end

@@ -38,6 +38,7 @@ module pgh_nand_channel
     bit no_last;
     int stop_beat;
     bit resume;
+    bit resume_at_timeout;
     logic [RequestTagWidth-1:0] tag;
     longint due;
     int request;
@@ -72,6 +73,7 @@ module pgh_nand_channel
   logic [RequestTagWidth-1:0] last_tag;
   bit paused;
   longint resume_at;
+  bit resume_at_timeout;
 
   // The port's view, predicted from the channel rules
   port_request_t port_requests[$];
@@ -131,6 +133,7 @@ module pgh_nand_channel
       item.no_last = 1'b0;
       item.stop_beat = -1;
       item.resume = 1'b0;
+      item.resume_at_timeout = 1'b0;
       item.tag = last_tag;
       item.request = serial;
       item.alternate = 1'b0;
@@ -145,6 +148,11 @@ module pgh_nand_channel
           FaultStopResume: begin
             item.stop_beat = StopBeat;
             item.resume = 1'b1;
+          end
+          FaultStopTimeout: begin
+            item.stop_beat = StopBeat;
+            item.resume = 1'b1;
+            item.resume_at_timeout = 1'b1;
           end
           FaultWrongTag: item.tag = last_tag ^ RequestTagWidth'(WrongTagFlip);
           default: ;
@@ -291,6 +299,7 @@ module pgh_nand_channel
     item.no_last = 1'b0;
     item.stop_beat = -1;
     item.resume = 1'b0;
+    item.resume_at_timeout = 1'b0;
     item.tag = last_tag;
     item.due = cycle;
     item.request = -1;
@@ -316,6 +325,7 @@ module pgh_nand_channel
       last_tag = '1;
       paused = 1'b0;
       resume_at = -1;
+      resume_at_timeout = 1'b0;
       port_requests.delete();
       timer = 0;
       in_run = 1'b0;
@@ -333,6 +343,8 @@ module pgh_nand_channel
       automatic bit data_beat = 1'b0;
       automatic bit hold = oldest_waits();
       automatic bit faulted = 1'b0;
+      automatic bit timed_out = 1'b0;
+      automatic bit forced = 1'b0;
       automatic int cause = 0;
       cycle++;
 
@@ -340,6 +352,7 @@ module pgh_nand_channel
       if (chan_timeout > 0 && timer >= chan_timeout) begin
         take_fault(CauseTimeout, req_valid_i && !presented_failed);
         faulted = 1'b1;
+        timed_out = 1'b1;
         hold = 1'b0;
       end
       if (data_valid_o && !data_ready_i && !hold) stalled_drops[Channel]++;
@@ -347,6 +360,7 @@ module pgh_nand_channel
       // Retire the beat just taken
       if (beat_taken) begin
         cause = port_beat(data_beat);
+        if (timed_out && !data_beat) timeout_drops[Channel]++;
         beat++;
         if (beat == transfers[0].beats) begin
           if (transfers[0].closes_request) outstanding--;
@@ -367,19 +381,25 @@ module pgh_nand_channel
       else if (port_requests.size() == 0 && !(req_valid_i && !presented_failed)) timer = 0;
       else if (!hold) timer++;
 
-      // Resume a stopped transfer after its pause
+      // Resume a stopped transfer after its pause, or with a beat in the cycle of its timeout
       if (paused && resume_at >= 0 && cycle >= resume_at) paused = 1'b0;
+      if (paused && resume_at_timeout && chan_timeout > 0 && timer >= chan_timeout) begin
+        paused = 1'b0;
+        resume_at_timeout = 1'b0;
+        forced = 1'b1;
+      end
       if (stray_beats[Channel] > 0 && transfers.size() == 0 && outstanding == 0 && !req_valid_i)
         start_stray();
 
       // Hold a beat that was not taken, else offer the next one
       if (!(data_valid_o && !data_ready_i)) begin
-        if (transfers.size() > 0 && transfers[0].due <= cycle && !paused && $urandom_range(
-                99
-            ) >= gap_percent[Channel]) begin
+        if (transfers.size() > 0 && transfers[0].due <= cycle && !paused
+            && (forced || $urandom_range(99) >= gap_percent[Channel])) begin
           if (transfers[0].stop_beat == beat) begin
             paused = 1'b1;
-            resume_at = transfers[0].resume ? cycle + 3 * longint'(chan_timeout) / 2 : -1;
+            resume_at_timeout = transfers[0].resume_at_timeout;
+            resume_at = transfers[0].resume && !resume_at_timeout ?
+                cycle + 3 * longint'(chan_timeout) / 2 : -1;
             transfers[0].stop_beat = -1;
             data_valid_o <= 1'b0;
             data_last_o  <= 1'b0;

@@ -496,6 +496,18 @@ module tb_pgh_bfm;
     item = received[C].pop_front();
     check(item.beats == 10 && item.tag == tag && dropped_runs[C] == runs + 2, $sformatf(
           "%0d stray beats under tag %0d", item.beats, item.tag));
+
+    // A stop that sends its next beat in the cycle of its timeout, with every beat taken
+    ready_percent = 100;
+    runs = dropped_runs[C];
+    tagged_request(C, 11, FaultStopTimeout, tag, accepted);
+    wait_transfers(C, 1);
+    item = received[C].pop_front();
+    check(item.beats == BeatsPerCodeword && timeouts_seen[C] == 5 && timeout_drops[C] == 1
+          && dropped_runs[C] == runs + 1, $sformatf(
+          "stop until the timeout: %0d beats, %0d timeouts, %0d beats dropped at one, %0d runs",
+          item.beats, timeouts_seen[C], timeout_drops[C], dropped_runs[C] - runs));
+    ready_percent = 80;
     chan_timeout = ChanTimeoutReset;
   endtask
 

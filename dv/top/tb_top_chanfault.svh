@@ -106,7 +106,8 @@
   endfunction
 
   function automatic bit is_timeout(input int kind);
-    return kind == FaultStop || kind == FaultStopResume || kind == FaultSilent
+    return kind == FaultStop || kind == FaultStopResume || kind == FaultStopTimeout
+        || kind == FaultSilent
         || kind == FaultWrongTag;
   endfunction
 
@@ -123,7 +124,8 @@
         framing += int'(is_framing(planned_kinds[c][k]));
         timeout += int'(is_timeout(planned_kinds[c][k]));
         dropped += int'(planned_kinds[c][k] == FaultStaleTag
-                        || planned_kinds[c][k] == FaultStopResume);
+                        || planned_kinds[c][k] == FaultStopResume
+                        || planned_kinds[c][k] == FaultStopTimeout);
       end
       foreach (strays[k]) dropped += int'(strays[k].channel == c);
       $display("%s: channel %0d: %0d framing faults, %0d timeouts, %0d runs of %0d dropped beats",

@@ -94,7 +94,8 @@
     int c = int'(word[31:28]);
     wait_accept(word, from);
     if (from < 0) return;
-    while (cycle - last_beat_at[c] < longint'(2 * TimeoutSlack) && cycle - from < longint'(AcceptLimit))
+    while (cycle - last_beat_at[c] < longint'(2 * TimeoutSlack)
+           && cycle - from < longint'(AcceptLimit))
       @(posedge clk);
     if (last_beat_at[c] > from) from = last_beat_at[c];
     $display("[%0t] %s: channel %0d quiet from cycle %0d, %0d cycles after the accept of silent read %h",
@@ -134,12 +135,6 @@
     foreach (stray_alternate[c]) stray_alternate[c] = 1'b0;
   endtask
 
-  function automatic int total_retired();
-    int total = 0;
-    foreach (retired[p]) total += retired[p];
-    return total;
-  endfunction
-
   // A silent read under a disabled timer, then a limit below its running count
   task automatic zero_plan(input logic [31:0] word);
     logic [31:0] value;
@@ -150,7 +145,7 @@
     int c = int'(word[31:28]);
     int index = fault_descriptor[word];
     int p = descriptors[index].partition;
-    wait_accept(word, at);
+    wait_quiet(word, at);
     if (at < 0) begin
       set_timeout(RestoredTimeout);
       return;
@@ -176,7 +171,7 @@
     check(seen >= 0 && seen - written <= longint'(TimeoutSlack), $sformatf(
           "channel %0d timeout seen %0d cycles after CHAN_TIMEOUT %0d was written under a count of %0d",
           c, seen < 0 ? -1 : seen - written, RestoredTimeout, written - at));
-    $display("[%0t] %s: CHAN_TIMEOUT %0d written %0d cycles after the accept, fault counted after %0d",
+    $display("[%0t] %s: CHAN_TIMEOUT %0d written %0d cycles into the silence, fault counted after %0d",
              $time, test_name, RestoredTimeout, written - at, seen < 0 ? -1 : seen - written);
   endtask
 
@@ -406,6 +401,7 @@
     if (!ok) return;
     c = int'(descriptors[0].dword1[18:16]);
     p = descriptors[0].partition;
+    set_timeout(RewriteTimeout);
     check_safe_irq('0, 1'b0, "after bring-up");
     post_limit[p] = SaturateAfter;
     collect(test_name, longint'(slack_cycles), SaturateAfter, finished);
@@ -429,6 +425,25 @@
     check_safe_irq(32'(1 << SafeIrqChannelFault), 1'b1, "with the channel fault enable set");
     write_reg(RegSafeIrqStatus, 32'(1 << SafeIrqChannelFault));
     check_safe_irq('0, 1'b0, "after the clear of bit 3");
+
+    // A timeout and a dropped beat in one cycle take the count from one below the limit
+    gap_percent[c] = 10;
+    post_limit[p] = SaturateAfter + 1;
+    collect(test_name, longint'(slack_cycles), SaturateAfter + 1, finished);
+    while (channel_outstanding[c] != 0 || chan_req_valid[c]) @(posedge clk);
+    check(timeouts_seen[c] == 1 && timeout_drops[c] == 1, $sformatf(
+          "channel %0d model: %0d timeouts, %0d beats dropped in the cycle of a timeout, 1 and 1 expected",
+          c, timeouts_seen[c], timeout_drops[c]));
+    read_fault_count(c, count);
+    check(count == FaultCountLimit, $sformatf(
+          "CHANNEL_FAULT[%0d] reads %0d after a timeout and a dropped beat in one cycle from %0d",
+          c, count, SaturateFirst));
+    $display("[%0t] %s: CHANNEL_FAULT[%0d] reads %0d after a timeout with a beat in its cycle, model %0d",
+             $time, test_name, c, count, timeouts_seen[c] + dropped_runs[c]);
+    check_safe_irq(32'(1 << SafeIrqChannelFault), 1'b1, "after the timeout");
+    write_reg(RegSafeIrqStatus, 32'(1 << SafeIrqChannelFault));
+    check_safe_irq('0, 1'b0, "after the clear of bit 3");
+    gap_percent[c] = 0;
 
     // Past the limit the count holds, and each new fault raises irq_o again
     send_alternating(c, SaturateMore);

@@ -708,7 +708,7 @@ five alone. On the design as it lands they passed with 190, 119, 791, 91 and 114
      - Three partitions each read five pages on their own channel, with ``CHAN_TIMEOUT``
        written to 0 before any read. Channel 0 never answers its second read, channel 1
        sends an extra last in its second read, and channel 2 is clean. For 20,000 cycles
-       after the silent request is accepted, ``CHANNEL_FAULT[0]`` must stay 0, partition 0
+       of silence after the silent request, ``CHANNEL_FAULT[0]`` must stay 0, partition 0
        may write no record past the silent read and ``STATUS.idle`` must stay clear, while
        the framing fault on channel 1 is counted as usual. ``CHAN_TIMEOUT`` is then
        written with 4,096, far below the running count, and the timeout must be counted
@@ -745,13 +745,13 @@ five alone. On the design as it lands they passed with 190, 119, 791, 91 and 114
        after 300 beats and sends its next beat in the cycle of its timeout
        (``FaultStopTimeout``), so that the timeout and a dropped beat add two in one cycle
        from 65,534. The counter must read 65,535, ``irq_o`` must rise again, and the read
-       must complete as channel error at step 0. Five more stray beats must leave the counter at
-       65,535, and the other channels must read 0. After a write clears the counter, the
-       last two pages must read as the model gives, with no fault counted. The beat lies in
-       the timeout cycle by the channel model's timer. A port that took the timeout a cycle
-       later would take the beat as data and finish the read, which fails the record check,
-       while one that took it a cycle earlier would count the two faults in two cycles,
-       which the counter cannot tell apart.
+       must complete as channel error at step 0. Five more stray beats must leave the
+       counter at 65,535, and the other channels must read 0. After a write clears the
+       counter, the last two pages must read as the model gives, with no fault counted.
+       The beat lies in the timeout cycle by the channel model's timer. A port that took
+       the timeout a cycle later would take the beat as data and finish the read, which
+       fails the record check, while one that took it a cycle earlier would count the two
+       faults in two cycles, which the counter cannot tell apart.
    * - ``chanmemerr``
      - One partition with no retries reads five pages of the damaged die 1 on channel 5,
        each to the soft step. Double errors are held in every word of the channel's merge
@@ -764,7 +764,8 @@ five alone. On the design as it lands they passed with 190, 119, 791, 91 and 114
        ``FIRST_ERROR`` must name source 8 and ``SAFE_IRQ_STATUS`` must hold bits 2 and 3.
        The count rose to 1 and then to 2, and the framing fault also ended the fifth read,
        which completed as channel error at step 8 as the model's record for that read
-       gives.
+       gives. With the record of the fourth read's soft sense changed to memory error in a
+       copy of the vectors, the run failed that one check (113 of 114 passed).
    * - ``bchlimit``
      - Pages with BCH errors planted in the stored codeword, so that every decode that
        converges hands exactly these errors to the BCH decoder. One set of eight lies at the
@@ -945,9 +946,9 @@ yet.
        while a timer counts), ``chanwait`` (reads that wait for a buffer past the timeout,
        a timeout with the pool full), ``chansaturate`` (saturation of ``CHANNEL_FAULT``, a
        timeout and a dropped beat in one cycle at its limit, ``irq_o`` from bit 3),
-       ``chanmemerr`` (a merge-plane memory error and a framing
-       fault on one read), ``test-chan``, ``test-safe``, ``test-regs`` (``CHAN_TIMEOUT``),
-       channel model self-test in ``test-top-models``
+       ``chanmemerr`` (a merge-plane memory error and a framing fault on one read),
+       ``test-chan``, ``test-safe``, ``test-regs`` (``CHAN_TIMEOUT``), channel model
+       self-test in ``test-top-models``
      -
    * - Two requests per channel, next request after the first beat of the final transfer
      - request check in every top-level run, ``random1`` (channel model's ready held

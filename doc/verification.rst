@@ -407,7 +407,8 @@ of its accept and the last beat taken as data on its channel, because every such
 clears the timer. A read accepted while the transfer before it streams therefore times out
 about 1,300 cycles later than the accept alone gives. ``make test-top-channel`` runs the
 five alone. On the design as it lands they passed with 190, 119, 791, 91 and 114 checks
-(12, 10, 28, 34 and 10 CPU-seconds) on a build without coverage.
+(13, 11, 28, 36 and 11 CPU-seconds) on a build with coverage, and with the same counts on
+a build without it.
 
 .. list-table::
    :header-rows: 1
@@ -725,16 +726,18 @@ five alone. On the design as it lands they passed with 190, 119, 791, 91 and 114
        counted 12,292 cycles into the silence and the lowered one 8 cycles after its
        write.
    * - ``chanwait``
-     - The ``fullpool`` vectors with ``CHAN_TIMEOUT`` at 4,096 and the third read of
-       partition 2, on channel 4, never answered. AXI writes are stalled until every other
-       channel has held a first beat at its ready for 64 cycles with all 16 buffers held,
-       and then for 12,288 cycles more, in which no record may be written. Because the
-       timer holds while a beat of the oldest live read waits for its buffer, these reads
-       must not time out, and ``CHANNEL_FAULT`` must match the channel model under the
-       stall. The silent read must time out with every buffer held, so that the bind of
-       its verdict waits for a buffer and its channel waits behind it. Each channel but 4
-       held a first beat for 13,927 to 16,396 cycles, and the silent read timed out with
-       16 of 16 buffers held and completed as channel error after the stall.
+     - The ``fullpool`` run with ``CHAN_TIMEOUT`` written to 4,096 right after the
+       doorbells. The pool is filled by the same steps as in ``fullpool``, because any
+       other step before the doorbells changes the traffic, and in one such variant channel
+       2 never held a first beat. AXI writes are stalled until every channel has held a
+       first beat at its ready for 64 cycles with all 16 buffers held, and then for 12,288
+       cycles more, in which no record may be written. Because the timer holds while a
+       beat of the oldest live read waits for its buffer, no read may time out, so
+       ``CHANNEL_FAULT`` must read 0 on every channel under the stall, as the channel model
+       predicts, and every channel must have held a first beat for longer than
+       ``CHAN_TIMEOUT``. Every record must then equal the model's, and the quota and bind
+       checks of the pool tests apply. Each channel held a first beat for 13,931 to 17,669
+       cycles.
    * - ``chansaturate``
      - One partition reads three pages on channel 3 with ``CHAN_TIMEOUT`` at 8,192. The
        channel model then sends 65,534 stray beats whose tags alternate, so that each beat
@@ -943,13 +946,17 @@ yet.
    * - Framing faults, timeouts, request tags, dropped beats, the reads they end,
        ``CHAN_TIMEOUT``, ``CHANNEL_FAULT``, ``SAFE_IRQ_STATUS[3]``
      - ``chanfault``, ``chanzero`` (``CHAN_TIMEOUT`` of 0), ``chanrewrite`` (a new value
-       while a timer counts), ``chanwait`` (reads that wait for a buffer past the timeout,
-       a timeout with the pool full), ``chansaturate`` (saturation of ``CHANNEL_FAULT``, a
+       while a timer counts), ``chanwait`` (reads that wait for a buffer past the timeout),
+       ``chansaturate`` (saturation of ``CHANNEL_FAULT``, a
        timeout and a dropped beat in one cycle at its limit, ``irq_o`` from bit 3),
        ``chanmemerr`` (a merge-plane memory error and a framing fault on one read),
        ``test-chan``, ``test-safe``, ``test-regs`` (``CHAN_TIMEOUT``), channel model
        self-test in ``test-top-models``
-     -
+     - At the top level, a timeout whose read then waits with the pool full for the buffer
+       of its verdict alone. A silent read in the ``fullpool`` traffic did so on a build
+       without coverage (16 of 16 buffers held at its timeout), but on a build with
+       coverage its request was not accepted before the end of the stall, so no test
+       relies on it
    * - Two requests per channel, next request after the first beat of the final transfer
      - request check in every top-level run, ``random1`` (channel model's ready held
        high), ``test-chan``

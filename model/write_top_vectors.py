@@ -132,7 +132,6 @@ CHANZERO_SILENT = (0, 1)
 CHANZERO_FRAMING = (1, 1)
 CHANREWRITE_READS = 6
 CHANREWRITE_SILENT = (1, 3)
-CHANWAIT_SILENT = (2, 2)
 CHANSATURATE_CHANNEL = 3
 CHANSATURATE_READS = 6
 CHANSATURATE_STOP = 3
@@ -867,17 +866,6 @@ def channel_rewrite(seed):
     descriptors = one_channel_each(rng, partitions, CHANREWRITE_READS, faults)
     scenario = Scenario("chanrewrite", seed, partitions, descriptors,
                         slack_cycles=CHANLIMIT_SLACK_CYCLES)
-    scenario.fault_records = True
-    return scenario
-
-
-def channel_wait(seed):
-    """The full buffer pool with one silent read."""
-    scenario = full_pool(seed)
-    partition, position = CHANWAIT_SILENT
-    d = [d for d in scenario.descriptors if d.partition == partition][position]
-    d.fault = FAULT_SILENT
-    scenario.name = "chanwait"
     scenario.fault_records = True
     return scenario
 
@@ -1660,7 +1648,7 @@ def main():
     parser = argparse.ArgumentParser(description="Write top-level test vectors.")
     parser.add_argument("scenario", help="smoke, random, quota, dead, erased, reset, stall, ringfull, "
                         "nine, erasedretry, softreset, mix, fullpool, softquota, chanfault, chanzero, "
-                        "chanrewrite, chanwait, chansaturate, chanmemerr, "
+                        "chanrewrite, chansaturate, chanmemerr, "
                         "bchlimit, ldpclimit, ladderlimit, refreshfull, "
                         "throughput8, throughput1, isolation, "
                         "isolation_<variant>, upset, scrub, bfm, bch-search or late-search")
@@ -1694,7 +1682,6 @@ def main():
         "chanfault": lambda: channel_faults(arguments.seed),
         "chanzero": lambda: channel_zero_timeout(arguments.seed),
         "chanrewrite": lambda: channel_rewrite(arguments.seed),
-        "chanwait": lambda: channel_wait(arguments.seed),
         "chansaturate": lambda: channel_saturate(arguments.seed),
         "chanmemerr": lambda: channel_memory_error(arguments.seed),
         "bchlimit": lambda: bch_limit(code, arguments.seed),

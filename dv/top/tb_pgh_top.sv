@@ -1130,7 +1130,8 @@ module tb_pgh_top;
       end else if (names[t] == "chanfault") begin
         run_chanfault(path);
       end else if (is_channel_limit_test(names[t])) begin
-        run_channel_limits(names[t], path, targets);
+        run_channel_limits(names[t], names[t] == "chanwait" ? {directory, "/fullpool.txt"} : path,
+                           targets);
       end else if (names[t] == "quiescegap") begin
         run_quiesce_gap({directory, "/random1.txt"});
       end else if (is_limit_test(names[t])) begin

@@ -269,9 +269,8 @@
   bit watch_waits = 1'b0;
   int ready_low_run[NumChannels];
   int ready_low_longest[NumChannels];
-  bit ready_low_full[NumChannels];
+  logic [NumChannels-1:0] ready_low_full;
   int faults_watched = 0;
-  int fault_buffers[$];
 
   always @(negedge clk) begin
     if (rst_n && watch_waits) begin
@@ -291,79 +290,71 @@
                  channel_faults[faults_watched].channel,
                  channel_faults[faults_watched].cause == CauseTimeout ? "timeout" : "framing",
                  held, NumBuffers);
-        fault_buffers.push_back(held);
         faults_watched++;
       end
     end
   end
 
-  // Reads wait at their first beat for longer than the limit while the writes are stalled, and
-  // a silent read times out with the pool full. Its verdict then waits for a buffer, and its
-  // channel with it, so that channel holds no first beat.
+  // Reads wait at their first beat for longer than the limit while the writes are stalled. The
+  // pool fills as in fullpool, because its traffic is known to hold a first beat on every
+  // channel, and a change of the steps before the doorbells changes the traffic.
   task automatic run_chanwait(input string path);
     bit ok;
     bit finished;
     bit all_full = 1'b0;
     int records = 0;
     int count;
-    int silent_channel;
     longint start;
-    logic [31:0] silent[$];
-    start_limits(path, 100, 0, ok);
-    if (!ok) return;
-    list_silent_reads(silent);
-    check(silent.size() == 1, $sformatf("%0d silent reads in the vectors, 1 expected", silent.size()));
-    if (silent.size() != 1) return;
-    silent_channel = int'(silent[0][31:28]);
-    set_timeout(WaitTimeout);
+    clear_channel_faults();
+    foreach (planned_kinds[c]) planned_kinds[c].delete();
     foreach (ready_low_run[c]) begin
       ready_low_run[c] = 0;
       ready_low_longest[c] = 0;
       ready_low_full[c] = 1'b0;
     end
     faults_watched = 0;
-    fault_buffers.delete();
     watch_waits = 1'b1;
-    u_memory.aw_percent = 0;
-    for (int p = 0; p < NumPartitions; p++) if (partition_used[p]) post(p);
+    fill_pool(path, ok);
+    if (!ok) return;
+    set_timeout(WaitTimeout);
+    map_fault_descriptors();
+    fault_reads_applied = 0;
+    fault_overrides = 0;
+    fault_reads_followed = 1'b1;
 
     // Fill the pool, then hold the stall for three limits
     start = cycle;
     while (!all_full && cycle - start < longint'(PoolFillCycles)) begin
       repeat (PollCycles) @(posedge clk);
-      all_full = 1'b1;
-      foreach (ready_low_full[c]) if (c != silent_channel) all_full &= ready_low_full[c];
+      all_full = &ready_low_full;
     end
-    check(all_full, $sformatf(
-          "a first beat waited with every buffer held on every channel but %0d (%p)",
-          silent_channel, ready_low_full));
-    $display("[%0t] %s: every channel but %0d holds a first beat with the pool full, stall held %0d cycles more",
-             $time, test_name, silent_channel, WaitHoldCycles);
+    check(all_full, $sformatf("a first beat waited with every buffer held on every channel (%b)",
+                              ready_low_full));
+    $display("[%0t] %s: every channel holds a first beat with the pool full, stall held %0d cycles more",
+             $time, test_name, WaitHoldCycles);
     repeat (WaitHoldCycles) @(posedge clk);
     foreach (record_writes[p]) records += record_writes[p];
     check(records == 0, $sformatf("%0d records written with AW stalled", records));
-    check(fault_buffers.size() == 1 && fault_buffers[0] == NumBuffers, $sformatf(
-          "the silent read on channel %0d timed out with every buffer held (%p held at its faults)",
-          silent_channel, fault_buffers));
     for (int c = 0; c < NumChannels; c++) begin
       read_fault_count(c, count);
-      check(count == timeouts_seen[c] + framings_seen[c] + dropped_runs[c], $sformatf(
-            "CHANNEL_FAULT[%0d] reads %0d under the stall, model %0d", c, count,
-            timeouts_seen[c] + framings_seen[c] + dropped_runs[c]));
+      check(count == 0 && timeouts_seen[c] == 0, $sformatf(
+            "CHANNEL_FAULT[%0d] reads %0d under the stall, channel model %0d timeouts", c, count,
+            timeouts_seen[c]));
     end
 
     // Release the writes and finish against the model
     u_memory.aw_percent = 100;
     collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
     finish_checks(finished);
+    check_pool();
+    watch_reads = 1'b0;
     watch_waits = 1'b0;
     for (int c = 0; c < NumChannels; c++) begin
       $display("%s: channel %0d held a first beat for at most %0d cycles, CHAN_TIMEOUT %0d",
                test_name, c, ready_low_longest[c], WaitTimeout);
-      if (c != silent_channel)
-        check(ready_low_longest[c] > WaitTimeout, $sformatf(
-              "channel %0d held a first beat for %0d cycles, more than CHAN_TIMEOUT %0d expected",
-              c, ready_low_longest[c], WaitTimeout));
+      check(ready_low_longest[c] > WaitTimeout, $sformatf(
+            "channel %0d held a first beat for %0d cycles, more than CHAN_TIMEOUT %0d expected",
+            c, ready_low_longest[c], WaitTimeout));
     end
     check_channel_faults();
     end_limits();

@@ -2,6 +2,7 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_VECTORS := $(TOP_BUILD)/vectors
+UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
 TOP_FLAGS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET -Idv/top
 TOP_MODELS := dv/top/pgh_die_pkg.sv dv/top/pgh_vector_pkg.sv dv/top/pgh_apb_master.sv \
   dv/top/pgh_axi_memory.sv dv/top/pgh_nand_channel.sv
@@ -42,12 +43,13 @@ TOP_TESTS += chanfault
 TOP_SCENARIOS += chanfault
 
 # A disabled timeout, a timeout rewritten under a running count, reads that wait for a buffer
-# for longer than the timeout, the fault counter at its limit with the interrupt, and a
-# merge-plane error under a framing fault. The merge case takes its array from the upset
-# target list.
+# for longer than the timeout on the fullpool vectors, the fault counter at its limit with
+# the interrupt, and a merge-plane error under a framing fault. The merge case takes its
+# array from the upset target list.
 TOP_CHANNEL_TESTS := chanzero chanrewrite chanwait chansaturate chanmemerr
+TOP_CHANNEL_SCENARIOS := chanzero chanrewrite chansaturate chanmemerr
 TOP_TESTS += $(TOP_CHANNEL_TESTS)
-TOP_SCENARIOS += $(TOP_CHANNEL_TESTS)
+TOP_SCENARIOS += $(TOP_CHANNEL_SCENARIOS)
 
 # Eight and nine BCH errors at the ends of the BCH word, decodes that stop at the iteration
 # limit or in its extension, every ladder step up to the raw step, the erased threshold, and
@@ -188,8 +190,8 @@ test-top-audit: build-top $(TOP_VECTORS)/refreshfull.txt $(TOP_VECTORS)/random2.
 	$(call TOP_RUN,$(TOP_AUDIT_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES))
 
 # The channel limit tests alone, outside make test
-test-top-channel: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_CHANNEL_TESTS))) \
-  $(UPSET_TARGETS)
+test-top-channel: build-top \
+  $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(TOP_CHANNEL_SCENARIOS) fullpool)) $(UPSET_TARGETS)
 	$(call TOP_RUN,$(TOP_CHANNEL_TESTS),,+known_issues=$(TOP_KNOWN_ISSUES) +targets=$(UPSET_TARGETS))
 
 throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.txt
@@ -286,7 +288,6 @@ UPSET_TRIALS := 100
 UPSET_FULL_TRIALS := 250
 UPSET_COUNT := 256
 UPSET_FULL_COUNT := 512
-UPSET_TARGETS := $(TOP_BUILD)/upset_targets.txt
 UPSET_WINDOW := 100000
 UPSET_PLANE_WINDOW := 400000
 UPSET_READ_WINDOW := 400000

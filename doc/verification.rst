@@ -947,9 +947,9 @@ yet.
        ``CHAN_TIMEOUT``, ``CHANNEL_FAULT``, ``SAFE_IRQ_STATUS[3]``
      - ``chanfault``, ``chanzero`` (``CHAN_TIMEOUT`` of 0), ``chanrewrite`` (a new value
        while a timer counts), ``chanwait`` (reads that wait for a buffer past the timeout),
-       ``chansaturate`` (saturation of ``CHANNEL_FAULT``, a
-       timeout and a dropped beat in one cycle at its limit, ``irq_o`` from bit 3),
-       ``chanmemerr`` (a merge-plane memory error and a framing fault on one read),
+       ``chansaturate`` (saturation of ``CHANNEL_FAULT``, a timeout and a dropped beat in
+       one cycle at its limit, ``irq_o`` from bit 3), ``chanmemerr`` (a merge-plane memory
+       error and a framing fault on one read),
        ``test-chan``, ``test-safe``, ``test-regs`` (``CHAN_TIMEOUT``), channel model
        self-test in ``test-top-models``
      - At the top level, a timeout whose read then waits with the pool full for the buffer
@@ -1006,7 +1006,8 @@ yet.
        ``random3`` (``SCRUB_IRQ_STATUS`` at ``irq_o``), ``bchlimit``, ``ldpclimit`` and
        ``ladderlimit`` (record bits of ``IRQ_STATUS`` at ``irq_o``), ``auditscrub``
        (``SCRUB_IRQ_STATUS[2]``), ``auditapb`` (``SAFE_IRQ_STATUS[2]``, W1C of single bits),
-       ``auditreset`` (enables clear after reset)
+       ``auditreset`` (enables clear after reset), ``chansaturate`` (``SAFE_IRQ_STATUS[3]``
+       at ``irq_o``)
      - A status event in the cycle of its clearing write, which one APB master cannot place
        on purpose (unit tests only)
    * - Quotas, reserves, engine masks, valid matchings

@@ -407,7 +407,7 @@ of its accept and the last beat taken as data on its channel, because every such
 clears the timer. A read accepted while the transfer before it streams therefore times out
 about 1,300 cycles later than the accept alone gives. ``make test-top-channel`` runs the
 five alone. On the design as it lands they passed with 190, 119, 791, 91 and 114 checks
-(13, 11, 28, 36 and 11 CPU-seconds) on a build with coverage, and with the same counts on
+(13, 11, 30, 38 and 12 CPU-seconds) on a build with coverage, and with the same counts on
 a build without it.
 
 .. list-table::

@@ -411,6 +411,7 @@ module tb_pgh_bfm;
     transfer_record_t item;
     int faults;
     int runs;
+    int drops;
     $display("test fault_modes");
     clear_channel_faults();
     chan_timeout = 2000;
@@ -500,13 +501,14 @@ module tb_pgh_bfm;
     // A stop that sends its next beat in the cycle of its timeout, with every beat taken
     ready_percent = 100;
     runs = dropped_runs[C];
+    drops = timeout_drops[C];
     tagged_request(C, 11, FaultStopTimeout, tag, accepted);
     wait_transfers(C, 1);
     item = received[C].pop_front();
-    check(item.beats == BeatsPerCodeword && timeouts_seen[C] == 5 && timeout_drops[C] == 1
-          && dropped_runs[C] == runs + 1, $sformatf(
+    check(item.beats == BeatsPerCodeword && timeouts_seen[C] == 5
+          && timeout_drops[C] == drops + 1 && dropped_runs[C] == runs + 1, $sformatf(
           "stop until the timeout: %0d beats, %0d timeouts, %0d beats dropped at one, %0d runs",
-          item.beats, timeouts_seen[C], timeout_drops[C], dropped_runs[C] - runs));
+          item.beats, timeouts_seen[C], timeout_drops[C] - drops, dropped_runs[C] - runs));
     ready_percent = 80;
     chan_timeout = ChanTimeoutReset;
   endtask

@@ -81,7 +81,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Formal property sets | every task proven | 8 of 8 sets proven (k-induction, depths in the formal chapter) | `make formal` |
 | Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (922 bindings, 922 loads and 884 records checked in `isolation` alone) | `make test` |
 | Top-level limit cases: eight and nine BCH errors at the ends of the BCH word, decodes that end at iteration limits 1, 6 and 63 or in their extension, every ladder step to the raw step, the erased threshold, a sector across 4 KiB, twenty refresh requests for a queue of 16 | every record, sector, channel read, `ENGINE_CYCLES`, refresh entry, drop count and interrupt bit equal to the model | `bchlimit` 117, `ldpclimit` 135, `ladderlimit` 141 and `refreshfull` 228 checks passed, 0 failed, in a `make test-top` of 15,244 checks | `make test-top-limits` |
-| Top-level channel limit cases: a disabled timeout, a timeout raised and lowered under a running count, reads that wait for a buffer more than three times as long as the timeout, `CHANNEL_FAULT` to its limit of 65,535 with `irq_o`, a timeout and a dropped beat in one cycle at the limit, a merge-plane error alone and under a framing fault | every record, sector and counter equal to the model or the interface specification's rule | `chanzero` 190, `chanrewrite` 119, `chanwait` 791, `chansaturate` 91 and `chanmemerr` 114 checks passed, 0 failed, 99 CPU-seconds in all, on a build with coverage | `make test-top-channel` |
+| Top-level channel limit cases: a disabled timeout, a timeout raised and lowered under a running count, reads that wait for a buffer more than three times as long as the timeout, `CHANNEL_FAULT` to its limit of 65,535 with `irq_o`, a timeout and a dropped beat in one cycle at the limit, a merge-plane error alone and under a framing fault | every record, sector and counter equal to the model or the interface specification's rule | `chanzero` 190, `chanrewrite` 119, `chanwait` 791, `chansaturate` 91 and `chanmemerr` 114 checks passed, 0 failed, 104 CPU-seconds in all, on a build with coverage | `make test-top-channel` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
 | Register flips that meet a transition of their register | at least 10% per run | 67% and 60% (seeds 1 and 2) over 643 triplicated registers, copies a, b and c flipped 34, 33 and 33 times in each | `make test-upset` |
 | RAM arrays whose single-bit error is counted in their own source only, data unchanged | every array | 103 of 103 (seeds 1 and 2), 7,681 checks passed and 0 failed with no known issue listed, 54 and 65 CPU-seconds and 80 seconds of wall time. Every trial on a codeword buffer counted within its 100,000-cycle window, and each trial on a BCH sector buffer within 4,350 cycles | `make test-upset` |

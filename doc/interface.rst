@@ -410,8 +410,8 @@ which the count is at or above ``CHAN_TIMEOUT``, before any beat of that cycle. 
 accepted in cycle ``t`` that never sees a beat times out in cycle
 ``t + CHAN_TIMEOUT + 1`` when no beat of an earlier read is taken after ``t``. Otherwise
 the count starts again after the last such beat, so a read accepted while the transfer
-before it streams times out that much later. A request presented from cycle ``p`` that is never accepted
-times out in cycle ``p + CHAN_TIMEOUT``. A ``CHAN_TIMEOUT`` of 0 disables the timer. A
+before it streams times out that much later. A request presented from cycle ``p`` that
+is never accepted times out in cycle ``p + CHAN_TIMEOUT``. A ``CHAN_TIMEOUT`` of 0 disables the timer. A
 sequencer that never answers then holds its reads for ever, and ``STATUS.idle`` stays
 clear.
 

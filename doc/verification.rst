@@ -1499,6 +1499,28 @@ Each trial waits until every published descriptor has its record, which took 14,
 27,000 cycles after the count. This drain, not the held errors, sets the length of the
 run.
 
+Soak runs
+---------
+
+CI runs the random and mixed scenarios on seeds 1 to 3 only. ``make -j2 soak COVERAGE=0``
+runs ``random4`` to ``random20`` and the mixed seeds from 4 to 24 that the vector writer
+accepts, one run per make goal and outside ``make test``, and you set ``SIM_SEED`` to draw
+another initial state (logs in ``build/top/runs_soak_seed<SIM_SEED>``). The writer refuses
+mixed seeds 6, 8, 14, 18, 20 and 22 because some ladder step ends no read on them. On the
+design as it lands the 32 runs passed with 9,028 checks and none failed, at ``SIM_SEED`` 1
+(795 CPU-seconds) and at ``SIM_SEED`` 3 (821 CPU-seconds). ``make upset-full
+UPSET_FULL_SEEDS="11 12 13 14" COVERAGE=0`` passed with 42,693 checks (914 CPU-seconds),
+with every register flip counted and single and double errors counted in every array and
+kind on each seed. The CI vectors of ``random1`` to ``mix3`` also passed at ``SIM_SEED`` 2
+to 6, and so did the new vectors run from the testbench command line under the test names
+that add behaviour (``random1`` with 64 descriptors, ``random2`` and ``mix1``). Under
+``random3`` the vectors of seed 5 failed one check at cycle 30,624 (partition 1 moved
+``RING_CONSUMER`` from 3 to 4 during the hold with no fetch presented). The fetch that
+waited at the release returned its data after the settle read, and ``RING_CONSUMER``
+counts a descriptor once its data has arrived (interface specification, section
+Descriptor ring), so the testbench takes its reference value too early. The design is
+not at fault, and no seed was added to ``make test-top``.
+
 Mutants
 -------
 

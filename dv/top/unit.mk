@@ -172,6 +172,21 @@ throughput: build-top $(TOP_VECTORS)/throughput8.txt $(TOP_VECTORS)/throughput1.
 UNIT_TESTS += test-top
 UNIT_TESTS += throughput
 
+# Random and mixed traffic on seeds beyond those of make test, one run per goal, so that
+# make -j2 soak runs two at a time, outside make test. The vector writer refuses a mixed
+# seed on which some ladder step ends no read, so those seeds are left out of the list.
+# Logs go to a folder of their own for each SIM_SEED.
+SOAK_RANDOM_SEEDS := $(shell seq 4 20)
+SOAK_MIX_SEEDS := 4 5 7 9 10 11 12 13 15 16 17 19 21 23 24
+SOAK_TESTS := $(addprefix random,$(SOAK_RANDOM_SEEDS)) $(addprefix mix,$(SOAK_MIX_SEEDS))
+SOAK_RUNS := $(addprefix soak-,$(SOAK_TESTS))
+
+.PHONY: soak $(SOAK_RUNS)
+soak: $(SOAK_RUNS)
+
+$(SOAK_RUNS): soak-%: build-top $(TOP_VECTORS)/%.txt
+	$(call TOP_RUN,$*,,+known_issues=$(TOP_KNOWN_ISSUES),$(TOP_BUILD)/runs_soak_seed$(SIM_SEED))
+
 # Weighted engine shares while partition 0 sits in soft decode. The runs keep the share
 # target apart from their other checks: a share below the target prints a TARGET MISSED
 # line and counts in the closing target line, not in the passed and failed counts. The

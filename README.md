@@ -128,6 +128,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make isolation-trace` | the `isolation` run and the system model with event traces, compared phase by phase and step by step from verdict to decode start for every partition, with the issue order of the channels, the retirement time, the engine loads and the credit at each slot (not part of `make test`) |
 | `make test-upset` | the register flips and the single-bit errors of every RAM array, on two seeds (part of `make test`) |
 | `make upset-full` | the whole upset campaign with the double-bit trials, on eight seeds (not part of `make test`) |
+| `make soak` | `random4` to `random20` and the mixed seeds from 4 to 24 that the vector writer accepts, one run per goal, so run it with `-j2` (not part of `make test`) |
 | `make test-upset-doubles`, `make upset-doubles-full` | the double-bit RAM trials alone, each RAM kind once over seeds 1 and 2 (part of `make test`), and every kind on each of seeds 3 to 6 with 512 descriptors (not part of `make test`) |
 | `make test-tmr-netlist` | triplicated registers synthesized to gates, with every flop flipped (part of `make test`) |
 | `make match-top` | the matching figure from top-level runs, judged with SciPy (not part of `make test`) |
@@ -192,3 +193,4 @@ and the design review.
 | Single-bit trials of the upset campaign | codeword buffer `b` is bound only while `b` others are held, and its plane 1 is written only by soft reads, so a trial on a buffer is held past its 100,000-cycle window until an engine load of its plane (a soft load for plane 1), commanded after the error was put in, has ended, or for at most 400,000 cycles (`UPSET_PLANE_WINDOW`). A BCH decoder takes slot 1 of its sector buffer only while slot 0 is busy, and the BCH arbiter gives decoder 1 a sector only while decoder 0 is busy or not ready, so a trial on a sector buffer is held in the same way until a read at the array's read port meets its error, or for at most 400,000 cycles (`UPSET_READ_WINDOW`). A trial that nothing reads in that time still fails. On the earlier upset traffic, slot 1 of decoder 1 was first read after 225,339 and 387,801 cycles on seeds 3 and 4 of `make upset-full`, so the traffic now starts with two rounds of good dies, and `make test-upset` and `make upset-full` pass every trial, each sector buffer trial within 4,350 cycles. What remains is that the sector buffer trials rest on that start. On other traffic, slot 1 of decoder 1 may go unread for the whole 400,000 cycles |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
 | Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` equal to the model's count). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds). The AXI memory model now holds `random3`'s descriptor fetches of the disabled partition from before its doorbell until after the clear, so a published descriptor is unfetched at the clear for certain, and the case passes with 313 checks (`RING_CONSUMER` 4 of 6 published after the one waiting address went through) |
+| Disable hold of `random3` | the check that `RING_CONSUMER` keeps its value through the hold takes that value when the partition has settled, which can come before the data of the fetch that waited at the release. With the vectors of seed 5 under the `random3` test, the settle read came 16 cycles after the release, the data later, and the check failed. The CI vectors pass because their settle comes after the data. The design follows the interface specification, and the testbench still has to take its reference after that fetch (verification chapter, section Soak runs) |

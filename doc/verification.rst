@@ -1518,8 +1518,18 @@ that add behaviour (``random1`` with 64 descriptors, ``random2`` and ``mix1``). 
 ``RING_CONSUMER`` from 3 to 4 during the hold with no fetch presented). The fetch that
 waited at the release returned its data after the settle read, and ``RING_CONSUMER``
 counts a descriptor once its data has arrived (interface specification, section
-Descriptor ring), so the testbench takes its reference value too early. The design is
-not at fault, and no seed was added to ``make test-top``.
+Descriptor ring), so the testbench takes its reference value too early. At ``SIM_SEED`` 2
+the settle read came as soon after the release, the data had arrived and the run passed,
+and at ``SIM_SEED`` 3 it failed again. The 23 cases of ``make test-top`` that read the
+``smoke``, ``quota``, ``dead``, ``erased``, ``reset``, ``stall``, ``ringfull``,
+``chanfault``, ``fullpool`` and ``softquota`` vectors were run on those vectors written
+with seeds 2 and 3, and the error, table and quiesce-gap cases on the vectors of seeds 4
+to 8. All passed except three whose set-up is tuned to the vectors of seed 1. ``modemask`` (both
+seeds) and ``modepause`` (seed 2) found the partition already drained when they applied,
+so the apply completed at once as section Shadow settings and apply of the interface
+specification requires. ``fetcherror`` on seed 8 saw the fetch error before either
+fetched descriptor was admitted, which section AXI4 manager allows. The design is not at
+fault in any of them, and no seed was added to ``make test-top``.
 
 Mutants
 -------

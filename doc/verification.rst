@@ -1509,11 +1509,12 @@ another initial state (logs in ``build/top/runs_soak_seed<SIM_SEED>``). The writ
 mixed seeds 6, 8, 14, 18, 20 and 22 because some ladder step ends no read on them. On the
 design as it lands the 32 runs passed with 9,028 checks and none failed, at ``SIM_SEED`` 1
 (795 CPU-seconds) and at ``SIM_SEED`` 3 (821 CPU-seconds). ``make upset-full
-UPSET_FULL_SEEDS="11 12 13 14" COVERAGE=0`` passed with 42,693 checks (914 CPU-seconds),
-with every register flip counted and single and double errors counted in every array and
-kind on each seed. The CI vectors of ``random1`` to ``mix3`` also passed at ``SIM_SEED`` 2
+UPSET_FULL_SEEDS="11 12 13 14" COVERAGE=0`` and the same with seeds 15 and 16 passed with
+63,808 checks (1,413 CPU-seconds), with every register flip counted and single and double
+errors counted in every array and kind on each seed. The CI vectors of ``random1`` to ``mix3`` also passed at ``SIM_SEED`` 2
 to 6, and so did the new vectors run from the testbench command line under the test names
-that add behaviour (``random1`` with 64 descriptors, ``random2`` and ``mix1``). Under
+that add behaviour (``random1`` with 64 descriptors, ``random2`` and ``mix1``), and so did
+``random21`` to ``random40`` and the ten mixed seeds from 25 to 40 that the writer accepts. Under
 ``random3`` the vectors of seed 5 failed one check at cycle 30,624 (partition 1 moved
 ``RING_CONSUMER`` from 3 to 4 during the hold with no fetch presented). The fetch that
 waited at the release returned its data after the settle read, and ``RING_CONSUMER``

@@ -1511,22 +1511,24 @@ design as it lands the 32 runs passed with 9,028 checks and none failed, at ``SI
 (795 CPU-seconds) and at ``SIM_SEED`` 3 (821 CPU-seconds). ``make upset-full
 UPSET_FULL_SEEDS="11 12 13 14" COVERAGE=0`` and the same with seeds 15 and 16 passed with
 63,808 checks (1,413 CPU-seconds), with every register flip counted and single and double
-errors counted in every array and kind on each seed. The CI vectors of ``random1`` to ``mix3`` also passed at ``SIM_SEED`` 2
-to 6, and so did the new vectors run from the testbench command line under the test names
-that add behaviour (``random1`` with 64 descriptors, ``random2`` and ``mix1``), and so did
-``random21`` to ``random40`` and the ten mixed seeds from 25 to 40 that the writer accepts. Under
-``random3`` the vectors of seed 5 failed one check at cycle 30,624 (partition 1 moved
-``RING_CONSUMER`` from 3 to 4 during the hold with no fetch presented). The fetch that
-waited at the release returned its data after the settle read, and ``RING_CONSUMER``
-counts a descriptor once its data has arrived (interface specification, section
+errors counted in every array and kind on each seed. The CI vectors of ``random1`` to
+``mix3`` also passed at ``SIM_SEED`` 2 to 6. So did ``random21`` to ``random40``, the ten
+mixed seeds from 25 to 40 that the writer accepts, and the new vectors run from the
+testbench command line under the test names that add behaviour (``random1`` with 64
+descriptors, ``random2`` and ``mix1``). Under ``random3`` the vectors of seed 5 failed one
+check at cycle 30,624 (partition 1 moved ``RING_CONSUMER`` from 3 to 4 during the hold with
+no fetch presented). In each of the 23 passing ``random3`` runs the settle read already
+counted the fetch that waited at the release, and in this one it read 3, 16 cycles after
+the release, so the data of that fetch arrived later. ``RING_CONSUMER`` counts a
+descriptor once its data has arrived (interface specification, section
 Descriptor ring), so the testbench takes its reference value too early. At ``SIM_SEED`` 2
-the settle read came as soon after the release, the data had arrived and the run passed,
-and at ``SIM_SEED`` 3 it failed again. The 23 cases of ``make test-top`` that read the
+the settle read also came 16 cycles after the release, but the data had arrived and the
+run passed, and at ``SIM_SEED`` 3 it failed again. The 23 cases of ``make test-top`` that read the
 ``smoke``, ``quota``, ``dead``, ``erased``, ``reset``, ``stall``, ``ringfull``,
 ``chanfault``, ``fullpool`` and ``softquota`` vectors were run on those vectors written
 with seeds 2 and 3, and the error, table and quiesce-gap cases on the vectors of seeds 4
-to 8. All passed except three whose set-up is tuned to the vectors of seed 1. ``modemask`` (both
-seeds) and ``modepause`` (seed 2) found the partition already drained when they applied,
+to 8. All passed except three whose set-up is tuned to the vectors of seed 1.
+``modemask`` (both seeds) and ``modepause`` (seed 2) found the partition already drained when they applied,
 so the apply completed at once as section Shadow settings and apply of the interface
 specification requires. ``fetcherror`` on seed 8 saw the fetch error before either
 fetched descriptor was admitted, which section AXI4 manager allows. The design is not at

@@ -754,3 +754,21 @@ the fix or the reason for none, and the run that shows it.
        host admissions and retirements. On a copy with the completion unit's restart
        taken out again, partition 0 wrote none of its records after the shrink, its
        next apply stayed pending and the run failed 6 of 703 checks.
+   * - A partition is disabled while the data of a descriptor fetch is still on its way.
+       With no context in flight, ``PART_STATUS`` allowed ``RING_BASE`` to be written at
+       once, and the late data was then stored and counted in ``RING_CONSUMER``, so the
+       descriptor at that position of the moved ring would never have been fetched and
+       the old ring's descriptor would have run in its place. The soak runs of the top
+       level first showed such a fetch ending after the partition had settled.
+     - medium
+     - The ring registers are also held while a fetch issued before the disable is
+       outstanding (interface specification, section Shadow settings and apply).
+     - ``test-regs`` case "ring registers of a disabled partition with a fetch
+       outstanding": ``RING_BASE`` written with the fetch's data held must read back
+       unchanged, and must take the write once the data has been counted.
+   * - ``IRQ_ENABLE`` written with ones read back 0x003FFFFF, where its fields are
+       0x0030FFFF and reserved bits must read as zero.
+     - low
+     - The write keeps the reserved bits at zero.
+     - ``auditapb`` of ``make test-top`` and ``test-regs`` (each read-write register
+       written with ones).

@@ -746,7 +746,11 @@ Clearing ``enable`` stops admission. Contexts already admitted finish normally.
 ``RING_BASE``, ``RING_SIZE``, ``CPL_BASE`` and ``CPL_SIZE`` can be written only while
 the partition is disabled and ``PART_STATUS`` shows no context in flight, because the
 contexts of a disabled partition still write their records through the completion
-ring. Writes at other times are ignored.
+ring. They are also held while a descriptor fetch issued before the clear of ``enable``
+is outstanding, so that its data is never counted against a ring that has moved. Writes
+at other times are ignored, so read the register back to see that your write has taken
+effect. Descriptors fetched before the clear stay in the prefetch queue, are counted in
+``RING_CONSUMER`` and are admitted after the next enable.
 
 Engine shares
 ~~~~~~~~~~~~~

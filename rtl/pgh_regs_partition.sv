@@ -142,8 +142,10 @@ module pgh_regs_partition
       !control_q.enabled && table_loaded_i && control_q.applied && !enable_overlap_i;
 
   // Hold the ring registers while contexts are in flight, even with the partition disabled,
-  // because those contexts still write their records through CPL_BASE and CPL_SIZE.
-  assign ring_writable = !control_q.enabled && !in_flight_i;
+  // because those contexts still write their records through CPL_BASE and CPL_SIZE. Hold them
+  // too while a descriptor fetch from before the disable is outstanding, so that its data is
+  // never counted against a ring that has moved.
+  assign ring_writable = !control_q.enabled && !in_flight_i && prefetch_q.outstanding == '0;
 
   always_comb begin
     control_d = control_q;

@@ -1952,6 +1952,37 @@ module tb_pgh_regs;
     apb_write(12'h00C, 32'h3F_FFFF);
   endtask
 
+  // Ring registers of a disabled partition with a descriptor fetch outstanding
+  task automatic test_ring_fetch_outstanding();
+    int unsigned start;
+    int unsigned fetches;
+    logic [31:0] base;
+    $display("[%0d] ring registers of a disabled partition with a fetch outstanding", cycle);
+    start = published[7];
+    fetches = fetch_count[7];
+    apb_read(part(7, 'h00), base);
+
+    // Disable while the data of a fetch is held
+    r_hold[7] = 1'b1;
+    apb_write(part(7, 'h20), 32'h1);
+    publish_count(7, 1);
+    while (fetch_count[7] != fetches + 1 && cycle < WatchdogCycles) @(negedge clk);
+    apb_write(part(7, 'h20), 32'h0);
+    expect_read(part(7, 'h24), 32'h0, "partition 7 disabled with no context in flight");
+
+    // Ignore a move of the ring until the fetch has ended
+    apb_write(part(7, 'h00), base + 32'h1000);
+    expect_read(part(7, 'h00), base, "RING_BASE ignored while a fetch is outstanding");
+    apb_write(part(7, 'h04), 32'h3);
+    check(dut.gen_partition[7].u_partition.fetch_pending_o, "fetch still outstanding");
+    r_hold[7] = 1'b0;
+    wait_cycles(50);
+    expect_read(part(7, 'h0C), start + 1, "the outstanding fetch counted in RING_CONSUMER");
+    apb_write(part(7, 'h00), base + 32'h1000);
+    expect_read(part(7, 'h00), base + 32'h1000, "RING_BASE written once the fetch has ended");
+    apb_write(part(7, 'h00), base);
+  endtask
+
   task automatic test_reset_in_fetch();
     int unsigned target[NumPartitions];
     logic [31:0] data;
@@ -2149,6 +2180,7 @@ module tb_pgh_regs;
     test_settings_upsets();
     test_prefetch_ecc();
     test_prefetch_drop();
+    test_ring_fetch_outstanding();
     test_reset_in_fetch();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin

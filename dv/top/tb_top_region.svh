@@ -53,6 +53,7 @@
     return -1;
   endfunction
 
+`ifndef PGH_GATE_LEVEL
   // Sample on the falling edge the applies and the handshakes of the coming edge
   always @(negedge clk) begin
     if (watch_region && rst_n) begin
@@ -106,6 +107,7 @@
       end
     end
   end
+`endif
 
   // Collect records until one partition has completed a number of descriptors
   task automatic collect_partition(input int p, input int count);

@@ -57,22 +57,36 @@ module pgh_ram_sweep #(
   logic step;
   logic scrub_read_start;
   logic read_step_take;
+  logic scrub_repair;
   logic scrub_capture;
+  logic scrub_hold;
+  logic advance;
   logic read_capture;
   logic capture;
   logic writeback_done;
   logic writeback_cancel;
   logic [AddressWidth-1:0] next_address;
+  logic [AddressWidth-1:0] scrub_address;
   logic [StoredWidth-1:0] writeback_word_q;
 
-  // Read in idle cycles, one word per step, never with a write-back or a read result pending
+  // Read in idle cycles, one word per step, never with a write-back or a read result pending.
+  // A read may start in the result cycle of the previous one, at the next word, so that a step
+  // in every cycle reads a word in every cycle.
   assign step = Scrub && (scrub_step_i || state_q.step_pending);
-  assign scrub_read_start = step && state_q.init_done && !read_busy_i && !state_q.scrub_read &&
-      !state_q.read_valid && !state_q.writeback;
+  assign scrub_read_start = step && state_q.init_done && !read_busy_i && !state_q.read_valid &&
+      !state_q.writeback;
+  assign next_address = (state_q.address == LastAddress) ? '0 : state_q.address + 1'b1;
+  assign scrub_address = state_q.scrub_read ? next_address : state_q.address;
 
-  // Keep a corrected word unless a functional write reached it after its read
-  assign scrub_capture = Scrub && state_q.scrub_read && read_corrected_i && !state_q.scrub_hit &&
+  // Repair a corrected word unless a functional write reached it after its read
+  assign scrub_repair = Scrub && state_q.scrub_read && read_corrected_i && !state_q.scrub_hit &&
       !(write_i && write_address_i == state_q.address);
+
+  // Hold the pointer on a corrected word whose write-back cannot be queued behind the previous
+  // one, so that a later step reads it again. This happens only to a read that followed the
+  // previous read, because no read starts while a write-back waits.
+  assign scrub_capture = scrub_repair && !state_q.writeback;
+  assign scrub_hold = scrub_repair && state_q.writeback;
 
   // A correction found by a functional read is dropped while another write-back waits, because
   // the next read or scrub pass of that word finds it again.
@@ -92,14 +106,14 @@ module pgh_ram_sweep #(
   assign writeback_cancel = state_q.writeback && write_i &&
       write_address_i == state_q.writeback_address;
 
-  assign next_address = (state_q.address == LastAddress) ? '0 : state_q.address + 1'b1;
+  assign advance = state_q.init_done && ((state_q.scrub_read && !scrub_hold) || state_q.read_step);
 
   // Step the sweep
   always_comb begin
     state_d = state_q;
     state_d.step_pending = step && !scrub_read_start && !read_step_take;
     state_d.scrub_read = scrub_read_start;
-    state_d.scrub_hit = scrub_read_start && write_i && write_address_i == state_q.address;
+    state_d.scrub_hit = scrub_read_start && write_i && write_address_i == scrub_address;
     state_d.read_step = read_step_take;
     state_d.read_valid = read_i;
     state_d.read_hit = read_i && write_i && write_address_i == read_address_i;
@@ -112,7 +126,7 @@ module pgh_ram_sweep #(
       state_d.init_done = 1'b1;
     end
 
-    if (!state_q.init_done || state_q.scrub_read || state_q.read_step) begin
+    if (!state_q.init_done || advance) begin
       state_d.address = next_address;
     end
 
@@ -150,7 +164,7 @@ module pgh_ram_sweep #(
 
   // Drive the array
   assign read_o = scrub_read_start;
-  assign read_address_o = state_q.address;
+  assign read_address_o = scrub_address;
   assign write_o = !state_q.init_done || writeback_done;
   assign write_address_o = state_q.init_done ? state_q.writeback_address : state_q.address;
 
@@ -161,14 +175,18 @@ module pgh_ram_sweep #(
   assign read_valid_o = state_q.read_valid;
   assign scrub_result_o = state_q.scrub_read;
   assign result_address_o = state_q.scrub_read ? state_q.address : state_q.read_address;
-  assign scrub_pass_o = state_q.init_done && (state_q.scrub_read || state_q.read_step) &&
-      state_q.address == LastAddress;
+  assign scrub_pass_o = advance && state_q.address == LastAddress;
   assign init_done_o = state_q.init_done;
 
   // Sweep invariants
   `PGH_ASSERT(SweepWriteIdle, write_o |-> !write_busy_i)
   `PGH_ASSERT(SweepReadIdle, read_o |-> !read_busy_i)
-  `PGH_ASSERT(SweepOneAtATime, !(state_q.scrub_read && state_q.writeback))
+  `PGH_ASSERT(SweepReadOrWrite, !(read_o && write_o))
+  `PGH_ASSERT(SweepOneAtATime, state_q.scrub_read && state_q.writeback |-> $past(scrub_capture))
+  `PGH_ASSERT(SweepReadAddress, state_q.scrub_read |-> state_q.address == $past(read_address_o))
+  `PGH_ASSERT(SweepHoldPointer, scrub_hold |=> state_q.address == $past(state_q.address) &&
+                                !state_q.scrub_read)
+  `PGH_ASSERT(SweepHoldNoPass, scrub_hold |-> !scrub_pass_o && !capture)
   `PGH_ASSERT(SweepOneResult, !(state_q.scrub_read && state_q.read_valid))
   `PGH_ASSERT(SweepStepRead, state_q.read_step |-> state_q.read_valid && !state_q.writeback)
 

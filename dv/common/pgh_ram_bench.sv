@@ -432,8 +432,7 @@ module pgh_ram_bench #(
 
     // Wait until word 5 is the next scrub read
     wait_cycles = 0;
-    while (!(gen_ram.u_ram.u_sweep.state_q.address == AddressWidth'(CollisionAddress) &&
-             !gen_ram.u_ram.u_sweep.state_q.scrub_read &&
+    while (!(gen_ram.u_ram.u_sweep.scrub_address == AddressWidth'(CollisionAddress) &&
              !gen_ram.u_ram.u_sweep.state_q.writeback) && wait_cycles < 8 * Depth) begin
       tick();
       wait_cycles++;
@@ -748,6 +747,131 @@ module pgh_ram_bench #(
     finish_test({"pointer read beside a write-back ", label});
   endtask
 
+  // Move the scrub pointer to a word with single steps
+  task automatic move_pointer(input int target);
+    int steps;
+    scrub_enable = 1'b0;
+    idle(4);
+    steps = 0;
+    while (int'(gen_ram.u_ram.u_sweep.state_q.address) != target && steps < 2 * Depth) begin
+      scrub_enable = 1'b1;
+      tick();
+      scrub_enable = 1'b0;
+      idle(2);
+      steps++;
+    end
+    check(steps < 2 * Depth, $sformatf("scrub pointer never reached word %0d", target));
+  endtask
+
+  // A step in every cycle of an idle RAM reads a word in every cycle
+  task automatic test_scrub_every_cycle();
+    int start;
+    int steps;
+    int reads;
+    int passes_before;
+    settle(start);
+    steps = Depth + 3;
+    passes_before = pass_count;
+    reads = 0;
+    scrub_enable = 1'b1;
+    for (int c = 0; c < steps; c++) begin
+      #1;
+      if (gen_ram.u_ram.u_sweep.read_o) reads++;
+      tick();
+    end
+    scrub_enable = 1'b0;
+    idle(4);
+    check(reads == steps, $sformatf("%0d scrub reads for %0d steps in a row", reads, steps));
+    check(int'(gen_ram.u_ram.u_sweep.state_q.address) == (start + steps) % Depth, $sformatf(
+          "pointer at %0d after %0d steps from %0d", gen_ram.u_ram.u_sweep.state_q.address,
+          steps, start));
+    check(pass_count - passes_before == (start + steps) / Depth, $sformatf(
+          "%0d passes, expected %0d", pass_count - passes_before, (start + steps) / Depth));
+    finish_test("one scrub read per cycle at one step per cycle");
+  endtask
+
+  // Steps in five cycles in a row over words first and first + 1, with errors in either or both
+  // and a functional write to one of them in a chosen cycle. A negative write cycle writes neither.
+  task automatic test_back_to_back(input int first, input bit first_error, input bit second_error,
+                                   input int write_word_index, input int write_cycle,
+                                   input string label);
+    localparam int Steps = 5;
+    int words[2];
+    bit flipped[2];
+    stored_t clean[2];
+    data_t new_data;
+    int passes_before;
+    int corrected_before;
+    int uncorrectable_before;
+    int advanced;
+    int expected_passes;
+    int expected_corrected;
+    bit held;
+    move_pointer(first);
+    words[0] = first;
+    words[1] = (first + 1) % Depth;
+    flipped[0] = first_error;
+    flipped[1] = second_error;
+    new_data = random_data();
+    for (int w = 0; w < 2; w++) begin
+      clean[w] = peek(words[w]);
+      if (flipped[w]) flip(words[w], $urandom_range(StoredWidth - 1));
+    end
+    passes_before = pass_count;
+    corrected_before = corrected_count;
+    uncorrectable_before = uncorrectable_count;
+    held = 1'b0;
+
+    // Step in every cycle, writing in the chosen one
+    for (int c = 0; c < Steps; c++) begin
+      scrub_enable = 1'b1;
+      if (c == write_cycle) issue_write(words[write_word_index], new_data);
+      #1;
+      if (gen_ram.u_ram.u_sweep.scrub_hold) held = 1'b1;
+      if (c != write_cycle && !gen_ram.u_ram.u_sweep.state_q.writeback &&
+          !gen_ram.u_ram.u_sweep.state_q.read_valid) begin
+        check(gen_ram.u_ram.u_sweep.read_o, $sformatf("no scrub read in idle cycle %0d", c));
+      end
+      tick();
+    end
+    scrub_enable = 1'b0;
+    idle(4);
+
+    // Check the words, the pointer and the pass count
+    for (int w = 0; w < 2; w++) begin
+      if (write_cycle >= 0 && w == write_word_index) begin
+        check(peek(words[w])[Width-1:0] == new_data, $sformatf(
+              "word %0d lost the functional write", words[w]));
+      end else begin
+        check(peek(words[w]) == clean[w], $sformatf("word %0d not scrubbed", words[w]));
+      end
+    end
+    advanced = (int'(gen_ram.u_ram.u_sweep.state_q.address) + Depth - first) % Depth;
+    check(advanced >= 2 && advanced <= Steps, $sformatf(
+          "pointer moved %0d words in %0d steps, expected 2 to %0d", advanced, Steps, Steps));
+    expected_passes = (first + advanced >= Depth) ? 1 : 0;
+    check(pass_count - passes_before == expected_passes, $sformatf(
+          "%0d passes, expected %0d", pass_count - passes_before, expected_passes));
+    if (write_cycle < 0) begin
+      // A held word is read twice, and both reads report its error
+      expected_corrected = int'(first_error) + int'(second_error) +
+          int'(first_error && second_error);
+      check(corrected_count - corrected_before == expected_corrected, $sformatf(
+            "%0d corrected events, expected %0d", corrected_count - corrected_before,
+            expected_corrected));
+      check(held == (first_error && second_error), $sformatf(
+            "pointer hold %0b, expected %0b", held, first_error && second_error));
+    end
+    check(uncorrectable_count == uncorrectable_before, "uncorrectable event");
+
+    // Reread both words, which must now be clean
+    corrected_before = corrected_count;
+    for (int w = 0; w < 2; w++) read_word(words[w]);
+    idle(2);
+    check(corrected_count == corrected_before, "word still corrected after the scrub");
+    finish_test({"steps in a row, ", label});
+  endtask
+
   initial begin
     done_o = 1'b0;
     passed_o = 0;
@@ -789,6 +913,17 @@ module pgh_ram_bench #(
     test_read_step_write(1, "in the cycle of its result");
     test_read_step_writeback(1'b0, "that waits");
     test_read_step_writeback(1'b1, "that starts in the step cycle");
+    test_scrub_every_cycle();
+    test_back_to_back(2, 1'b1, 1'b0, 0, -1, "error in the first word");
+    test_back_to_back(2, 1'b0, 1'b1, 0, -1, "error in the second word");
+    test_back_to_back(2, 1'b1, 1'b1, 0, -1, "errors in both words");
+    test_back_to_back(Depth - 1, 1'b1, 1'b1, 0, -1, "errors in both words across the pass end");
+    test_back_to_back(Depth - 2, 1'b1, 1'b1, 0, -1, "errors in both words up to the pass end");
+    for (int c = 0; c < 3; c++) begin
+      test_back_to_back(2, 1'b1, 1'b1, 0, c, $sformatf("write to the first word in cycle %0d", c));
+      test_back_to_back(2, 1'b1, 1'b1, 1, c + 1, $sformatf(
+                        "write to the second word in cycle %0d", c + 1));
+    end
     check(mismatch_count == 0, $sformatf("%0d mismatch cycles without an upset", mismatch_count));
     finish_test("no sweep state mismatch without an upset");
     test_reset();

@@ -78,13 +78,18 @@ module pgh_ram_sweep #(
   assign next_address = (state_q.address == LastAddress) ? '0 : state_q.address + 1'b1;
   assign scrub_address = state_q.scrub_read ? next_address : state_q.address;
 
+  assign writeback_done = state_q.writeback && !write_busy_i;
+  assign writeback_cancel = state_q.writeback && write_i &&
+      write_address_i == state_q.writeback_address;
+
   // Repair a corrected word unless a functional write reached it after its read
   assign scrub_repair = Scrub && state_q.scrub_read && read_corrected_i && !state_q.scrub_hit &&
       !(write_i && write_address_i == state_q.address);
 
-  // Hold the pointer on a corrected word whose write-back cannot be queued behind the previous
-  // one, so that a later step reads it again. This happens only to a read that followed the
-  // previous read, because no read starts while a write-back waits.
+  // Hold the pointer on a corrected word whose result meets the write-back of the word before
+  // it, so that a later step reads it again. Only a read that followed the previous read can
+  // meet a write-back, because no read starts while one waits. The hold does not look at the
+  // write-back's progress, to keep the functional requests off the path to the pass pulse.
   assign scrub_capture = scrub_repair && !state_q.writeback;
   assign scrub_hold = scrub_repair && state_q.writeback;
 
@@ -101,10 +106,6 @@ module pgh_ram_sweep #(
   assign read_step_take = step && state_q.init_done && read_i &&
       read_address_i == state_q.address && !state_q.scrub_read && !state_q.read_step &&
       !state_q.writeback && !capture;
-
-  assign writeback_done = state_q.writeback && !write_busy_i;
-  assign writeback_cancel = state_q.writeback && write_i &&
-      write_address_i == state_q.writeback_address;
 
   assign advance = state_q.init_done && ((state_q.scrub_read && !scrub_hold) || state_q.read_step);
 
@@ -187,6 +188,7 @@ module pgh_ram_sweep #(
   `PGH_ASSERT(SweepHoldPointer, scrub_hold |=> state_q.address == $past(state_q.address) &&
                                 !state_q.scrub_read)
   `PGH_ASSERT(SweepHoldNoPass, scrub_hold |-> !scrub_pass_o && !capture)
+  `PGH_ASSERT(SweepWritebackKept, capture |-> !state_q.writeback)
   `PGH_ASSERT(SweepOneResult, !(state_q.scrub_read && state_q.read_valid))
   `PGH_ASSERT(SweepStepRead, state_q.read_step |-> state_q.read_valid && !state_q.writeback)
 

@@ -791,12 +791,13 @@ module pgh_ram_bench #(
   endtask
 
   // Steps in five cycles in a row over words first and first + 1, with errors in either or both
-  // and a functional write to one of them in a chosen cycle. A negative write cycle writes neither.
+  // and a functional write in a chosen cycle to one of them or to word first + 3. A negative
+  // write cycle writes none.
   task automatic test_back_to_back(input int first, input bit first_error, input bit second_error,
                                    input int write_word_index, input int write_cycle,
                                    input string label);
     localparam int Steps = 5;
-    int words[2];
+    int words[3];
     bit flipped[2];
     stored_t clean[2];
     data_t new_data;
@@ -807,9 +808,11 @@ module pgh_ram_bench #(
     int expected_passes;
     int expected_corrected;
     bit held;
+    bit expected_held;
     move_pointer(first);
     words[0] = first;
     words[1] = (first + 1) % Depth;
+    words[2] = (first + 3) % Depth;
     flipped[0] = first_error;
     flipped[1] = second_error;
     new_data = random_data();
@@ -846,27 +849,33 @@ module pgh_ram_bench #(
         check(peek(words[w]) == clean[w], $sformatf("word %0d not scrubbed", words[w]));
       end
     end
+    if (write_word_index == 2) begin
+      check(peek(words[2])[Width-1:0] == new_data, $sformatf(
+            "word %0d lost the functional write", words[2]));
+    end
     advanced = (int'(gen_ram.u_ram.u_sweep.state_q.address) + Depth - first) % Depth;
     check(advanced >= 2 && advanced <= Steps, $sformatf(
           "pointer moved %0d words in %0d steps, expected 2 to %0d", advanced, Steps, Steps));
     expected_passes = (first + advanced >= Depth) ? 1 : 0;
     check(pass_count - passes_before == expected_passes, $sformatf(
           "%0d passes, expected %0d", pass_count - passes_before, expected_passes));
-    if (write_cycle < 0) begin
-      // A held word is read twice, and both reads report its error
-      expected_corrected = int'(first_error) + int'(second_error) +
-          int'(first_error && second_error);
+    // The second result meets the first word's write-back unless a write in cycle 0 or 1 stops
+    // the first capture or delays the second read, or a write in cycle 2 reaches the second
+    // word. The held word is read twice, and both reads report it.
+    expected_held = first_error && second_error && !(write_cycle inside {0, 1}) &&
+        !(write_word_index == 1 && write_cycle == 2);
+    check(held == expected_held, $sformatf("pointer hold %0b, expected %0b", held, expected_held));
+    if (write_cycle < 0 || write_word_index == 2) begin
+      expected_corrected = int'(first_error) + int'(second_error) + int'(expected_held);
       check(corrected_count - corrected_before == expected_corrected, $sformatf(
             "%0d corrected events, expected %0d", corrected_count - corrected_before,
             expected_corrected));
-      check(held == (first_error && second_error), $sformatf(
-            "pointer hold %0b, expected %0b", held, first_error && second_error));
     end
     check(uncorrectable_count == uncorrectable_before, "uncorrectable event");
 
     // Reread both words, which must now be clean
     corrected_before = corrected_count;
-    for (int w = 0; w < 2; w++) read_word(words[w]);
+    for (int w = 0; w < 3; w++) read_word(words[w]);
     idle(2);
     check(corrected_count == corrected_before, "word still corrected after the scrub");
     finish_test({"steps in a row, ", label});
@@ -919,6 +928,9 @@ module pgh_ram_bench #(
     test_back_to_back(2, 1'b1, 1'b1, 0, -1, "errors in both words");
     test_back_to_back(Depth - 1, 1'b1, 1'b1, 0, -1, "errors in both words across the pass end");
     test_back_to_back(Depth - 2, 1'b1, 1'b1, 0, -1, "errors in both words up to the pass end");
+    test_back_to_back(2, 1'b1, 1'b1, 2, 2, "write-back held up by a write to another word");
+    test_back_to_back(Depth - 1, 1'b1, 1'b1, 2, 2, "held word after the pass end");
+    test_back_to_back(Depth - 2, 1'b1, 1'b1, 2, 2, "held word at the pass end");
     for (int c = 0; c < 3; c++) begin
       test_back_to_back(2, 1'b1, 1'b1, 0, c, $sformatf("write to the first word in cycle %0d", c));
       test_back_to_back(2, 1'b1, 1'b1, 1, c + 1, $sformatf(

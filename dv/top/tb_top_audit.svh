@@ -684,10 +684,11 @@
         real pass_cycles = real'(words[r] * (period + 1));
         real expected = real'(stop[r] - start[r]) / pass_cycles;
         real slack = 1.0 + 8.0 / pass_cycles;
-        check_known(real'(delta) >= expected - slack && real'(delta) <= expected + slack,
-                    period == 0 ? "scrub_period_zero" : "", $sformatf(
+        check(real'(delta) >= expected - slack && real'(delta) <= expected + slack, $sformatf(
               "SCRUB_PERIOD %0d: RAM instance %0d of %0d words passed %0d times in %0d cycles, expected %.2f",
               period, r, words[r], delta, stop[r] - start[r], expected));
+        $display("[%0t] %s: SCRUB_PERIOD %0d, instance %0d: %0d passes in %0d cycles, %.1f due",
+                 $time, test_name, period, r, delta, stop[r] - start[r], expected);
       end else begin
         check(delta == 0, $sformatf("RAM instance %0d passed %0d times with scrub %s", r, delta,
                                     state));

@@ -53,7 +53,7 @@ TOP_SCENARIOS += $(TOP_LIMIT_TESTS)
 # pace, enable, pass limit and late flags
 TOP_AUDIT_TESTS := auditapb auditreset auditscrub
 TOP_TESTS += $(TOP_AUDIT_TESTS)
-TOP_KNOWN_ISSUES := scrub_period_zero
+TOP_KNOWN_ISSUES :=
 
 TOP_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
 

@@ -754,3 +754,21 @@ the fix or the reason for none, and the run that shows it.
        host admissions and retirements. On a copy with the completion unit's restart
        taken out again, partition 0 wrote none of its records after the shrink, its
        next apply stayed pending and the run failed 6 of 703 checks.
+   * - ``auditscrub`` at ``SCRUB_PERIOD`` 0. Every scrubbed RAM passed at the pace of
+       period 1 (318 passes of the 32-word prefetch RAM in 20,412 cycles, where 637.9
+       were due). The pacer sent a step in every cycle, but a scrub read could not start
+       in the result cycle of the one before it, so every other step waited a cycle and
+       merged with the next.
+     - low
+     - A scrub read may start in the result cycle of the one before it, at the next
+       word, while no write-back is pending. A correctable result that meets the
+       write-back of the word before it is not held. The scrub position stays on the word
+       and a later step reads it again, with no pass pulse until then. The assertions
+       ``SweepOneAtATime``, ``SweepReadAddress``, ``SweepHoldPointer``,
+       ``SweepHoldNoPass``, ``SweepWritebackKept`` and ``SweepReadOrWrite`` check the rule.
+     - ``test-common`` cases "one scrub read per cycle at one step per cycle" and
+       "steps in a row" (errors in either or both of two words, at and across the pass
+       end, writes to either word or to a third word), 142 passed. On the sweep before
+       the change the 60 new cases fail and the 82 earlier ones pass. ``auditscrub`` of
+       ``make test-top`` counts 638 passes of the prefetch RAM at period 0 and passes
+       with 544 checks.

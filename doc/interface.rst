@@ -1381,7 +1381,11 @@ A scrubbed RAM finishes a pass after one check of each word, and each check need
 scrub step. The check is a scrub read in an idle cycle of the RAM's read port, or a
 functional read of the word at the scrub position while the step waits. Such a read
 takes the step only when no write-back is pending or starts in its cycle, and its
-errors are counted once. With ``SCRUB_PERIOD`` at 15 or less, every scrubbed RAM must finish a pass within 131,072 cycles (2.05 ms) under
+errors are counted once. A scrub read can start in the result cycle of the one before
+it, so an idle RAM checks one word a cycle at ``SCRUB_PERIOD`` 0. A correctable error
+found by such a read while the write-back of the word before it is pending is not
+kept. The scrub position then stays on the word, a later step reads it again, and
+both reads count the error. With ``SCRUB_PERIOD`` at 15 or less, every scrubbed RAM must finish a pass within 131,072 cycles (2.05 ms) under
 full playback, and ``SCRUB_LIMIT`` should be set to that bound. This is also the
 longest time from an upset to its correction. A code table word that a decode reads
 is found sooner, because every iteration reads every word of the table (304 cycles).

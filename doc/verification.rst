@@ -192,7 +192,12 @@ Unit tests
        corrected reads, scrub steps and pass pulses, scrub steps taken by functional
        reads of the word at the scrub position (with a functional write to that word in
        the cycle of the read or of its result, and refused beside a write-back that waits
-       or starts in the step cycle), TMR copies flipped one at a time,
+       or starts in the step cycle), scrub steps in consecutive cycles (one scrub read
+       a cycle and the pass count over more than one pass, a corrected word in the
+       first, the second or both of two words read back to back, the pair at and across
+       the pass end, a functional write to either word in each cycle of the pair, and
+       the first write-back held up by a write to a third word),
+       TMR copies flipped one at a time,
        FIFO against a queue with pointer copies flipped under traffic (entry copies too
        on a voted FIFO), reset in mid-traffic.
    * - ``test-ldpc``
@@ -805,11 +810,12 @@ records and sectors of their traffic are compared with the model as in every oth
        (instances 47, 61, 75 and 89) must be set in ``RAM_LATE`` with
        ``SCRUB_IRQ_STATUS[2]``, which must raise ``irq_o`` with its own enable bit only.
        With ``SCRUB_LIMIT`` at 0 the flags must clear bit by bit and stay clear for 20,000
-       cycles. It passed with 535 checks (101 CPU-seconds), with nine failures of the known
-       issue ``scrub_period_zero``: at ``SCRUB_PERIOD`` 0 every scrubbed RAM passed at the
-       pace of period 1 (318 passes of the 32-word prefetch RAM in 20,412 cycles, where
-       637.9 are due). At periods 1, 3 and 15 every count was within one pass, and the late
-       flags named exactly the four code tables.
+       cycles. It passes with 544 checks (107 CPU-seconds). At ``SCRUB_PERIOD`` 0 the
+       32-word prefetch RAM passed 638 times in 20,412 cycles, where 637.9 are due, and
+       every other count at every period was within one pass. The late flags named
+       exactly the four code tables. Before scrub reads could follow each other in
+       consecutive cycles, every RAM passed at the pace of period 1 at period 0 (318
+       passes of the prefetch RAM).
 
 Requirements and their tests
 ----------------------------

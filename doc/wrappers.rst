@@ -107,12 +107,18 @@ Patrol scrubber
 With ``Scrub`` set, each pulse on ``scrub_step_i`` lets the scrubber read one word, in
 the first cycle in which your reads leave the array idle (the whole port on
 ``pgh_ram_1p``, the read port on ``pgh_ram_1r1w``). Pulses that arrive while a step is
-waiting are merged into it, and a step held high scrubs as fast as the array allows,
-which is one word in two idle cycles. ``event_o.scrub_pass`` pulses with the result of
-the read of the last word, once per pass over the array. A word that needed correction
-is held, with its corrected check bits, and written back in a later cycle in which your
-writes leave the array idle. A word with an uncorrectable error is reported and left
-as it is.
+waiting are merged into it. A scrub read can start in the cycle in which the result of
+the one before it arrives, so a step held high scrubs one word in every idle cycle.
+``event_o.scrub_pass`` pulses with the result of the read of the last word, once per
+pass over the array. A word that needed correction is held, with its corrected check
+bits, and written back in a later cycle in which your writes leave the array idle. A
+word with an uncorrectable error is reported and left as it is.
+
+No scrub read starts while a write-back waits, so only a read that followed the one
+before it can return a correctable word while the write-back of the word before is
+pending. That word is not held. The scrubber stays on its address instead, reports the
+error, and reads the word again on a later step, which reports it a second time.
+The pass pulse waits for that second read.
 
 A wrapper built with ``Scrub`` also writes back the words that your own reads found
 correctable, in the same way, so that errors cannot build up in a word that you read
@@ -283,9 +289,12 @@ from a reference array, a queue and the register model in the testbench.
        address checked, double flips per segment, scrubbing, a scrub read of word 5
        meeting a write in the cycle of the read, the cycle after it and the write-back
        cycle, write-back of corrected reads and its cancellation by a write, one scrub
-       read per step and one pass pulse per wrap, no mismatch without an upset, reset in
-       mid-traffic and an access in the first cycle after the sweep
-     - 60 passed, 0 failed
+       read per step and one pass pulse per wrap, steps taken by functional reads of the
+       word at the scrub position, steps in consecutive cycles (one read a cycle, two
+       words read back to back with errors in either or both, at and across the pass
+       end, with a write to either word or to a third word), no mismatch without an
+       upset, reset in mid-traffic and an access in the first cycle after the sweep
+     - 142 passed, 0 failed
    * - ``tb_pgh_tmr_reg``
      - Each bit of each copy flipped with the input held and with it changing,
        whole-copy upsets, reset in mid-traffic

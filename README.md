@@ -192,4 +192,4 @@ and the design review.
 | Single-bit trials of the upset campaign | codeword buffer `b` is bound only while `b` others are held, and its plane 1 is written only by soft reads, so a trial on a buffer is held past its 100,000-cycle window until an engine load of its plane (a soft load for plane 1), commanded after the error was put in, has ended, or for at most 400,000 cycles (`UPSET_PLANE_WINDOW`). A BCH decoder takes slot 1 of its sector buffer only while slot 0 is busy, and the BCH arbiter gives decoder 1 a sector only while decoder 0 is busy or not ready, so a trial on a sector buffer is held in the same way until a read at the array's read port meets its error, or for at most 400,000 cycles (`UPSET_READ_WINDOW`). A trial that nothing reads in that time still fails. On the earlier upset traffic, slot 1 of decoder 1 was first read after 225,339 and 387,801 cycles on seeds 3 and 4 of `make upset-full`, so the traffic now starts with two rounds of good dies, and `make test-upset` and `make upset-full` pass every trial, each sector buffer trial within 4,350 cycles. What remains is that the sector buffer trials rest on that start. On other traffic, slot 1 of decoder 1 may go unread for the whole 400,000 cycles |
 | Two waived mutants | both are provably equivalent (listed with reasons in `dv/mutants/waivers.tsv`) |
 | Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` equal to the model's count). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds). The AXI memory model now holds `random3`'s descriptor fetches of the disabled partition from before its doorbell until after the clear, so a published descriptor is unfetched at the clear for certain, and the case passes with 313 checks (`RING_CONSUMER` 4 of 6 published after the one waiting address went through) |
-| Scrub pace at `SCRUB_PERIOD` 0 | `auditscrub` of `make test-top-audit` finds every scrubbed RAM passing at half the pace that one scrub step a cycle gives (318 passes of the 32-word prefetch RAM in 20,412 cycles, where 637.9 are due), so a period of 0 scrubs like a period of 1. Periods 1, 3 and 15 keep the pace of the interface specification (section SRAM scrub schedule). Known issue key `scrub_period_zero` in `TOP_KNOWN_ISSUES` |
+| Scrub pace at `SCRUB_PERIOD` 0 | a scrub read now starts in the result cycle of the one before it, so an idle RAM checks one word a cycle, and `auditscrub` of `make test-top-audit` counts 638 passes of the 32-word prefetch RAM in 20,412 cycles at period 0, where 637.9 are due (318 before the change). A correctable word whose result meets the pending write-back of the word before it is read again by a later step, so its error is counted twice (interface specification, section SRAM scrub schedule). `scrub_period_zero` is no longer listed in `TOP_KNOWN_ISSUES` |

@@ -227,7 +227,10 @@
                 "partition %0d: %0d reads issued at the lowered quota of %0d", p, claims_over,
                 ModeNarrowQuota));
 
-    // Widen again and finish
+    // Widen again with the rest of the ring posted, so that the apply meets contexts in flight
+    // however fast the second batch has drained
+    post_limit[p] = -1;
+    post(p);
     apply_schedule_in_flight(p, wide, "widened", -1);
     collect(test_name, longint'(slack_cycles), descriptors.size(), finished);
     apply_armed = 1'b0;

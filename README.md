@@ -197,4 +197,4 @@ and the design review.
 | Top-level checks of the remaining requirements | every row of the verification chapter's section Requirements and their tests now names a top-level test. The checks ride on existing runs: `random1` to `random3` (codeword index 8 to 15, step and refresh flag of a bus-error record, host refresh requests drained against the model, `SCRUB_IRQ_STATUS` at `irq_o`, the channel model's ready held high in `random1`, `enable` cleared under traffic in `random3`), `erased` (a failed centre and a failed low transfer of a soft sense), `fetcherror` (strict fetch error rule) and every run from one reset (channel request rule, `ENGINE_CYCLES` equal to the model's count). In an earlier `.ci/run`, `random1`, `random2`, `erased` and `fetcherror` passed (96, 90, 139 and 135 CPU-seconds), and `random3` passes since its clear of `enable` was moved (310 checks, 114 CPU-seconds). The AXI memory model now holds `random3`'s descriptor fetches of the disabled partition from before its doorbell until after the clear, so a published descriptor is unfetched at the clear for certain, and the case passes with 313 checks (`RING_CONSUMER` 4 of 6 published after the one waiting address went through) |
 | Scrub pace at `SCRUB_PERIOD` 0 | a scrub read now starts in the result cycle of the one before it, so an idle RAM checks one word a cycle, and `auditscrub` of `make test-top-audit` counts 638 passes of the 32-word prefetch RAM in 20,412 cycles at period 0, where 637.9 are due (318 before the change). A correctable word whose result meets the pending write-back of the word before it is read again by a later step, so its error is counted twice (interface specification, section SRAM scrub schedule). `scrub_period_zero` is no longer listed in `TOP_KNOWN_ISSUES` |
 | Disable hold of `random3` | the check that `RING_CONSUMER` keeps its value through the hold takes that value when the partition has settled, which can come before the data of the fetch that waited at the release. With the vectors of seed 5 under the `random3` test, the settle read came 16 cycles after the release, the data later, and the check failed. The CI vectors pass because their settle comes after the data. The design follows the interface specification, and the testbench still has to take its reference after that fetch (verification chapter, section Soak runs) |
-| Set-up of `modemask`, `modepause` and `fetcherror` on other vectors | these cases assume that the partition still has contexts in flight when they apply, or has admitted a context when its fetch fails, which holds on the vectors of seed 1 only by timing. On `fullpool` vectors of seeds 2 and 3 `modemask` found partition 0 drained before the widening apply (on seed 2 also `modepause` before its second apply), and on the `random8` vectors under `fetcherror` the error came before partition 3 admitted either fetched descriptor. The block behaved as the interface specification says in each, and the testbench still has to make the state it needs rather than wait for it (verification chapter, section Soak runs) |
+| Set-up of `modemask`, `modepause` and `fetcherror` on other vectors | these cases assume that the partition still has contexts in flight when they apply, or has admitted a context when its fetch fails, which holds on the vectors of seed 1 only by timing. On `fullpool` vectors of seeds 2 and 3 `modemask` found partition 0 drained before the widening apply (on seed 2 also `modepause` before its second apply), and on the `random8` vectors under `fetcherror` the error came before partition 3 admitted either fetched descriptor. The block behaved as the interface specification says in each. The same drained start later failed `modemask` on the seed-1 vectors too, after other changes moved its timing, so `modemask` now posts the rest of partition 0's ring before it widens, and passes with 745 checks. The narrowing apply of `modemask`, the second apply of `modepause` and the fetch error of `fetcherror` still wait for their state rather than make it (verification chapter, section Soak runs) |

@@ -482,19 +482,19 @@ number of cores of a shared machine. The last column gives the version of
      - 7
      - 3
    * - ``pgh_cpl_source``
-     - 1,134
+     - 1,196
      - 0
      - 0.039
-     - 46.0 %
-     - 4.567 / 4.894
-     - 0.306 / 0.188
-     - 6.167 / 0.414
+     - 48.6 %
+     - 4.570 / 4.905
+     - 0.296 / 0.181
+     - 6.171 / 0.406
      - 0
      - yes
      - 54 (162)
      - 2
-     - 4
-     - 2
+     - 5
+     - 3
    * - ``pgh_ldpc_control``
      - 2,726
      - 0

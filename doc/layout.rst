@@ -580,19 +580,19 @@ number of cores of a shared machine. The last column gives the version of
      - 13
      - 2
    * - ``pgh_bch_syndrome``
-     - 5,118
+     - 5,176
      - 0
      - 0.192
-     - 45.3 %
-     - 2.752 / 4.276
-     - 0.575 / 0.182
-     - 2.752 / 0.411
+     - 45.8 %
+     - 2.731 / 4.481
+     - 0.515 / 0.155
+     - 2.731 / 0.412
      - 0
      - yes
      - 120 (360)
      - 2
-     - 9
-     - 2
+     - 11
+     - 3
    * - ``pgh_scrub_refresh``
      - 5,703
      - 0

@@ -496,19 +496,19 @@ number of cores of a shared machine. The last column gives the version of
      - 5
      - 3
    * - ``pgh_ldpc_control``
-     - 2,726
+     - 2,778
      - 0
      - 0.115
-     - 42.1 %
-     - 2.905 / 4.214
-     - 0.353 / 0.181
-     - 4.497 / 0.336
+     - 42.8 %
+     - 3.296 / 4.392
+     - 0.347 / 0.177
+     - 4.455 / 0.336
      - 0
      - yes
      - 170 (510)
      - 2
-     - 10
-     - 2
+     - 8
+     - 3
    * - ``pgh_scrub_patrol``
      - 2,778
      - 0

@@ -510,19 +510,19 @@ number of cores of a shared machine. The last column gives the version of
      - 8
      - 3
    * - ``pgh_scrub_patrol``
-     - 2,778
+     - 2,764
      - 0
      - 0.081
-     - 42.3 %
-     - 0.444 / 3.247
-     - 0.320 / 0.198
-     - 6.560 / 0.418
+     - 42.1 %
+     - 0.675 / 3.377
+     - 0.323 / 0.189
+     - 6.556 / 0.419
      - 0
      - yes
      - 55 (165)
      - 2
      - 11
-     - 2
+     - 3
    * - ``pgh_cpl_retire``
      - 3,471
      - 0

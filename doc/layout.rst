@@ -566,19 +566,19 @@ number of cores of a shared machine. The last column gives the version of
      - 14
      - 2
    * - ``pgh_ldpc_input``
-     - 4,824
+     - 4,905
      - 4
-     - 0.849
-     - 41.9 %
-     - 0.515 / 4.746
-     - 0.502 / 0.175
-     - 2.813 / 0.311
+     - 0.854
+     - 41.8 %
+     - 0.464 / 4.747
+     - 0.448 / 0.164
+     - 4.207 / 0.329
      - 0
      - yes
-     - 171 (513)
+     - 175 (525)
      - 2
-     - 13
-     - 2
+     - 14
+     - 3
    * - ``pgh_bch_syndrome``
      - 5,176
      - 0

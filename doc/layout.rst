@@ -815,13 +815,18 @@ comes from the run with the Metal2 reserve. The first run of ``pgh_bch_arb``, wi
 platform's core margin of 17.5 um, ended with six Metal3 spacing violations between its
 pins and the power ring and led to the 20 um margin.
 
-The rows of version 1 were measured before the reset delays were counted from a flop's
-clock pin, and the nine rows of version 2 before the output delays followed. The blocks of
-version 2 were run two at a time on two cores each, while other work shared the machine,
-and those of version 3 up to three at a time on two cores each. The rows measured before
-a change of constraints were not run again with it. Each TMR check of the blocks found
-three copy flops for every protected bit in both netlists. The blocks of ``pgh_ldpc`` run
-at ``Lanes`` = 8 and place the macros of their full width.
+The row of version 1 (``pgh_safe``) was measured before the reset delays were counted from
+a flop's clock pin. The rows of version 2 (``pgh_ldpc_hard``, ``pgh_ldpc_queue`` and
+``pgh_scrub_refresh``) were measured before the output delays followed, two blocks at a
+time on two cores each while other work shared the machine. They have not been run again on
+version 3. The blocks of version 3 were run up to three at a time on two cores each.
+``pgh_cpl_source``, ``pgh_ldpc_control``, ``pgh_scrub_patrol``, ``pgh_ldpc_input`` and
+``pgh_bch_syndrome`` were first run on an earlier version and were run again on version 3,
+one after the other on two cores, and their rows come from those runs. The rows of the
+blocks with memories predate the change that lets the scrub sweep (``pgh_ram_sweep``) start
+a read in the result cycle of the previous one. Each TMR check of the blocks found three
+copy flops for every protected bit in both netlists. The blocks of ``pgh_ldpc`` run at
+``Lanes`` = 8 and place the macros of their full width.
 
 The first run of ``pgh_chan_port``, with the output delays counted from the ideal clock
 edge, failed sign-off. Its two worst paths at the slow corner ran from the read data of a

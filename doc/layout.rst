@@ -776,19 +776,19 @@ number of cores of a shared machine. The last column gives the version of
      - 96
      - 3
    * - ``pgh_safe``
-     - 23,704
+     - 24,621
      - 0
-     - 0.706
+     - 0.739
      - 49.9 %
-     - 0.403 / 6.443
-     - 0.569 / 0.169
-     - 0.711 / 0.491
+     - 0.670 / 6.524
+     - 0.557 / 0.178
+     - 0.670 / 0.424
      - 0
      - yes
-     - 41 (123)
+     - 43 (129)
+     - 2
+     - 147
      - 3
-     - 139
-     - 1
    * - ``pgh_regs``
      - 38,181
      - 0
@@ -815,18 +815,18 @@ comes from the run with the Metal2 reserve. The first run of ``pgh_bch_arb``, wi
 platform's core margin of 17.5 um, ended with six Metal3 spacing violations between its
 pins and the power ring and led to the 20 um margin.
 
-The row of version 1 (``pgh_safe``) was measured before the reset delays were counted from
-a flop's clock pin. The rows of version 2 (``pgh_ldpc_hard``, ``pgh_ldpc_queue`` and
-``pgh_scrub_refresh``) were measured before the output delays followed, two blocks at a
-time on two cores each while other work shared the machine. They have not been run again on
-version 3. The blocks of version 3 were run up to three at a time on two cores each.
-``pgh_cpl_source``, ``pgh_ldpc_control``, ``pgh_scrub_patrol``, ``pgh_ldpc_input`` and
-``pgh_bch_syndrome`` were first run on an earlier version and were run again on version 3,
-one after the other on two cores, and their rows come from those runs. The rows of the
-blocks with memories predate the change that lets the scrub sweep (``pgh_ram_sweep``) start
-a read in the result cycle of the previous one. Each TMR check of the blocks found three
-copy flops for every protected bit in both netlists. The blocks of ``pgh_ldpc`` run at
-``Lanes`` = 8 and place the macros of their full width.
+The rows of version 2 (``pgh_ldpc_hard``, ``pgh_ldpc_queue`` and ``pgh_scrub_refresh``)
+were measured before the output delays followed, two blocks at a time on two cores each
+while other work shared the machine. They have not been run again on version 3. The blocks
+of version 3 were run up to three at a time on two cores each. ``pgh_cpl_source``,
+``pgh_ldpc_control``, ``pgh_scrub_patrol``, ``pgh_ldpc_input`` and ``pgh_bch_syndrome``
+were first run on version 2 and were run again on version 3, one after the other on two
+cores, and their rows come from those runs. ``pgh_safe``, first run on version 1, was run
+again on version 3 on two other cores at the same time, and its row comes from that run.
+The rows of the blocks with memories predate the change that lets the scrub sweep
+(``pgh_ram_sweep``) start a read in the result cycle of the previous one. Each TMR check of
+the blocks found three copy flops for every protected bit in both netlists. The blocks of
+``pgh_ldpc`` run at ``Lanes`` = 8 and place the macros of their full width.
 
 The first run of ``pgh_chan_port``, with the output delays counted from the ideal clock
 edge, failed sign-off. Its two worst paths at the slow corner ran from the read data of a
@@ -1015,11 +1015,14 @@ candidates were checked in this order:
 The evidence points at the last one. A repeat of the run with the platform's setting had
 9,272 violations at 60 % of the first detailed routing iteration when it was stopped.
 Holding back half of Metal2 (``syn/pnr/fastroute.tcl``) moved global routing on the same
-placement (equal cell count and wire length) from 80,686 to 61,169 Metal2 and from 7,336
-to 26,478 Metal4 track segments, with no overflow. At 60 % of the first detailed routing
+placement (equal cell count and wire length) from 80,686 to 61,169 Metal2 and from 7,336 to
+26,478 Metal4 track segments, with no overflow. At 60 % of the first detailed routing
 iteration this run (``make pnr-pgh_safe``) had 4,795 violations, about half as many as with
 the platform's setting. A complete repeat of it ended its six detailed routing iterations
 with 12,082, 5,458, 4,941, 211, 3 and 0 violations, against 11,121 after three iterations
 with the platform's setting. The first three took about 16 minutes each on three cores.
 Detailed routing of ``pgh_safe`` therefore converges with the Metal2 reserve, and the run
-ends with no violation and positive slack at both corners (see Results).
+ends with no violation and positive slack at both corners (see Results). Run again on
+version 3 of the constraints on two cores, detailed routing converged in eight iterations
+(10,656, 5,541, 5,067, 248, 3, 1, 1 and 0 violations), and the router cleared the
+violations of the antenna repair's diodes in four more (147, 20, 30 and 0).

@@ -594,19 +594,19 @@ number of cores of a shared machine. The last column gives the version of
      - 11
      - 3
    * - ``pgh_scrub_refresh``
-     - 5,703
+     - 5,706
      - 0
      - 0.290
      - 39.4 %
-     - 1.863 / 4.218
-     - 0.620 / 0.227
-     - 1.863 / 0.377
+     - 1.816 / 4.470
+     - 0.560 / 0.162
+     - 1.816 / 0.377
      - 0
      - yes
      - 414 (1242)
      - 2
-     - 13
-     - 2
+     - 11
+     - 3
    * - ``pgh_llr_quota``
      - 7,471
      - 0
@@ -815,11 +815,11 @@ comes from the run with the Metal2 reserve. The first run of ``pgh_bch_arb``, wi
 platform's core margin of 17.5 um, ended with six Metal3 spacing violations between its
 pins and the power ring and led to the 20 um margin.
 
-The rows of version 2 (``pgh_ldpc_hard``, ``pgh_ldpc_queue`` and ``pgh_scrub_refresh``)
-were measured before the output delays followed, two blocks at a time on two cores each
-while other work shared the machine. They have not been run again on version 3. The blocks
-of version 3 were run up to three at a time on two cores each. ``pgh_cpl_source``,
-``pgh_ldpc_control``, ``pgh_scrub_patrol``, ``pgh_ldpc_input`` and ``pgh_bch_syndrome``
+The rows of version 2 (``pgh_ldpc_hard`` and ``pgh_ldpc_queue``) were measured before the
+output delays followed, two blocks at a time on two cores each while other work shared the
+machine. They have not been run again on version 3. The blocks of version 3 were run up to
+three at a time on two cores each. ``pgh_cpl_source``, ``pgh_ldpc_control``,
+``pgh_scrub_patrol``, ``pgh_ldpc_input``, ``pgh_bch_syndrome`` and ``pgh_scrub_refresh``
 were first run on version 2 and were run again on version 3, one after the other on two
 cores, and their rows come from those runs. ``pgh_safe``, first run on version 1, was run
 again on version 3 on two other cores at the same time, and its row comes from that run.
@@ -902,8 +902,8 @@ Resumed at that stage, it stopped at the same net. ``syn/pnr/config.mk`` therefo
 that repair for this block, and the run then ended clean. Its margins are the thinnest of
 the table, 0.125 ns of setup at the slow corner and 0.016 ns of hold.
 
-Detailed routing of ``pgh_scrub_refresh`` started with 3,320 violations and converged in
-seven iterations (3,320, 1,057, 958, 45, 3, 3 and 0).
+Detailed routing of ``pgh_scrub_refresh`` converged in six iterations (2,741, 1,045, 889,
+33, 1 and 0 violations).
 
 Reset removal in the larger units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -185,7 +185,7 @@ and the design review.
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them. The admission ring proof runs at 2 partitions and 7 contexts with the patrol requests tied off. `read_slang` defines `SYNTHESIS`, so the units' own `PGH_ASSERT` checks are in no proof |
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | a run that fails stops before Verilator writes a usable coverage file, so a failed check of any top-level run also fails the coverage report. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
-| CI time | the two-core run meets its 100 minutes (67.1 minutes, one commit before the landing design, beside a six-core run on the other cores). The six-core run took 25.5 minutes, and no eight-core run was made on the landing design. The mutant stage deletes each mutant's build once it has its outcome, because the copies of all 52 builds (about 13 GB) filled the disk of a CI machine, and a clone now peaks at about 5.4 GB. Every top-level test runs on one build, whose Verilator run peaks at 1.2 GB in 52 s without coverage and at 1.4 GB in 64 s with it (`make build-top`), down from 19.6 GB, since the long checking tasks of the testbench are compiled once instead of inlined at every call. The top-level runs take about half their former CPU time (`smoke` 5.0, `random1` 16.9 and `isolation` 117 CPU-seconds, against 9.1, 32.7 and 227, both builds run side by side with the arguments of `make test-top` and `make isolation`) |
+| CI time | the last `.ci/run` on the design as it lands passed on eight shared cores, its checks taking 1,190 s. The two-core run was not repeated on it, and it last met its 100 minutes on an earlier design with fewer top-level cases (67.1 minutes, beside a six-core run on the other cores). The six-core run took 25.5 minutes, and no eight-core run was made on the landing design. The mutant stage deletes each mutant's build once it has its outcome, because the copies of all 52 builds (about 13 GB) filled the disk of a CI machine, and a clone now peaks at about 5.4 GB. Every top-level test runs on one build, whose Verilator run peaks at 1.2 GB in 52 s without coverage and at 1.4 GB in 64 s with it (`make build-top`), down from 19.6 GB, since the long checking tasks of the testbench are compiled once instead of inlined at every call. The top-level runs take about half their former CPU time (`smoke` 5.0, `random1` 16.9 and `isolation` 117 CPU-seconds, against 9.1, 32.7 and 227, both builds run side by side with the arguments of `make test-top` and `make isolation`) |
 | Layout | missed. `make pnr` cannot pass, because `pgh_ladder` at 2 partitions, 2 channels and 32 contexts fails setup at the slow corner by 0.296 ns (total -0.758 ns) on its second attempt. Its four failing paths run from `config_i` to `patrol_cost_o` and `patrol_refund_cost_o` with no flop between, and hold repair filled the worst with eight delay buffers (5.117 ns at the slow corner), because the minimum output delay follows a flop's clock 0.932 ns late while the minimum input delay is counted from the ideal clock edge. Counting the data inputs from the same clock pin would remove that hold requirement, and has not been done. Under the rule of two attempts the ladder is listed here with its best figure. Every other unit run, 26 of 27, routes clean with no negative slack at either corner and three copy flops for every protected bit (layout chapter). Two blocks (`pgh_ldpc_hard` and `pgh_ldpc_queue`) still carry version 2 of the constraints, the rows of the blocks with memories predate the scrub sweep's reads in back-to-back cycles, and the ladder's row predates the restart of its admission ring after an apply that shrinks a region. `pgh_ldpc_queue` runs with the repair after global routing skipped, because that repair stopped twice with GRT-0183 at the same net. A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. The `tablequiesce` case of `make test-top` faults the table under traffic, quiesces, reloads and then waits for idle. It passed with 591 checks, and 2 of the 9 reads that had ended at the fault were recorded with status memory error |

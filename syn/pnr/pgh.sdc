@@ -4,10 +4,12 @@ set clk_period 15.625
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 0.1 [get_clocks clk]
 
-# Budget a third of the period outside each boundary
-# The minimum input delay stands for the clock-to-output time of a neighbour's flop, and the
+# Budget half the period outside each boundary
+# A unit's output budget and its neighbour's input budget then add up to one period, so a
+# path that crosses a boundary meets the clock when both units meet their budgets. The
+# minimum input delay stands for the clock-to-output time of a neighbour's flop, and the
 # minimum output delay for the hold time of the flop that captures the output.
-set boundary_max [expr {$clk_period / 3.0}]
+set boundary_max [expr {$clk_period / 2.0}]
 set input_min 0.3
 set output_min 0.0
 set inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]

@@ -21,22 +21,27 @@ set data_inputs $inputs
 if {$reset_launched} {
   set data_inputs [lsearch -all -inline -not -exact $inputs $reset]
 }
-set_input_delay -max $boundary_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
 
 # Drive and load the ports like a neighbouring unit
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $inputs
 set_load 0.01 [all_outputs]
 
-# Launch the reset from the clock of one of the unit's flops
-# The reset comes from a flop of pgh_rst_sync, whose clock arrives as late as the clocks of the
-# unit. Counted from the ideal edge, the reset released up to 0.9 ns too early at the end of a
-# deep clock tree and failed removal. The reference pin adds the propagated clock latency of
-# the unit after clock tree synthesis, and clock tree skew is left to the clock uncertainty.
+# Launch every input, the reset included, from the clock of one of the unit's flops
+# The neighbour's flop and the reset flop of pgh_rst_sync sit on the same balanced clock tree,
+# so their clocks arrive as late as the clocks of the unit. Counted from the ideal edge, the
+# reset released up to 0.9 ns too early at the end of a deep clock tree and failed removal, and
+# a data input gained the whole clock latency of its capturing flop. The reference pin adds the
+# propagated clock latency of the unit after clock tree synthesis, and clock tree skew is left
+# to the clock uncertainty. A unit without flops keeps the ideal edge.
+set input_reference {}
+if {[llength $clock_pins]} {
+  set input_reference [list -reference_pin [lindex $clock_pins 0]]
+}
+set_input_delay -max $boundary_max -clock clk {*}$input_reference $data_inputs
+set_input_delay -min $input_min -clock clk {*}$input_reference $data_inputs
 if {$reset_launched} {
-  set reference [lindex $clock_pins 0]
-  set_input_delay -max $boundary_max -clock clk -reference_pin $reference $reset
-  set_input_delay -min $input_min -clock clk -reference_pin $reference $reset
+  set_input_delay -max $boundary_max -clock clk {*}$input_reference $reset
+  set_input_delay -min $input_min -clock clk {*}$input_reference $reset
 }
 
 # Capture the outputs at the clock of one of the unit's flops

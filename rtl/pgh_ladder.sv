@@ -106,6 +106,9 @@ module pgh_ladder
   logic [Partitions-1:0] host_in_flight;
   logic [Partitions-1:0] patrol_free;
   logic [Partitions-1:0] patrol_waiting;
+  cost_t [Partitions-1:0] patrol_cost_d;
+  cost_t [Partitions-1:0] patrol_cost_q;
+  logic patrol_cost_mismatch;
   logic booking_valid;
   partition_t booking_partition;
   logic booked;
@@ -115,7 +118,6 @@ module pgh_ladder
   logic take_mismatch;
   logic refund_valid;
   partition_t refund_partition;
-  step_t refund_step;
 
   logic admission_valid;
   logic admission_ready;
@@ -136,7 +138,7 @@ module pgh_ladder
   typedef struct packed {
     logic refund_valid;
     partition_t refund_partition;
-    step_t refund_step;
+    cost_t refund_cost;
     logic result_valid;
     patrol_result_t result;
   } patrol_report_t;
@@ -144,6 +146,7 @@ module pgh_ladder
   logic events_refund_valid;
   partition_t events_refund_partition;
   step_t events_refund_step;
+  cost_t events_refund_cost;
   logic events_result_valid;
   patrol_result_t events_result;
   patrol_report_t report_d;
@@ -200,10 +203,26 @@ module pgh_ladder
     // Price the parked step of each patrol context
     assign patrol_request_o[p] = (entry_q[HostContexts+p].state == ContextParked);
     assign patrol_waiting[p] = patrol_request_o[p] && patrol_grant_i[p];
-    assign patrol_cost_o[p] = max_cost(
-        step_limit(config_i[p].hard_limit, config_i[p].soft_limit, entry_q[HostContexts+p].step)
+    assign patrol_cost_d[p] = max_cost(
+        step_limit(config_i[p].hard_limit, config_i[p].soft_limit, entry_d[HostContexts+p].step)
     );
   end
+
+  // Register the patrol prices
+  // The price leaves the ladder from a flop, so that no path runs from config_i to the scrub
+  // unit's budget through this unit. It is taken from the next step of the context and the
+  // limits of this cycle, which cannot change while the patrol context is in flight.
+  pgh_tmr_reg #(
+      .Width($bits(patrol_cost_q))
+  ) u_patrol_cost (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (patrol_cost_d),
+      .q_o       (patrol_cost_q),
+      .mismatch_o(patrol_cost_mismatch)
+  );
+
+  assign patrol_cost_o = patrol_cost_q;
 
   // Offer one granted patrol step per cycle to the event stage
   always_comb begin
@@ -235,10 +254,7 @@ module pgh_ladder
   assign {patrol_take_valid_o, patrol_take_partition_o} = take_q;
   assign patrol_refund_valid_o = refund_valid;
   assign patrol_refund_partition_o = refund_partition;
-  assign patrol_refund_cost_o = max_cost(
-      step_limit(
-          config_i[refund_partition].hard_limit, config_i[refund_partition].soft_limit, refund_step)
-  );
+  assign patrol_refund_cost_o = report_q.refund_cost;
 
   // Buffer read completions
   // The channel unit sees a registered ready, so the event stage's accept decision does not
@@ -418,12 +434,18 @@ module pgh_ladder
       .tmr_mismatch_o            (events_mismatch)
   );
 
-  // Descriptor words
-  // Register the patrol refunds and outcomes for the scrub unit
+  // Price the patrol refunds and register them with the outcomes for the scrub unit
+  assign events_refund_cost = max_cost(
+      step_limit(
+          config_i[events_refund_partition].hard_limit,
+          config_i[events_refund_partition].soft_limit,
+          events_refund_step)
+  );
+
   assign report_d = '{
           refund_valid: events_refund_valid,
           refund_partition: events_refund_partition,
-          refund_step: events_refund_step,
+          refund_cost: events_refund_cost,
           result_valid: events_result_valid,
           result: events_result
       };
@@ -440,10 +462,10 @@ module pgh_ladder
 
   assign refund_valid = report_q.refund_valid;
   assign refund_partition = report_q.refund_partition;
-  assign refund_step = report_q.refund_step;
   assign patrol_result_valid_o = report_q.result_valid;
   assign patrol_result_o = report_q.result;
 
+  // Descriptor words
   pgh_ram_1r1w #(
       .Width(NandAddressWidth),
       .Depth(Contexts),
@@ -544,7 +566,7 @@ module pgh_ladder
   assign active_o = contexts_active || queues_busy || events_busy;
   assign tmr_mismatch_o = (|entry_mismatch) || admit_mismatch || queues_mismatch ||
       events_mismatch || descriptor_mismatch || stranded_mismatch || take_mismatch || done_mismatch ||
-      (|bch_mismatch) || report_mismatch;
+      (|bch_mismatch) || report_mismatch || patrol_cost_mismatch;
 
   // Check context ownership
   `PGH_ASSERT(RetireFinishedContext,
@@ -561,6 +583,16 @@ module pgh_ladder
   `PGH_ASSERT(BookOnlyGranted, booked |-> patrol_grant_i[booking_partition])
   `PGH_ASSERT(TakenStepLeftParking,
               patrol_take_valid_o |-> !patrol_request_o[patrol_take_partition_o])
+
+  // Check that the limits of a registered price are those of its cycle
+  for (genvar p = 0; p < Partitions; p++) begin : gen_price_check
+    `PGH_ASSERT(ParkedLimitsHeld,
+                patrol_request_o[p] |-> $stable({config_i[p].hard_limit, config_i[p].soft_limit}))
+    `PGH_ASSERT(RefundLimitsHeld,
+                (patrol_refund_valid_o && patrol_refund_partition_o == partition_t'(p)) |-> $stable(
+                    {config_i[p].hard_limit, config_i[p].soft_limit}
+                ))
+  end
   `PGH_ASSERT_KNOWN(ClaimKnown, claim_valid_o)
   `PGH_ASSERT_KNOWN(CancelKnown, cancel_valid_o)
   `PGH_ASSERT_KNOWN(FinishKnown, finish_valid_o)

@@ -187,7 +187,9 @@ is defined.
 
 A raw job (``decode_job_t.raw`` set, ladder step 9) is not decoded. The engine ignores
 its iteration limit and unloads the hard decisions of the channel LLRs of columns 0 to
-129.
+129. These LLRs come from the step-9 LUT, so the unloaded bits equal the bits as read
+only while that LUT meets the sign limit of the interface specification (section
+Registers).
 
 Pipeline stalls
 ---------------

@@ -179,15 +179,17 @@ with status descriptor error.
 Sector
 ~~~~~~
 
-A successful read writes 2,064 bytes to the destination address: the 2,048 data
-bytes followed by the 16 metadata bytes of the codeword. The sector is written with
-128-bit INCR bursts of at most 16 beats that never cross a 256-byte boundary, so no
-burst crosses a 4 KiB boundary, with every strobe set. An erased page writes 0xFF to
-all 2,064 bytes. An uncorrectable codeword (ladder step 9) writes the raw hard-read
-bytes, whatever their errors. A descriptor error, channel error or memory error
-writes no sector, except for the late memory errors that the table of RAM sources
-lists (section Safety). After a record with status memory error you must treat the
-destination as undefined, whether or not the sector was written.
+A successful read writes 2,064 bytes to the destination address: the 2,048 data bytes
+followed by the 16 metadata bytes of the codeword. The sector is written with 128-bit
+INCR bursts of at most 16 beats that never cross a 256-byte boundary, so no burst
+crosses a 4 KiB boundary, with every strobe set. An erased page writes 0xFF to all 2,064
+bytes. An uncorrectable codeword (ladder step 9) writes the raw hard-read bytes,
+whatever their errors. These bytes are the hard decisions of the LLRs that the step-9
+LUT gives, so they equal the bits as read only while that LUT meets the sign limit given
+below the partition register table (section Registers). A descriptor error, channel
+error or memory error writes no sector, except for the late memory errors that the table
+of RAM sources lists (section Safety). After a record with status memory error you must
+treat the destination as undefined, whether or not the sector was written.
 
 Completion ring
 ~~~~~~~~~~~~~~~
@@ -215,7 +217,7 @@ partitions are not affected.
      - Status (table below)
    * - 0
      - 23:20
-     - Ladder step that finished the read, 0 to 9
+     - Ladder step that finished the read, 0 to 9, and 0 for a descriptor error
    * - 0
      - 29:24
      - Iterations of the final decode, 0 when there was none, held at 63
@@ -303,17 +305,25 @@ LDPC decoder stopped on a codeword and the BCH decoder found at most eight error
      - Not applicable
 
 Steps 1 to ``retry_count`` are used, and step 8 only when ``soft_enable`` is set.
-Before any decode, a step-0 read whose number of zero bits is at or below
+A channel error or memory error completes the read at once with that status. Before
+any decode, a step-0 read whose number of zero bits is at or below
 ``erased_threshold`` completes as erased. Only the step-0 read is checked for an
-erased page. An erased page whose step-0 read has more zero bits than
-``erased_threshold`` climbs the ladder like a programmed page, and when every decode
-fails it completes as uncorrectable at step 9 with its raw read, which is mostly
-0xFF. A channel error or memory error completes
-the read at once with that status. A finished read posts a refresh request when
-``refresh_step`` is not zero and the step is at or above it, when
-``refresh_corrected`` is not zero and the LDPC corrected count is at or above it, or
-when the read is uncorrectable. The section "Patrol reads and refresh requests"
-describes the queue that holds these requests.
+erased page. A step-0 read that carries the sequencer error flag completes with
+channel error and is not checked for an erased page. An erased page whose step-0 read
+has more zero bits than ``erased_threshold`` climbs the ladder like a programmed page,
+and when every decode fails it completes as uncorrectable at step 9 with its raw read,
+which is mostly 0xFF.
+
+A read posts a refresh request, and sets the refresh flag of its record, only when its
+sector leaves the BCH decoder without a memory error, after a successful decode and BCH
+check or at the raw step. It then posts one when ``refresh_step`` is not zero and the
+step is at or above it, when ``refresh_corrected`` is not zero and the LDPC corrected
+count is at or above it, or when the read is uncorrectable. A bus error, or a memory
+error in a completion slot word (RAM sources 57 and 58), changes the status of the
+record but keeps the flag and the request, unless a source-58 error lies in the flag
+itself (section Safety). The exception is the descriptor word error
+described in section Safety, which drops the request and clears the flag. The section
+"Patrol reads and refresh requests" describes the queue that holds these requests.
 
 Channel ports
 -------------
@@ -405,15 +415,16 @@ Each channel has its own response timer. It is cleared in every cycle in which a
 is accepted, a beat is taken as data or the channel has no live read. In every other
 cycle it counts, except in a cycle in which a beat of the oldest live read waits for its
 buffer, when it holds. Cycles in which a request is presented and not yet accepted and
-cycles with dropped beats therefore count. The timeout is taken in the first cycle in
-which the count is at or above ``CHAN_TIMEOUT``, before any beat of that cycle. A request
-accepted in cycle ``t`` that never sees a beat times out in cycle
-``t + CHAN_TIMEOUT + 1`` when no beat of an earlier read is taken after ``t``. Otherwise
-the count starts again after the last such beat, so a read accepted while the transfer
-before it streams times out that much later. A request presented from cycle ``p`` that
-is never accepted times out in cycle ``p + CHAN_TIMEOUT``. A ``CHAN_TIMEOUT`` of 0 disables the timer. A
-sequencer that never answers then holds its reads for ever, and ``STATUS.idle`` stays
-clear.
+cycles with dropped beats therefore count. A read stops counting for the timer at the
+last beat of its final transfer, even while its verdict is still pending. The timeout is
+taken in the first cycle in which the count is at or above ``CHAN_TIMEOUT``, before any
+beat of that cycle. A request accepted in cycle ``t`` that never sees a beat times out
+in cycle ``t + CHAN_TIMEOUT + 1`` when no beat of an earlier read is taken after ``t``.
+Otherwise the count starts again after the last such beat, so a read accepted while the
+transfer before it streams times out that much later. A request presented from cycle
+``p`` that is never accepted times out in cycle ``p + CHAN_TIMEOUT``. A ``CHAN_TIMEOUT``
+of 0 disables the timer. A sequencer that never answers then holds its reads for ever,
+and ``STATUS.idle`` stays clear.
 
 A framing fault or a timeout fails every read of the channel that has a request
 outstanding or presented. Each completes with status channel error at its current ladder
@@ -529,11 +540,15 @@ Registers
 
 Registers are 32 bits wide at word-aligned addresses. An access to an unmapped
 address or a write with ``apb_pstrb_i`` not all ones completes with ``PSLVERR`` and
-has no effect. Reserved bits read as zero. The register space has three windows:
-the global and partition registers from 0x000 to 0x7FF, the patrol scrub registers
-from 0x800 to 0xBFF and the safety registers from 0xC00 to 0xFFF. The global
-registers are at 0x000 and partition ``p`` has its registers at
+has no effect. A write to a read-only register is ignored without ``PSLVERR``, except
+at ``FIRST_ERROR`` (section Safety). Reserved bits read as zero. The register space has
+three windows: the global and partition registers from 0x000 to 0x7FF, the patrol
+scrub registers from 0x800 to 0xBFF and the safety registers from 0xC00 to 0xFFF. The
+global registers are at 0x000 and partition ``p`` has its registers at
 ``0x100 + 0x80 * p``. The C header ``sw/pgh_regs.h`` gives every offset and field.
+
+In the Access column of the register tables, RC means that any write clears the
+register and that a read changes nothing.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -599,7 +614,7 @@ registers are at 0x000 and partition ``p`` has its registers at
    * - 0x00
      - ``RING_BASE``
      - RW
-     - Descriptor ring base, 32-byte aligned
+     - Descriptor ring base, 32-byte aligned, bits [4:0] read as zero
    * - 0x04
      - ``RING_SIZE``
      - RW
@@ -615,7 +630,7 @@ registers are at 0x000 and partition ``p`` has its registers at
    * - 0x10
      - ``CPL_BASE``
      - RW
-     - Completion ring base, 16-byte aligned
+     - Completion ring base, 16-byte aligned, bits [3:0] read as zero
    * - 0x14
      - ``CPL_SIZE``
      - RW
@@ -687,16 +702,23 @@ registers are at 0x000 and partition ``p`` has its registers at
    * - 0x64
      - ``RANK``
      - RO
-     - Scheduling rank of the partition (deficit minus bookings), signed
+     - [31:0] scheduling rank of the partition (deficit minus bookings), 21-bit two's
+       complement extended to 32 bits
    * - 0x68
      - ``PATROL_PAGES``
      - RW, shadow
      - [9:0] first page, [25:16] last page of the patrol region
 
 The LUT of one step has four 4-bit two's complement LLR entries. Entry ``n`` is at
-bits ``[4n+3:4n]`` of the step's 16 bits, where ``n = 2 * strong + center``. Hard
-steps use entries 0 and 1. After reset every hard step holds +4, -4, +7, -7 and the
-soft step holds +2, -2, +7, -7. All other shadow fields reset to zero.
+bits ``[4n+3:4n]`` of the step's 16 bits, where ``n = 2 * strong + center``. ``center``
+is the bit of the center read, and ``strong`` is 1 where the low and high reads of the
+bit agree. A hard read counts as a center read with ``strong`` at 0, so hard steps use
+entries 0 and 1. After reset every hard step holds +4, -4, +7, -7 and the soft step
+holds +2, -2, +7, -7. All other shadow fields reset to zero.
+
+The sector of the raw step holds the hard decisions of the LLRs that the step-9 LUT
+gives (section Sector), so keep its entry 0 (``LUT[4]`` bits 19:16) at 0 or above and
+its entry 1 (bits 23:20) below 0.
 
 Shadow settings and apply
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -732,7 +754,7 @@ records follow the same rule, and no context is skipped, because the apply has w
 until the partition had no context in flight.
 
 ``PART_CONTROL.enable`` can be set only while the table is loaded, the partition
-has applied settings without refusal since reset, and its active host context region
+has had at least one apply accepted since reset, and its active host context region
 does not overlap the active region of another partition that is enabled or still has
 contexts in flight. Otherwise the write is ignored and ``apply_refused`` is set. The
 region is checked again at the enable because another partition may have applied an
@@ -1101,20 +1123,20 @@ does not touch the first error registers.
      - [7:0] TMR sources (16), [15:8] RAM sources (59)
    * - 0xC20 + 4c
      - ``CHANNEL_FAULT[c]``
-     - RO
-     - [15:0] channel faults of channel c (0 to 7), saturating, any write clears
+     - RC
+     - [15:0] channel faults of channel c (0 to 7), saturating
    * - 0xC40 + 4s
      - ``TMR_COUNT[s]``
      - RC
-     - [15:0] mismatch cycles of TMR source s, saturating, any write clears
+     - [15:0] mismatch cycles of TMR source s, saturating
    * - 0xD00 + 4r
      - ``ECC_CORRECTED[r]``
      - RC
-     - [15:0] corrected errors of RAM source r, saturating, any write clears
+     - [15:0] corrected errors of RAM source r, saturating
    * - 0xE00 + 4r
      - ``ECC_UNCORRECTABLE[r]``
      - RC
-     - [15:0] uncorrectable errors of RAM source r, saturating, any write clears
+     - [15:0] uncorrectable errors of RAM source r, saturating
 
 Counter offsets beyond the last source are unmapped. The counters themselves are plain
 flops, so an upset in a counter changes a count but no data.
@@ -1251,8 +1273,9 @@ flops, so an upset in a counter changes a count but no data.
      - ``u_cpl.u_finish_ram``
      - The record is written with status memory error. Of the lookups, only the
        record lookup reads the word, so the stale word of a reused slot never reaches
-       a record, and the sector has already been written. Scrub reads count its
-       errors all the same (see "SRAM scrub schedule").
+       a record, and the sector has already been written. The record takes its step
+       and refresh flag from the word as read, so the error can change them. Scrub
+       reads count its errors all the same (see "SRAM scrub schedule").
 
 Fetched descriptors wait in the descriptor prefetch RAM. An uncorrectable error in a
 descriptor read from it puts the partition into its error state in the same way as a
@@ -1278,11 +1301,11 @@ step as a host read. A patrol read writes no sector and no completion record.
 
 The walk takes the codeword index fastest (0 to 7), then the channels of the channel
 mask in ascending order, then the dies of the die mask, then the pages from the
-first to the last, and the blocks last. After the last codeword of the region it
-starts again at the first and counts a pass in ``PATROL_PASSES``. A region is empty,
-and no patrol read is made, when either mask is zero or a first block or page lies
-above the last. If you apply a new region while the walk is outside it, the walk
-restarts at the first codeword of the new region.
+first to the last, and the blocks last. The walk counts a pass in ``PATROL_PASSES``
+when it admits the last codeword of the region, and then starts again at the first. A
+region is empty, and no patrol read is made, when either mask is zero or a first block
+or page lies above the last. If you apply a new region while the walk is outside it,
+the walk restarts at the first codeword of the new region.
 
 Budget
 ~~~~~~
@@ -1312,7 +1335,7 @@ waiting step is booked at the latest at the start of the next budget window. An 
 can thus wait up to one budget window for each step of the patrol read, plus the time
 of its reads and decodes.
 
-.. list-table:: Patrol result counters (any write clears a counter)
+.. list-table:: Patrol result counters
    :header-rows: 1
    :widths: 30 70
 
@@ -1329,19 +1352,20 @@ of its reads and decodes.
    * - ``PATROL_ERRORS``
      - Patrol codewords that finished with a channel or memory error
    * - ``PATROL_PASSES``
-     - Completed passes over the region
+     - Passes over the region
 
 Refresh requests
 ~~~~~~~~~~~~~~~~
 
-Host and patrol reads post their refresh requests (see "Recovery ladder") to one
-queue of 16 entries. An entry names the partition, channel, die and block, with
-three reason bits: step, corrected and uncorrectable. A request for a block that is
-already queued is merged into that entry by setting its reason bits, so the queue
-holds each block at most once. You read the oldest entry in ``REFRESH_HEAD0`` and
-``REFRESH_HEAD1`` and remove it by writing ``REFRESH_POP``. A request that finds the
-queue full and its block absent is dropped and counted in ``REFRESH_DROPPED``, and
-``SCRUB_IRQ_STATUS[1]`` is set. The ladder never waits for the queue.
+Host and patrol reads post their refresh requests (see "Recovery ladder") to one queue
+of 16 entries. An entry names the partition, channel, die and block, with three reason
+bits: step, corrected and uncorrectable. A request for a block that the same partition
+has already queued is merged into that entry by setting its reason bits, so the queue
+holds each block at most once per partition. You read the oldest entry in
+``REFRESH_HEAD0`` and ``REFRESH_HEAD1`` and remove it by writing ``REFRESH_POP``. A
+request that finds the queue full and no entry to merge into is dropped and counted in
+``REFRESH_DROPPED``, and ``SCRUB_IRQ_STATUS[1]`` is set. The ladder never waits for the
+queue.
 
 SRAM scrub schedule
 ~~~~~~~~~~~~~~~~~~~
@@ -1459,7 +1483,7 @@ Scrub registers
    * - 0x820
      - ``REFRESH_DROPPED``
      - RC
-     - [15:0] requests dropped at a full queue, saturating, any write clears
+     - [15:0] requests dropped at a full queue, saturating
    * - 0x824
      - ``RAM_SOURCES``
      - RO
@@ -1491,8 +1515,9 @@ Scrub registers
    * - 0x854 + 0x20p
      - ``PATROL_POSITION[p]``
      - RO
-     - Next codeword of the walk: [2:0] codeword, [5:3] channel, [8:6] die,
-       [18:9] page, [30:19] block
+     - Codeword that the walk admits next: [2:0] codeword, [5:3] channel, [8:6] die,
+       [18:9] page, [30:19] block. A codeword whose step waits for its booking has
+       already been admitted.
    * - 0x858 + 0x20p
      - ``PATROL_BALANCE[p]``
      - RO

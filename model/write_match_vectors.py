@@ -357,9 +357,9 @@ class RulesTraffic:
         return mask
 
 
-def write_slots(path, slots, seed, traffic):
+def write_slots(path, slots, seed, traffic, partitions=NUM_PARTITIONS):
     rng = np.random.default_rng(seed)
-    settings = traffic.settings
+    settings = traffic.settings[:partitions]
     model = SlotMatcher(settings)
     engines = [Engine() for _ in range(NUM_ENGINES)]
     free_buffers = list(range(BUFFERS))
@@ -396,6 +396,8 @@ def write_slots(path, slots, seed, traffic):
             # Deliver verdicts
             ready_lines = []
             for p, step in traffic.arrivals(rng, k, in_use):
+                if p >= partitions:
+                    continue
                 if len(ready_lines) >= MAX_READY_PER_SLOT or not free_buffers:
                     break
                 buffer = free_buffers.pop(int(rng.integers(len(free_buffers))))
@@ -420,7 +422,7 @@ def write_slots(path, slots, seed, traffic):
                 if engine.free(cycle):
                     engine_free |= 1 << e
             assert engine_free & granted_last == 0
-            in_flight = traffic.in_flight(k, in_use)
+            in_flight = traffic.in_flight(k, in_use) & ((1 << partitions) - 1)
             waiting = {b.partition for b in model.ready}
             if engine_free & ~granted_last & model.long_busy():
                 stats["long_held"] += 1
@@ -480,19 +482,28 @@ def main():
     parser.add_argument("--asymmetric-slots", type=int, default=20000)
     parser.add_argument("--rules-slots", type=int, default=16000)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--partitions", type=int, default=NUM_PARTITIONS,
+                        choices=range(1, NUM_PARTITIONS + 1),
+                        help="partitions of the slot runs; a smaller count writes only the "
+                        "mixed and asymmetric runs")
     parser.add_argument("--out", default="build/match")
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    write_core(os.path.join(args.out, "match_core_cases.txt"), args.count, args.seed)
-    write_small_core(os.path.join(args.out, "match_core_small_cases.txt"), args.small_count,
-                     args.seed, SMALL_CHANNELS, SMALL_ENGINES)
+    whole = args.partitions == NUM_PARTITIONS
+    if whole:
+        write_core(os.path.join(args.out, "match_core_cases.txt"), args.count, args.seed)
+        write_small_core(os.path.join(args.out, "match_core_small_cases.txt"), args.small_count,
+                         args.seed, SMALL_CHANNELS, SMALL_ENGINES)
     write_slots(os.path.join(args.out, "match_slot_cases.txt"), args.slots, args.seed,
-                MixedTraffic(args.slots))
+                MixedTraffic(args.slots), args.partitions)
     write_slots(os.path.join(args.out, "match_slot_asymmetric_cases.txt"), args.asymmetric_slots,
-                args.seed, AsymmetricTraffic(args.asymmetric_slots))
-    write_slots(os.path.join(args.out, "match_slot_rules_cases.txt"), args.rules_slots,
-                args.seed, RulesTraffic(args.rules_slots))
+                args.seed, AsymmetricTraffic(args.asymmetric_slots), args.partitions)
+
+    # The rules run changes partitions 2 and 3 and toggles partitions 4 to 7
+    if whole:
+        write_slots(os.path.join(args.out, "match_slot_rules_cases.txt"), args.rules_slots,
+                    args.seed, RulesTraffic(args.rules_slots))
 
 
 if __name__ == "__main__":

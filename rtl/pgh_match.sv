@@ -3,16 +3,17 @@
 module pgh_match
   import pgh_pkg::*;
 #(
-    parameter int unsigned Channels = NumChannels,
-    parameter int unsigned Engines  = NumEngines
+    parameter int unsigned Channels   = NumChannels,
+    parameter int unsigned Engines    = NumEngines,
+    parameter int unsigned Partitions = NumPartitions
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input partition_config_t [NumPartitions-1:0] config_i,
+    input partition_config_t [Partitions-1:0] config_i,
     input logic ready_valid_i,
     output logic ready_ready_o,
     input read_verdict_t ready_i,
-    input logic [NumPartitions-1:0] in_flight_i,
+    input logic [Partitions-1:0] in_flight_i,
     input logic [Engines-1:0] engine_free_i,
     input logic [Engines-1:0] engine_load_start_i,
     input logic [Engines-1:0] usage_valid_i,
@@ -22,16 +23,25 @@ module pgh_match
     output logic load_valid_o,
     input logic load_ready_i,
     output load_command_t load_o,
-    output logic [NumPartitions-1:0][31:0] engine_cycles_o,
-    output logic signed [NumPartitions-1:0][DeficitWidth:0] rank_o,
+    output logic [Partitions-1:0][31:0] engine_cycles_o,
+    output logic signed [Partitions-1:0][DeficitWidth:0] rank_o,
     output logic decision_o,
     output logic tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
 
+  // Check the size
+  // The partition order rotates by wrapping an index, which is a rotation only at a power
+  // of two.
+  if (Partitions < 1 || Partitions > NumPartitions || (Partitions & (Partitions - 1)) != 0)
+  begin : gen_bad_size
+    $error("pgh_match: partition count must be a power of two no larger than NumPartitions");
+  end
+
   localparam int unsigned ChannelIndexWidth = (Channels > 1) ? $clog2(Channels) : 1;
   localparam int unsigned EngineIndexWidth = (Engines > 1) ? $clog2(Engines) : 1;
+  localparam int unsigned PartitionIndexWidth = (Partitions > 1) ? $clog2(Partitions) : 1;
   localparam int unsigned Entries = NumBuffers;
   localparam int unsigned EntryIndexWidth = $clog2(Entries);
   localparam int unsigned PhaseWidth = $clog2(DecisionPeriod);
@@ -47,7 +57,7 @@ module pgh_match
   localparam int unsigned BonusShift = $clog2(RoundBonus);
   localparam int unsigned CapRounds = 6;
   localparam int unsigned ShareWidth = WeightWidth + QuantumShift - BonusShift + 1;
-  localparam int unsigned ShareSumWidth = ShareWidth + $clog2(NumPartitions);
+  localparam int unsigned ShareSumWidth = ShareWidth + $clog2(Partitions);
   localparam int unsigned RoundWidth = ShareSumWidth + BonusShift + 1;
   localparam int unsigned RoundStep = Engines * DecisionPeriod;
   localparam int unsigned JobCountWidth = 2;
@@ -63,6 +73,7 @@ module pgh_match
 
   typedef logic [ChannelIndexWidth-1:0] channel_index_t;
   typedef logic [EngineIndexWidth-1:0] engine_index_t;
+  typedef logic [PartitionIndexWidth-1:0] partition_index_t;
   typedef logic [EntryIndexWidth-1:0] entry_index_t;
   typedef logic signed [DeficitWidth-1:0] deficit_t;
   typedef logic [BookingWidth-1:0] booking_t;
@@ -88,7 +99,7 @@ module pgh_match
     logic [QueueCountWidth-1:0] command_count;
     load_command_t [Engines-1:0] commands;
     round_t round;
-    logic [NumPartitions-1:0] capped;
+    logic [Partitions-1:0] capped;
     logic [Engines-1:0][JobCountWidth-1:0] job_count;
     logic [Engines-1:0][1:0] job_long;
     logic [Engines-1:0][1:0] job_free;
@@ -97,10 +108,10 @@ module pgh_match
   typedef struct packed {
     logic [Entries-1:0] in_slot;
     logic [Entries-1:0] first_long;
-    logic [NumPartitions-1:0] backlog;
+    logic [Partitions-1:0] backlog;
     logic [Engines-1:0] free;
     logic [Channels-1:0][Engines-1:0] request;
-    partition_t [Channels-1:0][Engines-1:0] best_partition;
+    partition_index_t [Channels-1:0][Engines-1:0] best_partition;
     logic [Entries-1:0] oldest;
   } decision_t;
 
@@ -124,34 +135,34 @@ module pgh_match
   entry_t [Entries-1:0] table_q;
   logic [Entries-1:0][Entries-1:0] older_d;
   logic [Entries-1:0][Entries-1:0] older_q;
-  deficit_t [NumPartitions-1:0] deficit_d;
-  deficit_t [NumPartitions-1:0] deficit_q;
-  booking_t [NumPartitions-1:0] booking_d;
-  booking_t [NumPartitions-1:0] booking_q;
+  deficit_t [Partitions-1:0] deficit_d;
+  deficit_t [Partitions-1:0] deficit_q;
+  booking_t [Partitions-1:0] booking_d;
+  booking_t [Partitions-1:0] booking_q;
   control_t control_d;
   control_t control_q;
   decision_t decision_d;
   decision_t decision_q;
   logic [Channels-1:0][Engines-1:0] request_d;
-  partition_t [Channels-1:0][Engines-1:0] best_partition_d;
+  partition_index_t [Channels-1:0][Engines-1:0] best_partition_d;
   logic [Entries-1:0] oldest_d;
 
-  logic [NumPartitions-1:0] capped_d;
-  rank_t [NumPartitions-1:0] rank_snapshot_d;
-  rank_t [NumPartitions-1:0] rank_snapshot_q;
-  rank_t [NumPartitions-1:0] estimate_snapshot_d;
-  rank_t [NumPartitions-1:0] estimate_snapshot_q;
+  logic [Partitions-1:0] capped_d;
+  rank_t [Partitions-1:0] rank_snapshot_d;
+  rank_t [Partitions-1:0] rank_snapshot_q;
+  rank_t [Partitions-1:0] estimate_snapshot_d;
+  rank_t [Partitions-1:0] estimate_snapshot_q;
   logic signed [Channels-1:0][Engines-1:0][RankWidth-1:0] value_d;
   logic signed [Channels-1:0][Engines-1:0][RankWidth-1:0] value_q;
-  logic [NumPartitions-1:0][SumWidth-1:0] usage_cycles_d;
-  logic [NumPartitions-1:0][SumWidth-1:0] usage_cycles_q;
-  logic [NumPartitions-1:0][SumWidth-1:0] usage_free_d;
-  logic [NumPartitions-1:0][SumWidth-1:0] usage_free_q;
-  logic [NumPartitions-1:0][SumWidth-1:0] usage_cost_d;
-  logic [NumPartitions-1:0][SumWidth-1:0] usage_cost_q;
-  logic [NumPartitions-1:0][BookingSumWidth-1:0] booked_d;
-  logic [NumPartitions-1:0][BookingSumWidth-1:0] booked_q;
-  logic [NumPartitions-1:0][CounterWidth-1:0] engine_cycles_q;
+  logic [Partitions-1:0][SumWidth-1:0] usage_cycles_d;
+  logic [Partitions-1:0][SumWidth-1:0] usage_cycles_q;
+  logic [Partitions-1:0][SumWidth-1:0] usage_free_d;
+  logic [Partitions-1:0][SumWidth-1:0] usage_free_q;
+  logic [Partitions-1:0][SumWidth-1:0] usage_cost_d;
+  logic [Partitions-1:0][SumWidth-1:0] usage_cost_q;
+  logic [Partitions-1:0][BookingSumWidth-1:0] booked_d;
+  logic [Partitions-1:0][BookingSumWidth-1:0] booked_q;
+  logic [Partitions-1:0][CounterWidth-1:0] engine_cycles_q;
   logic alive_q;
 
   logic sample;
@@ -177,7 +188,7 @@ module pgh_match
 
   // Sum usage reports per partition, apart for decodes charged only down to zero
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       usage_cycles_d[p] = '0;
       usage_free_d[p]   = '0;
       usage_cost_d[p]   = '0;
@@ -207,14 +218,16 @@ module pgh_match
 
   // Find partitions with a ready buffer or a context in flight
   logic [Entries-1:0] entry_valid;
-  logic [NumPartitions-1:0] has_ready;
-  logic [NumPartitions-1:0] backlog;
+  partition_index_t [Entries-1:0] entry_partition;
+  logic [Partitions-1:0] has_ready;
+  logic [Partitions-1:0] backlog;
 
   always_comb begin
     has_ready = '0;
     for (int b = 0; b < Entries; b++) begin
       entry_valid[b] = table_q[b].valid;
-      if (entry_valid[b]) has_ready[table_q[b].partition] = 1'b1;
+      entry_partition[b] = partition_index_t'(table_q[b].partition);
+      if (entry_valid[b]) has_ready[entry_partition[b]] = 1'b1;
     end
   end
 
@@ -228,13 +241,13 @@ module pgh_match
   localparam int unsigned ChargeWidth = WideWidth + 1;
   typedef logic signed [ChargeWidth-1:0] charge_t;
 
-  wide_t [NumPartitions-1:0] deficit_used;
-  wide_t [NumPartitions-1:0] booking_sum;
-  wide_t [NumPartitions-1:0] booking_next;
-  wide_t [NumPartitions-1:0] deficit_credited;
+  wide_t [Partitions-1:0] deficit_used;
+  wide_t [Partitions-1:0] booking_sum;
+  wide_t [Partitions-1:0] booking_next;
+  wide_t [Partitions-1:0] deficit_credited;
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       charge_t charged;
       charge_t both_charged;
       charged = charge_t'(deficit_q[p]) - charge_t'(usage_cycles_q[p]);
@@ -257,12 +270,12 @@ module pgh_match
   // Credit one round, stopping at the cap
   // The comparisons take the round's credit off the cap beforehand, so that they run beside
   // the adder instead of after it.
-  wide_t [NumPartitions-1:0] round_credit;
-  wide_t [NumPartitions-1:0] credit_cap;
-  wide_t [NumPartitions-1:0] cap_margin;
+  wide_t [Partitions-1:0] round_credit;
+  wide_t [Partitions-1:0] credit_cap;
+  wide_t [Partitions-1:0] cap_margin;
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       round_credit[p] = wide_t'({config_i[p].weight, QuantumShift'(0)}) + wide_t'(RoundBonus);
       credit_cap[p] = wide_t'(config_i[p].weight) * wide_t'(CapRounds * Quantum);
       cap_margin[p] = credit_cap[p] - round_credit[p];
@@ -279,7 +292,7 @@ module pgh_match
   // Advance the round clock by the engine cycles of one slot
   // A round lasts the credit of the backlogged partitions below their cap, counted in units
   // of the bonus, so that the credit a partition at its cap cannot take goes to the others.
-  logic [NumPartitions-1:0] counted;
+  logic [Partitions-1:0] counted;
   logic [ShareSumWidth-1:0] share_sum;
   round_t round_cycles;
   round_t round_clamped;
@@ -288,7 +301,7 @@ module pgh_match
 
   always_comb begin
     share_sum = '0;
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       logic [ShareSumWidth-1:0] share;
       share = ShareSumWidth'({config_i[p].weight, (QuantumShift - BonusShift)'(0)}) + 1'b1;
       counted[p] = backlog[p] && !control_q.capped[p];
@@ -302,11 +315,11 @@ module pgh_match
   end
 
   // Pick the next deficit and its cap flag
-  logic [NumPartitions-1:0] idle_drop;
-  logic [NumPartitions-1:0] credit_taken;
+  logic [Partitions-1:0] idle_drop;
+  logic [Partitions-1:0] credit_taken;
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       idle_drop[p] = sample && !backlog[p] && deficit_used[p] > 0;
       credit_taken[p] = sample && counted[p] && replenish;
       deficit_d[p] = deficit_t'(deficit_used[p]);
@@ -325,16 +338,16 @@ module pgh_match
   // The snapshots take the booking off each deficit the credit rule may pick and then
   // select, so that the subtraction runs beside the cap comparisons instead of after the
   // selection. They equal the deficit chosen above minus the booking.
-  wide_t [NumPartitions-1:0] booking_half;
-  rank_t [NumPartitions-1:0] used_rank;
-  rank_t [NumPartitions-1:0] used_estimate;
-  rank_t [NumPartitions-1:0] cap_rank;
-  rank_t [NumPartitions-1:0] cap_estimate;
-  rank_t [NumPartitions-1:0] raised_rank;
-  rank_t [NumPartitions-1:0] raised_estimate;
+  wide_t [Partitions-1:0] booking_half;
+  rank_t [Partitions-1:0] used_rank;
+  rank_t [Partitions-1:0] used_estimate;
+  rank_t [Partitions-1:0] cap_rank;
+  rank_t [Partitions-1:0] cap_estimate;
+  rank_t [Partitions-1:0] raised_rank;
+  rank_t [Partitions-1:0] raised_estimate;
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       booking_half[p] = booking_next[p] >>> 1;
       used_rank[p] = rank_t'(deficit_used[p] - booking_next[p]);
       used_estimate[p] = rank_t'(deficit_used[p] - booking_half[p]);
@@ -347,7 +360,7 @@ module pgh_match
 
   // Pick the snapshot of the chosen deficit
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       rank_snapshot_d[p] = used_rank[p];
       estimate_snapshot_d[p] = used_estimate[p];
       if (idle_drop[p]) begin
@@ -380,11 +393,11 @@ module pgh_match
   end
 
   // Count half of each booking and scale down by the leading power of two of the weight
-  logic [NumPartitions-1:0] positive;
-  rank_t [NumPartitions-1:0] priority_value;
+  logic [Partitions-1:0] positive;
+  rank_t [Partitions-1:0] priority_value;
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       logic [1:0] shift;
       logic [WeightWidth-1:1] weight_high;
       weight_high = config_i[p].weight[WeightWidth-1:1];
@@ -395,13 +408,13 @@ module pgh_match
   end
 
   // Find the engines that another partition backlogged at the sample may use
-  logic [NumPartitions-1:0][Engines-1:0] shared;
-  logic [NumPartitions-1:0] alone;
+  logic [Partitions-1:0][Engines-1:0] shared;
+  logic [Partitions-1:0] alone;
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       shared[p] = '0;
-      for (int q = 0; q < NumPartitions; q++) begin
+      for (int q = 0; q < Partitions; q++) begin
         if (q != p && decision_q.backlog[q]) begin
           shared[p] = shared[p] | config_i[q].engine_mask[Engines-1:0];
         end
@@ -420,42 +433,42 @@ module pgh_match
   always_comb begin
     for (int b = 0; b < Entries; b++) begin
       allowed[b] = decision_q.in_slot[b] && (!table_q[b].long_decode ||
-          ((positive[table_q[b].partition] || alone[table_q[b].partition]) &&
+          ((positive[entry_partition[b]] || alone[entry_partition[b]]) &&
            decision_q.first_long[b]));
     end
   end
 
   // Find each channel's ready partitions
-  logic [Channels-1:0][NumPartitions-1:0] present;
+  logic [Channels-1:0][Partitions-1:0] present;
 
   always_comb begin
     present = '0;
     for (int b = 0; b < Entries; b++) begin
       if (allowed[b] && int'(table_q[b].channel) < Channels) begin
-        present[table_q[b].channel][table_q[b].partition] = 1'b1;
+        present[table_q[b].channel][entry_partition[b]] = 1'b1;
       end
     end
   end
 
   // Rank partitions from the start index
-  logic [NumPartitions-1:0][PartitionWidth-1:0] partition_priority;
+  partition_index_t [Partitions-1:0] partition_priority;
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
-      partition_priority[p] = ~(partition_t'(p) - partition_t'(control_q.start));
+    for (int p = 0; p < Partitions; p++) begin
+      partition_priority[p] = ~(partition_index_t'(p) - partition_index_t'(control_q.start));
     end
   end
 
   // Pick the best partition of every channel and engine
   for (genvar i = 0; i < Channels; i++) begin : gen_value_channel
     for (genvar j = 0; j < Engines; j++) begin : gen_value_engine
-      logic [NumPartitions-1:0] eligible;
-      logic [NumPartitions-1:0][RankWidth+PartitionWidth-1:0] partition_key;
+      logic [Partitions-1:0] eligible;
+      logic [Partitions-1:0][RankWidth+PartitionIndexWidth-1:0] partition_key;
       logic found;
-      partition_t best;
+      partition_index_t best;
 
       always_comb begin
-        for (int p = 0; p < NumPartitions; p++) begin
+        for (int p = 0; p < Partitions; p++) begin
           eligible[p] = present[i][p] && config_i[p].engine_mask[j];
           partition_key[p] = {
             ~priority_value[p][RankWidth-1], priority_value[p][RankWidth-2:0], partition_priority[p]
@@ -464,8 +477,8 @@ module pgh_match
       end
 
       pgh_match_argmax #(
-          .Count(NumPartitions),
-          .KeyWidth(RankWidth + PartitionWidth)
+          .Count(Partitions),
+          .KeyWidth(RankWidth + PartitionIndexWidth)
       ) u_partition_argmax (
           .valid_i(eligible),
           .key_i  (partition_key),
@@ -576,7 +589,7 @@ module pgh_match
     commit_long = '0;
     commit_free = '0;
     for (int i = 0; i < Channels; i++) begin
-      partition_t partition;
+      partition_index_t partition;
       iteration_t limit;
 
       partition = decision_q.best_partition[i][accept_engine[i]];
@@ -584,7 +597,8 @@ module pgh_match
       commit_valid[i] = 1'b0;
       for (int b = 0; b < Entries; b++) begin
         if (core_done && accept_valid[i] && decision_q.oldest[b] &&
-            table_q[b].channel == channel_t'(i) && table_q[b].partition == partition) begin
+            table_q[b].channel == channel_t'(i) &&
+            table_q[b].partition == partition_t'(partition)) begin
           commit_source[i] = table_q[b];
           commit_valid[i]  = 1'b1;
           commit_entry[b]  = 1'b1;
@@ -619,14 +633,14 @@ module pgh_match
   always_comb begin
     for (int i = 0; i < Channels; i++) begin
       for (int j = 0; j < Engines; j++) begin
-        partition_t partition;
+        partition_index_t partition;
         step_t step;
         partition = decision_q.best_partition[i][j];
         step = '0;
         offer_valid[i][j] = 1'b0;
         for (int b = 0; b < Entries; b++) begin
           if (decision_q.oldest[b] && table_q[b].channel == channel_t'(i) &&
-              table_q[b].partition == partition) begin
+              table_q[b].partition == partition_t'(partition)) begin
             step = table_q[b].step;
             offer_valid[i][j] = 1'b1;
           end
@@ -643,13 +657,13 @@ module pgh_match
   localparam int unsigned BookingTerms = 2 ** $clog2(Channels);
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       logic [BookingTerms-1:0][BookingSumWidth-1:0] level;
       level = '0;
       for (int i = 0; i < Channels; i++) begin
         for (int j = 0; j < Engines; j++) begin
           if (core_done && accept_valid[i] && accept_engine[i] == EngineIndexWidth'(j) &&
-              offer_valid[i][j] && decision_q.best_partition[i][j] == partition_t'(p)) begin
+              offer_valid[i][j] && decision_q.best_partition[i][j] == partition_index_t'(p)) begin
             level[i] = BookingSumWidth'(offer_cost[i][j]);
           end
         end
@@ -670,8 +684,11 @@ module pgh_match
   entry_index_t insert_index;
   iteration_t insert_limit;
 
-  assign insert_limit = step_limit(config_i[ready_i.partition].hard_limit,
-                                   config_i[ready_i.partition].soft_limit, ready_i.step);
+  partition_index_t insert_partition;
+
+  assign insert_partition = partition_index_t'(ready_i.partition);
+  assign insert_limit = step_limit(config_i[insert_partition].hard_limit,
+                                   config_i[insert_partition].soft_limit, ready_i.step);
   assign insert_long = int'(max_cost(insert_limit)) > int'(LongCost);
 
   always_comb begin
@@ -858,10 +875,10 @@ module pgh_match
   assign tmr_mismatch_o = (|mismatch) || core_mismatch;
 
   // Count engine cycles per partition
-  logic [NumPartitions-1:0][EngineIndexWidth:0] busy_count;
+  logic [Partitions-1:0][EngineIndexWidth:0] busy_count;
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       busy_count[p] = '0;
       for (int e = 0; e < Engines; e++) begin
         if (busy_i[e] && busy_partition_i[e] == partition_t'(p))
@@ -874,7 +891,7 @@ module pgh_match
     if (!rst_ni) begin
       engine_cycles_q <= '0;
     end else begin
-      for (int p = 0; p < NumPartitions; p++) begin
+      for (int p = 0; p < Partitions; p++) begin
         engine_cycles_q[p] <= engine_cycles_q[p] + CounterWidth'(busy_count[p]);
       end
     end
@@ -890,7 +907,7 @@ module pgh_match
 
   // Report ranks, counting the costs still on their way into the booking
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       rank_o[p] = rank_t'(wide_t'(deficit_q[p]) - wide_t'(booking_q[p]) - wide_t'(booked_q[p]));
     end
   end
@@ -898,6 +915,7 @@ module pgh_match
   // Verdicts
   `PGH_ASSERT(VerdictChannel, ready_valid_i && ready_ready_o |-> int'(ready_i.channel) < Channels)
   `PGH_ASSERT(VerdictStep, ready_valid_i && ready_ready_o |-> ready_i.step <= StepRaw)
+  `PGH_ASSERT(VerdictPartition, insert |-> int'(ready_i.partition) < Partitions)
 
   // Decision timing
   `PGH_ASSERT(DecisionInPeriod, core_done == (control_q.sampled && control_q.phase == CommitPhase))
@@ -910,6 +928,8 @@ module pgh_match
     `PGH_ASSERT(LoadStartPending, engine_load_start_i[j] |-> control_q.pending[j])
     `PGH_ASSERT(CommitFreeEngine, commit_engine[j] |-> decision_q.free[j] && !control_q.pending[j])
     `PGH_ASSERT(UsageHasJob, usage_valid_i[j] |-> control_q.job_count[j] != '0)
+    `PGH_ASSERT(UsagePartition, usage_valid_i[j] |-> int'(usage_i[j].partition) < Partitions)
+    `PGH_ASSERT(BusyPartition, busy_i[j] |-> int'(busy_partition_i[j]) < Partitions)
     `PGH_ASSERT(CommitJobRoom,
                 commit_engine[j] |-> int'(control_q.job_count[j]) - int'(usage_valid_i[j]) < 2)
   end
@@ -923,11 +943,12 @@ module pgh_match
     `PGH_ASSERT(CommitRequested, commit_valid[i] |-> decision_q.request[i][accept_engine[i]])
     `PGH_ASSERT(LongWithoutCreditFree,
                 commit_valid[i] && commit_source[i].long_decode &&
-                !positive[commit_command[i].job.partition] |->
+                !positive[partition_index_t'(commit_command[i].job.partition)] |->
                 commit_free[accept_engine[i]])
     `PGH_ASSERT(CommitMasked,
                 commit_valid[i] |->
-            config_i[commit_command[i].job.partition].engine_mask[commit_command[i].engine])
+            config_i[partition_index_t'(commit_command[i].job.partition)]
+                .engine_mask[commit_command[i].engine])
     for (genvar k = i + 1; k < Channels; k++) begin : gen_pair
       `PGH_ASSERT(CommitEngineOnce,
                   commit_valid[i] && commit_valid[k] |-> accept_engine[i] != accept_engine[k])
@@ -936,11 +957,11 @@ module pgh_match
   `PGH_ASSERT(CommitEntryPerChannel, $countones(commit_entry) == $countones(commit_valid))
 
   // Long decodes committed and first long decodes marked, per partition
-  logic [NumPartitions-1:0][Channels-1:0] commit_long_of;
-  logic [NumPartitions-1:0][Entries-1:0] first_long_of;
+  logic [Partitions-1:0][Channels-1:0] commit_long_of;
+  logic [Partitions-1:0][Entries-1:0] first_long_of;
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       for (int i = 0; i < Channels; i++) begin
         commit_long_of[p][i] = commit_valid[i] && commit_source[i].long_decode &&
             commit_source[i].partition == partition_t'(p);
@@ -955,12 +976,12 @@ module pgh_match
   // Recompute the charge, snapshots and booking sums step by step
   // These references feed only the assertions below, which check that the parallel forms
   // above give the same values in every cycle.
-  wide_t [NumPartitions-1:0] deficit_stepped;
-  wide_t [NumPartitions-1:0] deficit_chosen;
-  logic [NumPartitions-1:0][BookingSumWidth-1:0] booked_commits;
+  wide_t [Partitions-1:0] deficit_stepped;
+  wide_t [Partitions-1:0] deficit_chosen;
+  logic [Partitions-1:0][BookingSumWidth-1:0] booked_commits;
 
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       wide_t charged;
       wide_t floored;
       wide_t free_charged;
@@ -985,7 +1006,7 @@ module pgh_match
   end
 
   // Deficit and booking bounds
-  for (genvar p = 0; p < NumPartitions; p++) begin : gen_partition_checks
+  for (genvar p = 0; p < Partitions; p++) begin : gen_partition_checks
     `PGH_ASSERT(ChargeInOneStep, deficit_used[p] == deficit_stepped[p])
     `PGH_ASSERT(RankOfChosenDeficit,
                 rank_snapshot_d[p] == rank_t'(deficit_chosen[p] - booking_next[p]))

@@ -5,6 +5,7 @@
 module tb_pgh_match;
   import pgh_pkg::*;
 
+  parameter int unsigned Partitions = NumPartitions;
   localparam int unsigned Channels = NumChannels;
   localparam int unsigned Engines = NumEngines;
   localparam int unsigned Period = DecisionPeriod;
@@ -47,17 +48,17 @@ module tb_pgh_match;
     int in_flight;
     ready_line_t readies[$];
     usage_line_t usages[$];
-    int rank[NumPartitions];
+    int rank[Partitions];
   } slot_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
 
-  partition_config_t [NumPartitions-1:0] settings;
+  partition_config_t [Partitions-1:0] settings;
   logic ready_valid;
   logic ready_ready;
   read_verdict_t verdict;
-  logic [NumPartitions-1:0] in_flight;
+  logic [Partitions-1:0] in_flight;
   logic [Engines-1:0] engine_free;
   logic [Engines-1:0] engine_load_start;
   logic [Engines-1:0] usage_valid;
@@ -67,8 +68,8 @@ module tb_pgh_match;
   logic load_valid;
   logic load_ready;
   load_command_t load;
-  logic [NumPartitions-1:0][31:0] engine_cycles;
-  logic signed [NumPartitions-1:0][DeficitWidth:0] rank;
+  logic [Partitions-1:0][31:0] engine_cycles;
+  logic signed [Partitions-1:0][DeficitWidth:0] rank;
   logic decision;
   logic tmr_mismatch;
 
@@ -81,14 +82,15 @@ module tb_pgh_match;
   expect_line_t expected[$];
   int buffer_channel[NumBuffers][$];
   int start_countdown[Engines];
-  longint unsigned reference_cycles[NumPartitions];
-  partition_config_t [NumPartitions-1:0] pending_settings;
+  longint unsigned reference_cycles[Partitions];
+  partition_config_t [Partitions-1:0] pending_settings;
   bit settings_pending;
   int slot_file;
 
   pgh_match #(
-      .Channels(Channels),
-      .Engines (Engines)
+      .Channels  (Channels),
+      .Engines   (Engines),
+      .Partitions(Partitions)
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -142,7 +144,7 @@ module tb_pgh_match;
   // Count busy engine cycles per partition
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < NumPartitions; p++) reference_cycles[p] = 0;
+      for (int p = 0; p < Partitions; p++) reference_cycles[p] = 0;
     end else begin
       for (int e = 0; e < Engines; e++) begin
         if (busy[e]) reference_cycles[busy_partition[e]]++;
@@ -180,7 +182,7 @@ module tb_pgh_match;
     load_ready = ready_next;
     for (int e = 0; e < Engines; e++) begin
       busy[e] = ($urandom_range(3, 0) != 0);
-      busy_partition[e] = partition_t'($urandom_range(NumPartitions - 1, 0));
+      busy_partition[e] = partition_t'($urandom_range(Partitions - 1, 0));
     end
   end
 
@@ -322,6 +324,7 @@ module tb_pgh_match;
     int f;
     int g;
     int r[NumPartitions];
+    string padded;
     bit in_slot;
 
     slot.readies.delete();
@@ -334,7 +337,7 @@ module tb_pgh_match;
       if (fields != 1 || kind.substr(0, 0) == "#") continue;
       if (kind == "config") begin
         fields = $sscanf(line, "config %d %h %d %d %d", a, b, c, d, e);
-        if (fields != 5 || a < 0 || a >= NumPartitions) begin
+        if (fields != 5 || a < 0 || a >= Partitions) begin
           fail({"bad config line: ", line});
           continue;
         end
@@ -365,10 +368,13 @@ module tb_pgh_match;
         expected.push_back('{slot: slot.index, channel: a, engine: b, buffer: c, partition: d,
                            context_id: e, step: f, limit: g});
       end else if (kind == "rank" && in_slot) begin
-        fields = $sscanf(line, "rank %d %d %d %d %d %d %d %d", r[0], r[1], r[2], r[3], r[4], r[5],
+        // Append a word that stops the scan, because Verilator's $sscanf returns -1 when a line
+        // with fewer ranks than the format ends
+        padded = {line, " end"};
+        fields = $sscanf(padded, "rank %d %d %d %d %d %d %d %d", r[0], r[1], r[2], r[3], r[4], r[5],
                          r[6], r[7]);
-        if (fields != NumPartitions) fail({"bad rank line: ", line});
-        for (int p = 0; p < NumPartitions; p++) slot.rank[p] = r[p];
+        if (fields != Partitions) fail({"bad rank line: ", line});
+        for (int p = 0; p < Partitions; p++) slot.rank[p] = r[p];
       end else if (kind == "end" && in_slot) begin
         return 1'b1;
       end else begin
@@ -453,13 +459,13 @@ module tb_pgh_match;
   endtask
 
   task automatic check_rank(input slot_t slot);
-    int got[NumPartitions];
+    int got[Partitions];
     bit same;
     string text;
 
     same = 1'b1;
     text = "";
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       got[p] = int'($signed(rank[p]));
       if (got[p] != slot.rank[p]) same = 1'b0;
       text = {text, $sformatf(" %0d/%0d", got[p], slot.rank[p])};
@@ -524,7 +530,7 @@ module tb_pgh_match;
       end
       drive_usages(current);
       engine_free = Engines'(current.engine_free);
-      in_flight   = NumPartitions'(current.in_flight);
+      in_flight   = Partitions'(current.in_flight);
 
       // Check the previous slot's ranks in the sample cycle
       wait_cycle(sample);
@@ -608,7 +614,7 @@ module tb_pgh_match;
     run_file(slots_path, 0, stopped);
 
     // Check the engine-cycle counters
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       if (engine_cycles[p] != 32'(reference_cycles[p])) begin
         fail($sformatf(
              "partition %0d: %0d engine cycles counted, %0d driven",

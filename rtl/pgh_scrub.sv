@@ -3,56 +3,63 @@
 module pgh_scrub
   import pgh_pkg::*;
 #(
+    parameter int unsigned Partitions = NumPartitions,
     parameter int unsigned NumRams = 1,
     parameter logic [NumRams-1:0] Scrubbed = '1
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // APB4 window
-    input  logic                                      apb_psel_i,
-    input  logic                                      apb_penable_i,
-    input  logic                                      apb_pwrite_i,
-    input  logic              [     ApbAddrWidth-1:0] apb_paddr_i,
-    input  logic              [     ApbDataWidth-1:0] apb_pwdata_i,
-    input  logic              [                  3:0] apb_pstrb_i,
-    output logic                                      apb_pready_o,
-    output logic              [     ApbDataWidth-1:0] apb_prdata_o,
-    output logic                                      apb_pslverr_o,
-    input  patrol_config_t    [    NumPartitions-1:0] patrol_config_i,
+    input  logic                                apb_psel_i,
+    input  logic                                apb_penable_i,
+    input  logic                                apb_pwrite_i,
+    input  logic             [ApbAddrWidth-1:0] apb_paddr_i,
+    input  logic             [ApbDataWidth-1:0] apb_pwdata_i,
+    input  logic             [             3:0] apb_pstrb_i,
+    output logic                                apb_pready_o,
+    output logic             [ApbDataWidth-1:0] apb_prdata_o,
+    output logic                                apb_pslverr_o,
+    input  patrol_config_t   [  Partitions-1:0] patrol_config_i,
     // patrol reads
-    output logic              [    NumPartitions-1:0] patrol_valid_o,
-    input  logic              [    NumPartitions-1:0] patrol_ready_i,
-    output channel_t          [    NumPartitions-1:0] patrol_channel_o,
-    output nand_address_t     [    NumPartitions-1:0] patrol_address_o,
+    output logic             [  Partitions-1:0] patrol_valid_o,
+    input  logic             [  Partitions-1:0] patrol_ready_i,
+    output channel_t         [  Partitions-1:0] patrol_channel_o,
+    output nand_address_t    [  Partitions-1:0] patrol_address_o,
     // patrol budget
-    input  logic              [    NumPartitions-1:0] patrol_request_i,
-    input  cost_t             [    NumPartitions-1:0] patrol_cost_i,
-    output logic              [    NumPartitions-1:0] patrol_grant_o,
-    input  logic                                      patrol_take_valid_i,
-    input  partition_t                                patrol_take_partition_i,
-    input  logic                                      patrol_refund_valid_i,
-    input  partition_t                                patrol_refund_partition_i,
-    input  cost_t                                     patrol_refund_cost_i,
-    input  logic              [       NumEngines-1:0] usage_valid_i,
-    input  engine_usage_t     [       NumEngines-1:0] usage_i,
-    input  logic                                      patrol_result_valid_i,
-    input  patrol_result_t                            patrol_result_i,
+    input  logic             [  Partitions-1:0] patrol_request_i,
+    input  cost_t            [  Partitions-1:0] patrol_cost_i,
+    output logic             [  Partitions-1:0] patrol_grant_o,
+    input  logic                                patrol_take_valid_i,
+    input  partition_t                          patrol_take_partition_i,
+    input  logic                                patrol_refund_valid_i,
+    input  partition_t                          patrol_refund_partition_i,
+    input  cost_t                               patrol_refund_cost_i,
+    input  logic             [  NumEngines-1:0] usage_valid_i,
+    input  engine_usage_t    [  NumEngines-1:0] usage_i,
+    input  logic                                patrol_result_valid_i,
+    input  patrol_result_t                      patrol_result_i,
     // refresh requests
-    input  logic                                      refresh_valid_i,
-    output logic                                      refresh_ready_o,
-    input  refresh_request_t                          refresh_i,
+    input  logic                                refresh_valid_i,
+    output logic                                refresh_ready_o,
+    input  refresh_request_t                    refresh_i,
     // SRAM scrub
-    input  logic                                      scrub_enable_i,
-    input  ram_event_t        [    NumRams-1:0] ram_event_i,
-    output logic                                      scrub_step_o,
-    output logic                                      irq_o,
-    output logic                                      tmr_mismatch_o
+    input  logic                                scrub_enable_i,
+    input  ram_event_t       [     NumRams-1:0] ram_event_i,
+    output logic                                scrub_step_o,
+    output logic                                irq_o,
+    output logic                                tmr_mismatch_o
 );
 
   `include "pgh_assert.svh"
 
   if (NumRams > 128) begin : gen_too_many_rams
     $error("pgh_scrub: at most 128 RAMs report scrub passes");
+  end
+
+  // Check the partition count
+  if (Partitions < 2 || Partitions > NumPartitions || (Partitions & (Partitions - 1)) != 0)
+  begin : gen_bad_size
+    $error("pgh_scrub: unsupported partition count");
   end
 
   localparam int unsigned IndexWidth = 8;
@@ -80,7 +87,8 @@ module pgh_scrub
   localparam index_t RegPatrol = 8'd16;
   localparam index_t RegRamPasses = 8'd128;
   localparam int unsigned PatrolRegs = 8;
-  localparam index_t PatrolEnd = RegPatrol + index_t'(PatrolRegs * NumPartitions);
+  localparam index_t PatrolEnd = RegPatrol + index_t'(PatrolRegs * Partitions);
+  localparam int unsigned SlotWidth = $clog2(Partitions);
 
   // Patrol registers of one partition
   localparam int unsigned PatrolReads = 0;
@@ -109,6 +117,11 @@ module pgh_scrub
     logic step;
   } schedule_t;
 
+  // Tell whether a partition is built
+  function automatic logic built(input partition_t partition);
+    return 32'(partition) < Partitions;
+  endfunction
+
   // APB decode
   index_t index;
   logic mapped;
@@ -116,6 +129,7 @@ module pgh_scrub
   logic [ApbDataWidth-1:0] read_data;
   logic [ApbDataWidth-1:0] wdata;
   partition_t patrol_select;
+  logic [SlotWidth-1:0] patrol_slot;
   logic [2:0] patrol_field;
   logic patrol_hit;
   logic ram_hit;
@@ -139,14 +153,14 @@ module pgh_scrub
   // Patrol
   logic [BudgetWindowWidth-1:0] window_d, window_q;
   logic rollover;
-  logic [NumPartitions-1:0] take;
-  logic [NumPartitions-1:0] refund_d, refund_q;
-  logic [NumPartitions-1:0][BalanceWidth-1:0] refund_amount_d, refund_amount_q;
-  logic [NumPartitions-1:0][BalanceWidth-1:0] balance;
-  logic [NumPartitions-1:0] pass;
-  logic [NumPartitions-1:0] patrol_mismatch;
+  logic [Partitions-1:0] take;
+  logic [Partitions-1:0] refund_d, refund_q;
+  logic [Partitions-1:0][BalanceWidth-1:0] refund_amount_d, refund_amount_q;
+  logic [Partitions-1:0][BalanceWidth-1:0] balance;
+  logic [Partitions-1:0] pass;
+  logic [Partitions-1:0] patrol_mismatch;
   logic window_mismatch, refund_mismatch, refund_amount_mismatch;
-  patrol_counts_t [NumPartitions-1:0] counts_q;
+  patrol_counts_t [Partitions-1:0] counts_q;
 
   // Refresh queue
   logic refresh_pop;
@@ -183,6 +197,7 @@ module pgh_scrub
   assign wdata = apb_pwdata_i;
   assign patrol_hit = index >= RegPatrol && index < PatrolEnd;
   assign patrol_select = partition_t'((index - RegPatrol) >> 3);
+  assign patrol_slot = SlotWidth'(patrol_select);
   assign patrol_field = index[2:0];
   assign late_select = index[1:0];
   assign ram_hit = int'(index) >= int'(RegRamPasses) && int'(index) < int'(RegRamPasses) + NumRams;
@@ -193,8 +208,8 @@ module pgh_scrub
   always_comb begin
     patrol_counts_t counts;
     nand_address_t position;
-    counts = counts_q[patrol_select];
-    position = patrol_address_o[patrol_select];
+    counts = counts_q[patrol_slot];
+    position = patrol_address_o[patrol_slot];
     read_data = '0;
     unique case (index)
       RegIrqStatus: read_data[IrqBits-1:0] = irq_status_q;
@@ -224,12 +239,12 @@ module pgh_scrub
             3'(PatrolErrors): read_data = counts.errors;
             3'(PatrolPosition): begin
               read_data[2:0]   = position.codeword;
-              read_data[5:3]   = patrol_channel_o[patrol_select];
+              read_data[5:3]   = patrol_channel_o[patrol_slot];
               read_data[8:6]   = position.die;
               read_data[18:9]  = position.page;
               read_data[30:19] = position.block;
             end
-            3'(PatrolBalance): read_data[BalanceWidth-1:0] = balance[patrol_select];
+            3'(PatrolBalance): read_data[BalanceWidth-1:0] = balance[patrol_slot];
             default: read_data[PassWidth-1:0] = counts.passes;
           endcase
         end else if (late_hit) begin
@@ -333,7 +348,7 @@ module pgh_scrub
   // Hand back the unused part of each patrol booking. A decode returns its booked cost less
   // the cycles it ran, and a step that ended before its decode returns all of it.
   always_comb begin
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       take[p] = patrol_take_valid_i && patrol_take_partition_i == partition_t'(p);
       refund_d[p] = patrol_refund_valid_i && patrol_refund_partition_i == partition_t'(p);
       refund_amount_d[p] = refund_d[p] ? BalanceWidth'(patrol_refund_cost_i) : '0;
@@ -348,7 +363,7 @@ module pgh_scrub
   end
 
   pgh_tmr_reg #(
-      .Width(NumPartitions)
+      .Width(Partitions)
   ) u_refund (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -367,7 +382,7 @@ module pgh_scrub
       .mismatch_o(refund_amount_mismatch)
   );
 
-  for (genvar p = 0; p < NumPartitions; p++) begin : gen_patrol
+  for (genvar p = 0; p < Partitions; p++) begin : gen_patrol
     pgh_scrub_patrol u_patrol (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -394,7 +409,7 @@ module pgh_scrub
     if (!rst_ni) begin
       counts_q <= '0;
     end else begin
-      for (int p = 0; p < NumPartitions; p++) begin
+      for (int p = 0; p < Partitions; p++) begin
         patrol_counts_t updated;
         logic clear;
         clear = write && patrol_hit && patrol_select == partition_t'(p);
@@ -489,5 +504,13 @@ module pgh_scrub
       |patrol_mismatch;
 
   `PGH_ASSERT(OneTakePerCycle, patrol_take_valid_i |-> $onehot(take))
+  `PGH_ASSERT(RefundBuilt, patrol_refund_valid_i |-> built(patrol_refund_partition_i))
+  `PGH_ASSERT(ResultBuilt, patrol_result_valid_i |-> built(patrol_result_i.partition))
+  `PGH_ASSERT(RefreshBuilt, refresh_valid_i |-> built(refresh_i.partition))
+
+  for (genvar e = 0; e < NumEngines; e++) begin : gen_usage_check
+    `PGH_ASSERT(UsageBuilt,
+                (usage_valid_i[e] && usage_i[e].patrol) |-> built(usage_i[e].partition))
+  end
 
 endmodule

@@ -101,15 +101,15 @@ def admit_walk(out, cycle, p, codewords, count):
     return cycle
 
 
-def budget_section(out, rng, start):
+def budget_section(out, rng, start, partitions):
     """Bookings, refunds and balance reads over three and a half windows."""
-    budgets = [Budget(b) for b in BUDGETS]
+    budgets = [Budget(b) for b in BUDGETS[:partitions]]
     for budget in budgets:
         budget.balance = 0
         budget.changes[0] = budget.budget
     costs = [step_cost(STEP_HARD, HARD_LIMIT, SOFT_LIMIT), step_cost(STEP_SOFT, HARD_LIMIT,
              SOFT_LIMIT), step_cost(STEP_RAW, HARD_LIMIT, SOFT_LIMIT)]
-    outstanding = [None] * 4
+    outstanding = [None] * len(budgets)
     end = start + 3 * WINDOW_CYCLES + WINDOW_CYCLES // 2
     cycle = start
 
@@ -126,7 +126,7 @@ def budget_section(out, rng, start):
                 cycle = edge
                 edges.remove(edge)
                 break
-        p = int(rng.integers(4))
+        p = int(rng.integers(len(budgets)))
         if outstanding[p] is None:
             cost = costs[int(rng.integers(3))]
             granted = budgets[p].grant(cycle, cost)
@@ -158,27 +158,27 @@ def budget_section(out, rng, start):
                 other = (engine + 1) % NUM_ENGINES
                 out.at(cycle, f"usage {other} {p} {limit} {used // 2} 0")
         if rng.integers(5) == 0 and cycle % WINDOW_CYCLES < WINDOW_CYCLES - 20:
-            q = int(rng.integers(4))
+            q = int(rng.integers(len(budgets)))
             cycle = out.read(cycle, patrol_reg(q, BALANCE), budgets[q].balance_at(cycle + 1))
     return cycle + 100
 
 
-def walk_section(out, start):
-    """Walk partition 4 through one pass and a few codewords more."""
+def walk_section(out, start, p):
+    """Walk one partition through one pass and a few codewords more."""
     cycle = start
     codewords = list(walk(WALK_REGION))
     total = pass_length(WALK_REGION) + 5
     for n in range(total):
         channel, die, block, page, codeword = codewords[n % len(codewords)]
-        out.at(cycle, f"admit 4 {channel} {die} {block} {page} {codeword}")
+        out.at(cycle, f"admit {p} {channel} {die} {block} {page} {codeword}")
         cycle += 3
     out.at(cycle, "idle 5")
-    cycle = out.read(cycle + 2, patrol_reg(4, PASSES), 1)
+    cycle = out.read(cycle + 2, patrol_reg(p, PASSES), 1)
     channel, die, block, page, codeword = codewords[5]
     position = codeword | channel << 3 | die << 6 | page << 9 | block << 19
-    cycle = out.read(cycle, patrol_reg(4, POSITION), position)
-    cycle = out.write(cycle, patrol_reg(4, PASSES), 0)
-    cycle = out.read(cycle, patrol_reg(4, PASSES), 0)
+    cycle = out.read(cycle, patrol_reg(p, POSITION), position)
+    cycle = out.write(cycle, patrol_reg(p, PASSES), 0)
+    cycle = out.read(cycle, patrol_reg(p, PASSES), 0)
 
     # New regions that leave out the current channel, die, block or page restart the walk
     regions = [
@@ -192,19 +192,20 @@ def walk_section(out, start):
                first_page=4, last_page=8),
     ]
     for region in regions:
-        out.at(cycle, config_line(4, region, True, 8192, "region"))
-        cycle = admit_walk(out, cycle + 2, 4, list(walk(region)), 10)
+        out.at(cycle, config_line(p, region, True, 8192, "region"))
+        cycle = admit_walk(out, cycle + 2, p, list(walk(region)), 10)
     return cycle + 4
 
 
-def results_section(out, rng, start):
-    """Patrol outcomes of partitions 1 and 6 and their counters."""
+def results_section(out, rng, start, pair):
+    """Patrol outcomes of two partitions and their counters."""
     cycle = start
-    tallies = {p: [0] * 5 for p in (1, 6)}
+    first, second = pair
+    tallies = {p: [0] * 5 for p in pair}
     statuses = [Status.OK, Status.OK, Status.OK, Status.UNCORRECTABLE, Status.ERASED,
                 Status.CHANNEL_ERROR, Status.MEMORY_ERROR]
     for _ in range(60):
-        p = (1, 6)[int(rng.integers(2))]
+        p = pair[int(rng.integers(2))]
         status = statuses[int(rng.integers(len(statuses)))]
         step = int(rng.choice([0, 0, 1, 3, STEP_SOFT, STEP_RAW]))
         corrected = int(rng.integers(0, 400)) if status == Status.OK else 0
@@ -220,25 +221,27 @@ def results_section(out, rng, start):
     for p, tally in tallies.items():
         for field, value in enumerate(tally):
             cycle = out.read(cycle, patrol_reg(p, field), value)
-    cycle = out.write(cycle, patrol_reg(6, CORRECTED), 0)
-    cycle = out.read(cycle, patrol_reg(6, CORRECTED), 0)
-    tallies[6][CORRECTED] = 0
+    cycle = out.write(cycle, patrol_reg(second, CORRECTED), 0)
+    cycle = out.read(cycle, patrol_reg(second, CORRECTED), 0)
+    tallies[second][CORRECTED] = 0
 
-    # Clear the other counters of partition 1 with a nonzero write, leaving partition 6 alone
+    # Clear the other counters of the first partition with a nonzero write, leaving the
+    # second alone
     for field in (READS, RETRIED, UNCORRECTABLE, ERRORS):
-        cycle = out.write(cycle, patrol_reg(1, field), 0xFFFF_FFFF)
-        tallies[1][field] = 0
+        cycle = out.write(cycle, patrol_reg(first, field), 0xFFFF_FFFF)
+        tallies[first][field] = 0
     for p, tally in tallies.items():
         for field, value in enumerate(tally):
             cycle = out.read(cycle, patrol_reg(p, field), value)
     return cycle
 
 
-def refresh_section(out, rng, start):
+def refresh_section(out, rng, start, partitions):
     """Requests from a small block pool, pops, a pop meeting a request, then a full queue."""
     queue = RefreshQueue()
     cycle = start
-    pool = [(int(rng.integers(8)), int(rng.integers(8)), int(rng.integers(8)),
+    last = partitions - 1
+    pool = [(int(rng.integers(partitions)), int(rng.integers(8)), int(rng.integers(8)),
              int(rng.integers(4096))) for _ in range(10)]
     irq = 0
 
@@ -278,9 +281,9 @@ def refresh_section(out, rng, start):
 
     # Fill the queue with new blocks until requests are dropped
     for n in range(REFRESH_DEPTH + 4):
-        request(cycle, (7, 7, 7, 4000 + n), 1)
+        request(cycle, (last, 7, 7, 4000 + n), 1)
         cycle += 1
-    request(cycle, (7, 7, 7, 4001), 2)
+    request(cycle, (last, 7, 7, 4001), 2)
     cycle = check_head(cycle + 3)
     cycle = out.read(cycle, REFRESH_DROPPED, queue.dropped)
     cycle = out.read(cycle, SCRUB_IRQ_STATUS, irq, IRQ_QUEUED | IRQ_DROPPED)
@@ -337,7 +340,7 @@ def sram_section(out, start):
     return cycle + 10
 
 
-def clear_section(out, start):
+def clear_section(out, start, p):
     """Clearing writes that land in the cycle of a drop or of a late check."""
     queue = RefreshQueue()
 
@@ -345,14 +348,14 @@ def clear_section(out, start):
     # takes effect two cycles after its event and a request one cycle after its own.
     cycle = start
     for n in range(REFRESH_DEPTH):
-        out.at(cycle, f"refresh 3 2 1 {3000 + n} 0 0 1")
-        queue.push((3, 2, 1, 3000 + n), 1)
+        out.at(cycle, f"refresh {p} 2 1 {3000 + n} 0 0 1")
+        queue.push((p, 2, 1, 3000 + n), 1)
         cycle += 1
     cycle += 3
     out.write(cycle, REFRESH_DROPPED, 0)
     queue.dropped = 0
-    out.at(cycle + 1, "refresh 3 2 1 3999 0 0 1")
-    assert queue.push((3, 2, 1, 3999), 1) == "dropped"
+    out.at(cycle + 1, f"refresh {p} 2 1 3999 0 0 1")
+    assert queue.push((p, 2, 1, 3999), 1) == "dropped"
     cycle = out.read(cycle + APB_GAP, REFRESH_DROPPED, queue.dropped)
     while queue.entries:
         cycle = out.write(cycle, REFRESH_POP, 0)
@@ -399,27 +402,52 @@ def apply_section(out, rng, start):
     return cycle
 
 
+def absent_section(out, start, partitions):
+    """Patrol registers of the partitions that are not built."""
+    cycle = out.read(start, patrol_reg(partitions - 1, PASSES), 0)
+    for p in range(partitions, NUM_PARTITIONS):
+        for field in (READS, POSITION, PASSES):
+            cycle = out.error(cycle, patrol_reg(p, field))
+    return cycle
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the pgh_scrub unit test cases.")
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--partitions", type=int, default=NUM_PARTITIONS,
+                        choices=[2, 4, NUM_PARTITIONS])
     arguments = parser.parse_args()
+    partitions = arguments.partitions
     rng = np.random.default_rng(arguments.seed)
     out = Writer()
-    lines = [config_line(p, WHOLE_REGION, True, BUDGETS[p]) for p in range(4)]
-    lines += [config_line(4, WALK_REGION, True, 8192), config_line(5, EMPTY_REGION, True, 8000)]
-    lines += [config_line(p, WHOLE_REGION, False, 0) for p in (6, 7)]
-    out.at(0, "valid 5 0")
+
+    # Give each role its own partition, or share the budget partitions when too few are built
+    walker, empty = 4 % partitions, 5 % partitions
+    shared = partitions <= 5
+    lines = [config_line(p, WHOLE_REGION, True, BUDGETS[p]) for p in range(min(4, partitions))]
+    if not shared:
+        lines += [config_line(4, WALK_REGION, True, 8192),
+                  config_line(5, EMPTY_REGION, True, 8000)]
+        lines += [config_line(p, WHOLE_REGION, False, 0) for p in range(6, partitions)]
+        out.at(0, f"valid {empty} 0")
     cycle = apply_section(out, rng, 20)
     print(f"apply checks up to cycle {cycle}", flush=True)
-    cycle = budget_section(out, rng, cycle + 50)
+    cycle = budget_section(out, rng, cycle + 50, partitions)
     print(f"budget events up to cycle {cycle}", flush=True)
-    cycle = walk_section(out, cycle)
-    cycle = results_section(out, rng, cycle + 10)
-    cycle = refresh_section(out, rng, cycle + 10)
+    if shared:
+        out.at(cycle, config_line(walker, WALK_REGION, True, 8192, "region"))
+        out.at(cycle, config_line(empty, EMPTY_REGION, True, 8000, "region"))
+        out.at(cycle + 2, f"valid {empty} 0")
+        cycle += 4
+    cycle = walk_section(out, cycle, walker)
+    cycle = results_section(out, rng, cycle + 10, (1, 6 % partitions))
+    cycle = refresh_section(out, rng, cycle + 10, partitions)
     cycle = sram_section(out, cycle + 10)
-    cycle = clear_section(out, cycle + 10)
-    out.at(cycle + 20, "valid 5 0")
+    cycle = clear_section(out, cycle + 10, 3 % partitions)
+    if partitions < NUM_PARTITIONS:
+        cycle = absent_section(out, cycle + 10, partitions)
+    out.at(cycle + 20, f"valid {empty} 0")
     out.at(cycle + 30, "end")
     arguments.out.parent.mkdir(parents=True, exist_ok=True)
     arguments.out.write_text("\n".join(lines + out.lines) + "\n")

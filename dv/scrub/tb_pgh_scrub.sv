@@ -1,7 +1,10 @@
 // Scrub unit testbench
 
-module tb_pgh_scrub;
+module tb_pgh_scrub
   import pgh_pkg::*;
+#(
+    parameter int unsigned Partitions = NumPartitions
+);
 
   localparam int unsigned NumRams = 4;
   localparam int WatchdogCycles = 400_000;
@@ -26,14 +29,14 @@ module tb_pgh_scrub;
   logic apb_pready;
   logic [ApbDataWidth-1:0] apb_prdata;
   logic apb_pslverr;
-  patrol_config_t [NumPartitions-1:0] patrol_config = '0;
-  logic [NumPartitions-1:0] patrol_valid;
-  logic [NumPartitions-1:0] patrol_ready = '0;
-  channel_t [NumPartitions-1:0] patrol_channel;
-  nand_address_t [NumPartitions-1:0] patrol_address;
-  logic [NumPartitions-1:0] patrol_request = '0;
-  cost_t [NumPartitions-1:0] patrol_cost = '0;
-  logic [NumPartitions-1:0] patrol_grant;
+  patrol_config_t [Partitions-1:0] patrol_config = '0;
+  logic [Partitions-1:0] patrol_valid;
+  logic [Partitions-1:0] patrol_ready = '0;
+  channel_t [Partitions-1:0] patrol_channel;
+  nand_address_t [Partitions-1:0] patrol_address;
+  logic [Partitions-1:0] patrol_request = '0;
+  cost_t [Partitions-1:0] patrol_cost = '0;
+  logic [Partitions-1:0] patrol_grant;
   logic take_valid = 1'b0;
   partition_t take_partition = '0;
   logic refund_valid = 1'b0;
@@ -61,7 +64,8 @@ module tb_pgh_scrub;
   logic apply_mismatch;
 
   pgh_scrub #(
-      .NumRams(NumRams)
+      .Partitions(Partitions),
+      .NumRams   (NumRams)
   ) dut (
       .clk_i                    (clk),
       .rst_ni                   (rst_n),
@@ -226,7 +230,7 @@ module tb_pgh_scrub;
         else refresh_keys.push_back(key);
       end
       if (cycle % BudgetWindow == 4) begin
-        for (int p = 0; p < NumPartitions; p++)
+        for (int p = 0; p < Partitions; p++)
           if (patrol_config[p].enable && patrol_config[p].budget != '0 &&
               int'(dut.balance[p]) > int'(patrol_config[p].budget))
             budget_cover.sample(0);
@@ -506,7 +510,7 @@ module tb_pgh_scrub;
           budget: BudgetWidth'(budget)
       };
     end
-    $display("patrol settings loaded, starting the event stream");
+    $display("patrol settings of %0d partitions loaded, starting the event stream", Partitions);
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;

@@ -21,8 +21,18 @@ def mask(bits):
     return sum(1 << p for p, bit in enumerate(bits) if bit)
 
 
-def settings(rng, kind):
-    """Quotas and reserves of one block, with the reserves within 16 and each quota."""
+def fit(reserve, buffers):
+    """Cut the reserves in partition order to a smaller pool."""
+    left = buffers
+    granted = []
+    for r in reserve:
+        granted.append(min(r, left))
+        left -= granted[-1]
+    return granted
+
+
+def settings(rng, kind, buffers):
+    """Quotas and reserves of one block, with the reserves within the pool and each quota."""
     if kind == "tight":
         reserve = [0, 3, 3, 2, 2, 2, 2, 2]
         quota = [1, 4, 4, 3, 3, 3, 3, 3]
@@ -31,13 +41,13 @@ def settings(rng, kind):
         quota = [6] * NUM_PARTITIONS
     else:
         reserve = []
-        left = NUM_BUFFERS
+        left = buffers
         for _ in range(NUM_PARTITIONS):
             r = rng.randint(0, min(3, left))
             reserve.append(r)
             left -= r
-        quota = [max(r, rng.randint(1, NUM_BUFFERS)) for r in reserve]
-    return quota, reserve
+        quota = [max(r, rng.randint(1, buffers)) for r in reserve]
+    return quota, fit(reserve, buffers)
 
 
 def write_block(rng, pool, lines, cycles, draining_from):
@@ -89,17 +99,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/llr/quota_vectors.txt")
     parser.add_argument("--seed", type=int, default=27)
+    parser.add_argument("--buffers", type=int, default=NUM_BUFFERS)
     args = parser.parse_args()
     rng = random.Random(args.seed)
     lines = []
     blocks = ["random", "oversubscribed", "tight", "random", "oversubscribed", "random"]
     for kind in blocks:
-        quota, reserve = settings(rng, kind)
-        pool = BufferPool(quota, reserve)
+        quota, reserve = settings(rng, kind, args.buffers)
+        pool = BufferPool(quota, reserve, buffers=args.buffers)
         lines.append("settings " + " ".join(str(v) for v in quota + reserve))
         before = len(lines)
         write_block(rng, pool, lines, 20_000, 3_000)
-        assert not any(pool.claimed) and pool.free == NUM_BUFFERS, "block did not drain"
+        assert not any(pool.claimed) and pool.free == args.buffers, "block did not drain"
         print(f"write_quota_vectors: {kind} block, {len(lines) - before} cycles, "
               f"quotas {quota}, reserves {reserve}")
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)

@@ -3,7 +3,8 @@
 module pgh_llr
   import pgh_pkg::*;
 #(
-    parameter int unsigned Lanes = Circulant
+    parameter int unsigned Lanes   = Circulant,
+    parameter int unsigned Buffers = NumBuffers
 ) (
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
@@ -41,6 +42,13 @@ module pgh_llr
   `include "pgh_assert.svh"
 
   localparam int unsigned NumPlanes = NumLlrPlanes;
+  localparam int unsigned BufferBits = $clog2(Buffers);
+  localparam int unsigned Rams = Buffers * NumPlanes;
+
+  // Check the buffer count
+  if (Buffers < 2 || Buffers > NumBuffers || Buffers != 2 ** BufferBits) begin : gen_bad_size
+    $error("pgh_llr: the buffer count must be a power of two from 2 to NumBuffers");
+  end
 
   typedef struct packed {
     logic    valid;
@@ -53,22 +61,22 @@ module pgh_llr
   logic [NumChannels-1:0][Lanes-1:0] write_data_q;
   logic write_mismatch, quota_mismatch;
 
-  logic [NumBuffers-1:0][NumPlanes-1:0] ram_request, ram_write, ram_init_done;
-  logic [NumBuffers-1:0][NumPlanes-1:0] ram_uncorrectable, ram_read_valid;
-  logic [NumLlrRams-1:0] ram_mismatch;
-  logic [NumBuffers-1:0][NumPlanes-1:0][Lanes-1:0] ram_write_data, ram_read_data;
-  column_t [NumBuffers-1:0][NumPlanes-1:0] ram_address;
-  logic [NumBuffers-1:0][NumPlanes-1:0][NumChannels-1:0] writer;
-  logic [NumBuffers-1:0][NumEngines-1:0] reader;
-  logic [NumBuffers-1:0][Lanes-1:0] plane0_data, plane1_data;
-  logic [NumBuffers-1:0] plane0_valid, read_uncorrectable;
+  logic [Buffers-1:0][NumPlanes-1:0] ram_request, ram_write, ram_init_done;
+  logic [Buffers-1:0][NumPlanes-1:0] ram_uncorrectable, ram_read_valid;
+  logic [Rams-1:0] ram_mismatch;
+  logic [Buffers-1:0][NumPlanes-1:0][Lanes-1:0] ram_write_data, ram_read_data;
+  column_t [Buffers-1:0][NumPlanes-1:0] ram_address;
+  logic [Buffers-1:0][NumPlanes-1:0][NumChannels-1:0] writer;
+  logic [Buffers-1:0][NumEngines-1:0] reader;
+  logic [Buffers-1:0][Lanes-1:0] plane0_data, plane1_data;
+  logic [Buffers-1:0] plane0_valid, read_uncorrectable;
 
   logic [NumEngines-1:0] loader_idle, loader_active, loader_read, loader_soft;
   logic [NumEngines-1:0] loader_release, loader_start, loader_mismatch;
   buffer_t [NumEngines-1:0] loader_buffer;
   column_t [NumEngines-1:0] loader_column;
 
-  logic [NumBuffers-1:0] release_mask, free, loading;
+  logic [Buffers-1:0] release_mask, free, loading;
   logic [NumPartitions-1:0][QuotaWidth-1:0] quota, reserve;
   logic ready;
 
@@ -112,7 +120,7 @@ module pgh_llr
     ram_write_data = '0;
     writer = '0;
     reader = '0;
-    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
       for (int plane = 0; plane < NumPlanes; plane++) begin
         for (int channel = 0; channel < NumChannels; channel++) begin
           if (write_q[channel].valid && write_q[channel].buffer == buffer_t'(buffer) &&
@@ -138,7 +146,7 @@ module pgh_llr
     end
   end
 
-  for (genvar buffer = 0; buffer < NumBuffers; buffer++) begin : g_buffer
+  for (genvar buffer = 0; buffer < Buffers; buffer++) begin : g_buffer
     for (genvar plane = 0; plane < NumPlanes; plane++) begin : g_plane
       pgh_ram_1p #(
           .Width       (Lanes),
@@ -175,6 +183,11 @@ module pgh_llr
     `PGH_ASSERT(ReadOrWrite_A, !((|reader[buffer]) && (|ram_write[buffer])))
   end
 
+  // Tie off the events of the buffers left out
+  if (Rams < NumLlrRams) begin : g_absent
+    assign ram_event_o[NumLlrRams-1:Rams] = '0;
+  end
+
   // Take load commands for idle engine ports
   assign ready = &ram_init_done;
   assign load_ready_o = ready && loader_idle[load_i.engine];
@@ -184,7 +197,8 @@ module pgh_llr
         (load_i.engine == engine_t'(engine));
 
     pgh_llr_load #(
-        .Lanes(Lanes)
+        .Lanes  (Lanes),
+        .Buffers(Buffers)
     ) u_load (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -219,14 +233,14 @@ module pgh_llr
     release_mask = '0;
     loading = '0;
     if (release_valid_i) begin
-      release_mask[release_buffer_i] = 1'b1;
+      release_mask[release_buffer_i[BufferBits-1:0]] = 1'b1;
     end
     for (int engine = 0; engine < NumEngines; engine++) begin
       if (loader_release[engine]) begin
-        release_mask[loader_buffer[engine]] = 1'b1;
+        release_mask[loader_buffer[engine][BufferBits-1:0]] = 1'b1;
       end
       if (loader_active[engine]) begin
-        loading[loader_buffer[engine]] = 1'b1;
+        loading[loader_buffer[engine][BufferBits-1:0]] = 1'b1;
       end
     end
   end
@@ -239,7 +253,9 @@ module pgh_llr
     end
   end
 
-  pgh_llr_quota u_quota (
+  pgh_llr_quota #(
+      .Buffers(Buffers)
+  ) u_quota (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .enable_i           (ready),
@@ -267,13 +283,21 @@ module pgh_llr
 
   // Ownership rules
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_check
-    `PGH_ASSERT(WriteHeld_A, write_valid_i[channel] |-> !free[write_i[channel].buffer])
-    `PGH_ASSERT(WriteNotLoading_A, write_valid_i[channel] |-> !loading[write_i[channel].buffer])
+    `PGH_ASSERT(WriteBufferExists_A,
+                write_valid_i[channel] |->
+                    (BufferWidth + 1)'(write_i[channel].buffer) < (BufferWidth + 1)'(Buffers))
+    `PGH_ASSERT(WriteHeld_A,
+                write_valid_i[channel] |-> !free[write_i[channel].buffer[BufferBits-1:0]])
+    `PGH_ASSERT(WriteNotLoading_A,
+                write_valid_i[channel] |-> !loading[write_i[channel].buffer[BufferBits-1:0]])
     `PGH_ASSERT(WriteColumnInRange_A,
                 write_valid_i[channel] |-> write_i[channel].column < column_t'(NumColumns))
   end
 
-  `PGH_ASSERT(ReleaseNotLoading_A, release_valid_i |-> !loading[release_buffer_i])
+  `PGH_ASSERT(ReleaseBufferExists_A,
+              release_valid_i |->
+                  (BufferWidth + 1)'(release_buffer_i) < (BufferWidth + 1)'(Buffers))
+  `PGH_ASSERT(ReleaseNotLoading_A, release_valid_i |-> !loading[release_buffer_i[BufferBits-1:0]])
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_exclusive
     for (genvar other = engine + 1; other < NumEngines; other++) begin : g_other
       `PGH_ASSERT(DistinctLoads_A,
@@ -282,8 +306,11 @@ module pgh_llr
     end
   end
 
-  `PGH_ASSERT(LoadHeld_A, (load_valid_i && load_ready_o) |-> !free[load_i.buffer])
-  `PGH_ASSERT(LoadNotLoading_A, (load_valid_i && load_ready_o) |-> !loading[load_i.buffer])
+  `PGH_ASSERT(LoadBufferExists_A,
+              load_valid_i |-> (BufferWidth + 1)'(load_i.buffer) < (BufferWidth + 1)'(Buffers))
+  `PGH_ASSERT(LoadHeld_A, (load_valid_i && load_ready_o) |-> !free[load_i.buffer[BufferBits-1:0]])
+  `PGH_ASSERT(LoadNotLoading_A,
+              (load_valid_i && load_ready_o) |-> !loading[load_i.buffer[BufferBits-1:0]])
   `PGH_ASSERT(LoadStep_A, load_valid_i |-> load_i.job.step < step_t'(NumSteps))
   `PGH_ASSERT_STABLE(LoadCommandStable_A, load_valid_i, load_ready_o, load_i)
 

@@ -3,7 +3,8 @@
 module pgh_llr_load
   import pgh_pkg::*;
 #(
-    parameter int unsigned Lanes = Circulant
+    parameter int unsigned Lanes   = Circulant,
+    parameter int unsigned Buffers = NumBuffers
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -17,10 +18,10 @@ module pgh_llr_load
     output logic                                        read_o,
     output logic                                        read_soft_o,
     output column_t                                     column_o,
-    input  logic        [    NumBuffers-1:0][Lanes-1:0] plane0_i,
-    input  logic        [    NumBuffers-1:0][Lanes-1:0] plane1_i,
-    input  logic        [    NumBuffers-1:0]            read_valid_i,
-    input  logic        [    NumBuffers-1:0]            uncorrectable_i,
+    input  logic        [       Buffers-1:0][Lanes-1:0] plane0_i,
+    input  logic        [       Buffers-1:0][Lanes-1:0] plane1_i,
+    input  logic        [       Buffers-1:0]            read_valid_i,
+    input  logic        [       Buffers-1:0]            uncorrectable_i,
     output logic                                        load_valid_o,
     input  logic                                        load_ready_i,
     output logic                                        load_first_o,
@@ -39,6 +40,7 @@ module pgh_llr_load
   localparam int unsigned FlightWidth = 2;
   localparam column_t LastColumn = column_t'(NumColumns - 1);
   localparam column_t EndColumn = column_t'(NumColumns);
+  localparam int unsigned BufferBits = $clog2(Buffers);
 
   typedef struct packed {
     logic                   active;
@@ -74,12 +76,14 @@ module pgh_llr_load
   logic push, push_ready, pop;
   logic [FifoCountWidth-1:0] fifo_count;
   logic issue;
+  logic [BufferBits-1:0] selected;
 
   // Issue column reads while the FIFO has room for them
   assign issue = control_q.active && (control_q.column != EndColumn) &&
       ((FifoCountWidth'(control_q.in_flight) + fifo_count) < FifoCountWidth'(FifoDepth));
   assign push = control_q.data_valid;
   assign pop = load_valid_o && load_ready_i;
+  assign selected = control_q.buffer[BufferBits-1:0];
 
   always_comb begin
     control_d = control_q;
@@ -91,7 +95,7 @@ module pgh_llr_load
     control_d.data_valid = control_q.read_valid;
     control_d.data_first = control_q.read_first;
     control_d.data_last = control_q.read_last;
-    control_d.data_error = control_q.read_valid && uncorrectable_i[control_q.buffer];
+    control_d.data_error = control_q.read_valid && uncorrectable_i[selected];
     control_d.in_flight = control_q.in_flight + FlightWidth'(issue) - FlightWidth'(push);
     if (issue) begin
       control_d.column = control_q.column + column_t'(1);
@@ -137,8 +141,8 @@ module pgh_llr_load
         lut_q <= lut_i;
       end
       if (control_q.read_valid) begin
-        plane0_q <= plane0_i[control_q.buffer];
-        plane1_q <= control_q.soft_step ? plane1_i[control_q.buffer] : '0;
+        plane0_q <= plane0_i[selected];
+        plane1_q <= control_q.soft_step ? plane1_i[selected] : '0;
       end
     end
   end
@@ -194,7 +198,7 @@ module pgh_llr_load
   // Stream rules
   `PGH_ASSERT(StartIdle_A, start_i |-> !control_q.active)
   `PGH_ASSERT(PushRoom_A, push |-> push_ready)
-  `PGH_ASSERT(ReadReturned_A, control_q.read_valid |-> read_valid_i[control_q.buffer])
+  `PGH_ASSERT(ReadReturned_A, control_q.read_valid |-> read_valid_i[selected])
   `PGH_ASSERT(StreamWhileActive_A, load_valid_o |-> control_q.active)
   `PGH_ASSERT(ColumnInRange_A, issue |-> control_q.column < column_t'(NumColumns))
   `PGH_ASSERT_STABLE(LoadStable_A, load_valid_o, load_ready_i, {

@@ -2,7 +2,9 @@
 
 module pgh_llr_quota
   import pgh_pkg::*;
-(
+#(
+    parameter int unsigned Buffers = NumBuffers
+) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  logic                                           enable_i,
@@ -17,8 +19,8 @@ module pgh_llr_quota
     input  logic                                           bind_valid_i,
     input  partition_t                                     bind_partition_i,
     output buffer_t                                        bind_buffer_o,
-    input  logic       [   NumBuffers-1:0]                 release_i,
-    output logic       [   NumBuffers-1:0]                 free_o,
+    input  logic       [      Buffers-1:0]                 release_i,
+    output logic       [      Buffers-1:0]                 free_o,
     output logic       [NumPartitions-1:0][QuotaWidth-1:0] claimed_o,
     output logic       [NumPartitions-1:0][QuotaWidth-1:0] held_o,
     output logic       [    BufferWidth:0]                 free_count_o,
@@ -28,10 +30,11 @@ module pgh_llr_quota
   `include "pgh_assert.svh"
 
   localparam int unsigned NeedWidth = QuotaWidth + PartitionWidth;
+  localparam int unsigned BufferBits = $clog2(Buffers);
 
   typedef struct packed {
-    logic [NumBuffers-1:0]                    free;
-    partition_t [NumBuffers-1:0]              owner;
+    logic [Buffers-1:0]                       free;
+    partition_t [Buffers-1:0]                 owner;
     logic [NumPartitions-1:0][QuotaWidth-1:0] claimed;
     logic [NumPartitions-1:0][QuotaWidth-1:0] held;
     logic [NumPartitions-1:0][QuotaWidth-1:0] reserve;
@@ -44,10 +47,11 @@ module pgh_llr_quota
       claimed: '0,
       held: '0,
       reserve: '0,
-      free_count: (BufferWidth + 1)'(NumBuffers)
+      free_count: (BufferWidth + 1)'(Buffers)
   };
 
   state_t state_d, state_q;
+  logic [NumPartitions-1:0][QuotaWidth-1:0] reserve;
   logic [NumPartitions-1:0][QuotaWidth-1:0] shortfall;
   logic [NeedWidth-1:0] total_shortfall;
   logic [NeedWidth-1:0] reserve_total;
@@ -63,6 +67,25 @@ module pgh_llr_quota
   logic found;
   logic claim;
   logic bind_take;
+  logic [BufferBits-1:0] bind_index;
+
+  // Grant the reserves in partition order while the pool lasts
+  // Only a reduced pool needs this, because the register file already refuses reserves that add
+  // up to more than the package's buffer count. A raised reserve that the pool can never cover
+  // would never be taken and would stop binds for good.
+  if (Buffers < NumBuffers) begin : g_pool_limit
+    always_comb begin
+      logic [NeedWidth-1:0] left;
+      left = NeedWidth'(Buffers);
+      for (int partition = 0; partition < NumPartitions; partition++) begin
+        reserve[partition] = (NeedWidth'(reserve_i[partition]) < left) ?
+            reserve_i[partition] : QuotaWidth'(left);
+        left = left - NeedWidth'(reserve[partition]);
+      end
+    end
+  end else begin : g_pool_full
+    assign reserve = reserve_i;
+  end
 
   // Count buffers still owed to each reserve in force
   always_comb begin
@@ -82,11 +105,11 @@ module pgh_llr_quota
     raise = 1'b0;
     new_total_shortfall = '0;
     for (int partition = 0; partition < NumPartitions; partition++) begin
-      lowered[partition] = (reserve_i[partition] < state_q.reserve[partition]) ?
-          reserve_i[partition] : state_q.reserve[partition];
-      raise = raise || reserve_i[partition] > state_q.reserve[partition];
-      new_shortfall[partition] = (reserve_i[partition] > state_q.held[partition]) ?
-          reserve_i[partition] - state_q.held[partition] : '0;
+      lowered[partition] = (reserve[partition] < state_q.reserve[partition]) ?
+          reserve[partition] : state_q.reserve[partition];
+      raise = raise || reserve[partition] > state_q.reserve[partition];
+      new_shortfall[partition] = (reserve[partition] > state_q.held[partition]) ?
+          reserve[partition] - state_q.held[partition] : '0;
       new_total_shortfall = new_total_shortfall + NeedWidth'(new_shortfall[partition]);
       hold_back[partition] = state_q.held[partition] >= lowered[partition];
     end
@@ -100,13 +123,13 @@ module pgh_llr_quota
   always_comb begin
     reserve_total = '0;
     for (int partition = 0; partition < NumPartitions; partition++) begin
-      reserve_total = reserve_total + NeedWidth'(reserve_i[partition]);
+      reserve_total = reserve_total + NeedWidth'(reserve[partition]);
     end
     for (int partition = 0; partition < NumPartitions; partition++) begin
-      if (reserve_total - NeedWidth'(reserve_i[partition]) >= NeedWidth'(NumBuffers)) begin
+      if (reserve_total - NeedWidth'(reserve[partition]) >= NeedWidth'(Buffers)) begin
         room[partition] = '0;
       end else begin
-        room[partition] = NeedWidth'(NumBuffers) - reserve_total + NeedWidth'(reserve_i[partition]);
+        room[partition] = NeedWidth'(Buffers) - reserve_total + NeedWidth'(reserve[partition]);
       end
     end
   end
@@ -131,7 +154,7 @@ module pgh_llr_quota
   always_comb begin
     found = 1'b0;
     bind_buffer_o = '0;
-    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
       if (!found && state_q.free[buffer]) begin
         found = 1'b1;
         bind_buffer_o = buffer_t'(buffer);
@@ -142,12 +165,12 @@ module pgh_llr_quota
   // Count releases per partition
   // The counts use an adder tree, because a chain of one increment per buffer sat between the
   // loader control and the held counts.
-  function automatic logic [BufferWidth:0] count_ones(input logic [NumBuffers-1:0] bits);
-    logic [NumBuffers-1:0][BufferWidth:0] level;
-    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+  function automatic logic [BufferWidth:0] count_ones(input logic [Buffers-1:0] bits);
+    logic [Buffers-1:0][BufferWidth:0] level;
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
       level[buffer] = (BufferWidth + 1)'(bits[buffer]);
     end
-    for (int width = NumBuffers / 2; width >= 1; width = width / 2) begin
+    for (int width = Buffers / 2; width >= 1; width = width / 2) begin
       for (int buffer = 0; buffer < width; buffer++) begin
         level[buffer] = level[2*buffer] + level[2*buffer+1];
       end
@@ -157,8 +180,8 @@ module pgh_llr_quota
 
   always_comb begin
     for (int partition = 0; partition < NumPartitions; partition++) begin
-      logic [NumBuffers-1:0] owned;
-      for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      logic [Buffers-1:0] owned;
+      for (int buffer = 0; buffer < Buffers; buffer++) begin
         owned[buffer] = state_q.owner[buffer] == partition_t'(partition);
       end
       released[partition] = QuotaWidth'(count_ones(release_i & owned));
@@ -169,6 +192,7 @@ module pgh_llr_quota
   // Update the free list and the claimed and held counts
   assign claim = claim_valid_i && can_claim_o[claim_partition_i];
   assign bind_take = bind_valid_i && can_bind_o[bind_partition_i];
+  assign bind_index = bind_buffer_o[BufferBits-1:0];
 
   always_comb begin
     state_d = state_q;
@@ -178,7 +202,7 @@ module pgh_llr_quota
       state_d.held[partition] = state_q.held[partition] - released[partition];
     end
     state_d.free_count = state_q.free_count + released_total;
-    state_d.reserve = adopt ? reserve_i : lowered;
+    state_d.reserve = adopt ? reserve : lowered;
     if (claim) begin
       state_d.claimed[claim_partition_i] = state_d.claimed[claim_partition_i] + QuotaWidth'(1);
     end
@@ -186,8 +210,8 @@ module pgh_llr_quota
       state_d.claimed[cancel_partition_i] = state_d.claimed[cancel_partition_i] - QuotaWidth'(1);
     end
     if (bind_take) begin
-      state_d.free[bind_buffer_o] = 1'b0;
-      state_d.owner[bind_buffer_o] = bind_partition_i;
+      state_d.free[bind_index] = 1'b0;
+      state_d.owner[bind_index] = bind_partition_i;
       state_d.held[bind_partition_i] = state_d.held[bind_partition_i] + QuotaWidth'(1);
       state_d.free_count = state_d.free_count - (BufferWidth + 1)'(1);
     end
@@ -210,7 +234,7 @@ module pgh_llr_quota
   assign free_count_o = state_q.free_count;
 
   // Claim, bind and release rules
-  if ((NumBuffers & (NumBuffers - 1)) != 0) begin : gen_buffers_power_of_two
+  if ((Buffers & (Buffers - 1)) != 0) begin : gen_buffers_power_of_two
     $error("the release count tree needs a power-of-two buffer count");
   end
 

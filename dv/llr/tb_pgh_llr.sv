@@ -2,7 +2,10 @@
 
 module tb_pgh_llr
   import pgh_pkg::*;
-;
+#(
+    parameter int unsigned Buffers = NumBuffers,
+    parameter int unsigned Lanes   = Circulant
+);
 
   localparam int unsigned WatchdogCycles = 300_000;
   localparam int unsigned InitLimit = 400;
@@ -49,7 +52,7 @@ module tb_pgh_llr
   logic [NumEngines-1:0] engine_first;
   logic [NumEngines-1:0] engine_last;
   decode_job_t [NumEngines-1:0] engine_job;
-  logic [NumEngines-1:0][Circulant*LlrWidth-1:0] engine_llr;
+  logic [NumEngines-1:0][Lanes*LlrWidth-1:0] engine_llr;
   logic [NumEngines-1:0] engine_error;
   logic [NumPartitions-1:0][QuotaWidth-1:0] claimed;
   logic [NumPartitions-1:0][QuotaWidth-1:0] held;
@@ -59,7 +62,10 @@ module tb_pgh_llr
   ram_event_t [NumLlrRams-1:0] ram_event;
   logic tmr_mismatch;
 
-  pgh_llr dut (
+  pgh_llr #(
+      .Lanes  (Lanes),
+      .Buffers(Buffers)
+  ) dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .config_i           (config_value),
@@ -109,14 +115,14 @@ module tb_pgh_llr
   longint unsigned cycle = 0;
 
   // Reference state
-  buffer_state_e state[NumBuffers];
-  partition_t owner[NumBuffers];
-  step_t planned_step[NumBuffers];
-  int writer[NumBuffers];
-  int next_column[NumBuffers];
-  bit corrupt[NumBuffers];
-  logic [Circulant-1:0] plane0[NumBuffers][NumColumns];
-  logic [Circulant-1:0] plane1[NumBuffers][NumColumns];
+  buffer_state_e state[Buffers];
+  partition_t owner[Buffers];
+  step_t planned_step[Buffers];
+  int writer[Buffers];
+  int next_column[Buffers];
+  bit corrupt[Buffers];
+  logic [Circulant-1:0] plane0[Buffers][NumColumns];
+  logic [Circulant-1:0] plane1[Buffers][NumColumns];
   int claimed_model[NumPartitions];
   int held_model[NumPartitions];
   buffer_t queued[$];
@@ -178,24 +184,36 @@ module tb_pgh_llr
   // Quota and reserve rules of the specification
   // A read counts in the quota from its claim, and a buffer in the reserves from its binding.
   // Claims stop at the buffers the partition could bind with every other reserve held.
+  // A pool smaller than the package's takes the reserves in partition order while it lasts.
+  function automatic int reserve_in_force(input int partition);
+    int left = int'(Buffers);
+    int granted = 0;
+    for (int index = 0; index <= partition; index++) begin
+      granted = int'(config_value[index].reserve);
+      if (granted > left) granted = left;
+      left -= granted;
+    end
+    return granted;
+  endfunction
+
   function automatic bit model_can_claim(input int partition);
     int others = 0;
     for (int other = 0; other < NumPartitions; other++) begin
-      if (other != partition) others += int'(config_value[other].reserve);
+      if (other != partition) others += reserve_in_force(other);
     end
     return claimed_model[partition] < int'(config_value[partition].quota) &&
-        claimed_model[partition] < int'(NumBuffers) - others;
+        claimed_model[partition] < int'(Buffers) - others;
   endfunction
 
   function automatic bit model_can_bind(input int partition);
     int free_buffers = 0;
     int owed = 0;
-    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
       if (state[buffer] == BufferFree) free_buffers++;
     end
     for (int other = 0; other < NumPartitions; other++) begin
-      if (other != partition && int'(config_value[other].reserve) > held_model[other]) begin
-        owed += int'(config_value[other].reserve) - held_model[other];
+      if (other != partition && reserve_in_force(other) > held_model[other]) begin
+        owed += reserve_in_force(other) - held_model[other];
       end
     end
     return held_model[partition] < claimed_model[partition] && free_buffers > owed;
@@ -210,9 +228,12 @@ module tb_pgh_llr
     return record.lut[{strong_bit, center}];
   endfunction
 
-  // Pick random settings that keep the reserves within 16 and each quota
+  // Pick settings with the reserves within each quota
+  // Random settings reserve at most one buffer of a smaller pool, so that its claims can still
+  // outrun its buffers. The fixed ones are sized for 16 buffers and go beyond a smaller pool, and
+  // partition 0 then has a quota above it.
   task automatic set_config(input int mode);
-    int reserve_left = NumBuffers;
+    int reserve_left = (Buffers < NumBuffers) ? 1 : NumBuffers;
     for (int partition = 0; partition < NumPartitions; partition++) begin
       config_value[partition] = partition_config_t'('0);
       config_value[partition].enable = 1'b1;
@@ -221,7 +242,7 @@ module tb_pgh_llr
       end
       case (mode)
         0: begin
-          config_value[partition].quota = QuotaWidth'($urandom_range(1, NumBuffers));
+          config_value[partition].quota = QuotaWidth'($urandom_range(1, Buffers));
           config_value[partition].reserve =
               QuotaWidth'($urandom_range(0, (reserve_left < 3) ? reserve_left : 3));
         end
@@ -252,7 +273,7 @@ module tb_pgh_llr
   endtask
 
   task automatic clear_model();
-    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
       state[buffer]   = BufferFree;
       corrupt[buffer] = 1'b0;
     end
@@ -386,8 +407,11 @@ module tb_pgh_llr
     int parallel = 0;
     int free_model = 0;
 
-    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
       if (state[buffer] == BufferFree) free_model++;
+    end
+    for (int ram = Buffers * NumLlrPlanes; ram < NumLlrRams; ram++) begin
+      check(ram_event[ram] == '0, $sformatf("event of absent memory %0d", ram));
     end
     check(free_count == (BufferWidth + 1)'(free_model), $sformatf(
           "free count %0d, expected %0d", free_count, free_model));
@@ -506,14 +530,14 @@ module tb_pgh_llr
           check(engine_error[engine] == expected_error, $sformatf(
                 "engine %0d error flag %0b at column %0d", engine, engine_error[engine], column));
           if (!(record.corrupt && column == CorruptColumn)) begin
-            for (int lane = 0; lane < Circulant; lane++) begin
+            for (int lane = 0; lane < Lanes; lane++) begin
               if (llr_t'(engine_llr[engine][lane*LlrWidth+:LlrWidth]) != expected_llr(
                       record, column, lane
                   )) begin
                 mismatches++;
               end
             end
-            lanes_checked += Circulant;
+            lanes_checked += Lanes;
             check(mismatches == 0, $sformatf(
                   "engine %0d column %0d step %0d: %0d lanes wrong",
                   engine,
@@ -559,7 +583,7 @@ module tb_pgh_llr
       run_cycles(1);
       guard++;
       busy = 0;
-      for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      for (int buffer = 0; buffer < Buffers; buffer++) begin
         if (state[buffer] != BufferFree) busy = 1;
       end
       for (int partition = 0; partition < NumPartitions; partition++) begin

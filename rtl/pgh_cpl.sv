@@ -3,12 +3,14 @@
 module pgh_cpl
   import pgh_pkg::*;
   import pgh_cpl_pkg::*;
-(
+#(
+    parameter int unsigned Partitions = NumPartitions
+) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
-    input  partition_config_t [NumPartitions-1:0]             config_i,
-    input  completion_ring_t  [NumPartitions-1:0]             completion_ring_i,
-    input  logic              [NumPartitions-1:0]             completion_resume_i,
+    input  partition_config_t [Partitions-1:0]                config_i,
+    input  completion_ring_t  [Partitions-1:0]                completion_ring_i,
+    input  logic              [Partitions-1:0]                completion_resume_i,
     // slots from the ladder
     input  logic                                              open_valid_i,
     output logic                                              open_ready_o,
@@ -42,9 +44,9 @@ module pgh_cpl
     // retirement
     output logic                                              retire_valid_o,
     output context_t                                          retire_context_o,
-    output logic              [NumPartitions-1:0][15:0]       completion_producer_o,
-    output logic              [NumPartitions-1:0]             completion_written_o,
-    output logic              [NumPartitions-1:0]             completion_error_o,
+    output logic              [Partitions-1:0][15:0]          completion_producer_o,
+    output logic              [Partitions-1:0]                completion_written_o,
+    output logic              [Partitions-1:0]                completion_error_o,
     output logic                                              idle_o,
     // memory protection
     input  logic                                              scrub_step_i,
@@ -55,9 +57,15 @@ module pgh_cpl
   `include "pgh_assert.svh"
 
   localparam int unsigned NumBurstSources = NumBch + 1;
-  localparam int unsigned NumLookups = NumBurstSources + NumPartitions;
+  localparam int unsigned Sources = NumBurstSources + Partitions;
+  localparam int unsigned NumLookups = NumBurstSources + Partitions;
   localparam int unsigned LookupWidth = $clog2(NumLookups);
   localparam int unsigned FillDepth = 4;
+
+  // Check the unit size
+  if (Partitions < 1 || Partitions > NumPartitions) begin : gen_bad_size
+    $error("pgh_cpl: unsupported partition count");
+  end
 
   typedef struct packed {
     logic valid;
@@ -124,13 +132,13 @@ module pgh_cpl
   logic [$clog2(FillDepth+1)-1:0] fill_count;
 
   // Writer
-  logic [NumSources-1:0] burst_valid;
-  logic [NumSources-1:0] burst_grant;
-  burst_t [NumSources-1:0] burst;
-  logic [NumSources-1:0] beat_valid;
-  logic [NumSources-1:0] beat_ready;
-  logic [NumSources-1:0][AxiDataWidth-1:0] beat_data;
-  logic [NumSources-1:0] sector_done;
+  logic [Sources-1:0] burst_valid;
+  logic [Sources-1:0] burst_grant;
+  burst_t [Sources-1:0] burst;
+  logic [Sources-1:0] beat_valid;
+  logic [Sources-1:0] beat_ready;
+  logic [Sources-1:0][AxiDataWidth-1:0] beat_data;
+  logic [Sources-1:0] sector_done;
   logic response_valid;
   response_t response;
   logic response_error;
@@ -138,19 +146,19 @@ module pgh_cpl
   logic writer_mismatch;
 
   // Retirement
-  context_t [NumPartitions-1:0] head_context;
-  slot_flags_t [NumPartitions-1:0] head_flags;
-  logic [NumPartitions-1:0] record_response;
-  logic [NumPartitions-1:0] host_retire;
-  logic [NumPartitions-1:0] written;
-  logic [NumPartitions-1:0] record_error;
-  logic [NumPartitions-1:0] retire_idle;
-  logic [NumPartitions-1:0] retire_mismatch;
-  logic [NumPartitions-1:0] patrol_ready;
+  context_t [Partitions-1:0] head_context;
+  slot_flags_t [Partitions-1:0] head_flags;
+  logic [Partitions-1:0] record_response;
+  logic [Partitions-1:0] host_retire;
+  logic [Partitions-1:0] written;
+  logic [Partitions-1:0] record_error;
+  logic [Partitions-1:0] retire_idle;
+  logic [Partitions-1:0] retire_mismatch;
+  logic [Partitions-1:0] patrol_ready;
   retire_out_t retire_d, retire_q;
   logic retire_mismatch_out;
-  logic [NumPartitions-1:0] written_q;
-  logic [NumPartitions-1:0] error_q;
+  logic [Partitions-1:0] written_q;
+  logic [Partitions-1:0] error_q;
   logic events_mismatch;
 
   logic open_handshake;
@@ -230,8 +238,8 @@ module pgh_cpl
 
   // Record sources take no stream handshake
   logic unused_outputs;
-  assign unused_outputs = ^{beat_ready[NumSources-1:NumBch],
-                            sector_done[NumSources-1:NumBurstSources]};
+  assign unused_outputs = ^{beat_ready[Sources-1:NumBch],
+                            sector_done[Sources-1:NumBurstSources]};
 
   // Grant one slot lookup per cycle round-robin
   always_comb begin
@@ -359,11 +367,13 @@ module pgh_cpl
   end
 
   // Write bursts, data and records
-  for (genvar p = 0; p < NumPartitions; p++) begin : gen_record_source
+  for (genvar p = 0; p < Partitions; p++) begin : gen_record_source
     assign beat_valid[RecordSource+p] = 1'b1;
   end
 
-  pgh_cpl_writer u_writer (
+  pgh_cpl_writer #(
+      .Sources(Sources)
+  ) u_writer (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .burst_valid_i   (burst_valid),
@@ -397,7 +407,7 @@ module pgh_cpl
   );
 
   // Retire each partition in ring order
-  for (genvar p = 0; p < NumPartitions; p++) begin : gen_retire
+  for (genvar p = 0; p < Partitions; p++) begin : gen_retire
     assign head_flags[p] = flags_q[head_context[p]];
     assign record_response[p] = response_valid && response.record &&
         (response.partition == partition_t'(p));
@@ -440,13 +450,13 @@ module pgh_cpl
   // Pick one retirement per cycle, host records first
   always_comb begin
     retire_d = '0;
-    for (int unsigned p = 0; p < NumPartitions; p++) begin
+    for (int unsigned p = 0; p < Partitions; p++) begin
       if (!retire_d.valid && patrol_ready[p]) begin
         retire_d.valid = 1'b1;
         retire_d.context_id = context_t'(NumHostContexts + p);
       end
     end
-    for (int unsigned p = 0; p < NumPartitions; p++) begin
+    for (int unsigned p = 0; p < Partitions; p++) begin
       if (host_retire[p]) begin
         retire_d.valid = 1'b1;
         retire_d.context_id = head_context[p];
@@ -469,7 +479,7 @@ module pgh_cpl
 
   // Register the completion events
   pgh_tmr_reg #(
-      .Width(2 * NumPartitions)
+      .Width(2 * Partitions)
   ) u_events (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -539,6 +549,10 @@ module pgh_cpl
   `PGH_ASSERT(OneHostRetirePerCycle, $onehot0(host_retire))
   `PGH_ASSERT(OpenFreeSlot, open_handshake |-> !flags_q[open_i.context_id].finished)
   `PGH_ASSERT(OpenHostSlot, open_handshake |-> (open_i.context_id < context_t'(NumHostContexts)))
+  `PGH_ASSERT(OpenPartitionExists,
+              open_handshake |-> ({1'b0, open_i.partition} < (PartitionWidth + 1)'(Partitions)))
+  `PGH_ASSERT(FinishPatrolExists, finish_handshake |->
+              ({1'b0, finish_i.context_id} < (ContextWidth + 1)'(NumHostContexts + Partitions)))
   `PGH_ASSERT(FinishOnce, finish_handshake |-> !flags_q[finish_i.context_id].finished)
   `PGH_ASSERT(RetireFinished, retire_d.valid |-> flags_q[retire_d.context_id].finished)
   `PGH_ASSERT(RetireOnce, retire_q.valid |-> !flags_q[retire_q.context_id].finished)

@@ -3,18 +3,20 @@
 module pgh_cpl_writer
   import pgh_pkg::*;
   import pgh_cpl_pkg::*;
-(
+#(
+    parameter int unsigned Sources = NumSources
+) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     // burst requests
-    input  logic            [NumSources-1:0]            burst_valid_i,
-    output logic            [NumSources-1:0]            burst_grant_o,
-    input  burst_t          [NumSources-1:0]            burst_i,
+    input  logic            [Sources-1:0]               burst_valid_i,
+    output logic            [Sources-1:0]               burst_grant_o,
+    input  burst_t          [Sources-1:0]               burst_i,
     // data beats
-    input  logic            [NumSources-1:0]            beat_valid_i,
-    output logic            [NumSources-1:0]            beat_ready_o,
-    input  logic            [NumSources-1:0][AxiDataWidth-1:0] beat_data_i,
-    output logic            [NumSources-1:0]            sector_done_o,
+    input  logic            [Sources-1:0]               beat_valid_i,
+    output logic            [Sources-1:0]               beat_ready_o,
+    input  logic            [Sources-1:0][AxiDataWidth-1:0] beat_data_i,
+    output logic            [Sources-1:0]               sector_done_o,
     // AXI4 write channels
     output logic                                        axi_awvalid_o,
     input  logic                                        axi_awready_i,
@@ -56,6 +58,12 @@ module pgh_cpl_writer
   localparam int unsigned OrderCountWidth = $clog2(WriteOrderDepth + 1);
   localparam int unsigned ResponseCountWidth = $clog2(OutstandingBursts + 1);
   localparam int unsigned OutputCountWidth = 2;
+  localparam int unsigned IndexWidth = $clog2(Sources);
+
+  // Check the source count, which the package's source field must hold
+  if (Sources < 2 || Sources > NumSources) begin : gen_bad_size
+    $error("pgh_cpl_writer: unsupported source count");
+  end
 
   address_stage_t address_d, address_q;
   beat_state_t beat_d, beat_q;
@@ -81,21 +89,25 @@ module pgh_cpl_writer
   logic [AxiDataWidth:0] output_word;
   logic [OutputCountWidth-1:0] output_count;
   logic beat_last;
+  logic [IndexWidth-1:0] grant_index;
+  logic [IndexWidth-1:0] head_index;
 
   // Pick the next burst round-robin
   always_comb begin
     grant_valid  = 1'b0;
     grant_source = '0;
-    for (int unsigned offset = 0; offset < NumSources; offset++) begin
+    for (int unsigned offset = 0; offset < Sources; offset++) begin
       int unsigned candidate;
       candidate = int'(beat_q.pointer) + offset;
-      if (candidate >= NumSources) candidate = candidate - NumSources;
+      if (candidate >= Sources) candidate = candidate - Sources;
       if (!grant_valid && burst_valid_i[candidate]) begin
         grant_valid  = 1'b1;
         grant_source = source_t'(candidate);
       end
     end
   end
+
+  assign grant_index = IndexWidth'(grant_source);
 
   // Load the address stage only when both queues can take the burst
   always_comb begin
@@ -105,8 +117,8 @@ module pgh_cpl_writer
     if (!address_q.valid && grant_valid && order_push_ready && response_push_ready) begin
       address_d.valid  = 1'b1;
       address_d.source = grant_source;
-      address_d.burst  = burst_i[grant_source];
-      burst_grant_o[grant_source] = 1'b1;
+      address_d.burst  = burst_i[grant_index];
+      burst_grant_o[grant_index] = 1'b1;
     end
   end
 
@@ -174,22 +186,23 @@ module pgh_cpl_writer
   );
 
   // Move data beats of the oldest burst
+  assign head_index = IndexWidth'(order_head.source);
   assign beat_last = (beat_q.count == order_head.length);
-  assign output_push = order_valid && output_push_ready && beat_valid_i[order_head.source];
+  assign output_push = order_valid && output_push_ready && beat_valid_i[head_index];
   assign order_pop = output_push && beat_last;
 
   always_comb begin
     beat_ready_o  = '0;
     sector_done_o = '0;
-    if (order_valid && output_push_ready) beat_ready_o[order_head.source] = 1'b1;
-    if (order_pop && order_head.sector_last) sector_done_o[order_head.source] = 1'b1;
+    if (order_valid && output_push_ready) beat_ready_o[head_index] = 1'b1;
+    if (order_pop && order_head.sector_last) sector_done_o[head_index] = 1'b1;
   end
 
   always_comb begin
     beat_d = beat_q;
     if (output_push) beat_d.count = beat_last ? '0 : beat_q.count + 1'b1;
     if (burst_grant_o != '0) begin
-      beat_d.pointer = (grant_source == source_t'(NumSources - 1)) ? '0 : grant_source + 1'b1;
+      beat_d.pointer = (grant_source == source_t'(Sources - 1)) ? '0 : grant_source + 1'b1;
     end
   end
 
@@ -213,7 +226,7 @@ module pgh_cpl_writer
       .rst_ni        (rst_ni),
       .push_valid_i  (output_push),
       .push_ready_o  (output_push_ready),
-      .push_data_i   ({beat_last, beat_data_i[order_head.source]}),
+      .push_data_i   ({beat_last, beat_data_i[head_index]}),
       .pop_valid_o   (axi_wvalid_o),
       .pop_ready_i   (axi_wready_i),
       .pop_data_o    (output_word),

@@ -2,9 +2,11 @@
 
 `timescale 1ns / 1ps
 
-module tb_pgh_cpl;
-
+module tb_pgh_cpl
   import pgh_pkg::*;
+#(
+    parameter int unsigned Partitions = NumPartitions
+);
 
   localparam int unsigned Period = 10;
   localparam int unsigned RegionSize = 15;
@@ -14,14 +16,17 @@ module tb_pgh_cpl;
   localparam logic [31:0] RingSpace = 32'h2000_0000;
   localparam logic [31:0] ErrorSectorSpace = 32'h3000_0000;
   localparam logic [31:0] ErrorRingSpace = 32'h4000_0000;
-  localparam int unsigned NumLookups = NumBch + 1 + NumPartitions;
-  localparam int unsigned NumTmrRegisters = 7 + NumBch + 1 + NumPartitions;
+  localparam int unsigned NumLookups = NumBch + 1 + Partitions;
+  localparam int unsigned NumTmrRegisters = 7 + NumBch + 1 + Partitions;
   localparam int unsigned FinishStatusLow = $bits(pgh_cpl_pkg::slot_finish_entry_t) -
       $bits(cpl_status_e);
   localparam int unsigned ScrubPassBound = 131_072;
   localparam int unsigned ScrubPeriod = 16;
   localparam int unsigned ScrubIssues = 150;
   localparam int unsigned UnusedContext = NumContexts - 1;
+
+  // Issue faster per partition in a reduced build, so that the cases see the traffic of a full one
+  localparam int TrafficScale = NumPartitions / Partitions;
 
   // Slot RAMs in event order
   localparam int OpenRam = 0;
@@ -48,12 +53,17 @@ module tb_pgh_cpl;
   localparam int StageFinish = 3;
   localparam int StageRetire = 4;
 
+  // Check the size, because several cases watch a second partition
+  if (Partitions < 2 || Partitions > NumPartitions) begin : gen_bad_size
+    $error("tb_pgh_cpl: unsupported partition count");
+  end
+
   logic clk;
   logic rst_n;
 
-  partition_config_t [NumPartitions-1:0] config_value;
-  completion_ring_t [NumPartitions-1:0] ring_value;
-  logic [NumPartitions-1:0] resume;
+  partition_config_t [Partitions-1:0] config_value;
+  completion_ring_t [Partitions-1:0] ring_value;
+  logic [Partitions-1:0] resume;
   logic open_valid;
   logic open_ready;
   slot_open_t open_payload;
@@ -83,9 +93,9 @@ module tb_pgh_cpl;
   logic [1:0] bresp;
   logic retire_valid;
   context_t retire_context;
-  logic [NumPartitions-1:0][15:0] producer;
-  logic [NumPartitions-1:0] written;
-  logic [NumPartitions-1:0] record_error;
+  logic [Partitions-1:0][15:0] producer;
+  logic [Partitions-1:0] written;
+  logic [Partitions-1:0] record_error;
   logic idle;
   logic ecc_corrected;
   logic ecc_uncorrectable;
@@ -93,7 +103,9 @@ module tb_pgh_cpl;
   logic scrub_step;
   logic tmr_mismatch;
 
-  pgh_cpl dut (
+  pgh_cpl #(
+      .Partitions(Partitions)
+  ) dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
       .config_i             (config_value),
@@ -166,11 +178,11 @@ module tb_pgh_cpl;
   int bus_error_percent;
   int patrol_percent;
   int issue_per_mille;
-  logic [NumPartitions-1:0] partition_active;
-  logic [NumPartitions-1:0] consumer_frozen;
-  logic [NumPartitions-1:0] hold_head;
-  logic [NumPartitions-1:0] ring_error;
-  logic [NumPartitions-1:0] resume_pending;
+  logic [Partitions-1:0] partition_active;
+  logic [Partitions-1:0] consumer_frozen;
+  logic [Partitions-1:0] hold_head;
+  logic [Partitions-1:0] ring_error;
+  logic [Partitions-1:0] resume_pending;
   logic axi_stall;
   int issue_limit;
   int issued;
@@ -204,17 +216,17 @@ module tb_pgh_cpl;
   int open_queue[$];
   int finish_queue[$];
   int stream_queue[NumBch][$];
-  int order_queue[NumPartitions][$];
-  int ring_tail[NumPartitions];
-  int ring_head[NumPartitions];
-  int region_base[NumPartitions];
-  int region_size[NumPartitions];
-  int ring_count[NumPartitions];
-  int patrol_uid[NumPartitions];
-  int records_written[NumPartitions];
-  logic [31:0] record_address[NumPartitions];
-  int consumer[NumPartitions];
-  int ring_log2[NumPartitions];
+  int order_queue[Partitions][$];
+  int ring_tail[Partitions];
+  int ring_head[Partitions];
+  int region_base[Partitions];
+  int region_size[Partitions];
+  int ring_count[Partitions];
+  int patrol_uid[Partitions];
+  int records_written[Partitions];
+  logic [31:0] record_address[Partitions];
+  int consumer[Partitions];
+  int ring_log2[Partitions];
   int retired_total;
   int patrol_retired;
   int erased_seen;
@@ -338,7 +350,7 @@ module tb_pgh_cpl;
       stream_beat[s] = 0;
       stream_taken[s] = 1'b0;
     end
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       order_queue[p].delete();
       ring_tail[p] = 0;
       ring_head[p] = 0;
@@ -369,7 +381,7 @@ module tb_pgh_cpl;
     early_finish_percent = 20;
     bus_error_percent = 4;
     patrol_percent = 3;
-    issue_per_mille = 3;
+    issue_per_mille = 3 * TrafficScale;
     partition_active = '1;
     consumer_frozen = '0;
     hold_head = '0;
@@ -449,7 +461,7 @@ module tb_pgh_cpl;
 
   // Advance the ladder model by one cycle
   task automatic ladder_step();
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       if (partition_active[p] && ring_count[p] < region_size[p] &&
           (issue_limit == 0 || issued < issue_limit) && ($urandom % 1000) < issue_per_mille) begin
         create_host(p);
@@ -536,7 +548,7 @@ module tb_pgh_cpl;
     bvalid = b_presented;
     bid = '0;
     bresp = b_presented ? b_response[0] : 2'b00;
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       ring_value[p].base = ring_base(p);
       ring_value[p].size_log2 = 4'(ring_log2[p]);
       ring_value[p].consumer = 16'(consumer[p]);
@@ -560,7 +572,7 @@ module tb_pgh_cpl;
     logic [31:0] offset;
     if (address[31:28] != RingSpace[31:28] && address[31:28] != ErrorRingSpace[31:28]) return -1;
     p = int'(address[18:16]);
-    if (order_queue[p].size() == 0) return -1;
+    if (p >= Partitions || order_queue[p].size() == 0) return -1;
     index = records_written[p] % (1 << ring_log2[p]);
     offset = 32'(p) * 32'h1_0000 + 32'(index * 16);
     if (address != RingSpace + offset && address != ErrorRingSpace + offset) return -1;
@@ -579,7 +591,7 @@ module tb_pgh_cpl;
   function automatic int region_owner(int c);
     int owner;
     owner = -1;
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       if (c >= region_base[p] && c < region_base[p] + region_size[p] &&
           (owner < 0 || (ring_count[owner] == 0 && ring_count[p] != 0))) begin
         owner = p;
@@ -907,7 +919,7 @@ module tb_pgh_cpl;
       void'(b_bytes.pop_front());
     end
 
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       if (written[p]) check_record(p);
       if (record_error[p]) record_errors_seen++;
       if (written[p] && 16'(records_written[p]) != producer[p]) begin
@@ -922,7 +934,7 @@ module tb_pgh_cpl;
       if (c >= NumHostContexts) begin
         int p;
         p = c - NumHostContexts;
-        if (patrol_uid[p] < 0 || d_stage[patrol_uid[p]] != StageRetire) begin
+        if (p >= Partitions || patrol_uid[p] < 0 || d_stage[patrol_uid[p]] != StageRetire) begin
           fail($sformatf("patrol context %0d retired before its finish", c));
         end else begin
           d_stage.delete(patrol_uid[p]);
@@ -947,7 +959,7 @@ module tb_pgh_cpl;
     end
 
     // Consume records like software does
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       if (!consumer_frozen[p] && consumer[p] < records_written[p] && percent(15)) consumer[p]++;
     end
   endtask
@@ -1017,7 +1029,7 @@ module tb_pgh_cpl;
   endtask
 
   task automatic configure(int log2_entries);
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       config_value[p] = '0;
       config_value[p].enable = 1'b1;
       config_value[p].region_base = context_t'(p * RegionSize);
@@ -1042,7 +1054,7 @@ module tb_pgh_cpl;
   task automatic test_random();
     int errors_before;
     errors_before = errors;
-    $display("random traffic: 8 partitions, backpressure on AW, W and B");
+    $display("random traffic: %0d partitions, backpressure on AW, W and B", Partitions);
     set_defaults();
     issue_limit = 600;
     erased_seen = 0;
@@ -1063,40 +1075,48 @@ module tb_pgh_cpl;
     finish_test("random traffic", errors_before);
   endtask
 
+  // Records of the partitions watched beside the full ring
+  function automatic int witness_records();
+    localparam int Witness = (Partitions > 5) ? 5 : 0;
+    return records_written[0] + ((Witness != 0) ? records_written[Witness] : 0);
+  endfunction
+
   // A full completion ring stops only its own partition
   task automatic test_full_ring();
     int waited;
     int errors_before;
     int earlier_other;
+    localparam int Full = (Partitions > 3) ? 3 : Partitions - 1;
     errors_before = errors;
-    $display("full completion ring on partition 3");
+    $display("full completion ring on partition %0d", Full);
     set_defaults();
     patrol_percent = 0;
-    consumer_frozen[3] = 1'b1;
+    consumer_frozen[Full] = 1'b1;
     issue_per_mille = 6;
     waited = 0;
-    while (records_written[3] - consumer[3] < (1 << ring_log2[3]) && waited < 40000) begin
+    while (records_written[Full] - consumer[Full] < (1 << ring_log2[Full]) && waited < 40000)
+    begin
       run_cycle();
       waited++;
     end
-    $display("  partition 3 ring full after %0d cycles", waited);
+    $display("  partition %0d ring full after %0d cycles", Full, waited);
     run_cycles(1000);
-    earlier_other = records_written[0] + records_written[5];
-    if (records_written[3] - consumer[3] != (1 << ring_log2[3])) begin
-      fail($sformatf("partition 3 holds %0d records, ring has %0d", records_written[3] - consumer[3],
-                     1 << ring_log2[3]));
+    earlier_other = witness_records();
+    if (records_written[Full] - consumer[Full] != (1 << ring_log2[Full])) begin
+      fail($sformatf("partition %0d holds %0d records, ring has %0d", Full,
+                     records_written[Full] - consumer[Full], 1 << ring_log2[Full]));
     end
     run_cycles(3000);
     waited = 0;
-    while (records_written[0] + records_written[5] <= earlier_other && waited < 20000) begin
+    while (witness_records() <= earlier_other && waited < 20000) begin
       run_cycle();
       waited++;
     end
-    if (records_written[0] + records_written[5] <= earlier_other) fail("other partitions stopped");
-    if (records_written[3] - consumer[3] != (1 << ring_log2[3])) fail("full ring overrun");
-    $display("  partition 3 stuck at %0d records, others at %0d", records_written[3],
-             records_written[0] + records_written[5]);
-    consumer_frozen[3] = 1'b0;
+    if (witness_records() <= earlier_other) fail("other partitions stopped");
+    if (records_written[Full] - consumer[Full] != (1 << ring_log2[Full])) fail("full ring overrun");
+    $display("  partition %0d stuck at %0d records, others at %0d", Full, records_written[Full],
+             witness_records());
+    consumer_frozen[Full] = 1'b0;
     partition_active = '0;
     drain(40000, "full ring");
     finish_test("full completion ring", errors_before);
@@ -1110,7 +1130,7 @@ module tb_pgh_cpl;
     $display("write stall with all slots of partition 0 held");
     set_defaults();
     patrol_percent = 0;
-    partition_active = 8'b0000_0011;
+    partition_active = Partitions'(2'b11);
     hold_head[0] = 1'b1;
     issue_per_mille = 30;
     run_cycles(2000);
@@ -1131,42 +1151,46 @@ module tb_pgh_cpl;
     finish_test("write stall with held slots", errors_before);
   endtask
 
-  // Record write error on partition 5
+  // Record write error on one partition
   task automatic test_record_error();
     int waited;
     int errors_before;
     int earlier;
     int stopped_at;
+    localparam int Stopped = (Partitions > 5) ? 5 : Partitions - 1;
+    localparam int Witness = (Partitions > 5) ? 2 : 0;
     errors_before = errors;
-    $display("completion record write error on partition 5");
+    $display("completion record write error on partition %0d", Stopped);
     set_defaults();
     patrol_percent = 0;
     bus_error_percent = 0;
     record_errors_seen = 0;
     run_cycles(1000);
-    ring_error[5] = 1'b1;
+    ring_error[Stopped] = 1'b1;
     waited = 0;
     while (record_errors_seen == 0 && waited < 30000) begin
       run_cycle();
       waited++;
     end
     $display("  first record error after %0d cycles", waited);
-    stopped_at = records_written[5];
+    stopped_at = records_written[Stopped];
     run_cycles(2000);
     if (record_errors_seen != 1) fail($sformatf("%0d record errors reported", record_errors_seen));
-    earlier = records_written[2];
+    earlier = records_written[Witness];
     waited = 0;
-    while (records_written[2] <= earlier && waited < 20000) begin
+    while (records_written[Witness] <= earlier && waited < 20000) begin
       run_cycle();
       waited++;
     end
-    $display("  partition 2 retired a record %0d cycles later", waited);
-    if (records_written[2] <= earlier) fail("partition 2 stopped with partition 5");
-    if (records_written[5] != stopped_at || producer[5] != 16'(stopped_at)) begin
-      fail("partition 5 retired in its error state");
+    $display("  partition %0d retired a record %0d cycles later", Witness, waited);
+    if (records_written[Witness] <= earlier) begin
+      fail($sformatf("partition %0d stopped with partition %0d", Witness, Stopped));
     end
-    ring_error[5] = 1'b0;
-    resume_pending[5] = 1'b1;
+    if (records_written[Stopped] != stopped_at || producer[Stopped] != 16'(stopped_at)) begin
+      fail($sformatf("partition %0d retired in its error state", Stopped));
+    end
+    ring_error[Stopped] = 1'b0;
+    resume_pending[Stopped] = 1'b1;
     partition_active = '0;
     drain(40000, "record error");
     finish_test("completion record write error", errors_before);
@@ -1185,7 +1209,7 @@ module tb_pgh_cpl;
     records_before = retired_total;
     for (int slice = 0; slice < 60; slice++) begin
       run_cycles($urandom_range(10, 60));
-      resume_pending[$urandom_range(NumPartitions - 1)] = 1'b1;
+      resume_pending[$urandom_range(Partitions - 1)] = 1'b1;
       pulses++;
     end
     partition_active = '0;
@@ -1220,7 +1244,7 @@ module tb_pgh_cpl;
     partition_active = '0;
 
     // Offer an open in the very first cycle after reset
-    for (int p = 0; p < NumPartitions; p++) create_host(p);
+    for (int p = 0; p < Partitions; p++) create_host(p);
     uid = open_queue[0];
     for (int c = 0; c < InitCycles - 2; c++) begin
       run_cycle();
@@ -1332,7 +1356,7 @@ module tb_pgh_cpl;
     set_defaults();
     patrol_percent = 0;
     bus_error_percent = 0;
-    issue_per_mille = 5;
+    issue_per_mille = 5 * TrafficScale;
     partition_active[p] = 1'b0;
     upset_expected = 1'b1;
     tmr_cycles = 0;
@@ -1343,7 +1367,7 @@ module tb_pgh_cpl;
   function automatic int other_records(int p);
     int total;
     total = 0;
-    for (int q = 0; q < NumPartitions; q++) if (q != p) total += records_written[q];
+    for (int q = 0; q < Partitions; q++) if (q != p) total += records_written[q];
     return total;
   endfunction
 
@@ -1354,7 +1378,7 @@ module tb_pgh_cpl;
     int next;
     int others;
     int waited;
-    localparam int P = 2;
+    localparam int P = 2 % Partitions;
     errors_before = errors;
     $display("memory error in the open slot word during the sector lookup, partition %0d", P);
     start_safety_case(P);
@@ -1393,7 +1417,7 @@ module tb_pgh_cpl;
     int uid;
     int others;
     int waited;
-    localparam int P = 4;
+    localparam int P = 4 % Partitions;
     errors_before = errors;
     $display("memory error in the open slot word of a waiting slot, partition %0d", P);
     start_safety_case(P);
@@ -1432,7 +1456,7 @@ module tb_pgh_cpl;
     int head;
     int uid;
     int others;
-    localparam int P = 6;
+    localparam int P = 6 % Partitions;
     errors_before = errors;
     $display("memory error in the finish slot word before the record, partition %0d", P);
     start_safety_case(P);
@@ -1468,7 +1492,7 @@ module tb_pgh_cpl;
     int errors_before;
     int uid;
     int next;
-    localparam int P = 5;
+    localparam int P = 5 % Partitions;
     errors_before = errors;
     $display("memory error reported after the sector streamed, partition %0d", P);
     set_defaults();
@@ -1518,7 +1542,7 @@ module tb_pgh_cpl;
     int errors_before;
     int head;
     int uid;
-    localparam int P = 4;
+    localparam int P = 4 % Partitions;
     errors_before = errors;
     $display("single bit errors in both slot words, partition %0d", P);
     start_safety_case(P);
@@ -1684,7 +1708,7 @@ module tb_pgh_cpl;
     int waited;
     logic [127:0] open_word;
     logic [127:0] finish_word;
-    localparam int P = 4;
+    localparam int P = 4 % Partitions;
     errors_before = errors;
     $display("single bit errors in a live slot scrubbed before its record, partition %0d", P);
     start_safety_case(P);
@@ -1752,7 +1776,7 @@ module tb_pgh_cpl;
     int flip_pass[NumCplRams];
     logic [127:0] saved[NumCplRams][2];
     int slots[2];
-    localparam int P = 3;
+    localparam int P = 3 % Partitions;
     errors_before = errors;
     set_defaults();
     patrol_percent = 0;
@@ -1883,8 +1907,20 @@ module tb_pgh_cpl;
     finish_test("stale and unused slot words", errors_before);
   endtask
 
+  // Invert copy b of a retirement block's state on a rising request. A task cannot name a
+  // generate block by a variable index, so each block gets its own process.
+  logic [Partitions-1:0] retire_upset = '0;
+
+  for (genvar p = 0; p < Partitions; p++) begin : gen_retire_upset
+    always @(posedge retire_upset[p]) begin
+      dut.gen_retire[p].u_retire.u_state.u_copy_b.copy_q =
+          ~dut.gen_retire[p].u_retire.u_state.u_copy_b.copy_q;
+    end
+  end
+
   // Invert copy b of one triplicated register for one cycle
   task automatic upset_register(int index, output string name);
+    retire_upset = '0;
     unique case (index)
       0: begin
         name = "u_reply";
@@ -1931,45 +1967,9 @@ module tb_pgh_cpl;
         dut.gen_source[2].u_source.u_state.u_copy_b.copy_q =
             ~dut.gen_source[2].u_source.u_state.u_copy_b.copy_q;
       end
-      10: begin
-        name = "gen_retire[0].u_retire.u_state";
-        dut.gen_retire[0].u_retire.u_state.u_copy_b.copy_q =
-            ~dut.gen_retire[0].u_retire.u_state.u_copy_b.copy_q;
-      end
-      11: begin
-        name = "gen_retire[1].u_retire.u_state";
-        dut.gen_retire[1].u_retire.u_state.u_copy_b.copy_q =
-            ~dut.gen_retire[1].u_retire.u_state.u_copy_b.copy_q;
-      end
-      12: begin
-        name = "gen_retire[2].u_retire.u_state";
-        dut.gen_retire[2].u_retire.u_state.u_copy_b.copy_q =
-            ~dut.gen_retire[2].u_retire.u_state.u_copy_b.copy_q;
-      end
-      13: begin
-        name = "gen_retire[3].u_retire.u_state";
-        dut.gen_retire[3].u_retire.u_state.u_copy_b.copy_q =
-            ~dut.gen_retire[3].u_retire.u_state.u_copy_b.copy_q;
-      end
-      14: begin
-        name = "gen_retire[4].u_retire.u_state";
-        dut.gen_retire[4].u_retire.u_state.u_copy_b.copy_q =
-            ~dut.gen_retire[4].u_retire.u_state.u_copy_b.copy_q;
-      end
-      15: begin
-        name = "gen_retire[5].u_retire.u_state";
-        dut.gen_retire[5].u_retire.u_state.u_copy_b.copy_q =
-            ~dut.gen_retire[5].u_retire.u_state.u_copy_b.copy_q;
-      end
-      16: begin
-        name = "gen_retire[6].u_retire.u_state";
-        dut.gen_retire[6].u_retire.u_state.u_copy_b.copy_q =
-            ~dut.gen_retire[6].u_retire.u_state.u_copy_b.copy_q;
-      end
       default: begin
-        name = "gen_retire[7].u_retire.u_state";
-        dut.gen_retire[7].u_retire.u_state.u_copy_b.copy_q =
-            ~dut.gen_retire[7].u_retire.u_state.u_copy_b.copy_q;
+        name = $sformatf("gen_retire[%0d].u_retire.u_state", index - 10);
+        retire_upset[index-10] = 1'b1;
       end
     endcase
   endtask
@@ -2038,16 +2038,18 @@ module tb_pgh_cpl;
                                     string name);
     int errors_before;
     int first_context;
+    int neighbour;
     int neighbour_before;
     errors_before = errors;
+    neighbour = (P + 1) % Partitions;
     $display("region of partition %0d shrunk from %0d contexts to %0d with its head at %0d, then grown to %0d",
              P, RegionSize, Shrunk, Position, Grown);
     set_defaults();
     patrol_percent = 0;
     issue_per_mille = 30;
     partition_active = '0;
-    partition_active[P+1] = 1'b1;
-    neighbour_before = records_written[P+1];
+    partition_active[neighbour] = 1'b1;
+    neighbour_before = records_written[neighbour];
 
     // Move the ring of partition 2 to its position and let it drain
     move_ring(P, Position);
@@ -2082,9 +2084,9 @@ module tb_pgh_cpl;
     partition_active = '0;
     drain(40000, "region shrink");
     apply_region_size(P, RegionSize);
-    $display("  partition %0d wrote %0d records beside them", P + 1,
-             records_written[P+1] - neighbour_before);
-    if (records_written[P+1] - neighbour_before < 10) fail("neighbour partition stopped");
+    $display("  partition %0d wrote %0d records beside them", neighbour,
+             records_written[neighbour] - neighbour_before);
+    if (records_written[neighbour] - neighbour_before < 10) fail("neighbour partition stopped");
     finish_test(name, errors_before);
   endtask
 
@@ -2092,8 +2094,8 @@ module tb_pgh_cpl;
   // back, with both ring positions inside the region. Each partition goes on at its own
   // position and writes records only for the slots it opened.
   task automatic test_region_move();
-    localparam int P = 6;
-    localparam int Q = 7;
+    localparam int P = 6 % Partitions;
+    localparam int Q = 7 % Partitions;
     localparam int PositionP = 3;
     localparam int PositionQ = 9;
     int errors_before;
@@ -2222,7 +2224,7 @@ module tb_pgh_cpl;
     partition_active = '0;
     configure(3);
     clear_model();
-    for (int p = 0; p < NumPartitions; p++) begin
+    for (int p = 0; p < Partitions; p++) begin
       ring_value[p] = '0;
     end
     repeat (3) @(negedge clk);
@@ -2247,8 +2249,9 @@ module tb_pgh_cpl;
     test_stale_finish_word();
     test_tmr();
     test_late_sector_error();
-    test_region_shrink(2, 10, 4, 12, 2, "region shrunk below the head and grown");
-    test_region_shrink(4, 6, 6, 9, 0, "region shrunk to the head and grown after a wrap");
+    test_region_shrink(2 % Partitions, 10, 4, 12, 2, "region shrunk below the head and grown");
+    test_region_shrink(4 % Partitions, 6, 6, 9, 0,
+                       "region shrunk to the head and grown after a wrap");
     test_region_move();
 
     $display("%0d records, %0d bursts, %0d cycles", retired_total, bursts_accepted, cycle);

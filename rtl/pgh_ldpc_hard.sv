@@ -210,7 +210,8 @@ module pgh_ldpc_hard
   assign unload_last_o = state_q.beat_column == LastColumn && state_q.beat_high;
   assign unload_data_o = state_q.beat_high ? buffer_data[Lanes-1:UnloadBits] :
       buffer_data[UnloadBits-1:0];
-  assign unload_error_o = buffer_entry[Lanes];
+  // Hold the error flag low without an entry, because the FIFO word is not reset
+  assign unload_error_o = buffer_valid && buffer_entry[Lanes];
 
   assign init_done_o = &ram_init_done;
   assign tmr_mismatch_o = state_mismatch || buffer_mismatch || (|ram_mismatch);

@@ -2278,8 +2278,8 @@ sets and ignores them, because the netlist was built with those values.
    * - Command
      - What it runs
    * - ``make gate-reset-units``
-     - every unit of ``SYNTH_UNITS_pgh_top`` and the engine, side by side, from X in
-       Icarus Verilog
+     - the engine and the 12 units of ``pgh_top`` (``GATE_UNITS``), side by side, from
+       X in Icarus Verilog
    * - ``make gate-reset-top``
      - ``pgh_top`` with the netlists of the four engines, from X in Icarus Verilog
    * - ``make gate-reset-top-tied``
@@ -2305,12 +2305,95 @@ The reset check compiles the netlists with the SG13G2 cell models of the PDK
 initial value, so every one starts at X. ``syn/gate_reset.py`` writes the testbench.
 It holds every input low except the clock and ``rst_ni``, asserts reset for 8 cycles,
 and then samples every control output in the middle of each of the next 100 cycles.
-Any X or Z fails. The control outputs are found by name: every output that ends in
-valid, ready or last, the interrupt, PREADY and PSLVERR outputs, the APB window
-selects, the TMR mismatch outputs and the synchronized reset. The ladder's ``ready_o``
-is its verdict and not a handshake, so it is not checked. Note that a framing flag
-named first, a data output and an event output are not checked. Only the first BCH
-decoder is placed, because both come from the same RTL with the same parameters.
+Any X or Z fails. The log names each unknown output with its value in the first cycle
+it was unknown and the number of cycles it stayed so.
+
+The script lists every output of each unit and of ``pgh_top`` by name, either as
+sampled or as excluded with its reason. Only data outputs are excluded, and each is
+read only while a sampled output qualifies it: the payload of a handshake (a data word,
+header or record beside its valid), the fields of the AXI address channels, the APB
+read data and the address and data of a code table write. Everything else is sampled
+whole, which includes the framing and error flags, the enables, selects and strobes,
+the status flags, the counts, the register settings (``config_o``) and the memory
+events (``ram_event_o``). The channel unit's ``write_o`` and ``done_o`` are sampled
+whole although they carry data, because they also carry the buffer of each write and
+the status of each read. An output in neither list, a listed name that is not an
+output, and a unit without a module or without ports fail the generation of the
+testbench, so a new port cannot pass unclassified. Only the first BCH decoder is
+placed, because both come from the same RTL with the same parameters. The outputs of
+each netlist are below.
+
+.. list-table:: Outputs of the reset check
+   :header-rows: 1
+   :widths: 22 18 14 46
+
+   * - Netlist
+     - Sampled outputs
+     - Sampled bits
+     - Excluded outputs
+   * - ``pgh_ldpc``
+     - 15
+     - 282
+     - ``unload_header_o``, ``unload_data_o``, ``result_o``, ``usage_o``
+   * - ``pgh_rst_sync``
+     - 2
+     - 2
+     - none
+   * - ``pgh_apb_split``
+     - 3
+     - 5
+     - ``prdata_o``
+   * - ``pgh_regs``
+     - 17
+     - 3,453
+     - ``apb_prdata_o``, ``axi_arid_o``, ``axi_araddr_o``, ``axi_arlen_o``,
+       ``axi_arsize_o``, ``axi_arburst_o``, ``descriptor_o``, ``table_address_o``,
+       ``table_data_o``
+   * - ``pgh_ladder``
+     - 23
+     - 242
+     - ``patrol_take_partition_o``, ``patrol_refund_partition_o``,
+       ``patrol_refund_cost_o``, ``patrol_result_o``, ``claim_partition_o``,
+       ``cancel_partition_o``, ``release_buffer_o``, ``command_o``, ``ready_o``,
+       ``open_o``, ``finish_o``, ``refresh_o``
+   * - ``pgh_chan``
+     - 12
+     - 1,364
+     - ``chan_req_o``, ``bind_partition_o``
+   * - ``pgh_llr``
+     - 13
+     - 731
+     - ``engine_load_job_o``, ``engine_load_llr_o``
+   * - ``pgh_match``
+     - 6
+     - 428
+     - ``load_o``
+   * - ``pgh_bch_arb``
+     - 6
+     - 13
+     - ``bch_header_o``, ``bch_data_o``
+   * - ``pgh_bch``
+     - 6
+     - 24
+     - ``sector_context_o``, ``sector_data_o``, ``result_o``
+   * - ``pgh_cpl``
+     - 15
+     - 209
+     - ``axi_awid_o``, ``axi_awaddr_o``, ``axi_awlen_o``, ``axi_awsize_o``,
+       ``axi_awburst_o``, ``axi_wdata_o``, ``retire_context_o``
+   * - ``pgh_scrub``
+     - 8
+     - 22
+     - ``apb_prdata_o``, ``patrol_channel_o``, ``patrol_address_o``
+   * - ``pgh_safe``
+     - 3
+     - 3
+     - ``apb_prdata_o``
+   * - ``pgh_top``
+     - 12
+     - 41
+     - ``apb_prdata_o``, ``chan_req_o``, ``axi_wdata_o`` and the fields of the AW and AR
+       channels (ID, address, length, size, burst)
 
 Where the memory for four engine netlists is not free, ``make gate-reset-top-tied`` puts
 an engine whose outputs are held low in their place. It checks the rest of the top and its own connections from X, but not the engines
@@ -2381,20 +2464,18 @@ below.
    * - Run
      - Result
    * - ``make gate-reset-top-tied``
-     - passed. The 11 control outputs (25 bits) of ``pgh_top`` are known in all 100
-       cycles after reset (1,100 samples). The Icarus compile peaked at 7.3 GB, and the
-       run took 10 minutes (344 CPU-seconds)
+     - passed. The 12 control outputs (41 bits) of ``pgh_top`` are known in all 100
+       cycles after reset (1,200 samples). The Icarus compile peaked at 7.4 GB, and the
+       target took 2.6 minutes (152 CPU-seconds)
    * - ``make gate-reset-top``
-     - passed. With the netlists of four engines in place, the 11 control outputs (25
-       bits) of ``pgh_top`` are known in all 100 cycles after reset (1,100 samples).
-       The Icarus compile peaked at 16.4 GB, and the target took 13.5 minutes (648
-       CPU-seconds) with no other build on the machine. It ran on the engine netlist of
-       the design as it lands and on the rest-of-top netlist from before the retirement
-       fix of the completion unit, and it was not run again on the netlist with that fix
+     - not run on these netlists or with the outputs above. An earlier run, on earlier
+       netlists and with 11 outputs (25 bits) of ``pgh_top`` sampled, passed with an
+       Icarus compile that peaked at 16.4 GB, which does not fit beside the other runs
+       of the shared machine
    * - ``make gate-reset-units``
-     - passed. All 13 netlists leave reset with their 76 control outputs (157 bits)
-       known in all 100 cycles (7,600 samples). The Icarus compile peaked at 9.5 GB,
-       and the target took 9 minutes (487 CPU-seconds)
+     - passed. All 13 netlists leave reset with their 129 control outputs (6,778 bits)
+       known in all 100 cycles (12,900 samples). The Icarus compile peaked at 9.4 GB,
+       and the target took 4.6 minutes (273 CPU-seconds)
    * - ``make gate-flops``
      - passed, 500 of 500 cycles
 
@@ -2512,8 +2593,8 @@ in the first row.
    * - Run
      - Result
    * - ``make gate-reset-units``, before the fixes
-     - failed on earlier netlists. Of the 67 control outputs (148 bits) of the units of
-       ``pgh_top``, three were unknown in every one of the 100 cycles:
+     - failed on earlier netlists. Of the 67 outputs (148 bits) of the units of
+       ``pgh_top`` then sampled by name, three were unknown in every one of the 100 cycles:
        ``engine_load_last_o`` of ``pgh_llr`` (all four bits), ``sector_last_o`` of
        ``pgh_bch`` and ``axi_wlast_o`` of ``pgh_cpl``. Each comes straight from a FIFO
        word that is not reset, and each is now held low without valid.
@@ -2523,8 +2604,8 @@ in the first row.
        idle cycles
    * - ``make gate-reset-units``
      - passed. All 13 netlists (the engine and the 12 units of ``pgh_top``) leave reset
-       with their 73 control outputs (154 bits) known in all 100 cycles (7,300
-       samples), ``tmr_mismatch_o`` of the engine included. The Icarus compile peaked
+       with the 73 outputs (154 bits) then sampled by name known in all 100 cycles
+       (7,300 samples), ``tmr_mismatch_o`` of the engine included. The Icarus compile peaked
        at 9.4 GB, and the run took 466 CPU-seconds
    * - ``make gate-flops``
      - passed, 500 of 500 cycles with the flops of ``syn/gate_flops.sv``. The same

@@ -6,14 +6,18 @@ VVP ?= vvp
 GATE_CELL_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_SRAM_MODELS := dv/sram/pgh_sram_models.sv
 GATE_RESULT = grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1) | tail -n 1 | grep -q ' 0 failed$$'
-GATE_UNITS := pgh_ldpc $(SYNTH_UNITS_pgh_top)
+# Give each unit of the top a wrapper, but no block that synthesis keeps apart inside a
+# unit, because the unit's wrapper already holds that block's netlist modules and a second
+# copy would define them twice
+GATE_UNITS := pgh_ldpc pgh_rst_sync pgh_apb_split pgh_regs pgh_ladder pgh_chan pgh_llr pgh_match \
+  pgh_bch_arb pgh_bch pgh_cpl pgh_scrub pgh_safe
 GATE_PARAMETERS_pgh_apb_split := NumWindows
 GATE_PARAMETERS_pgh_scrub := NumRams Scrubbed
 
 .PHONY: gate-reset gate-reset-units gate-reset-top gate-reset-top-tied gate-flops gate-top gate-top-rest $(addprefix gate-top-,$(GATE_UNITS))
 
 # Put each unit's netlist behind the ports of its RTL module
-GATE_WRAPPERS_pgh_top := $(foreach unit,$(SYNTH_UNITS_pgh_top) pgh_top,$(GATE_BUILD)/units/$(unit).v)
+GATE_WRAPPERS_pgh_top := $(foreach unit,$(filter-out pgh_ldpc,$(GATE_UNITS)) pgh_top,$(GATE_BUILD)/units/$(unit).v)
 
 $(GATE_BUILD)/units/pgh_ldpc.v: $(SYNTH_BUILD)/pgh_ldpc.v syn/gate_unit.py
 $(GATE_WRAPPERS_pgh_top): $(GATE_BUILD)/units/%.v: $(SYNTH_BUILD)/pgh_top.v syn/gate_unit.py
@@ -126,6 +130,6 @@ $(addprefix gate-top-,$(GATE_UNITS)): gate-top-%: $(GATE_BUILD)/units/%.v $(GATE
 	$(call GATE_TOP,$*,$*)
 
 # Every unit of the top as a netlist, with the engines in RTL
-gate-top-rest: $(foreach unit,$(SYNTH_UNITS_pgh_top),$(GATE_BUILD)/units/$(unit).v) \
+gate-top-rest: $(foreach unit,$(filter-out pgh_ldpc,$(GATE_UNITS)),$(GATE_BUILD)/units/$(unit).v) \
   $(GATE_BUILD)/flops/passed $(TOP_VECTORS)/$(GATE_TOP_TEST).txt
-	$(call GATE_TOP,rest,$(SYNTH_UNITS_pgh_top))
+	$(call GATE_TOP,rest,$(filter-out pgh_ldpc,$(GATE_UNITS)))

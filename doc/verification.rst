@@ -237,7 +237,9 @@ Unit tests
        reset in mid-decision. Through the 20,000 slots one copy of a voted register of the
        matcher is inverted in every cycle, in turn over the nine registers and their
        copies, and each inversion must give one mismatch cycle and no change in the
-       loads or ranks.
+       loads or ranks. A second slot testbench at ``Partitions`` = 2 runs 8,000 mixed and
+       20,000 asymmetric slots that the model writes for partitions 0 and 1
+       (``write_match_vectors.py --partitions 2``), with the same register upsets.
    * - ``test-chan``
      - Eight channels of hard and soft reads with gaps and backpressure, the merge
        rule, zero counts, error flags, short and long transfers, two reads outstanding,
@@ -272,7 +274,11 @@ Unit tests
        at load end, buffer ECC errors on the load stream. Directed phases cover
        transfers that wait for a buffer and then bind, a partition at its quota, the
        enable of a partition cleared while its transfer waits, reserve 0 beside other
-       reserves that add up to 16, and reset in mid-load with a transfer waiting.
+       reserves that add up to 16, and reset in mid-load with a transfer waiting. The
+       same testbench runs again at ``Buffers`` = 4 and ``Lanes`` = 8 on quota vectors
+       for that pool (``write_quota_vectors.py --buffers 4``), with its stimulus on the
+       buffers that exist, reserves granted in partition order while the pool lasts, and
+       the events of the memories that are not built checked to stay zero.
    * - ``test-ladder``
      - Every ladder path against the model's step rule, erased pages, channel, descriptor
        and memory errors, two partitions sharing a channel at quota, reads that wait at
@@ -316,7 +322,16 @@ Unit tests
        alone), and the apply check on the budget. One copy
        of the window count, the refunds, the refresh queue and the interrupt registers
        is inverted during the stream, in five cycles that must give five mismatch
-       cycles and leave every result as the model gives it.
+       cycles and leave every result as the model gives it. A second build at
+       ``Partitions`` = 2 runs the model's cases for partitions 0 and 1
+       (``make_cases.py --partitions 2``) and expects ``PSLVERR`` on the patrol
+       registers of partitions 2 to 7.
+   * - ``test-cpl``
+     - The 21 cases of the completion unit against the models in its testbench, at the
+       package's eight partitions and again at ``Partitions`` = 2. The second build maps
+       the partitions of the directed cases onto the two that exist and scales the
+       random traffic of each partition by four, so that records and resumes meet as
+       often as at the full size.
    * - ``test-invariant-checker``
      - The top-level invariant checker alone, on legal reads that must fire no rule and
        on one deliberate test fault per case (section Invariants inside the block), each

@@ -312,24 +312,65 @@ Synthesis and timing
 --------------------
 
 ``make synth`` runs outside CI. It synthesizes ``pgh_ldpc`` once on its own, because the
-four engines are identical, and then ``pgh_top`` with ``pgh_ldpc`` as a black box. Yosys
-reads the design with ``read_slang --keep-hierarchy`` and ``PGH_SRAM_MACROS`` defined,
-keeps every unit below the top (and every block below ``pgh_ldpc``) as its own module,
-and keeps each ``pgh_tmr_copy``, so that the TMR copies stay apart. ABC maps to the
-SG13G2 standard cells of the slow corner (1.08 V, 125 C) with a delay target of one
-clock period and buffers the nets it can see.
+four engines are identical, and ``pgh_top`` with ``pgh_ldpc`` as a black box. Run it as
+``make -j2 synth`` to build the two netlists side by side. Yosys reads the design with
+``read_slang --keep-hierarchy`` and ``PGH_SRAM_MACROS`` defined, keeps every unit below
+the top (and every block below ``pgh_ldpc``) as its own module, and keeps each
+``pgh_tmr_copy``, so that the TMR copies stay apart. ABC maps to the SG13G2 standard
+cells of the slow corner (1.08 V, 125 C) with a delay target of one clock period and
+buffers the nets it can see.
 
 OpenROAD then times each netlist at 15.625 ns (64 MHz) with the slow-corner Liberty of
 the cells and of the SRAM macros. A net that leaves its module is not buffered by ABC,
 so ``repair_design -pre_placement`` buffers the netlist by gain first. Wires count as
 zero length, and only data pins are timed, because the reset nets are not buffered
-before placement (``rst_ni`` is a false path and recovery checks are off). A third of
-the period is budgeted on each side of every port of the unit that is timed. There is
-no other timing exception.
+before placement (``rst_ni`` is a false path and recovery checks are off). The top is
+timed with a third of the period outside each of its own ports, which is the block's
+contract with the chip. A unit timed on its own, the engine among them, takes the
+constraints of its layout (``syn/pnr/pgh.sdc``). Their port budgets come from the timing
+of the whole top (``syn/pnr/budgets.tsv``), so that the output budget of a unit and the
+input budget of its neighbour add up to at least one period, and a port without a row
+keeps half the period. There is no other timing exception.
 
-The results are in ``build/synth``: ``report.txt`` holds the table below, and
-``<top>.paths.txt`` the worst paths. You can time a netlist again without synthesizing
-it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
+The engine is timed first. Its run writes a timing model of ``pgh_ldpc`` with
+``write_timing_model`` (``pgh_ldpc.lib``), and a LEF block with the same pins
+(``pgh_ldpc.lef``), because OpenROAD links only cells that have a LEF master. The port
+delays are set aside while the model is made, so its arcs hold the delays inside the
+engine only: a setup and hold time at every input that reaches a register, a delay from
+the clock to every output, and a delay for every path from an input straight to an
+output. The run of the top links the four engine instances to this model, so every path
+into, out of and through an engine is timed whole, from the register that launches it to
+the register that captures it. The engine's netlist has its ports split into bits, so
+the top's run connects the model's pins bit by bit in a copy of the top's netlist
+(``pgh_top.sta.v``), after it checks the width of every connection against the model.
+``make sta-pgh_top`` fails when the model is missing or older than the engine's netlist.
+
+A run fails when its worst setup slack is negative, or when ``check_setup`` finds an
+unconstrained endpoint, an input port without an input delay or an output port without
+an output delay. A report that is missing or that cannot be read fails as well.
+``make synth`` still times the top when the engine fails, and fails at the end.
+
+The results are in ``build/synth``:
+
+.. list-table:: ``make synth`` reports
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``report.txt``
+     - The table below, followed by the reasons of a failure
+   * - ``<top>.paths.txt``
+     - The 20 worst paths
+   * - ``<top>.failing.txt``
+     - Every failing endpoint with the start of its worst path
+   * - ``<top>.checks.txt``
+     - The findings of ``check_setup``, empty when there is none
+   * - ``pgh_top.model_in.txt``, ``pgh_top.model_out.txt``
+     - The worst paths into the engines and through their outputs, then every such
+       endpoint
+
+You can time the netlists again without synthesizing them with ``make sta-pgh_ldpc``
+and then ``make sta-pgh_top``, which reads the model that the first writes.
 
 .. list-table:: ``make synth`` results, slow corner, 64 MHz, before placement
    :header-rows: 1
@@ -341,83 +382,89 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      - Macros
      - Worst slack (ns)
    * - ``pgh_ldpc`` (one engine)
-     - 238,762
-     - 37,238
+     - 239,414
+     - 37,280
      - 21.80
      - 12 1P 256x48, 36 1P 256x64, 3 1P 512x16, 82 2P 256x32, 9 2P 512x32, 73 2P 64x32
-     - 0.914
+     - -4.002
    * - ``pgh_top`` without the engines
-     - 647,700
-     - 99,963
-     - 21.11
+     - 685,131
+     - 103,040
+     - 21.61
      - 120 1P 256x48, 6 2P 256x16, 2 2P 256x32, 10 2P 512x32
-     - 0.078
+     - 1.616
+   * - ``g_engine[*].u_ldpc`` (model inputs)
+     -
+     -
+     -
+     -
+     - 9.866
    * - ``u_llr``
-     - 125,365
-     - 10,867
-     - 8.68
+     - 126,528
+     - 10,963
+     - 8.70
      - 96 1P 256x48
-     - 4.894
+     - 4.449
    * - ``u_regs``
-     - 121,659
-     - 26,389
-     - 2.17
+     - 122,834
+     - 26,464
+     - 2.18
      -
-     - 1.488
+     - 2.430
    * - ``u_ladder``
-     - 101,368
-     - 21,534
-     - 1.98
+     - 103,238
+     - 22,086
+     - 2.02
      - 3 2P 256x16
-     - 2.869
+     - 2.763
    * - ``u_match``
-     - 83,291
+     - 99,158
      - 6,624
-     - 1.09
+     - 1.27
      -
-     - 0.078
+     - 3.528
+   * - ``u_cpl``
+     - 50,669
+     - 9,160
+     - 1.26
+     - 3 2P 256x16, 2 2P 256x32
+     - 5.031
+   * - ``u_chan``
+     - 45,944
+     - 9,073
+     - 2.55
+     - 24 1P 256x48
+     - 5.376
    * - ``u_scrub``
-     - 43,890
+     - 43,957
      - 6,718
      - 0.69
      -
-     - 1.742
-   * - ``u_cpl``
-     - 41,885
-     - 8,002
-     - 1.12
-     - 3 2P 256x16, 2 2P 256x32
-     - 4.745
-   * - ``u_chan``
-     - 41,544
-     - 8,017
-     - 2.46
-     - 24 1P 256x48
-     - 4.417
+     - 1.616
    * - ``g_bch[0].u_bch``
-     - 36,097
-     - 4,745
-     - 1.34
+     - 37,705
+     - 4,748
+     - 1.35
      - 5 2P 512x32
-     - 5.082
+     - 5.140
    * - ``g_bch[1].u_bch``
-     - 36,214
-     - 4,745
-     - 1.34
+     - 37,751
+     - 4,748
+     - 1.35
      - 5 2P 512x32
-     - 4.913
+     - 5.141
    * - ``u_safe``
-     - 15,489
-     - 2,292
-     - 0.24
+     - 16,447
+     - 2,426
+     - 0.25
      -
-     - 2.113
+     - 2.025
    * - ``u_bch_arb``
-     - 693
+     - 695
      - 24
      - 0.01
      -
-     - 12.812
+     - 12.343
    * - ``u_apb_split``
      - 140
      - 0
@@ -431,34 +478,33 @@ it with ``make sta-pgh_ldpc`` or ``make sta-pgh_top``.
      -
      - 14.891
 
-Both rows come from one run of ``make synth`` on the design with the matcher's credit cap,
-free-grant charge and one long decode per slot, the claim bound of the buffer unit and the
-registered bind pick of the channel ports. Cells and area are counted after Yosys, before
+Both rows come from the netlists of one run of ``make -j2 synth`` on the design as it
+lands, timed with the constraints above. Cells and area are counted after Yosys, before
 the buffers of ``repair_design``. Area includes the macros. The slack of a unit is the
-worst slack at its own endpoints, and ``u_apb_split`` has no flip-flop. With four engines
-the design holds about 108 mm2 of cells and macros, of which 80.3 mm2 are SRAM macros. The
-two netlists were built side by side on two cores of a machine shared with other jobs.
-Yosys took 77 minutes for ``pgh_top`` and 39 minutes for ``pgh_ldpc`` (2.5 GB and 1.7 GB
-at most), and the timing of each took 9 minutes.
+worst slack at its own endpoints, and that of the engine instances is the worst slack at
+their input pins. With four engines the design holds about 109 mm2 of cells and macros.
+The netlists were built side by side on a machine with little other load. Yosys took 17
+minutes for ``pgh_top`` and 6 minutes for ``pgh_ldpc`` (3.2 GB and 1.7 GB at most), and
+the timing of the top took 4 minutes.
 
-Both netlists meet 64 MHz at the slow corner before placement, with no failing endpoint.
-The worst path of the engine (0.914 ns) runs from a sign RAM macro (6.6 ns from clock to
-data at the slow corner) through the SECDED decoder to the ECC event output, where a
-third of the period is budgeted outside. The worst path of the rest of the top
-(0.078 ns) runs inside ``pgh_match`` from the deficit copies (``u_deficit``) to the rank
-snapshot, and the next (0.136 ns) from the ladder's admission copies
-(``u_ladder.u_admit.u_admission``) to the matcher's estimate snapshot. The margin is
-thin. An earlier matcher missed by 0.047 ns in the top while it met on its own, because
-ABC maps the unit a little differently with the rest of the design. Triplicating the
-partition settings raised ``u_regs`` from 72,815 to 121,747 cells and from 17,913 to 26,389
-flip-flops, without a failing path.
+The rest of the top meets 64 MHz with the engines in place, with no failing and no
+unconstrained endpoint. Its worst path (1.616 ns) runs from ``apb_paddr_i`` through the
+address decode of ``u_apb_split`` into ``u_scrub``. No path into or out of an engine
+fails. The worst of them leaves an engine's ECC event output (``ram_event_o``), which
+the engine drives 9.52 ns after the clock from the read data of its sign RAM (6.6 ns
+from clock to data at the slow corner) through a SECDED decoder, and runs through the
+safety unit's adders and first-error pick into its TMR state with 2.025 ns to spare.
+The worst path into an engine keeps 9.866 ns.
 
-Before the fixes below the rest of the top missed by 8.938 ns with 21,532 failing
-endpoints, and after the first four of them by 2.621 ns with 2,965 endpoints, all on
-the path from the active settings of ``pgh_regs`` through the buffer quota check of
-``pgh_llr`` into the ladder's queue issue.
+The engine fails its own run by 4.002 ns at 29 endpoints, all of them ECC event outputs.
+Each is driven from the read data of a RAM macro through its SECDED decoder without a
+register, and the budget table leaves 9.996 ns outside ``ram_event_o``, so only about
+5.5 ns inside, where the worst bit needs 9.53 ns. The boundary itself closes in the top
+with the margin given above, so the budget of this port does not match the paths of its
+bits, and ``make synth`` fails.
 
-The following paths were cut, worst first:
+These changes of the design keep the paths between the units of the rest of the top
+within the clock:
 
 * The patrol booking loop. ``pgh_scrub`` now books a waiting step's cost in the cycle it
   decides and holds a registered grant until the ladder has queued the step, so no path
@@ -470,22 +516,16 @@ The following paths were cut, worst first:
   the channel ports and the BCH output control see a registered ready.
 * The patrol refunds and outcomes pass through a register on their way to
   ``pgh_scrub``.
-
 * The ladder's queue issue. The channel and partition chosen in one cycle are issued in
   the next, after a check that the queue, the channel and the quota still allow them. In
   the cycle of an issue the arbiters see only the issued request, so that they move past
-  it. ``make synth-pgh_ladder`` times the ladder on its own, with a third of the period
-  at its ports, where three port-to-port paths from ``config_i`` to the ready outputs
-  miss by up to 0.448 ns. In the top they start and end in registers and meet timing.
+  it. ``make synth-pgh_ladder`` times the ladder on its own, with half the period at its
+  ports. Its paths from ``config_i`` to the ready outputs have no register and are left
+  no time there, while in the top they start and end in registers.
 * The matcher's booking add. The costs committed in a slot are summed per partition
   into a triplicated register and added to the bookings in the next cycle (see "Commit"
   in the scheduling chapter). ``make synth-pgh_match`` times the matcher on its own in
-  the same way. Before the change its worst register-to-register slack was 0.015 ns,
-  from ``u_control`` to ``u_booking``. After it the booking copies keep 8.222 ns and
-  the new register 1.012 ns, and the worst register-to-register path (0.488 ns) runs
-  from the deficit copies to the rank snapshot. Paths from the input ports miss by up to
-  2.932 ns before and 2.661 ns after, from ``in_flight_i`` with a third of the period
-  taken outside. In the top the unit meets timing with the margins given above.
+  the same way.
 
 Largest blocks
 ~~~~~~~~~~~~~~

@@ -10,16 +10,21 @@ SYNTH_TECH_LEF := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_tech
 SYNTH_STDCELL_LEF := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
 SYNTH_SRAM_LEFS := $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_*.lef))
 
-# The four engines are identical, so pgh_ldpc is built once and is a black box in the top
+# The four engines are identical, so pgh_ldpc is built once and is a black box in the
+# top's synthesis. Its timing run writes a timing model, to which the top's timing links
+# the four engine instances.
 SYNTH_UNITS_pgh_ldpc := pgh_ldpc_input pgh_ldpc_issue pgh_ldpc_app pgh_ldpc_check pgh_ldpc_queue \
   pgh_ldpc_update pgh_ldpc_hard pgh_ldpc_control
-SYNTH_UNITS_pgh_top := pgh_rst_sync pgh_apb_split pgh_regs pgh_ladder pgh_chan pgh_llr pgh_match \
-  pgh_bch_arb pgh_bch pgh_cpl pgh_scrub pgh_safe
+SYNTH_UNITS_pgh_top := pgh_rst_sync pgh_apb_split pgh_regs pgh_ladder pgh_chan pgh_chan_port \
+  pgh_llr pgh_match pgh_bch_arb pgh_bch pgh_bch_syndrome pgh_bch_solver pgh_bch_chien pgh_bch_output \
+  pgh_cpl pgh_scrub pgh_safe
 SYNTH_LIST_pgh_ldpc := rtl/pgh_ldpc.f
 SYNTH_LIST_pgh_top := rtl/pgh_top.f
 SYNTH_BLACKBOX_pgh_top := pgh_ldpc
+SYNTH_WRITES_MODEL_pgh_ldpc := 1
+SYNTH_MODEL_pgh_top := pgh_ldpc
 
-# The ladder alone, for a quick check of its paths with a third of the period at its ports
+# The ladder alone, for a quick check of its paths with the port budgets of syn/pgh.sdc
 SYNTH_UNITS_pgh_ladder :=
 SYNTH_LIST_pgh_ladder := rtl/pgh_ladder.f
 
@@ -27,12 +32,28 @@ SYNTH_LIST_pgh_ladder := rtl/pgh_ladder.f
 SYNTH_UNITS_pgh_match :=
 SYNTH_LIST_pgh_match := rtl/pgh_match.f
 
-.PHONY: synth synth-pgh_ldpc synth-pgh_top synth-pgh_ladder synth-pgh_match
-.PHONY: sta-pgh_ldpc sta-pgh_top sta-pgh_ladder sta-pgh_match
-synth: synth-pgh_ldpc synth-pgh_top
-	@$(PYTHON) syn/synth_report.py $(SYNTH_BUILD)/pgh_ldpc $(SYNTH_BUILD)/pgh_top | tee $(SYNTH_BUILD)/report.txt
+SYNTH_TOPS := pgh_ldpc pgh_top pgh_ladder pgh_match
 
-synth-pgh_ldpc synth-pgh_top synth-pgh_ladder synth-pgh_match: synth-%:
+.PHONY: synth timed-pgh_ldpc $(addprefix synth-,$(SYNTH_TOPS)) $(addprefix netlist-,$(SYNTH_TOPS))
+.PHONY: $(addprefix sta-,$(SYNTH_TOPS))
+
+# Synthesize both netlists (side by side with make -j2) and time the engine as soon as its
+# netlist is ready, then time the top, which links to the engine's model. A failing engine
+# still lets the top be timed, and any failure fails the whole.
+synth: netlist-pgh_top timed-pgh_ldpc
+	@status=$$(cat $(SYNTH_BUILD)/pgh_ldpc.sta.status); \
+	  $(MAKE) --no-print-directory sta-pgh_top || status=1; \
+	  set -o pipefail; $(PYTHON) syn/synth_report.py $(SYNTH_BUILD)/pgh_ldpc $(SYNTH_BUILD)/pgh_top \
+	  | tee $(SYNTH_BUILD)/report.txt || status=1; \
+	  if [ "$$status" != 0 ]; then echo "synth: FAILED"; exit 1; fi
+
+timed-pgh_ldpc: netlist-pgh_ldpc
+	@$(MAKE) --no-print-directory sta-pgh_ldpc; echo $$? > $(SYNTH_BUILD)/pgh_ldpc.sta.status
+
+$(addprefix synth-,$(SYNTH_TOPS)): synth-%: netlist-%
+	@$(MAKE) --no-print-directory sta-$*
+
+$(addprefix netlist-,$(SYNTH_TOPS)): netlist-%:
 	@command -v $(YOSYS) > /dev/null || { echo "synth: $(YOSYS) not found"; exit 1; }
 	@command -v $(OPENROAD) > /dev/null || { echo "synth: $(OPENROAD) not found"; exit 1; }
 	@test -f $(SYNTH_STDCELL_LIB) || { echo "synth: $(SYNTH_STDCELL_LIB) not found"; exit 1; }
@@ -48,19 +69,32 @@ synth-pgh_ldpc synth-pgh_top synth-pgh_ladder synth-pgh_match: synth-%:
 	@echo "== synth $*: TMR copies in the netlist"
 	@$(PYTHON) syn/synth_tmr.py $(SYNTH_BUILD)/$*.tmr.rtlil $(SYNTH_BUILD)/$*.v > $(SYNTH_BUILD)/$*.tmr.txt; \
 	  status=$$?; cat $(SYNTH_BUILD)/$*.tmr.txt; exit $$status
-	@$(MAKE) --no-print-directory sta-$*
 
 # Time a netlist again without synthesizing it
-sta-pgh_ldpc sta-pgh_top sta-pgh_ladder sta-pgh_match: sta-%:
+# A unit with a model connects the model's pins bit by bit in a copy of the netlist. The
+# model must be newer than the netlist it was made from.
+$(addprefix sta-,$(SYNTH_TOPS)): sta-%:
 	@command -v $(OPENROAD) > /dev/null || { echo "synth: $(OPENROAD) not found"; exit 1; }
 	@test -f $(SYNTH_BUILD)/$*.v || { echo "synth: no netlist $(SYNTH_BUILD)/$*.v"; exit 1; }
+	@rm -f $(addprefix $(SYNTH_BUILD)/$*.,sta.v sta.log paths.txt endpoints.txt failing.txt checks.txt \
+	  model_in.txt model_out.txt $(if $(SYNTH_WRITES_MODEL_$*),lib lef))
+	@model=$(SYNTH_BUILD)/$(SYNTH_MODEL_$*); if [ -n "$(SYNTH_MODEL_$*)" ]; then \
+	  test -f $$model.lib || { echo "synth $*: no timing model $$model.lib, run make sta-$(SYNTH_MODEL_$*)"; exit 1; }; \
+	  test $$model.lib -nt $$model.v || { echo "synth $*: $$model.lib is older than $$model.v, run make sta-$(SYNTH_MODEL_$*)"; exit 1; }; \
+	  $(PYTHON) syn/blackbox_stub.py --model $$model.lib $(SYNTH_BUILD)/$*.v $(SYNTH_MODEL_$*) $(SYNTH_BUILD)/$*.sta.v; \
+	fi
 	@echo "== synth $*: buffering and timing at $(CLOCK_PERIOD_NS) ns, slow corner"
 	@SYNTH_TOP=$* SYNTH_OUT=$(SYNTH_BUILD)/$* STDCELL_LIB=$(SYNTH_STDCELL_LIB) \
+	  SYNTH_NETLIST=$(SYNTH_BUILD)/$*$(if $(SYNTH_MODEL_$*),.sta).v \
+	  SYNTH_MODEL_LIBS="$(if $(SYNTH_MODEL_$*),$(SYNTH_BUILD)/$(SYNTH_MODEL_$*).lib)" \
+	  SYNTH_MODEL_CELL="$(SYNTH_MODEL_$*)" \
+	  SYNTH_MODEL_OUT="$(if $(SYNTH_WRITES_MODEL_$*),$(SYNTH_BUILD)/$*.lib)" \
 	  SRAM_LIBS="$(SYNTH_SRAM_LIBS)" TECH_LEF=$(SYNTH_TECH_LEF) STDCELL_LEF=$(SYNTH_STDCELL_LEF) \
 	  SRAM_LEFS="$(SYNTH_SRAM_LEFS)" CLOCK_PERIOD_NS=$(CLOCK_PERIOD_NS) \
-	  $(OPENROAD) -no_init -exit syn/sta.tcl > $(SYNTH_BUILD)/$*.sta.log 2>&1 \
-	  || { tail -20 $(SYNTH_BUILD)/$*.sta.log; echo "synth $*: sta FAILED"; exit 1; }
-	@grep -E '^(worst slack|tns)' $(SYNTH_BUILD)/$*.sta.log
+	  $(OPENROAD) -no_init -exit syn/sta.tcl > $(SYNTH_BUILD)/$*.sta.log 2>&1; \
+	  status=$$?; grep -E '^(sta: |sta FAILED|worst slack|tns|unconstrained)' $(SYNTH_BUILD)/$*.sta.log; \
+	  if [ $$status -ne 0 ]; then grep -q '^sta FAILED' $(SYNTH_BUILD)/$*.sta.log \
+	  || tail -20 $(SYNTH_BUILD)/$*.sta.log; echo "synth $*: sta FAILED"; exit 1; fi
 
 # Cells of the largest units by the blocks inside them, with every module kept
 SYNTH_CELL_UNITS := pgh_ldpc pgh_llr pgh_ladder pgh_match pgh_regs

@@ -52,8 +52,7 @@ yosys tee -q -o $out.stat.json stat -json -liberty $stdcell_lib {*}[concat {*}[l
 yosys tee -o $out.stat.txt stat -liberty $stdcell_lib {*}[concat {*}[lmap lib $sram_libs {list -liberty $lib}]]
 yosys write_verilog -noattr -noexpr -nohex -nodec $out.v
 
-# Drop the parameters of black-box instances, which the timing reader cannot parse, and
-# give it an empty module to link against
+# Drop the parameters of black-box instances, which the timing reader cannot parse
 if {$blackbox ne ""} {
   set handle [open $out.v r]
   set netlist [read $handle]
@@ -62,5 +61,4 @@ if {$blackbox ne ""} {
   set handle [open $out.v w]
   puts -nonewline $handle $netlist
   close $handle
-  exec python3 syn/blackbox_stub.py $out.v $blackbox $out.blackbox.v
 }

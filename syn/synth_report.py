@@ -47,8 +47,21 @@ def totals(modules, name, memo):
     return memo[name]
 
 
+def model_instances(prefix):
+    # Find the instances that the timing run linked to a timing model
+    instances = set()
+    with open(prefix + ".sta.log") as handle:
+        for line in handle:
+            match = re.match(r"sta: (\S+) linked to ", line)
+            if match:
+                instances.add(match.group(1).replace("\\", ""))
+    return instances
+
+
 def endpoint_slacks(prefix):
-    # Worst slack and failing endpoints per top-level instance
+    # Worst slack and failing endpoints per instance, each endpoint counted in every kept
+    # instance above it
+    models = model_instances(prefix)
     worst = {}
     failing = Counter()
     pattern = re.compile(r"^(\S+) \(\S+\)\s+-?[\d.]+\s+-?[\d.]+\s+(-?[\d.]+) \((?:MET|VIOLATED)\)")
@@ -58,18 +71,35 @@ def endpoint_slacks(prefix):
             if not match:
                 continue
             endpoint, slack = match.group(1).replace("\\", ""), float(match.group(2))
-            if "/" not in endpoint:
-                instance = "(ports)"
-            elif endpoint.count("/") == 1:
-                instance = "(own logic)"
+            parts = endpoint.split("/")
+            if len(parts) == 1:
+                instances = ["(ports)"]
+            elif parts[0] in models:
+                instances = [parts[0] + " (model)"]
+            elif len(parts) == 2:
+                instances = ["(own logic)"]
             else:
-                instance = endpoint.split("/")[0]
-            worst[instance] = min(worst.get(instance, slack), slack)
-            if slack < 0:
-                failing[instance] += 1
+                instances = [".".join(parts[:depth]) for depth in range(1, len(parts) - 1)]
+            for instance in instances + ["(all)"]:
+                worst[instance] = min(worst.get(instance, slack), slack)
+                if slack < 0:
+                    failing[instance] += 1
     if not worst:
         sys.exit(f"synth_report: no endpoint parsed in {prefix}.endpoints.txt")
     return worst, failing
+
+
+def unconstrained(prefix):
+    # Count the unconstrained endpoints and ports that the timing run listed
+    count = 0
+    with open(prefix + ".checks.txt") as handle:
+        for line in handle:
+            match = re.match(r"Warning: There (?:is|are) (\d+) ", line)
+            if match:
+                count += int(match.group(1))
+            elif line.strip() and not line.startswith("  "):
+                sys.exit(f"synth_report: unparsed line in {prefix}.checks.txt: {line.rstrip()}")
+    return count
 
 
 def instance_types(modules, top):
@@ -122,13 +152,21 @@ def main():
         sys.exit("usage: synth_report.py [--blocks] <run prefix>...")
     print(f"{'instance':<28} {'cells':>9} {'flops':>7} {'area um2':>12} {'TMR um2':>10} "
           f"{'worst ns':>9} {'fail':>6}  macros")
+    problems = []
     for prefix in sys.argv[1:]:
         top = prefix.rstrip("/").split("/")[-1]
         print(f"# {top}")
         modules = load(prefix)
         worst, failing = endpoint_slacks(prefix)
+        untimed = unconstrained(prefix)
+        if worst["(all)"] < 0:
+            problems.append(f"{top} misses timing by {-worst['(all)']:.3f} ns "
+                            f"at {failing['(all)']} endpoints")
+        if untimed:
+            problems.append(f"{top} has {untimed} unconstrained endpoints or ports")
         memo = {}
         rows = sorted(instance_types(modules, top).items()) + [("(whole " + top + ")", top)]
+        rows += [(name, None) for name in sorted(worst) if name.endswith(" (model)")]
         rows += [(name, None) for name in ("(own logic)", "(ports)") if name in worst]
         for instance, module in rows:
             if module is None:
@@ -138,8 +176,8 @@ def main():
             total = totals(modules, module, memo)
             slack_key = instance if not instance.startswith("(whole") else None
             if slack_key is None:
-                slack = min(worst.values()) if worst else float("nan")
-                fails = sum(failing.values())
+                slack = worst["(all)"]
+                fails = failing["(all)"]
             else:
                 slack = worst.get(slack_key, float("nan"))
                 fails = failing.get(slack_key, 0)
@@ -147,6 +185,11 @@ def main():
                                    for name, count in sorted(total["macros"].items()))
             print(f"{instance:<28} {total['cells']:>9} {total['flops']:>7} {total['area']:>12.0f} "
                   f"{total['tmr_area']:>10.0f} {slack:>9.3f} {fails:>6}  {macro_text}")
+    for problem in problems:
+        print(f"synth_report: {problem}")
+    if problems:
+        print("synth_report: FAILED", flush=True)
+        sys.exit(1)
 
 
 if __name__ == "__main__":

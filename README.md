@@ -54,7 +54,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | SECDED on every RAM with clearing sweep, paced scrubber and write-back of corrected reads, TMR control registers, FIFO pointers and wrapper state | built in the shared wrappers and used by every unit |
 | Top level with every unit, end-to-end tests against the model, ladder and reset corner cases, mixed traffic with applies and quiesce, schedule, reserve, region and ring settings changed under traffic, with an apply pending across a disable and a quiesce (`make test-top-modes`), and cases at the limits of the BCH correction, the iteration limit, the ladder and the refresh queue (`make test-top-limits`), all also in `make test-top` | built |
 | Top-level upset campaign: flips of every TMR register and errors in every RAM array under traffic, through VPI | built, the register flips, the single-bit errors of every array (103 of 103 counted in the last run of `make test-upset`) and the double-bit trials of every RAM kind in `make test` |
-| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`) | built, both netlists of the design as it lands meet 64 MHz before placement (engine 0.971 ns, rest of the top 1.693 ns) |
+| Synthesis to SG13G2 cells and SRAM macros with slow-corner timing (`make synth`), the engines timed inside the top through a timing model of `pgh_ldpc`, failing on negative slack or an unconstrained endpoint | built, both netlists of the design as it lands meet 64 MHz before placement (engine alone with its port budgets 0.557 ns, the top with the engine models 1.616 ns) |
 | Formal proofs of matching validity, the passing bound, quotas, buffer conservation and the admission ring's ownership and retirement order (`make formal`) | all eight property sets proven, in CI, and the ring properties also bound into `make test-ladder` |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.0% of lines and 99.7% of branches, see the measured results | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
@@ -91,9 +91,9 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Flip-flops per protected bit after `opt_dff -sat` and `abc -dff`, with every flop flipped in the gate netlist | 3 | 3 (75 of 75), upsets corrected and counted | `make test-tmr-netlist` |
 | LDPC cycles per iteration | 304 plus stalls | 304.00 (0 stalls) | `make test-ldpc` |
 | BCH cycles per sector, with and without errors | at most 697 | 541 and 261 | `make test-bch` |
-| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone | at least 0 ns | 0.971 ns (sign RAM of the check unit to the `ram_event_o` port), 3.009 ns at the worst endpoint inside a block (`u_check`), no failing endpoint, 5,181 of 5,181 TMR copy flops kept, 239,649 cells, on the design as it lands (`make synth-pgh_ldpc`) | `make synth` |
-| The same, the rest of `pgh_top` with `pgh_ldpc` as a black box | at least 0 ns | 1.693 ns, from a ladder context entry to a patrol state copy of the scrub unit, no failing endpoint, on the design as it lands. By unit the worst endpoints keep 1.693 ns in the scrub unit, 1.827 ns in the register file, 2.081 ns in the safety unit, 3.111 ns in the matcher, 3.112 ns in the ladder, 4.460 ns in the completion unit, 4.976 ns in the BCH decoders, 5.207 ns in the channel ports and 5.591 ns in the buffer unit. 78,072 of 78,072 TMR copy flops kept, 681,085 cells, Yosys at 3.3 GB for 18 minutes on a loaded machine (`make synth-pgh_top`) | `make synth` |
-| The matcher alone, a third of the period at its ports, worst path between registers | at least 2 ns | 3.705 ns, from the start index in the slot control through the accept to the load command queue (`u_control`). The rank and estimate snapshots keep 4.120 ns and the booking sums 4.619 ns, where they kept 0.003 ns and 0.995 ns before the ranks were taken from every candidate deficit and the offers priced ahead of the accept. Paths from the input ports now meet with a third of the period taken outside the unit, the worst (0.099 ns) from `config_i` to a value register and 0.293 ns from `in_flight_i`, where they missed by 3.221 ns before. The unit grew from 83,785 to 99,585 cells | `make synth-pgh_match` |
+| Worst setup slack at 64 MHz, slow corner, before placement, `pgh_ldpc` synthesized alone with the port budgets of its layout constraints (`syn/pnr/budgets.tsv`) | at least 0 ns | 0.557 ns, no failing endpoint and no unconstrained endpoint, 5,181 of 5,181 TMR copy flops kept, on the design as it lands. With one budget per bus instead of per bit, the memory event bits missed by 4.002 ns at 29 endpoints, and with half the period at every port by 1.634 ns | `make synth` |
+| The same, `pgh_top` with its four engines linked to the engine's timing model and a third of the period outside its own ports | at least 0 ns | 1.616 ns, from `apb_paddr_i` through the APB split into the scrub unit, no failing endpoint and no unconstrained endpoint, on the design as it lands. Paths into the engines keep 9.866 ns and paths out of them 2.025 ns (memory events into the safety unit's state). By unit the worst endpoints keep 1.616 ns in the scrub unit, 2.025 ns in the safety unit, 2.430 ns in the register file, 2.763 ns in the ladder, 3.528 ns in the matcher, 4.449 ns in the buffer unit, 5.031 ns in the completion unit, 5.141 ns in the BCH decoders and 5.376 ns in the channel ports. 78,546 of 78,546 TMR copy flops kept, 685,131 cells, Yosys 17 minutes at 3.2 GB | `make synth` |
+| The matcher alone, a third of the period at its ports, worst path between registers | at least 2 ns | measured before the unit runs took the port budgets of the layout constraints, and not run again since: 3.705 ns, from the start index in the slot control through the accept to the load command queue (`u_control`). The rank and estimate snapshots keep 4.120 ns and the booking sums 4.619 ns, where they kept 0.003 ns and 0.995 ns before the ranks were taken from every candidate deficit and the offers priced ahead of the accept. Paths from the input ports now meet with a third of the period taken outside the unit, the worst (0.099 ns) from `config_i` to a value register and 0.293 ns from `in_flight_i`, where they missed by 3.221 ns before. The unit grew from 83,785 to 99,585 cells | `make synth-pgh_match` |
 | Cell and macro area of four engines and the rest of the top, before placement | none given | about 109 mm2 (engine 21.80 mm2 with 239,649 cells, rest of the top 21.56 mm2 with 681,085 cells and 102,566 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
 | Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_safe` 24,621 cells, 49.9% of 0.739 mm2, setup 0.670 and 6.524 ns, hold 0.557 and 0.178 ns, recovery 0.670 ns, removal 0.424 ns, 0 violations, 129 of 129 TMR copy flops, 147 minutes on two cores, on the current constraints. `pgh_rst_sync` 33 cells, setup 7.818 and 9.267 ns, hold 0.607 and 0.188 ns, 6 of 6 copy flops, and `pgh_apb_split` 223 cells, setup 3.343 and 4.411 ns, hold 0.579 and 0.356 ns, both on the current constraints. `pgh_bch_arb` 882 cells, 57.6% of 0.022 mm2, setup 4.537 and 4.889 ns, hold 0.462 and 0.183 ns, recovery 8.788 ns, removal 0.369 ns, 24 of 24 copy flops, on the current constraints. With the reset launched from a flop's clock pin, on two cores each: `pgh_ldpc_hard` 3,391 cells and 4 macros, setup 1.246 ns, hold 0.171 ns, removal 0.346 ns, 21 minutes. `pgh_ldpc_queue` 3,636 cells and 6 macros, setup 0.125 ns, hold 0.016 ns, removal 0.447 ns, 14 minutes. Each of these two has 0 violations and three copy flops for every protected bit. With the output delays also counted from a flop's clock pin, on two cores each: `pgh_cpl_source` 1,196 cells, setup 4.570 ns, hold 0.181 ns, removal 0.406 ns, 5 minutes. `pgh_scrub_patrol` 2,764 cells, setup 0.675 ns, hold 0.189 ns, removal 0.419 ns, 11 minutes. `pgh_ldpc_control` 2,778 cells, setup 3.296 ns, hold 0.177 ns, removal 0.336 ns, 8 minutes. `pgh_ldpc_input` 4,905 cells and 4 macros, setup 0.464 ns, hold 0.164 ns, removal 0.329 ns, 14 minutes. `pgh_bch_syndrome` 5,176 cells, setup 2.731 ns, hold 0.155 ns, removal 0.412 ns, 11 minutes. `pgh_scrub_refresh` 5,706 cells, setup 1.816 ns, hold 0.162 ns, removal 0.377 ns, 11 minutes. `pgh_chan_port` 7,876 cells and 3 macros, setup 0.454 ns, hold 0.167 ns, removal 0.360 ns, 26 minutes, where the run with the former output delays missed setup by 0.318 ns. `pgh_cpl_writer` 10,232 cells, setup 1.008 ns, hold 0.173 ns, removal 0.381 ns, 34 minutes. `pgh_ldpc_app` 10,415 cells and 10 macros, setup 0.456 ns, hold 0.074 ns, removal 0.426 ns, 39 minutes. `pgh_llr_quota` 7,471 cells, setup 0.504 ns, hold 0.188 ns, removal 0.421 ns, 22 minutes. `pgh_ldpc_update` 11,990 cells, setup 4.196 ns, hold 0.150 ns, removal 0.441 ns, 40 minutes. `pgh_ldpc_issue` 9,086 cells and 3 macros, setup 1.077 ns, hold 0.152 ns, removal 0.422 ns, 78 minutes. `pgh_llr_load` 16,116 cells on a core sized for 15% utilization (1.307 mm2), setup 3.174 ns, hold 0.155 ns, removal 0.367 ns, 96 minutes. `pgh_ldpc_check` 11,499 cells and 2 macros, setup 0.950 ns, hold 0.057 ns, removal 0.579 ns, 45 minutes. `pgh_cpl_retire`, with its head restart, 3,471 cells, setup 2.665 ns, hold 0.185 ns, removal 0.443 ns, 8 minutes. `pgh_match_core` at full size 10,549 cells, setup 0.406 ns, hold 0.203 ns, removal 0.357 ns, 124 minutes. `pgh_bch_output` 11,743 cells, setup 1.100 ns, hold 0.176 ns, removal 0.422 ns, 105 minutes. `pgh_bch_solver` 12,749 cells, setup 3.189 ns, hold 0.167 ns, removal 0.403 ns, 105 minutes. `pgh_bch_chien` 13,152 cells, setup 0.999 ns, hold 0.175 ns, removal 0.377 ns, 36 minutes. Each of these nineteen has 0 violations and three copy flops for every protected bit. `pgh_regs` at 2 partitions 38,181 cells, 42.8% of 1.597 mm2, setup 0.280 ns, hold 0.146 ns, recovery 0.485 ns, removal 0.347 ns, 0 violations, 6,273 of 6,273 copy flops, 148 minutes on two cores. `pgh_ladder` at 2 partitions, 2 channels and 32 contexts routed clean (39,312 cells, 0 violations, removal 0.426 ns, 5,814 of 5,814 copy flops, 152 minutes) and failed setup at the slow corner by 0.296 ns, the one unit run that misses | `make pnr-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
@@ -140,7 +140,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make test-macros` | the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models (not part of `make test`) |
 | `make synth` | Yosys synthesis to SG13G2 cells and SRAM macros, and slow-corner timing at 64 MHz with OpenROAD (not part of `make test`) |
 | `make synth-cells` | cells of each unit two levels deep (not part of `make test`) |
-| `make synth-pgh_match`, `make synth-pgh_ladder` | one unit alone with a third of the period at its ports (not part of `make test`) |
+| `make synth-pgh_match`, `make synth-pgh_ladder` | one unit alone with the constraints of its layout (not part of `make test`) |
 | `make gate-reset-units`, `make gate-reset-top`, `make gate-top-<unit>`, `make gate-top-rest`, `make gate-flops` | gate-level checks on the netlists of `make synth`: control outputs known after reset from X in Icarus, the top-level `smoke` test with one unit netlist in place or with every unit of the top but the engines as netlists, and the flop models that it uses checked in Verilator (not part of `make test`) |
 | `make pnr`, `make pnr-<unit>` | the OpenROAD flow on IHP SG13G2, unit by unit, and the check of each run's reports (not part of `make test`) |
 | `bash .ci/run` | lint, test, elab, formal, the coverage report and the mutants of every unit whose tests passed, as CI runs them |
@@ -176,8 +176,8 @@ and the design review.
 | Two-port macros | the macros have no collision handling, so a two-port array holds its writes for one cycle, which costs two words of flip-flops per array. The engine's five two-port RAMs never read the word they write and set `SameWordRead` to 0, so they write their macros directly. The hold stays in the BCH sector buffers, the completion slot RAMs and the ladder descriptor RAM (about 900 flip-flops in all) |
 | Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
 | Plain control flops left | the partition settings (shadow and active, LUTs included), control FIFO entries, the load, sector and WLAST last flags (voted top bits of their FIFOs), input poison flags, scrub interrupt registers, the APB PREADY and PSLVERR flags, both stages of the reset synchronizer (TMR source 15), the even input beat of each BCH decoder and the matcher's usage cost and committed cost sums are triplicated and counted (`test-regs`, `test-common`, `test-scrub`, `test-bch`, `test-match`). Every register still held once is listed with its reason in the interface specification, section Safety, checked against a flop list of the elaborated top level. The reset synchronizer's flops are in the upset campaign's list, from which its runs draw at random, so a run may not flip them. Their flips are checked in `test-common` |
-| Synthesis timing | Both netlists of the design as it lands meet 64 MHz. An earlier run of the rest of the top, before the matcher change below, kept only 0.078 ns on the matcher's path from a deficit copy to its rank snapshot, and an earlier matcher missed by 0.047 ns in the top while it met timing alone. The matcher now charges both usage sums in one step, takes the booking off every deficit the credit rule may pick before it picks one, and prices the buffer of every channel and engine before the accept. A Yosys equivalence proof of the old and new matcher at 2 and 3 channels with 2 engines found them equal, `make match-top` gives the same 54,509 slots as before, and `make synth-pgh_match` keeps 3.705 ns between registers. `make synth-pgh_top` on the design as it lands keeps 1.693 ns, 3.111 ns in the matcher. `make synth-pgh_ldpc` on the design as it lands keeps 0.971 ns. The settings triplication keeps `pgh_regs` at about 121,700 cells, most of them in the eight partition register blocks, and whether their LUTs could be held in a SECDED RAM was not examined. Yosys took 18 minutes for the rest of the top at 3.3 GB, and the engine took about 6 minutes, on a loaded machine |
-| Gate-level checks | On the netlists of the design as it lands, started from X in Icarus, all 13 unit netlists leave reset with their 76 control outputs (157 bits) known in all 100 cycles, 7,600 checks with Icarus at 9.4 GB (`make gate-reset-units`). Verilator 5.052 simulates the SG13G2 flop cells wrongly, so the Verilator runs use plain flop models, which pass 500 of 500 cycles (`make gate-flops`). The top-level `smoke` test passes, 63 checks of 63, with the netlist of each of these units in place of its RTL (`make gate-top-<unit>`, Verilator peak in parentheses): `pgh_cpl` (2.0 GB), `pgh_scrub` (1.7 GB), `pgh_rst_sync`, `pgh_apb_split`, `pgh_bch_arb` and `pgh_safe` (1.3 GB each), `pgh_bch` and `pgh_chan` (1.8 GB each), `pgh_match` (2.8 GB) and `pgh_llr` (3.5 GB). `make gate-top-pgh_ladder` first failed while verilating, because the region tracker of the top-level testbench read the ladder's internal admission handshake, and that tracker is now left out of gate-level builds. On the netlists of the design as it lands, `make gate-top-pgh_ladder` and `make gate-top-pgh_regs` pass `smoke` 63 of 63 (Verilator 3.5 GB and 4.2 GB); the other rows here are from the netlists before the last three RTL fixes. `make gate-reset-top`, `make gate-top-pgh_ldpc` and `make gate-top-rest` were not run, because none fits on the shared machine. The first needs about 18 GB with nothing else running, the second was stopped at 14.3 GB while still verilating, and the third at 7.5 GB. `make gate-reset-top-tied` was not run on these netlists |
+| Synthesis timing | Both netlists of the design as it lands meet 64 MHz. An earlier run of the rest of the top, before the matcher change below, kept only 0.078 ns on the matcher's path from a deficit copy to its rank snapshot, and an earlier matcher missed by 0.047 ns in the top while it met timing alone. The matcher now charges both usage sums in one step, takes the booking off every deficit the credit rule may pick before it picks one, and prices the buffer of every channel and engine before the accept. A Yosys equivalence proof of the old and new matcher at 2 and 3 channels with 2 engines found them equal, `make match-top` gives the same 54,509 slots as before, and `make synth-pgh_match` keeps 3.705 ns between registers. On the design as it lands, `make synth` keeps 1.616 ns in the top with the engine models and 0.557 ns in the engine alone with its port budgets. The engine's memory events leave it 9.5 ns after the clock, through the SECDED decoder of each memory with no register, and reach the safety unit's state with 2.0 ns to spare in the top. The settings triplication keeps `pgh_regs` at about 121,700 cells, most of them in the eight partition register blocks, and whether their LUTs could be held in a SECDED RAM was not examined. Yosys took 18 minutes for the rest of the top at 3.3 GB, and the engine took about 6 minutes, on a loaded machine |
+| Gate-level checks | The reset check samples every output of each unit netlist except data outputs, each excluded by name with its reason in `syn/gate_reset.py`, and fails on an output in neither list. On the netlists of the design as it lands, started from X in Icarus, all 13 unit netlists leave reset with their 129 sampled outputs (6,778 bits) known in all 100 cycles, 12,900 samples, Icarus at 9.5 GB for 4.6 minutes (`make gate-reset-units`), and `make gate-reset-top-tied` passes 1,200 of 1,200. On the netlists before the last RTL change the check found the engine's `unload_error_o` unknown in every cycle, which the engine now holds low without an entry. Verilator 5.052 simulates the SG13G2 flop cells wrongly, so the Verilator runs use plain flop models, which pass 500 of 500 cycles (`make gate-flops`). The top-level `smoke` test passes, 63 checks of 63, with the netlist of each of these units in place of its RTL (`make gate-top-<unit>`, Verilator peak in parentheses): `pgh_cpl` (2.0 GB), `pgh_scrub` (1.7 GB), `pgh_rst_sync`, `pgh_apb_split`, `pgh_bch_arb` and `pgh_safe` (1.3 GB each), `pgh_bch` and `pgh_chan` (1.8 GB each), `pgh_match` (2.8 GB) and `pgh_llr` (3.5 GB). `make gate-top-pgh_ladder` first failed while verilating, because the region tracker of the top-level testbench read the ladder's internal admission handshake, and that tracker is now left out of gate-level builds. `make gate-top-pgh_ladder` and `make gate-top-pgh_regs` passed `smoke` 63 of 63 (Verilator 3.5 GB and 4.2 GB) on the netlists of an earlier landing, and the other rows here on older netlists. No `gate-top` target was run on the netlists of the design as it lands, whose ladder, engine and four size parameters changed since. `make gate-reset-top`, `make gate-top-pgh_ldpc` and `make gate-top-rest` were not run, because none fits on the shared machine. The first needs about 18 GB with nothing else running, the second was stopped at 14.3 GB while still verilating, and the third at 7.5 GB. |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. `make test-invariant-checker` drives the checker alone with legal reads and one deliberate test fault per case, and every rule fires on its faults. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |

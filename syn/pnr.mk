@@ -6,14 +6,13 @@ PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 3
 
 # Units laid out whole, and the blocks of the units that are laid out block by block
-PNR_UNITS := pgh_rst_sync pgh_apb_split pgh_safe pgh_bch_arb pgh_regs pgh_ladder \
-  pgh_chan_port pgh_bch_syndrome pgh_bch_solver pgh_bch_chien pgh_bch_output \
-  pgh_cpl_source pgh_cpl_writer pgh_cpl_retire pgh_scrub_patrol pgh_scrub_refresh \
-  pgh_llr_load pgh_llr_quota pgh_match_core pgh_ldpc_input pgh_ldpc_issue pgh_ldpc_app \
-  pgh_ldpc_check pgh_ldpc_queue pgh_ldpc_update pgh_ldpc_hard pgh_ldpc_control
+PNR_UNITS := pgh_rst_sync pgh_apb_split pgh_safe pgh_bch_arb pgh_regs pgh_ladder pgh_cpl \
+  pgh_scrub pgh_llr pgh_match pgh_chan_port pgh_bch_syndrome pgh_bch_solver pgh_bch_chien \
+  pgh_bch_output pgh_ldpc_input pgh_ldpc_issue pgh_ldpc_app pgh_ldpc_check pgh_ldpc_queue \
+  pgh_ldpc_update pgh_ldpc_hard pgh_ldpc_control
 
 # Units over 40,000 cells, synthesized by the flow for their cell count only
-PNR_SYNTH_UNITS := $(PNR_UNITS) pgh_chan pgh_bch pgh_cpl pgh_scrub pgh_llr pgh_match pgh_ldpc
+PNR_SYNTH_UNITS := $(PNR_UNITS) pgh_chan pgh_bch pgh_ldpc
 
 PNR_RESULTS = $(PNR_BUILD)/$*/results/ihp-sg13g2/$*/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -44,6 +43,23 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	@$(PYTHON) syn/synth_tmr.py $(PNR_RESULTS)/1_1_yosys_canonicalize.rtlil $(PNR_RESULTS)/1_2_yosys.v \
 	  $(PNR_RESULTS)/6_final.v > $(PNR_BUILD)/$*/tmr.txt; \
 	  status=$$?; cat $(PNR_BUILD)/$*/tmr.txt; exit $$status
+
+# Time a finished layout again against PNR_SIGNOFF_SDC, in a folder beside the run's own figures
+PNR_SIGNOFF_SDC ?= syn/pnr/pgh.sdc
+
+.PHONY: $(addprefix pnr-signoff-,$(PNR_UNITS))
+$(addprefix pnr-signoff-,$(PNR_UNITS)): pnr-signoff-%:
+	@test -f $(PNR_RESULTS)/6_final.odb || { echo "pnr $*: no final layout in $(PNR_RESULTS)"; exit 1; }
+	@mkdir -p $(PNR_BUILD)/$*/signoff
+	@rm -f $(PNR_BUILD)/$*/signoff/pnr_report.txt $(PNR_BUILD)/$*/signoff/pnr_report.txt.paths
+	@ln -sfn ../logs $(PNR_BUILD)/$*/signoff/logs
+	@ln -sf ../tmr.txt $(PNR_BUILD)/$*/signoff/tmr.txt
+	@echo "== pnr $*: sign-off figures with $(PNR_SIGNOFF_SDC) (log in $(PNR_BUILD)/$*/signoff/report.log)"
+	@$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=7_pnr_signoff \
+	  PNR_SIGNOFF_SDC=$(abspath $(PNR_SIGNOFF_SDC)) PNR_REPORT=$(abspath $(PNR_BUILD))/$*/signoff/pnr_report.txt \
+	  run > $(PNR_BUILD)/$*/signoff/report.log 2>&1 \
+	  || { tail -30 $(PNR_BUILD)/$*/signoff/report.log; echo "pnr $*: report FAILED"; exit 1; }
+	@$(PYTHON) syn/pnr/check.py $(PNR_BUILD)/$*/signoff
 
 # Run the flow's synthesis alone and print the unit's cell count
 $(addprefix pnr-synth-,$(PNR_SYNTH_UNITS)): pnr-synth-%:

@@ -15,13 +15,17 @@ export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/pgh.sdc
 
 # Unit parameters
-# The ladder and the register file run with fewer partitions, and the ladder also with fewer
-# channels and contexts. The engine's blocks run at 8 lanes, the fewest that the check-node
-# summary allows, and keep the macros of their full width. The settings of the whole units
-# over 40,000 cells size only their cell counts. The scrub unit takes the first 8 of the 103
-# memories of pgh_top and the top's mask for them.
+# A unit that holds an array per partition or per buffer runs with fewer of them, so that it
+# stays below 40,000 cells by the flow's count. The engine's blocks run at 8 lanes, the fewest
+# that the check-node summary allows, and keep the macros of their full width, and the LLR unit
+# runs at the same 8 lanes. The scrub unit takes the first 8 of the 103 memories of pgh_top and
+# the top's mask for them. The engine's own setting sizes only its cell count.
 PNR_PARAMS_pgh_ladder = Partitions 2 Channels 2 Contexts 32
 PNR_PARAMS_pgh_regs = Partitions 2
+PNR_PARAMS_pgh_cpl = Partitions 2
+PNR_PARAMS_pgh_scrub = Partitions 2 NumRams 8 Scrubbed 8'h07
+PNR_PARAMS_pgh_llr = Lanes 8 Buffers 4
+PNR_PARAMS_pgh_match = Channels 2 Engines 2 Partitions 2
 PNR_PARAMS_pgh_ldpc_input = Lanes 8
 PNR_PARAMS_pgh_ldpc_app = Lanes 8
 PNR_PARAMS_pgh_ldpc_check = Lanes 8
@@ -29,9 +33,6 @@ PNR_PARAMS_pgh_ldpc_queue = Lanes 8
 PNR_PARAMS_pgh_ldpc_update = Lanes 8
 PNR_PARAMS_pgh_ldpc_hard = Lanes 8
 PNR_PARAMS_pgh_ldpc = Lanes 8
-PNR_PARAMS_pgh_llr = Lanes 8
-PNR_PARAMS_pgh_match = Channels 1 Engines 1
-PNR_PARAMS_pgh_scrub = NumRams 8 Scrubbed 8'h07
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -51,11 +52,10 @@ ifneq ($(filter $(PNR_UNIT),pgh_rst_sync pgh_apb_split),)
 # Give the smallest units a fixed core, because the power ring needs 100 um or more
 export DIE_AREA = 0 0 160 160
 export CORE_AREA = 20 20 140 140
-else ifeq ($(PNR_UNIT),pgh_llr_load)
-# Spread the LLR load block for its pins
-# Its 4,728 ports need a die perimeter of 4,539 um at the pin placer's spacing of two tracks,
-# and a core at 40 % utilization gives 2,966 um.
-export CORE_UTILIZATION = 15
+else ifeq ($(PNR_UNIT),pgh_llr)
+# Give the LLR unit room for its wiring
+# At 40 % utilization global routing ended with 39 overflows on Metal2 to Metal5.
+export CORE_UTILIZATION = 30
 else
 export CORE_UTILIZATION = 40
 endif

@@ -4,11 +4,14 @@ set clk_period 15.625
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 0.1 [get_clocks clk]
 
-# Budget half the period outside each boundary
-# A unit's output budget and its neighbour's input budget then add up to one period, so a
-# path that crosses a boundary meets the clock when both units meet their budgets. The
-# minimum input delay stands for the clock-to-output time of a neighbour's flop, and the
-# minimum output delay for the hold time of the flop that captures the output.
+# Budget each port from the timing of the whole design
+# syn/pnr/budgets.tsv gives the maximum delay of every port that a timed path crosses in the
+# top-level run. It splits the slack of each boundary in proportion to the delay on each side,
+# and a unit's output budget and its neighbour's input budget add up to at least one period, so
+# a path that crosses a boundary meets the clock when both units meet their budgets. A port
+# without a row has no timed path there and keeps half the period. The minimum input delay
+# stands for the clock-to-output time of a neighbour's flop, and the minimum output delay for
+# the hold time of the flop that captures the output.
 set boundary_max [expr {$clk_period / 2.0}]
 set input_min 0.3
 set output_min 0.0
@@ -20,6 +23,83 @@ set reset_launched [expr {[llength $reset] && [llength $clock_pins] &&
 set data_inputs $inputs
 if {$reset_launched} {
   set data_inputs [lsearch -all -inline -not -exact $inputs $reset]
+}
+
+# Read the rows of this unit
+set budget_table [file join [file dirname [file normalize [info script]]] budgets.tsv]
+if {![file readable $budget_table]} {
+  error "pgh.sdc: no port budgets $budget_table"
+}
+
+# Name the bus of a port bit, as the layout flow (name[3]) or the synthesis (name_3_) writes it
+proc bus_name {port} {
+  regsub {(\[\d+\]|_\d+_)$} [get_full_name $port] {} name
+  return $name
+}
+
+set port_names {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  lappend port_names [bus_name $port]
+}
+set budgets [dict create]
+set bit_rows [dict create]
+set handle [open $budget_table r]
+set number 0
+foreach line [split [read $handle] "\n"] {
+  incr number
+  if {$line eq "" || [string index $line 0] eq "#" || $line eq "module\tport\tdirection\tmax_delay_ns"} {
+    continue
+  }
+  set fields [split $line "\t"]
+  lassign $fields module port direction delay
+  if {[llength $fields] != 4 || $direction ni {input output} || ![string is double -strict $delay]} {
+    close $handle
+    error "pgh.sdc: $budget_table:$number: unparsed line: $line"
+  }
+  if {$module eq [current_design]} {
+    set bus $port
+    regexp {^(.*)\[\d+\]$} $port -> bus
+    if {$bus ni $port_names} {
+      close $handle
+      error "pgh.sdc: $budget_table:$number: no port $bus in [current_design]"
+    }
+    if {$bus ne $port} {
+      dict incr bit_rows "$bus $direction"
+    }
+    dict set budgets "$port $direction" $delay
+  }
+}
+close $handle
+
+# Count the bits of each bus, so that the rows per bit serve only a bus of their width
+set widths [dict create]
+foreach port [concat [all_inputs] [all_outputs]] {
+  dict incr widths [bus_name $port]
+}
+
+# Group the ports by their maximum delay
+# A bit takes its own row where the table has one for every bit of a bus of the same width,
+# and the row of its bus otherwise.
+proc budget_groups {ports direction} {
+  upvar budgets budgets boundary_max boundary_max bit_rows bit_rows widths widths
+  set groups [dict create]
+  foreach port $ports {
+    set name [bus_name $port]
+    set delay $boundary_max
+    if {[dict exists $budgets "$name $direction"]} {
+      set delay [dict get $budgets "$name $direction"]
+    }
+    if {[dict exists $bit_rows "$name $direction"] &&
+        [dict get $bit_rows "$name $direction"] == [dict get $widths $name] &&
+        [regexp {(?:_(\d+)_|\[(\d+)\])$} [get_full_name $port] -> index other]} {
+      set bit "$name\[$index$other\] $direction"
+      if {[dict exists $budgets $bit]} {
+        set delay [dict get $budgets $bit]
+      }
+    }
+    dict lappend groups $delay $port
+  }
+  return $groups
 }
 
 # Drive and load the ports like a neighbouring unit
@@ -37,10 +117,14 @@ set input_reference {}
 if {[llength $clock_pins]} {
   set input_reference [list -reference_pin [lindex $clock_pins 0]]
 }
-set_input_delay -max $boundary_max -clock clk {*}$input_reference $data_inputs
+dict for {delay ports} [budget_groups $data_inputs input] {
+  set_input_delay -max $delay -clock clk {*}$input_reference $ports
+}
 set_input_delay -min $input_min -clock clk {*}$input_reference $data_inputs
 if {$reset_launched} {
-  set_input_delay -max $boundary_max -clock clk {*}$input_reference $reset
+  dict for {delay ports} [budget_groups $reset input] {
+    set_input_delay -max $delay -clock clk {*}$input_reference $ports
+  }
   set_input_delay -min $input_min -clock clk {*}$input_reference $reset
 }
 
@@ -54,7 +138,9 @@ set output_reference {}
 if {[llength $clock_pins]} {
   set output_reference [list -reference_pin [lindex $clock_pins 0]]
 }
-set_output_delay -max $boundary_max -clock clk {*}$output_reference [all_outputs]
+dict for {delay ports} [budget_groups [all_outputs] output] {
+  set_output_delay -max $delay -clock clk {*}$output_reference $ports
+}
 set_output_delay -min $output_min -clock clk {*}$output_reference [all_outputs]
 
 # Leave the raw reset of the reset synchronizer untimed

@@ -2,7 +2,15 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 set stage [expr {[info exists ::env(PNR_STAGE)] ? $::env(PNR_STAGE) : "6_final"}]
-load_design $stage.odb $stage.sdc
+set sdc $stage.sdc
+
+# Time the layout against another constraint file, given by PNR_SIGNOFF_SDC
+# load_design reads the constraint file by its path from the results folder.
+if {[info exists ::env(PNR_SIGNOFF_SDC)] && $::env(PNR_SIGNOFF_SDC) ne ""} {
+  set up [lrepeat [llength [file split [file normalize $::env(RESULTS_DIR)]]] ..]
+  set sdc [file join {*}$up {*}[lrange [file split [file normalize $::env(PNR_SIGNOFF_SDC)]] 1 end]]
+}
+load_design $stage.odb $sdc
 set_propagated_clock [all_clocks]
 set ::sta_recovery_removal_checks_enabled 1
 if {[file exists $::env(RESULTS_DIR)/$stage.spef]} {

@@ -24,6 +24,9 @@ The whole top is not laid out, because the engines and the rest of the top come 
      - Runs the flow and writes the figures without checking them
    * - ``make pnr-synth-<unit>``
      - Runs the flow's synthesis alone and prints the unit's cell count
+   * - ``make pnr-signoff-<unit>``
+     - Times a finished layout again against ``PNR_SIGNOFF_SDC`` and checks the figures, in
+       ``build/pnr/<unit>/signoff``
 
 Each run works in ``build/pnr/<unit>``, with the flow's own ``logs``, ``reports`` and
 ``results`` folders below it. Set ``PNR_CORES`` to the number of cores a run may use (3 by
@@ -44,10 +47,9 @@ The core of a unit is sized for 40 % utilization, with 20 um between the core an
 edge, so that the power ring stays clear of the pins. ``pgh_rst_sync`` and
 ``pgh_apb_split`` get a fixed core of 120 by 120 um, because the power ring needs 100 um
 or more. The pin placer keeps two routing tracks between pins, on Metal2 (0.42 um tracks)
-at the top and bottom edges and on Metal3 (0.48 um) at the sides. ``pgh_llr_load`` has
-4,728 ports, which need a die perimeter of 4,539 um at that spacing, while its die at 40 %
-has 2,966 um. Its core is therefore sized for 15 %, which gives a die of 1,186 um with
-5,276 pin positions.
+at the top and bottom edges and on Metal3 (0.48 um) at the sides. ``pgh_llr`` gets a core
+sized for 30 %, because at 40 % global routing ended with 39 overflows, nearly all in a
+channel between its macros that the wires of ``config_i`` cross.
 
 The power grid (``syn/pnr/pdn.tcl``) is the platform's grid of Metal1 rails, TopMetal1 and
 TopMetal2 stripes and a TopMetal ring, with one addition for the macros. A macro brings
@@ -67,16 +69,29 @@ clear the Metal2 spacing and short violations that followed (see the results).
 
    * - Unit
      - Laid out as (``syn/pnr/config.mk``)
-     - Cells of the whole unit (``make pnr-synth-<unit>``)
-   * - ``pgh_ladder``
-     - Whole, ``Partitions`` = 2 of 8, ``Channels`` = 2 of 8, ``Contexts`` = 32 of 128
-     - 36,421 (162,586 at the full size)
+     - Cells by the flow (``make pnr-synth-<unit>``)
+   * - ``pgh_cpl``
+     - Whole, ``Partitions`` = 2 of 8
+     - 37,343 (55,858 at 8 partitions)
    * - ``pgh_regs``
      - Whole, ``Partitions`` = 2 of 8
-     - 37,745 (121,659 at 8 partitions by ``make synth``)
+     - 38,806 (121,659 at 8 partitions by ``make synth``)
+   * - ``pgh_ladder``
+     - Whole, ``Partitions`` = 2 of 8, ``Channels`` = 2 of 8, ``Contexts`` = 32 of 128
+     - 37,703 (162,586 at the full size)
+   * - ``pgh_match``
+     - Whole, ``Partitions`` = 2 of 8, ``Channels`` = 2 of 8, ``Engines`` = 2 of 4
+     - 26,072 (57,283 at 8 partitions, 2 channels and 2 engines, 168,393 at the full size)
+   * - ``pgh_scrub``
+     - Whole, ``Partitions`` = 2 of 8, ``NumRams`` = 8 with ``Scrubbed`` = ``8'h07``, the
+       first 8 of the 103 memories of ``pgh_top`` and the top's mask for them
+     - 21,434 (56,195 at 8 partitions)
    * - ``pgh_safe``
      - Whole, as in ``pgh_top``
-     - 19,103
+     - 19,920
+   * - ``pgh_llr``
+     - Whole, ``Buffers`` = 4 of 16, ``Lanes`` = 8 of 128
+     - 19,408 (45,278 at 16 buffers and 8 lanes, 243,745 at the full size)
    * - ``pgh_ldpc``
      - ``pgh_ldpc_input``, ``_issue``, ``_app``, ``_check``, ``_queue``, ``_update``,
        ``_hard`` and ``_control``, at ``Lanes`` = 8 of 128 where the block has lanes
@@ -87,46 +102,25 @@ clear the Metal2 spacing and short violations that followed (see the results).
    * - ``pgh_bch``
      - ``pgh_bch_syndrome``, ``pgh_bch_solver``, ``pgh_bch_chien`` and ``pgh_bch_output``
      - 45,635
-   * - ``pgh_cpl``
-     - ``pgh_cpl_source``, ``pgh_cpl_writer`` and ``pgh_cpl_retire`` (partition 0), one
-       of each
-     - 55,858
-   * - ``pgh_scrub``
-     - ``pgh_scrub_patrol`` (one of eight) and ``pgh_scrub_refresh``
-     - 56,195 at ``NumRams`` = 8 with ``Scrubbed`` = ``8'h07``, the first 8 of the 103
-       memories of ``pgh_top`` and the top's mask for them (57,180 at 26 memories)
-   * - ``pgh_llr``
-     - ``pgh_llr_load`` (one of four) and ``pgh_llr_quota``, at the full size
-     - 45,278 at ``Lanes`` = 8, 50,557 and 32 macros at 16 (243,745 at 128 lanes)
-   * - ``pgh_match``
-     - ``pgh_match_core``, at the full size
-     - 49,616 at 1 channel and 1 engine, 57,283 at 2 and 2 (168,393 at 8 channels and
-       4 engines, 92,761 at 4 and 2)
    * - Every other unit
      - Whole, as in ``pgh_top``
      - under 1,000
 
 The cell counts are those of the flow's synthesis with the TMR copies and voters, which
 stay separate modules (see below) and make up much of the smaller units. A run must stay
-at or below 40,000 cells by this count, so that it ends within about three hours. The
-tables below count the blocks with Yosys and every module kept instead. The flow's count
-came out from 21 % below that count (``pgh_bch_chien``) to 65 % above it (``pgh_match`` at
-1 channel and 1 engine). ``pgh_bch_chien``, the largest block by the count with every
-module kept (16,732), has 13,216 cells by ``make pnr-synth-pgh_bch_chien``.
+at or below 40,000 cells by this count, so that it ends within about three hours. A unit
+that holds an array per partition or per buffer is laid out whole with fewer of them.
+``pgh_cpl`` then has two retirement blocks instead of eight, ``pgh_scrub`` two patrols
+with their counters, ``pgh_llr`` four buffers of two planes instead of 16, and
+``pgh_match`` the deficits, bookings and entries of two partitions.
 
-Every unit above 40,000 cells at its smallest build is laid out block by block. Each
-block is a module of ``rtl/pgh_top.f`` and runs as its own top, from the same configuration
-and with the same constraints, so you run it like any other unit
+Three units stay above 40,000 cells at their smallest build and are laid out block by
+block. Each block is a module of ``rtl/pgh_top.f`` and runs as its own top, from the same
+configuration and with the same constraints, so you run it like any other unit
 (``make pnr-pgh_bch_chien``). ``make pnr-synth-<unit>`` still gives the count of the whole
 unit. A path between two blocks is timed like a path between two units, with the port
 budget of the constraints below at each end. Where a unit holds several copies of one
-block, one copy is laid out. The logic of the unit outside its blocks is not laid out.
-``syn/pnr/config.mk`` sets ``pgh_llr`` to 8 lanes, as the engine's blocks, and
-``pgh_match`` to 1 channel and 1 engine. Both units are still above 40,000 cells there, so
-neither is laid out whole.
-
-The blocks are far below the limit. The largest, ``pgh_bch_chien``, has 13,216 cells by the
-flow's synthesis, and the blocks of ``pgh_ldpc`` at 8 lanes keep up to 10 macros.
+block, one copy is laid out.
 
 .. list-table:: Blocks by the flow's synthesis (``make pnr-synth-<unit>``)
    :header-rows: 1
@@ -134,60 +128,36 @@ flow's synthesis, and the blocks of ``pgh_ldpc`` at 8 lanes keep up to 10 macros
    * - Block
      - Cells
      - Macros
-   * - ``pgh_cpl_source``
-     - 1,073
-     - 0
    * - ``pgh_ldpc_queue``
-     - 2,423
+     - 2,435
      - 6
-   * - ``pgh_scrub_patrol``
-     - 2,798
-     - 0
-   * - ``pgh_cpl_retire``
-     - 2,829
-     - 0
    * - ``pgh_ldpc_control``
      - 2,853
      - 0
    * - ``pgh_ldpc_hard``
-     - 3,066
+     - 3,357
      - 4
    * - ``pgh_ldpc_input``
-     - 3,813
+     - 3,986
      - 4
    * - ``pgh_bch_syndrome``
      - 4,691
      - 0
    * - ``pgh_chan_port``
-     - 6,460
+     - 6,612
      - 3
-   * - ``pgh_scrub_refresh``
-     - 6,483
-     - 0
    * - ``pgh_ldpc_app``
-     - 6,605
+     - 6,695
      - 10
-   * - ``pgh_cpl_writer``
-     - 7,761
-     - 0
-   * - ``pgh_llr_load``
-     - 7,838
-     - 0
-   * - ``pgh_llr_quota``
-     - 8,011
-     - 0
    * - ``pgh_ldpc_update``
      - 8,775
      - 0
    * - ``pgh_ldpc_issue``
-     - 9,522
+     - 9,380
      - 3
    * - ``pgh_ldpc_check``
-     - 9,542
+     - 9,833
      - 2
-   * - ``pgh_match_core``
-     - 10,677
-     - 0
    * - ``pgh_bch_output``
      - 10,752
      - 0
@@ -198,13 +168,17 @@ flow's synthesis, and the blocks of ``pgh_ldpc`` at 8 lanes keep up to 10 macros
      - 13,216
      - 0
 
-.. list-table:: Share of each split unit in its blocks, Yosys with every module kept
+The logic of a split unit outside its blocks is in no run. The table gives its size by
+Yosys with every module kept (the script of ``make synth-cells``, run by hand on each unit
+with the parameters of the first column).
+
+.. list-table:: Logic of the split units outside their blocks
    :header-rows: 1
 
    * - Unit
      - Cells
      - In the blocks
-     - Not laid out
+     - In no run
    * - ``pgh_ldpc`` at 8 lanes
      - 38,101
      - 38,037
@@ -217,53 +191,21 @@ flow's synthesis, and the blocks of ``pgh_ldpc`` at 8 lanes keep up to 10 macros
      - 42,259
      - 38,938
      - 3,321, the sector buffer and the decode control
-   * - ``pgh_cpl``
-     - 41,200
-     - 25,232
-     - 15,968, the two context RAMs, the burst flags, the fill queue and the unit's own
-       logic
-   * - ``pgh_scrub`` at 8 memories
-     - 36,389
-     - 18,611
-     - 17,778, the patrol counters, the APB registers, the RAM pass check and the
-       schedule
-   * - ``pgh_llr`` at 16 lanes
-     - 39,464
-     - 12,446
-     - 27,018, the 32 buffer memories with their SECDED and sweep logic, the channel
-       write registers and the buffer selects
-   * - ``pgh_match`` at 2 channels and 2 engines
-     - 39,120
-     - 665
-     - 38,455, the partition deficits and bookings, the entry table and its age order,
-       and the selects around them
 
-The counts come from the script of ``make synth-cells``, run by hand on each unit with the
-parameters of the first column. By the same script, the two blocks that are laid out at a
-larger size than in this table have 8,711 cells (``pgh_llr_load`` at 128 lanes) and 9,811
-(``pgh_match_core`` at 8 channels and 4 engines). ``pgh_ldpc`` cannot go below 8 lanes,
-because the check-node summary is split into 8 parts of whole lanes. The blocks of ``pgh_chan``,
-``pgh_bch`` and ``pgh_ldpc`` hold nearly all of their units. ``pgh_cpl``, ``pgh_scrub``,
-``pgh_llr`` and ``pgh_match`` keep most of their logic outside their blocks, and that part
-is not laid out until a parameter shrinks the unit itself. The arrays that set their size
-are fixed by the package, not by a parameter of the unit. They are the eight retirement
-blocks of ``pgh_cpl``, the eight patrols and their counters in ``pgh_scrub``, the 16
-buffers of two planes in ``pgh_llr``, and the eight partitions and 16 entries of
-``pgh_match``. A ``Partitions`` parameter like that of the ladder, or a ``Buffers``
-parameter for ``pgh_llr``, with the package value as its default, would shrink them. No
-such parameter has been written yet.
+``pgh_ldpc`` cannot go below 8 lanes, because the check-node summary is split into 8 parts
+of whole lanes.
 
-The ladder and the register file keep the package widths of context, partition and channel
-numbers at a reduced size, so their ports carry the same fields and only the arrays behind
-them shrink. The last ``Partitions`` contexts of a reduced ladder are its patrol contexts
+The reduced units keep the package widths of context, partition, channel and buffer
+numbers, so their ports carry the same fields and only the arrays behind them shrink. A
+request for a partition or buffer that the reduced unit does not have is illegal, and an
+assertion of the unit catches it. Each unit stops elaboration with an error at a size it
+cannot take. The last ``Partitions`` contexts of a reduced ladder are its patrol contexts
 and the others are host contexts. A read queue is indexed by the channel above the
 partition bits, so ``Partitions`` must be a power of two, and it must be at least 2,
 because the ladder's request selects and the register file's prefetch addresses need a
-partition bit. Both units stop elaboration with an error at any other size. The register
-file maps the register pages of its own partitions only and refuses an access to the
-others.
-``pgh_top`` sets none of these parameters, so the product build has the package's 8
-partitions, 8 channels and 128 contexts. A reduced ladder selects among 32 contexts where
+partition bit. The register file maps the register pages of its own partitions only and
+refuses an access to the others. ``pgh_top`` sets none of these parameters, so the product
+build has the package's 8 partitions, 8 channels, 4 engines, 16 buffers and 128 contexts. A reduced ladder selects among 32 contexts where
 the full one selects among 128, so its layout does not time the widest context selects.
 ``make sta-pgh_ladder`` times them at the full size.
 
@@ -322,40 +264,91 @@ Constraints
 -----------
 
 ``syn/pnr/pgh.sdc`` gives one clock, ``clk`` on ``clk_i``, with 0.1 ns of uncertainty.
-Every other input and every output has its own minimum and maximum delay. The maximum
-takes a third of the period (5.208 ns) outside the unit, which leaves the unit a third at
-each boundary. The minimum input delay is 0.3 ns, the clock-to-output time of a
-neighbouring flop, and the minimum output delay is 0 ns. Inputs are driven by
-``sg13g2_buf_2`` and every output carries 10 fF.
+The minimum input delay is 0.3 ns, the clock-to-output time of a neighbouring flop, and
+the minimum output delay is 0 ns. Inputs are driven by ``sg13g2_buf_2`` and every output
+carries 10 fF.
 
-The reset input ``rst_ni`` has the same delays as the other inputs, so its release meets
-the recovery and removal checks of every flop. Until the resize stage has buffered it, the
-reset net drives every flop directly and its delay means nothing. A stage hook
-(``syn/pnr/stage.tcl``) therefore turns the recovery and removal checks off for the stages
-up to and including resizing, and on from detailed placement onward, so that clock tree
-synthesis and global routing repair the reset paths with the data paths.
+Every input except ``clk_i`` and every output has its own maximum delay, read from
+``syn/pnr/budgets.tsv``. The table has one row per port of a unit or block, with the
+module, the port, its direction and the maximum delay in ns. ``make budgets`` generates it
+with ``syn/budgets.tcl`` from the netlists of ``make synth``, and it is never edited by
+hand. Its first lines name the timing runs it was taken from.
 
-The delays of ``rst_ni`` are counted from the clock pin of one of the unit's flops
-(``-reference_pin``) instead of the ideal clock edge. The reset comes from a flop of
-``pgh_rst_sync``, and in the chip that flop sits on the same balanced clock tree as the
-flops it resets, so its clock arrives as late as theirs. Before clock tree synthesis the
-reference pin adds nothing. After it, the reset leaves at the propagated clock latency of
-the unit, and the skew between the reference flop and the others is left to the clock
-uncertainty of 0.1 ns. A unit without flops keeps the plain input delays.
+The budgets come from the timing of the whole design before placement, with ideal clocks
+and the buffers that ``make synth`` inserts. The first pass times ``pgh_top`` with every
+unit kept as a module and the four engines linked to the timing model of ``pgh_ldpc``. At
+each port bit of each unit it takes the latest arrival *a* of the paths that cross the pin
+and their worst slack *s*, and it places the boundary at
 
-The output delays are counted from the same clock pin. The flop that captures an output
-sits in the neighbouring unit, on the same balanced clock tree, so its clock arrives about
-as late as the clocks of the unit. Counted from the ideal clock edge, a path that starts
-at the end of the unit's clock tree lost its whole clock latency. After clock tree
-synthesis the required time of every output therefore moves out by the propagated clock
-latency of the reference flop, and the minimum output delay moves with it, so the hold
-check at each output becomes stricter by the same amount. A unit without flops keeps the
-plain output delays.
+.. math::
 
-The data inputs are still counted from the ideal clock edge. An input path therefore gains
-the clock latency of the flop that captures it, although the launching flop in the
-neighbour has a similar latency. This credit has not been removed, and the input paths of
-every row in the results are timed with it.
+   b = \frac{a \, T}{T - s}
+
+where *T* is the period of 15.625 ns. This divides the slack of the pin between the two
+sides in proportion to their delays. The loading unit gets *b* as its maximum input delay
+and the driving unit gets *T* - *b* as its maximum output delay, so the two add up to
+exactly one period. The second pass times ``pgh_ldpc`` alone, with its own ports at the
+budgets of the first pass, and gives the rows of the engine's blocks in the same way.
+
+A bus takes the budget of its worst bit, and a module with several instances takes its
+worst instance, so that a run at reduced size is covered by the same rows. The buffers
+between two units count on both sides, because an input is timed at the first cells inside
+its unit and an output at the cell that drives it. At every net the output budget of the
+driver and the input budget of each load therefore add up to at least one period, and a
+path that crosses a boundary meets the clock when both units meet their budgets.
+
+The bits of one bus can differ widely. The event bus of a unit with memories
+(``ram_event_o``) carries both a flag straight from a flop and the SECDED result of a
+macro's read data, and the bus row leaves the slow bits less time than their own paths
+take. Where that happens the table also gives every bit of the bus its own row
+(``ram_event_o[17]``), taken the same way from the worst instance. A run whose bus has the
+full width uses the rows per bit, and a run at reduced size uses the bus row.
+
+A port without a row has no timed path in the top, for example a tied or unused bit or a
+path that ends only in a false path, and keeps half the period (7.8125 ns). The top's own
+ports keep the delays of ``syn/pgh.sdc``. The minimum delays are the same for every port.
+``syn/pnr/pgh.sdc`` stops with an error if the table is missing, if a row cannot be
+parsed or if a row names a port that the unit does not have.
+
+Note that a budget follows the delays of the synthesized netlist. A port that goes
+straight to a flop gets little more than the flop's setup time inside its unit, and the
+wires and buffers that layout adds at that port must fit in the share of the slack that
+the port was given. A path from an input to an output of the same unit takes both rows,
+which come from different neighbours, and the two can leave it less than its own delay.
+
+Every unit and block of ``PNR_UNITS`` has rows. The blocks of ``pgh_bch`` and ``pgh_chan``
+take theirs from the first pass, because the synthesis of the top keeps them as modules
+inside their units (``SYNTH_UNITS_pgh_top``), and ``syn/budgets.tcl`` times the ports of
+every module of that list. The blocks of ``pgh_ldpc`` take theirs from the second pass.
+
+You can time a finished layout again against the current constraints without running the
+flow. ``make pnr-signoff-<unit>`` loads the final layout of the unit with
+``syn/pnr/pgh.sdc``, or the file given by ``PNR_SIGNOFF_SDC``, instead of the constraints
+it was routed with. It writes the figures to ``build/pnr/<unit>/signoff/pnr_report.txt``
+and checks them as ``make pnr`` does.
+
+The runs of this version of the design were routed with half the period (7.8125 ns)
+outside every port, before the table existed, and were then timed against the table with
+``make pnr-signoff-<unit>``. The results give both figures.
+
+The delays of every input, the reset ``rst_ni`` included, and of every output are counted
+from the clock pin of one of the unit's flops (``-reference_pin``) instead of the ideal
+clock edge. The flop that launches an input or captures an output sits in the neighbouring
+unit, and the flop that releases the reset sits in ``pgh_rst_sync``. Both are on the same
+balanced clock tree as the unit's own flops, so their clocks arrive as late as the unit's.
+Before clock tree synthesis the reference pin adds nothing. After it, every port moves by
+the propagated clock latency of the reference flop, and the skew between that flop and the
+others is left to the clock uncertainty. Counted from the ideal edge, the reset released up
+to 0.9 ns too early at the end of a deep clock tree and failed removal, a path from a macro
+at the end of the tree to an output lost its whole clock latency, and an input path gained
+the clock latency of its capturing flop. A unit without flops keeps the ideal edge.
+
+``rst_ni`` has the same delays as the other inputs, so its release meets the recovery and
+removal checks of every flop. Until the resize stage has buffered it, the reset net drives
+every flop directly and its delay means nothing. A stage hook (``syn/pnr/stage.tcl``)
+therefore turns the recovery and removal checks off for the stages up to and including
+resizing, and on from detailed placement onward, so that clock tree synthesis and global
+routing repair the reset paths with the data paths.
 
 ``pgh_rst_sync`` is the one exception. Its reset input comes from outside the block and
 is asserted at any time, and its two flops release it in step with the clock. Its paths
@@ -404,21 +397,41 @@ The table gives the figures of each unit that has been run, at 64 MHz. Slack is 
 and the recovery and removal columns are the worst reset checks (none where the unit has
 no timed asynchronous reset). The run time is the time of the flow's stages on the given
 number of cores of a shared machine. The last column gives the version of
-``syn/pnr/pgh.sdc`` that the unit was run with, and version 3 is the current one.
+``syn/pnr/pgh.sdc`` that the unit was run with, and version 5 is the current one. A row of
+an earlier version holds no figure of the current constraints. ``make pnr-signoff-<unit>``
+times a finished layout again against the current file.
 
 .. list-table:: Constraint versions
    :header-rows: 1
 
    * - Version
+     - Maximum port delay
      - Reset delays counted from
+     - Data input delays counted from
      - Output delays counted from
    * - 1
+     - A third of the period
+     - The ideal clock edge
      - The ideal clock edge
      - The ideal clock edge
    * - 2
+     - A third of the period
      - The clock pin of one of the unit's flops
      - The ideal clock edge
+     - The ideal clock edge
    * - 3
+     - A third of the period
+     - The clock pin of one of the unit's flops
+     - The ideal clock edge
+     - The clock pin of one of the unit's flops
+   * - 4
+     - Half the period
+     - The clock pin of one of the unit's flops
+     - The clock pin of one of the unit's flops
+     - The clock pin of one of the unit's flops
+   * - 5
+     - From ``syn/pnr/budgets.tsv``, half the period for a port without a row
+     - The clock pin of one of the unit's flops
      - The clock pin of one of the unit's flops
      - The clock pin of one of the unit's flops
 
@@ -481,20 +494,6 @@ number of cores of a shared machine. The last column gives the version of
      - 2
      - 7
      - 3
-   * - ``pgh_cpl_source``
-     - 1,196
-     - 0
-     - 0.039
-     - 48.6 %
-     - 4.570 / 4.905
-     - 0.296 / 0.181
-     - 6.171 / 0.406
-     - 0
-     - yes
-     - 54 (162)
-     - 2
-     - 5
-     - 3
    * - ``pgh_ldpc_control``
      - 2,778
      - 0
@@ -506,34 +505,6 @@ number of cores of a shared machine. The last column gives the version of
      - 0
      - yes
      - 170 (510)
-     - 2
-     - 8
-     - 3
-   * - ``pgh_scrub_patrol``
-     - 2,764
-     - 0
-     - 0.081
-     - 42.1 %
-     - 0.675 / 3.377
-     - 0.323 / 0.189
-     - 6.556 / 0.419
-     - 0
-     - yes
-     - 55 (165)
-     - 2
-     - 11
-     - 3
-   * - ``pgh_cpl_retire``
-     - 3,471
-     - 0
-     - 0.112
-     - 49.6 %
-     - 2.665 / 4.152
-     - 0.298 / 0.185
-     - 4.374 / 0.443
-     - 0
-     - yes
-     - 154 (462)
      - 2
      - 8
      - 3
@@ -593,34 +564,6 @@ number of cores of a shared machine. The last column gives the version of
      - 2
      - 11
      - 3
-   * - ``pgh_scrub_refresh``
-     - 5,706
-     - 0
-     - 0.290
-     - 39.4 %
-     - 1.816 / 4.470
-     - 0.560 / 0.162
-     - 1.816 / 0.377
-     - 0
-     - yes
-     - 414 (1242)
-     - 2
-     - 11
-     - 3
-   * - ``pgh_llr_quota``
-     - 7,471
-     - 0
-     - 0.247
-     - 39.0 %
-     - 0.504 / 3.324
-     - 0.447 / 0.188
-     - 3.369 / 0.421
-     - 0
-     - yes
-     - 189 (567)
-     - 2
-     - 22
-     - 3
    * - ``pgh_chan_port``
      - 7,876
      - 3
@@ -648,20 +591,6 @@ number of cores of a shared machine. The last column gives the version of
      - 529 (1587)
      - 2
      - 78
-     - 3
-   * - ``pgh_cpl_writer``
-     - 10,232
-     - 0
-     - 0.333
-     - 48.7 %
-     - 1.008 / 3.510
-     - 0.325 / 0.173
-     - 1.265 / 0.381
-     - 0
-     - yes
-     - 318 (954)
-     - 2
-     - 34
      - 3
    * - ``pgh_ldpc_app``
      - 10,415
@@ -691,34 +620,6 @@ number of cores of a shared machine. The last column gives the version of
      - 2
      - 45
      - 3
-   * - ``pgh_ldpc_update``
-     - 11,990
-     - 0
-     - 0.412
-     - 51.3 %
-     - 4.196 / 7.908
-     - 0.536 / 0.150
-     - 4.196 / 0.441
-     - 0
-     - yes
-     - 198 (594)
-     - 2
-     - 40
-     - 3
-   * - ``pgh_match_core``
-     - 10,549
-     - 0
-     - 0.279
-     - 39.5 %
-     - 0.406 / 3.230
-     - 0.493 / 0.203
-     - 6.712 / 0.357
-     - 0
-     - yes
-     - 53 (159)
-     - 2
-     - 124
-     - 3
    * - ``pgh_bch_output``
      - 11,743
      - 0
@@ -732,6 +633,20 @@ number of cores of a shared machine. The last column gives the version of
      - 514 (1542)
      - 2
      - 105
+     - 3
+   * - ``pgh_ldpc_update``
+     - 11,990
+     - 0
+     - 0.412
+     - 51.3 %
+     - 4.196 / 7.908
+     - 0.536 / 0.150
+     - 4.196 / 0.441
+     - 0
+     - yes
+     - 198 (594)
+     - 2
+     - 40
      - 3
    * - ``pgh_bch_solver``
      - 12,749
@@ -761,34 +676,76 @@ number of cores of a shared machine. The last column gives the version of
      - 2
      - 36
      - 3
-   * - ``pgh_llr_load``
-     - 16,116
+   * - ``pgh_scrub``
+     - 22,377
      - 0
-     - 1.307
-     - 21.5 %
-     - 3.174 / 4.342
-     - 0.517 / 0.155
-     - 3.371 / 0.367
+     - 0.786
+     - 43.6 %
+     - -3.867 / -1.538
+     - 0.317 / 0.160
+     - 0.143 / 0.315
      - 0
      - yes
-     - 65 (195)
+     - 691 (2073)
      - 2
-     - 96
-     - 3
+     - 77
+     - 4
+   * - ``pgh_llr``
+     - 22,647
+     - 8
+     - 2.233
+     - 32.3 %
+     - -7.958 / -3.267
+     - 0.356 / 0.083
+     - -0.373 / 0.314
+     - 0
+     - yes
+     - 769 (2307)
+     - 2
+     - 114
+     - 4
+   * - ``pgh_match``
+     - 24,085
+     - 0
+     - 0.919
+     - 40.1 %
+     - 0.520 / 4.711
+     - 0.544 / 0.181
+     - 0.520 / 0.371
+     - 0
+     - yes
+     - 954 (2862)
+     - 2
+     - 93
+     - 4
    * - ``pgh_safe``
-     - 24,621
+     - 24,454
      - 0
      - 0.739
-     - 49.9 %
-     - 0.670 / 6.524
-     - 0.557 / 0.178
-     - 0.670 / 0.424
+     - 49.4 %
+     - 0.473 / 4.822
+     - 0.569 / 0.163
+     - 0.473 / 0.398
      - 0
      - yes
      - 43 (129)
      - 2
-     - 147
-     - 3
+     - 83
+     - 4
+   * - ``pgh_cpl``
+     - 37,080
+     - 5
+     - 2.410
+     - 41.7 %
+     - -5.717 / -2.365
+     - 0.185 / 0.063
+     - 0.412 / 0.371
+     - 0
+     - yes
+     - 1925 (5775)
+     - 2
+     - 157
+     - 4
    * - ``pgh_regs``
      - 38,181
      - 0
@@ -804,29 +761,68 @@ number of cores of a shared machine. The last column gives the version of
      - 148
      - 3
 
-Every total negative slack above is 0. The minutes are those that ``syn/pnr/check.py`` adds
-up from the stage logs. ``pgh_rst_sync`` and ``pgh_apb_split`` were run again on the current constraints, one
-after the other on one core, and their rows come from those runs. ``pgh_bch_arb`` was run
-again on the current constraints on two cores, and its row comes from that run. Its first
-run on them stopped when the machine's disk filled. Each TMR check found three
-copy flops for every protected bit in the synthesized and in the final netlist.
-``pgh_apb_split`` has no flops, so its paths run from port to port. The ``pgh_safe`` row
-comes from the run with the Metal2 reserve. The first run of ``pgh_bch_arb``, with the
-platform's core margin of 17.5 um, ended with six Metal3 spacing violations between its
-pins and the power ring and led to the 20 um margin.
+The minutes are those that ``syn/pnr/check.py`` adds up from the stage logs. Every total
+negative slack is 0 where the worst slack of its corner is positive. Each TMR check found
+three copy flops for every protected bit in the synthesized and in the final netlist.
 
-The rows of version 2 (``pgh_ldpc_hard`` and ``pgh_ldpc_queue``) were measured before the
-output delays followed, two blocks at a time on two cores each while other work shared the
-machine. They have not been run again on version 3. The blocks of version 3 were run up to
-three at a time on two cores each. ``pgh_cpl_source``, ``pgh_ldpc_control``,
-``pgh_scrub_patrol``, ``pgh_ldpc_input``, ``pgh_bch_syndrome`` and ``pgh_scrub_refresh``
-were first run on version 2 and were run again on version 3, one after the other on two
-cores, and their rows come from those runs. ``pgh_safe``, first run on version 1, was run
-again on version 3 on two other cores at the same time, and its row comes from that run.
-The rows of the blocks with memories predate the change that lets the scrub sweep
-(``pgh_ram_sweep``) start a read in the result cycle of the previous one. Each TMR check of
-the blocks found three copy flops for every protected bit in both netlists. The blocks of
-``pgh_ldpc`` run at ``Lanes`` = 8 and place the macros of their full width.
+The rows of version 4 were run up to three at a time on two cores each, in their own
+copies of the tree, while a synthesis run and unit tests shared the machine. ``pgh_match``
+at 2 partitions, 2 channels and 2 engines and ``pgh_safe`` pass sign-off. The worst setup
+slack of both at the slow corner is the recovery check of the reset (0.520 and 0.473 ns).
+Their worst data paths run from the booking register of ``pgh_match`` to ``rank_o`` with
+0.531 ns, and from ``ram_event_i`` of ``pgh_safe`` into its state register with 0.639 ns.
+
+``pgh_scrub`` routes clean and misses setup at both corners, by -3.867 ns (total -685.695
+ns) at the slow corner and -1.538 ns (total -92.691 ns) at the fast one. Its worst paths run
+from ``patrol_config_i`` through the patrol address logic to the patrol counters
+(``counts_q``) and, with no flop between the ports, to ``patrol_address_o``.
+
+``pgh_llr`` at 4 buffers was first run with its core sized for 40 %, and global routing
+stopped with GRT-0116 after 9 minutes. It left 39 overflows (2 on Metal2, 11 on Metal3, 7 on
+Metal4 and 19 on Metal5) in 29 cells of the routing grid, nearly all in one channel between
+macros that the wires of ``config_i`` cross. With 5,090 pins on 5,946 positions the pins
+were not the limit. Run again with the core sized for 30 %, it routes clean and misses
+setup at both corners and reset recovery at the slow one. Its worst path runs from
+``config_i`` to ``can_bind_o`` with no flop between, with -7.958 ns (total -883.078 ns) at
+the slow corner and -3.267 ns (total -50.540 ns) at the fast one. Recovery misses by
+-0.373 ns at the reset pins of the pointer copies of a load queue.
+
+``pgh_cpl`` at 2 partitions routes clean and misses setup at both corners, by -5.717 ns
+(total -12.949 ns) at the slow corner and -2.365 ns (total -4.629 ns) at the fast one. Its
+worst path runs from ``config_i`` to ``idle_o`` with no flop between. The paths from
+``open_i`` and ``finish_i`` to ``ram_event_o`` follow at -2.274 and -2.176 ns, then a path
+from a macro of the open-context memory through the SECDED decode to ``ram_event_o`` at
+-0.678 ns. Its hold slack at the fast corner, 0.063 ns, is below the repair's hold margin
+of 0.2 ns.
+
+CPL_LADDER_HERE
+
+Timed before placement on version 4, most of the other units fail too. The check takes the
+flow's netlist, buffers it as ``make synth`` does and times it at the slow corner with
+ideal clocks. The following units have paths from an input to an output with no flop
+between, which fail whatever their length (see Constraints): ``pgh_regs``, ``pgh_ladder``,
+``pgh_apb_split``, ``pgh_bch_arb``, ``pgh_bch_syndrome``, ``pgh_bch_output``,
+``pgh_chan_port``, ``pgh_ldpc_input``, ``pgh_ldpc_issue``, ``pgh_ldpc_check`` and
+``pgh_ldpc_control``. In ``pgh_ldpc_hard``, ``pgh_ldpc_queue``, ``pgh_ldpc_input``,
+``pgh_ldpc_issue`` and ``pgh_ldpc_check`` a path from a macro through the SECDED decode to
+``ram_event_o`` or to the read data misses the 7.7 ns left to it by up to 0.899 ns, and in
+``pgh_ldpc_app`` it keeps 0.135 ns before wiring. ``pgh_bch_solver``, ``pgh_bch_chien``,
+``pgh_ldpc_update`` and ``pgh_rst_sync`` pass this check with 5.601 ns or more.
+
+``pgh_rst_sync`` and ``pgh_apb_split`` were run on version 3 one after the other on one
+core. ``pgh_apb_split`` has no flops, so its paths run from port to port. ``pgh_bch_arb``
+was run on version 3 on two cores, after a first run on it stopped when the machine's disk
+filled. Its first run, with the platform's core margin of 17.5 um, ended with six Metal3
+spacing violations between its pins and the power ring and led to the 20 um margin.
+
+The rows of version 2 (``pgh_ldpc_hard`` and ``pgh_ldpc_queue``) were measured two blocks at
+a time on two cores each while other work shared the machine. The blocks of version 3 were
+run up to three at a time on two cores each. ``pgh_ldpc_control``, ``pgh_ldpc_input`` and
+``pgh_bch_syndrome`` were first run on version 2 and run again on version 3, one after the
+other on two cores, and their rows come from those runs. The rows of the blocks with
+memories predate the change that lets the scrub sweep (``pgh_ram_sweep``) start a read in
+the result cycle of the previous one. The blocks of ``pgh_ldpc`` run at ``Lanes`` = 8 and
+place the macros of their full width.
 
 The first run of ``pgh_chan_port``, with the output delays counted from the ideal clock
 edge, failed sign-off. Its two worst paths at the slow corner ran from the read data of a
@@ -846,13 +842,9 @@ repair after global routing inserted 56 buffers, 50 of them in that chain, and l
 output path at -0.173 ns by its global routing estimate. On the final layout with extracted
 parasitics it has the slack above.
 
-``pgh_cpl_writer`` and ``pgh_ldpc_app`` end with 10,232 and 10,415 cells, against 7,761 and
-6,605 by the flow's synthesis. The antenna repair of ``pgh_ldpc_app`` took four rounds,
-inserted 24, 15, 1 and 4 diodes and routed five times before no antenna violation was left.
-Its hold slack at the fast corner, 0.074 ns, is below the repair's hold margin of 0.2 ns.
-
-Detailed routing of ``pgh_llr_quota`` converged in seven iterations (4,721, 2,327, 2,105,
-67, 1, 1 and 0 violations).
+``pgh_ldpc_app`` ended with 10,415 cells, against 6,605 by the flow's synthesis of that
+run. Its antenna repair took four rounds, inserted 24, 15, 1 and 4 diodes and routed five
+times before no antenna violation was left. Its hold slack at the fast corner, 0.074 ns, is below the repair's hold margin of 0.2 ns.
 
 Detailed routing of ``pgh_ldpc_update`` converged in five iterations (5,004, 1,626, 1,496,
 44 and 0 violations). The block ends with 11,990 cells against 8,775 by the flow's
@@ -868,30 +860,14 @@ inserted 5 diodes, and the router cleared the violations of the new diodes in th
 iterations (44, 15 and 0). The block has no ``Lanes`` parameter and runs as in the full
 engine. Its hold slack at the fast corner is 0.152 ns.
 
-The first run of ``pgh_llr_load`` stopped at pin placement with PPL-0024. The block has
-4,728 pins, and its die at 40 % core utilization had a perimeter of 2,966.40 um with room
-for 3,294 pins two tracks apart. The pin placer asked for 4,538.88 um. Run again with a core sized
-for 15 % (see Flow settings), its pins took 4,728 of 5,276 positions and the run ended
-clean. The block ends with 16,116 cells against 7,838 by the flow's synthesis. Most of the
-difference is the 4,711 buffers that the flow puts at the ports, 1,459 buffers for fanout
-and 2,701 hold buffers. Detailed routing converged in six iterations (8,981, 2,748, 2,676,
-103, 5 and 0 violations), and two rounds of antenna repair inserted 42 and 3 diodes.
-
 Detailed routing of ``pgh_bch_output`` converged in eight iterations (7,005, 2,903,
 2,889, 443, 49, 1, 1 and 0 violations), and the router cleared the violations of the
 antenna repair's diode in five more (40, 50, 30, 1 and 0). Its setup slack at the slow
 corner, 1.100 ns, is the smallest of the BCH blocks. Detailed routing of
 ``pgh_bch_solver`` converged in six iterations (7,388, 3,354, 3,150, 218, 22 and 0), and
-the antenna repair's diodes took three more (27, 2 and 0). Both ran on the current
-constraints, three blocks at a time on two cores each, and both took 105 minutes.
-``pgh_cpl_retire`` was run again on the current constraints after its head restart for a
-region that an apply has shrunk, and its row comes from that run (2,996 cells and 2.796 ns
-of setup slack at the slow corner before the change, on version 2). ``pgh_ladder`` has
-the same restart in its admission ring since its second run, which was not repeated.
-Detailed routing of ``pgh_match_core`` at the full size converged in six iterations
-(7,984, 4,845, 4,887, 277, 6 and 0 violations), and the antenna repair's diodes took two
-more (9 and 0). It took 124 minutes, and its setup slack at the slow corner is 0.406 ns.
-Detailed routing of ``pgh_bch_chien``, the largest block, converged in six iterations
+the antenna repair's diodes took three more (27, 2 and 0). Both ran on version 3, three
+blocks at a time on two cores each, and both took 105 minutes. Detailed routing of
+``pgh_bch_chien``, the largest block, converged in six iterations
 (8,204, 3,500, 3,356, 109, 1 and 0 violations), and the antenna repair's diodes took two
 more (8 and 0). It ran in 36 minutes on two cores, with less other work on the machine
 than the three before it.
@@ -901,9 +877,6 @@ GRT-0183, a heap underflow in the maze router, on a read data net of one of its 
 Resumed at that stage, it stopped at the same net. ``syn/pnr/config.mk`` therefore skips
 that repair for this block, and the run then ended clean. Its margins are the thinnest of
 the table, 0.125 ns of setup at the slow corner and 0.016 ns of hold.
-
-Detailed routing of ``pgh_scrub_refresh`` converged in six iterations (2,741, 1,045, 889,
-33, 1 and 0 violations).
 
 Reset removal in the larger units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -976,17 +949,15 @@ with 0.426 ns of removal slack at the fast corner and 0.827 ns of recovery slack
 one, and failed sign-off on setup at the slow corner, with -0.296 ns of worst and -0.758 ns
 of total slack.
 
-The four failing paths of ``pgh_ladder`` run from ``config_i`` through a few gates to
+The four failing paths of ``pgh_ladder`` ran from ``config_i`` through a few gates to
 ``patrol_refund_cost_o`` and ``patrol_cost_o``, with no flop between the ports. The worst
-holds eight hold buffers, which add 5.117 ns at the slow corner to 1.219 ns of logic and
-port buffers. The
-hold repair put them there because the two ends of such a path are counted from different
-clocks. The minimum output delay follows the reference flop's clock, 0.932 ns late, while
-the minimum input delay is counted from the ideal clock edge, so the path had to be slower
-than the clock latency and the 0.2 ns hold margin. At the slow corner the same buffers
-leave less than the 6.040 ns that the port budgets allow. Counting the data inputs from the
-reference pin too would remove the hold requirement of every path from port to port. That
-change and a new run of the ladder have not been made.
+held eight hold buffers, which added 5.117 ns at the slow corner to 1.219 ns of logic and
+port buffers. The hold repair put them there because the two ends of such a path were
+counted from different clocks. The minimum output delay followed the reference flop's
+clock, 0.932 ns late, while the minimum input delay was counted from the ideal clock edge,
+so the path had to be slower than the clock latency and the 0.2 ns hold margin. Version 4
+counts the data inputs from the reference pin too, and the ladder now registers both patrol
+prices.
 
 Routing of ``pgh_safe``
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -59,7 +59,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 99.0% of lines and 99.7% of branches, see the measured results | `make coverage-report` |
 | Invariant checker bound into every top-level build: load commands on requested and masked pairs, quotas, each buffer released once, records in descriptor order | built, in every top-level run |
 | Channel faults: tagged requests, a per-channel response timeout (`CHAN_TIMEOUT`), framing by the last flag or the beat count, `CHANNEL_FAULT` counters and `SAFE_IRQ` bit 3 | built, `chanfault` checks seven faulty channels beside a clean one, and `make test-top-channel` a disabled timeout, a timeout rewritten under a running count, reads that wait for a buffer past the timeout, the counter at its limit with `irq_o`, and a merge-plane error under a framing fault |
-| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), with a count of the three copies of every protected bit in each netlist | built, `pgh_safe`, `pgh_regs`, three small units and all twenty-one blocks routed clean, `pgh_ladder` routed with a setup failure on its second attempt, see the known issues |
+| Layout unit by unit with the OpenROAD flow on IHP SG13G2 (`make pnr`), port budgets taken from the timing of the whole top (`syn/pnr/budgets.tsv`), sign-off of a finished layout against the current budgets (`make pnr-signoff-<unit>`), and a count of the three copies of every protected bit in each netlist | built. The completion, scrub, buffer and matcher units are now laid out whole at reduced sizes instead of block by block. No unit has passed sign-off against the port budgets yet, see the known issues |
 
 ## Measured results
 
@@ -95,7 +95,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same, `pgh_top` with its four engines linked to the engine's timing model and a third of the period outside its own ports | at least 0 ns | 1.616 ns, from `apb_paddr_i` through the APB split into the scrub unit, no failing endpoint and no unconstrained endpoint, on the design as it lands. Paths into the engines keep 9.866 ns and paths out of them 2.025 ns (memory events into the safety unit's state). By unit the worst endpoints keep 1.616 ns in the scrub unit, 2.025 ns in the safety unit, 2.430 ns in the register file, 2.763 ns in the ladder, 3.528 ns in the matcher, 4.449 ns in the buffer unit, 5.031 ns in the completion unit, 5.141 ns in the BCH decoders and 5.376 ns in the channel ports. 78,546 of 78,546 TMR copy flops kept, 685,131 cells, Yosys 17 minutes at 3.2 GB | `make synth` |
 | The matcher alone, a third of the period at its ports, worst path between registers | at least 2 ns | measured before the unit runs took the port budgets of the layout constraints, and not run again since: 3.705 ns, from the start index in the slot control through the accept to the load command queue (`u_control`). The rank and estimate snapshots keep 4.120 ns and the booking sums 4.619 ns, where they kept 0.003 ns and 0.995 ns before the ranks were taken from every candidate deficit and the offers priced ahead of the accept. Paths from the input ports now meet with a third of the period taken outside the unit, the worst (0.099 ns) from `config_i` to a value register and 0.293 ns from `in_flight_i`, where they missed by 3.221 ns before. The unit grew from 83,785 to 99,585 cells | `make synth-pgh_match` |
 | Cell and macro area of four engines and the rest of the top, before placement | none given | about 109 mm2 (engine 21.80 mm2 with 239,649 cells, rest of the top 21.56 mm2 with 681,085 cells and 102,566 flip-flops), of which 80.3 mm2 are SRAM macros | `make synth` |
-| Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack | every unit | `pgh_safe` 24,621 cells, 49.9% of 0.739 mm2, setup 0.670 and 6.524 ns, hold 0.557 and 0.178 ns, recovery 0.670 ns, removal 0.424 ns, 0 violations, 129 of 129 TMR copy flops, 147 minutes on two cores, on the current constraints. `pgh_rst_sync` 33 cells, setup 7.818 and 9.267 ns, hold 0.607 and 0.188 ns, 6 of 6 copy flops, and `pgh_apb_split` 223 cells, setup 3.343 and 4.411 ns, hold 0.579 and 0.356 ns, both on the current constraints. `pgh_bch_arb` 882 cells, 57.6% of 0.022 mm2, setup 4.537 and 4.889 ns, hold 0.462 and 0.183 ns, recovery 8.788 ns, removal 0.369 ns, 24 of 24 copy flops, on the current constraints. With the reset launched from a flop's clock pin, on two cores each: `pgh_ldpc_hard` 3,391 cells and 4 macros, setup 1.246 ns, hold 0.171 ns, removal 0.346 ns, 21 minutes. `pgh_ldpc_queue` 3,636 cells and 6 macros, setup 0.125 ns, hold 0.016 ns, removal 0.447 ns, 14 minutes. Each of these two has 0 violations and three copy flops for every protected bit. With the output delays also counted from a flop's clock pin, on two cores each: `pgh_cpl_source` 1,196 cells, setup 4.570 ns, hold 0.181 ns, removal 0.406 ns, 5 minutes. `pgh_scrub_patrol` 2,764 cells, setup 0.675 ns, hold 0.189 ns, removal 0.419 ns, 11 minutes. `pgh_ldpc_control` 2,778 cells, setup 3.296 ns, hold 0.177 ns, removal 0.336 ns, 8 minutes. `pgh_ldpc_input` 4,905 cells and 4 macros, setup 0.464 ns, hold 0.164 ns, removal 0.329 ns, 14 minutes. `pgh_bch_syndrome` 5,176 cells, setup 2.731 ns, hold 0.155 ns, removal 0.412 ns, 11 minutes. `pgh_scrub_refresh` 5,706 cells, setup 1.816 ns, hold 0.162 ns, removal 0.377 ns, 11 minutes. `pgh_chan_port` 7,876 cells and 3 macros, setup 0.454 ns, hold 0.167 ns, removal 0.360 ns, 26 minutes, where the run with the former output delays missed setup by 0.318 ns. `pgh_cpl_writer` 10,232 cells, setup 1.008 ns, hold 0.173 ns, removal 0.381 ns, 34 minutes. `pgh_ldpc_app` 10,415 cells and 10 macros, setup 0.456 ns, hold 0.074 ns, removal 0.426 ns, 39 minutes. `pgh_llr_quota` 7,471 cells, setup 0.504 ns, hold 0.188 ns, removal 0.421 ns, 22 minutes. `pgh_ldpc_update` 11,990 cells, setup 4.196 ns, hold 0.150 ns, removal 0.441 ns, 40 minutes. `pgh_ldpc_issue` 9,086 cells and 3 macros, setup 1.077 ns, hold 0.152 ns, removal 0.422 ns, 78 minutes. `pgh_llr_load` 16,116 cells on a core sized for 15% utilization (1.307 mm2), setup 3.174 ns, hold 0.155 ns, removal 0.367 ns, 96 minutes. `pgh_ldpc_check` 11,499 cells and 2 macros, setup 0.950 ns, hold 0.057 ns, removal 0.579 ns, 45 minutes. `pgh_cpl_retire`, with its head restart, 3,471 cells, setup 2.665 ns, hold 0.185 ns, removal 0.443 ns, 8 minutes. `pgh_match_core` at full size 10,549 cells, setup 0.406 ns, hold 0.203 ns, removal 0.357 ns, 124 minutes. `pgh_bch_output` 11,743 cells, setup 1.100 ns, hold 0.176 ns, removal 0.422 ns, 105 minutes. `pgh_bch_solver` 12,749 cells, setup 3.189 ns, hold 0.167 ns, removal 0.403 ns, 105 minutes. `pgh_bch_chien` 13,152 cells, setup 0.999 ns, hold 0.175 ns, removal 0.377 ns, 36 minutes. Each of these nineteen has 0 violations and three copy flops for every protected bit. `pgh_regs` at 2 partitions 38,181 cells, 42.8% of 1.597 mm2, setup 0.280 ns, hold 0.146 ns, recovery 0.485 ns, removal 0.347 ns, 0 violations, 6,273 of 6,273 copy flops, 148 minutes on two cores. `pgh_ladder` at 2 partitions, 2 channels and 32 contexts routed clean (39,312 cells, 0 violations, removal 0.426 ns, 5,814 of 5,814 copy flops, 152 minutes) and failed setup at the slow corner by 0.296 ns, the one unit run that misses | `make pnr-<unit>` |
+| Layout at 64 MHz, slow and fast corners: every net routed, no router DRC violation, no negative slack, with the port budgets of the whole top | every unit | missed. Routed with half the period at every port and then timed against the port budgets: `pgh_match` at 2 partitions, 2 channels and 2 engines 24,085 cells, 40.1% of 0.919 mm2, 0 violations, 2,862 of 2,862 copy flops, 93 minutes, setup -1.748 and -0.078 ns with the budgets (0.520 and 4.711 ns with half the period), hold 0.544 and 0.181 ns. `pgh_scrub` at 2 partitions 22,377 cells, 0 violations, 2,073 of 2,073 copy flops, 77 minutes, setup -1.174 and 0.074 ns with the budgets, hold 0.317 and 0.160 ns. `pgh_llr` at 4 buffers and 8 lanes 22,647 cells and 8 macros at 32.3% of 2.233 mm2, 0 violations, 114 minutes, setup -2.364 and 0.994 ns with the budgets, recovery -0.373 ns, hold 0.356 and 0.083 ns (the first run at 40% utilization stopped in global routing with 39 overflows). `pgh_cpl` at 2 partitions 37,080 cells and 5 macros, 41.7% of 2.410 mm2, 0 violations, 5,775 of 5,775 copy flops, 157 minutes, setup -2.216 and 0.390 ns with the budgets, hold 0.185 and 0.063 ns. `pgh_safe` at full size 24,454 cells, 49.4% of 0.739 mm2, 0 violations, 129 of 129 copy flops, 83 minutes, setup -2.318 and 0.051 ns with the budgets (0.473 and 4.822 ns with half the period), hold 0.569 and 0.163 ns. `pgh_ladder` at 2 partitions, 2 channels and 32 contexts did not finish before this landing. The other units keep their rows of the former constraints, with a third of the period at every port, in the layout chapter | `make pnr-<unit>`, `make pnr-signoff-<unit>` |
 | Channel bit error rate for a mean of 4 or fewer iterations | found by the model | 0.0025 (3.84 iterations) | `python3 model/find_operating_point.py` |
 | `bash .ci/run` in a fresh clone with an empty HOME, 8 cores | at most 30 minutes | passed in 1,531 s (25.5 minutes) on six cores (`taskset -c 2-7`) of the shared machine, beside the two-core run below on the other two cores, fresh clone, empty HOME. The last run on all eight cores, on the earlier release beside one small layout run, took 970 s | `bash .ci/run` |
 | `bash .ci/run` under `taskset -c 0,1`, fresh clone, empty HOME | at most 100 minutes | 4,026 s (67.1 minutes), with no other job on cores 0 and 1 while the other six cores ran the six-core run above and two layout runs. That run was one commit before the landing design and failed one check, the coverage report, on a stale exclusion line, which took 3 s. With the line fixed, the coverage report passed in the six-core run | `bash .ci/run` |
@@ -143,6 +143,7 @@ initial state drawn from it, so each figure repeats exactly.
 | `make synth-pgh_match`, `make synth-pgh_ladder` | one unit alone with the constraints of its layout (not part of `make test`) |
 | `make gate-reset-units`, `make gate-reset-top`, `make gate-top-<unit>`, `make gate-top-rest`, `make gate-flops` | gate-level checks on the netlists of `make synth`: control outputs known after reset from X in Icarus, the top-level `smoke` test with one unit netlist in place or with every unit of the top but the engines as netlists, and the flop models that it uses checked in Verilator (not part of `make test`) |
 | `make pnr`, `make pnr-<unit>` | the OpenROAD flow on IHP SG13G2, unit by unit, and the check of each run's reports (not part of `make test`) |
+| `make budgets` | the port budgets of the layout units (`syn/pnr/budgets.tsv`) from the timed netlists of `make synth` (not part of `make test`) |
 | `bash .ci/run` | lint, test, elab, formal, the coverage report and the mutants of every unit whose tests passed, as CI runs them |
 
 You need Verilator 5.052 or newer, slang, Yosys with `read_slang`, Icarus Verilog, g++,
@@ -185,8 +186,8 @@ and the design review.
 | Formal sizes | the buffer proofs run at 16 buffers and 8 partitions, because `pgh_llr` takes those counts from the package, and the proofs merge the TMR copies, so upsets are outside them. The admission ring proof runs at 2 partitions and 7 contexts with the patrol requests tied off. `read_slang` defines `SYNTHESIS`, so the units' own `PGH_ASSERT` checks are in no proof |
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | a run that fails stops before Verilator writes a usable coverage file, so a failed check of any top-level run also fails the coverage report. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
-| CI time | the last `.ci/run` on the design as it lands passed on eight shared cores, its checks taking 1,190 s. The two-core run was not repeated on it, and it last met its 100 minutes on an earlier design with fewer top-level cases (67.1 minutes, beside a six-core run on the other cores). The six-core run took 25.5 minutes, and no eight-core run was made on the landing design. The mutant stage deletes each mutant's build once it has its outcome, because the copies of all 52 builds (about 13 GB) filled the disk of a CI machine, and a clone now peaks at about 5.4 GB. Every top-level test runs on one build, whose Verilator run peaks at 1.2 GB in 52 s without coverage and at 1.4 GB in 64 s with it (`make build-top`), down from 19.6 GB, since the long checking tasks of the testbench are compiled once instead of inlined at every call. The top-level runs take about half their former CPU time (`smoke` 5.0, `random1` 16.9 and `isolation` 117 CPU-seconds, against 9.1, 32.7 and 227, both builds run side by side with the arguments of `make test-top` and `make isolation`) |
-| Layout | missed. `make pnr` cannot pass, because `pgh_ladder` at 2 partitions, 2 channels and 32 contexts fails setup at the slow corner by 0.296 ns (total -0.758 ns) on its second attempt. Its four failing paths run from `config_i` to `patrol_cost_o` and `patrol_refund_cost_o` with no flop between, and hold repair filled the worst with eight delay buffers (5.117 ns at the slow corner), because the minimum output delay follows a flop's clock 0.932 ns late while the minimum input delay is counted from the ideal clock edge. Counting the data inputs from the same clock pin would remove that hold requirement, and has not been done. Under the rule of two attempts the ladder is listed here with its best figure. Every other unit run, 26 of 27, routes clean with no negative slack at either corner and three copy flops for every protected bit (layout chapter). Two blocks (`pgh_ldpc_hard` and `pgh_ldpc_queue`) still carry version 2 of the constraints, the rows of the blocks with memories predate the scrub sweep's reads in back-to-back cycles, and the ladder's row predates the restart of its admission ring after an apply that shrinks a region. `pgh_ldpc_queue` runs with the repair after global routing skipped, because that repair stopped twice with GRT-0183 at the same net. A reduced ladder does not time the selects among 128 contexts, which `make sta-pgh_ladder` times at full size and which was not run. KLayout DRC and LVS were not run |
+| CI time | the last `.ci/run`, on the RTL, tests and Makefile of this landing (the commits after it change only `syn/`, `doc/` and the README), passed 105 of 105 with coverage at 99.0% of lines and 99.7% of branches, on eight cores shared with four layout runs, synthesis and timing, in 99 minutes of wall time and 148 CPU-minutes. Neither an idle eight-core run nor a two-core run was measured on this design. At 148 CPU-minutes a two-core run takes at least 74 minutes, and the last measured one took 67.1 minutes on an earlier design. The unit tests of the completion, buffer, scrub and matcher units now also build and run a testbench at the reduced size, which each of their mutants builds too. The mutant stage deletes each mutant's build once it has its outcome, because the copies of all builds (about 13 GB) filled the disk of a CI machine. Every top-level test runs on one build, whose Verilator run peaks at 1.2 GB without coverage and at 1.4 GB with it (`make build-top`) |
+| Layout | missed, on the first attempt with port budgets that compose. The budgets come from the timing of the whole top before placement: at each port bit the boundary divides the slack of the bit between the two sides in proportion to their delays, so the output budget of a unit and the input budget of its neighbour add up to at least one period. Half the period at every port was tried first and left no time at all for the many paths from an input straight to an output (valid and ready handshakes, the APB read data, memory events through SECDED), so the runs of this landing were routed with half the period and then timed against the budgets. Every one of them fails setup against the budgets at the slow corner (`pgh_match` -1.748 ns, `pgh_scrub` -1.174 ns, `pgh_llr` -2.364 ns; `pgh_cpl` -2.216 ns, `pgh_safe` -2.318 ns. `pgh_scrub`, `pgh_llr` and `pgh_cpl` also fail with half the period, while `pgh_match` and `pgh_safe` pass with it). The method has two limits, seen in these paths. An output driven almost straight from a flop gets about 1 ns inside its unit, which the output buffers and wires of layout exceed (`pgh_match`, `load_o`). A path from an input to an output of one unit takes two rows that come from different neighbours, and a bus row takes its worst bit, so the two rows can add up to more than the period (`pgh_llr`, `config_i` to `can_claim_o`, 15.695 ns). A reserve for layout on each side of the boundary and rows that follow each such path through the unit are not built. The other units were not laid out again, and their rows in the layout chapter carry a third of the period at every port, which does not compose. `pgh_ladder` failed setup by 0.296 ns on the former constraints. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. The `tablequiesce` case of `make test-top` faults the table under traffic, quiesces, reloads and then waits for idle. It passed with 591 checks, and 2 of the 9 reads that had ended at the fault were recorded with status memory error |
 | Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered by a test: its tag restarts at 0 and its stale data could match a new read, so the interface specification (section Reset and quiesce) requires you to reset the sequencer of a channel that has had a fault together with the block |

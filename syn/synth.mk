@@ -113,3 +113,27 @@ $(addprefix synth-cells-,$(SYNTH_CELL_UNITS)): synth-cells-%:
 	  SRAM_LIBS="$(SYNTH_SRAM_LIBS)" $(YOSYS) -q -l $(SYNTH_BUILD)/cells/$*.yosys.log -c syn/synth_cells.tcl \
 	  > /dev/null || { tail -20 $(SYNTH_BUILD)/cells/$*.yosys.log; echo "synth-cells $*: yosys FAILED"; exit 1; }
 	@$(PYTHON) syn/synth_report.py --blocks $(SYNTH_BUILD)/cells/$*
+
+# Take the port budgets of the layout units from the timed netlists of make synth: the units
+# and the blocks kept inside them from the top with the engine models, then the engine's
+# blocks from the engine with its own ports at the budgets of the first pass
+BUDGET_TABLE := syn/pnr/budgets.tsv
+BUDGET_MODULES_pgh_top := pgh_chan_port pgh_bch_syndrome pgh_bch_solver pgh_bch_chien pgh_bch_output
+BUDGET_NETLIST_pgh_top := $(SYNTH_BUILD)/pgh_top.sta.v
+BUDGET_NETLIST_pgh_ldpc := $(SYNTH_BUILD)/pgh_ldpc.v
+
+.PHONY: budgets budgets-pgh_top budgets-pgh_ldpc
+budgets: budgets-pgh_top
+	@$(MAKE) --no-print-directory budgets-pgh_ldpc
+
+budgets-pgh_top budgets-pgh_ldpc: budgets-%:
+	@test -f $(BUDGET_NETLIST_$*) || { echo "budgets: no netlist $(BUDGET_NETLIST_$*), run make synth"; exit 1; }
+	@echo "== budgets $*: port budgets into $(BUDGET_TABLE) (log in $(SYNTH_BUILD)/$*.budgets.log)"
+	@SYNTH_TOP=$* SYNTH_NETLIST=$(BUDGET_NETLIST_$*) BUDGET_TABLE=$(BUDGET_TABLE) \
+	  BUDGET_DETAIL=$(SYNTH_BUILD)/$*.budgets.tsv BUDGET_MODULES="$(BUDGET_MODULES_$*)" \
+	  SYNTH_MODEL_LIBS="$(if $(SYNTH_MODEL_$*),$(SYNTH_BUILD)/$(SYNTH_MODEL_$*).lib)" \
+	  STDCELL_LIB=$(SYNTH_STDCELL_LIB) SRAM_LIBS="$(SYNTH_SRAM_LIBS)" TECH_LEF=$(SYNTH_TECH_LEF) \
+	  STDCELL_LEF=$(SYNTH_STDCELL_LEF) SRAM_LEFS="$(SYNTH_SRAM_LEFS)" CLOCK_PERIOD_NS=$(CLOCK_PERIOD_NS) \
+	  $(OPENROAD) -no_init -exit syn/budgets.tcl > $(SYNTH_BUILD)/$*.budgets.log 2>&1 \
+	  || { tail -20 $(SYNTH_BUILD)/$*.budgets.log; echo "budgets $*: FAILED"; exit 1; }
+	@grep '^budgets:' $(SYNTH_BUILD)/$*.budgets.log

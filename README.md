@@ -187,7 +187,7 @@ and the design review.
 | Debt floor | with capped partitions left out of the round, the deficits of the weighted scenario stay above 8.4 rounds of debt over 150 windows of the system model, but several heavy partitions in flight without ready buffers can still take a partition to the floor, so the floor is reachable. The assertion `FloorOnlyInDebt` checks that only a partition in debt reaches it, and no slot run reaches it |
 | Coverage | a run that fails stops before Verilator writes a usable coverage file, so a failed check of any top-level run also fails the coverage report. The BCH solver result of degree above eight is reached by two model cases of `test-bch` (locator degrees 15 and 9). The saturation of a booking at `BookingMax` cannot be reached (at most three decodes of 20,544 cycles per engine, 246,528 in all, below 262,143) and is excluded with that reason. The excluded points rest on reading the RTL, each with its reason in `dv/coverage_exclusions.tsv`. A grant passed across the ring wrap over a channel that never requested is covered by `cp_match_pass_wrap_unrequested`, bound into the matching core in `test-match`. In this design such a chain passes over the silent channel rather than stopping there |
 | CI time | the last `.ci/run`, on the RTL, tests and Makefile of this landing (the commits after it change only `syn/`, `doc/` and the README), passed 105 of 105 with coverage at 99.0% of lines and 99.7% of branches, on eight cores shared with four layout runs, synthesis and timing, in 99 minutes of wall time and 148 CPU-minutes. Neither an idle eight-core run nor a two-core run was measured on this design. At 148 CPU-minutes a two-core run takes at least 74 minutes, and the last measured one took 67.1 minutes on an earlier design. The unit tests of the completion, buffer, scrub and matcher units now also build and run a testbench at the reduced size, which each of their mutants builds too. The mutant stage deletes each mutant's build once it has its outcome, because the copies of all builds (about 13 GB) filled the disk of a CI machine. Every top-level test runs on one build, whose Verilator run peaks at 1.2 GB without coverage and at 1.4 GB with it (`make build-top`) |
-| Layout | missed, on the first attempt with port budgets that compose. The budgets come from the timing of the whole top before placement: at each port bit the boundary divides the slack of the bit between the two sides in proportion to their delays, so the output budget of a unit and the input budget of its neighbour add up to at least one period. Half the period at every port was tried first and left no time at all for the many paths from an input straight to an output (valid and ready handshakes, the APB read data, memory events through SECDED), so the runs of this landing were routed with half the period and then timed against the budgets. Every one of them fails setup against the budgets at the slow corner (`pgh_match` -1.748 ns, `pgh_scrub` -1.174 ns, `pgh_llr` -2.364 ns; `pgh_cpl` -2.216 ns, `pgh_safe` -2.318 ns. `pgh_scrub`, `pgh_llr` and `pgh_cpl` also fail with half the period, while `pgh_match` and `pgh_safe` pass with it). The method has two limits, seen in these paths. An output driven almost straight from a flop gets about 1 ns inside its unit, which the output buffers and wires of layout exceed (`pgh_match`, `load_o`). A path from an input to an output of one unit takes two rows that come from different neighbours, and a bus row takes its worst bit, so the two rows can add up to more than the period (`pgh_llr`, `config_i` to `can_claim_o`, 15.695 ns). A reserve for layout on each side of the boundary and rows that follow each such path through the unit are not built. The other units were not laid out again, and their rows in the layout chapter carry a third of the period at every port, which does not compose. `pgh_ladder` failed setup by 0.296 ns on the former constraints. KLayout DRC and LVS were not run |
+| Layout | missed, on the first attempt with port budgets that compose. The budgets come from the timing of the whole top before placement: at each port bit the boundary divides the slack of the bit between the two sides in proportion to their delays, so the output budget of a unit and the input budget of its neighbour add up to at least one period. Half the period at every port was tried first and left no time at all for the many paths from an input straight to an output (valid and ready handshakes, the APB read data, memory events through SECDED), so the runs of this landing were routed with half the period and then timed against the budgets. Every one of them fails setup against the budgets at the slow corner (`pgh_match` -1.748 ns, `pgh_scrub` -1.174 ns, `pgh_llr` -2.364 ns; `pgh_cpl` -2.216 ns, `pgh_safe` -2.318 ns. `pgh_scrub`, `pgh_llr` and `pgh_cpl` also fail with half the period, while `pgh_match` and `pgh_safe` pass with it). The method has two limits, seen in these paths. An output driven almost straight from a flop gets about 1 ns inside its unit, which the output buffers and wires of layout exceed (`pgh_match`, `load_o`). A path from an input to an output of one unit takes two rows that come from different neighbours, and a bus row takes its worst bit, so the two rows can add up to more than the period (`pgh_llr`, `config_i` to `can_claim_o`, 15.695 ns). A reserve for layout on each side of the boundary and rows that follow each such path through the unit are not built. `make budgets`, added last, was run on the same netlists after the engine's timing run had been repeated, and it moved 596 of the 13,936 rows by up to 1.4 ns (memory event bits). The committed table is the one that every sign-off figure here used. The other units were not laid out again, and their rows in the layout chapter carry a third of the period at every port, which does not compose. `pgh_ladder` failed setup by 0.296 ns on the former constraints. KLayout DRC and LVS were not run |
 | Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. The `tablequiesce` case of `make test-top` faults the table under traffic, quiesces, reloads and then waits for idle. It passed with 591 checks, and 2 of the 9 reads that had ended at the fault were recorded with status memory error |
 | Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered by a test: its tag restarts at 0 and its stale data could match a new read, so the interface specification (section Reset and quiesce) requires you to reset the sequencer of a channel that has had a fault together with the block |

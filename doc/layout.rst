@@ -481,19 +481,19 @@ times a finished layout again against the current file.
      - 1
      - 3
    * - ``pgh_bch_arb``
-     - 882
+     - 910
      - 0
      - 0.022
-     - 57.6 %
-     - 4.537 / 4.889
-     - 0.462 / 0.183
-     - 8.788 / 0.369
+     - 64.7 %
+     - -0.801 / -0.383
+     - 0.547 / 0.221
+     - 6.544 / 0.335
      - 0
      - yes
      - 8 (24)
      - 2
      - 7
-     - 3
+     - 4
    * - ``pgh_ldpc_control``
      - 2,778
      - 0
@@ -795,7 +795,12 @@ from a macro of the open-context memory through the SECDED decode to ``ram_event
 -0.678 ns. Its hold slack at the fast corner, 0.063 ns, is below the repair's hold margin
 of 0.2 ns.
 
-CPL_LADDER_HERE
+``pgh_bch_arb`` routes clean and misses setup at both corners, by -0.801 ns (total
+-120.515 ns) at the slow corner and -0.383 ns (total -58.684 ns) at the fast one, on its
+paths from ``engine_valid_i`` and ``engine_data_i`` to the BCH side, which have no flop
+between the ports. ``pgh_ladder`` has no row of version 4. Its run was stopped during the
+antenna repair of detailed routing, after the repair that follows global routing had left
+-5.475 ns of setup slack at ``ram_event_o[16]``.
 
 Timed before placement on version 4, most of the other units fail too. The check takes the
 flow's netlist, buffers it as ``make synth`` does and times it at the slow corner with
@@ -810,10 +815,9 @@ between, which fail whatever their length (see Constraints): ``pgh_regs``, ``pgh
 ``pgh_ldpc_update`` and ``pgh_rst_sync`` pass this check with 5.601 ns or more.
 
 ``pgh_rst_sync`` and ``pgh_apb_split`` were run on version 3 one after the other on one
-core. ``pgh_apb_split`` has no flops, so its paths run from port to port. ``pgh_bch_arb``
-was run on version 3 on two cores, after a first run on it stopped when the machine's disk
-filled. Its first run, with the platform's core margin of 17.5 um, ended with six Metal3
-spacing violations between its pins and the power ring and led to the 20 um margin.
+core. ``pgh_apb_split`` has no flops, so its paths run from port to port. A first run of
+``pgh_bch_arb``, with the platform's core margin of 17.5 um, ended with six Metal3 spacing
+violations between its pins and the power ring and led to the 20 um margin.
 
 The rows of version 2 (``pgh_ldpc_hard`` and ``pgh_ldpc_queue``) were measured two blocks at
 a time on two cores each while other work shared the machine. The blocks of version 3 were

@@ -13,6 +13,7 @@ export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
 export VERILOG_DEFINES = -D PGH_SRAM_MACROS
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/pgh.sdc
+export PNR_BUDGETS = $(PNR_ROOT)/syn/pnr/budgets.tsv
 
 # Unit parameters
 # A unit that holds an array per partition or per buffer runs with fewer of them, so that it

@@ -26,7 +26,13 @@ if {$reset_launched} {
 }
 
 # Read the rows of this unit
-set budget_table [file join [file dirname [file normalize [info script]]] budgets.tsv]
+# The flow runs a copy of this file from its results folder, so it names the table in
+# PNR_BUDGETS, and a timing run outside the flow finds the table beside this file
+if {[info exists ::env(PNR_BUDGETS)]} {
+  set budget_table $::env(PNR_BUDGETS)
+} else {
+  set budget_table [file join [file dirname [file normalize [info script]]] budgets.tsv]
+}
 if {![file readable $budget_table]} {
   error "pgh.sdc: no port budgets $budget_table"
 }

@@ -5,30 +5,14 @@ set netlist $::env(SYNTH_NETLIST)
 set table $::env(BUDGET_TABLE)
 set detail $::env(BUDGET_DETAIL)
 set period $::env(CLOCK_PERIOD_NS)
-set model_libs [split [string trim $::env(SYNTH_MODEL_LIBS)]]
 
 proc fail {message} {
   puts "budgets FAILED: $message"
   exit 1
 }
 
-# Read the cells, the slow corner and the netlist as the timing run does
-read_lef $::env(TECH_LEF)
-read_lef $::env(STDCELL_LEF)
-foreach lef [split [string trim $::env(SRAM_LEFS)]] {
-  read_lef $lef
-}
-read_liberty $::env(STDCELL_LIB)
-foreach lib [split [string trim $::env(SRAM_LIBS)]] {
-  read_liberty $lib
-}
-foreach lib $model_libs {
-  read_lef [file rootname $lib].lef
-  read_liberty $lib
-}
-read_verilog $netlist
-link_design $top
-source syn/pgh.sdc
+# Read and constrain the design as every timing run does
+source syn/read_design.tcl
 
 # Read the rows and run lines of the table
 set header {module port direction max_delay_ns}

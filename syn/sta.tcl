@@ -12,23 +12,8 @@ proc fail {message} {
   exit 1
 }
 
-# Read the cells, the slow corner and the netlist
-read_lef $::env(TECH_LEF)
-read_lef $::env(STDCELL_LEF)
-foreach lef [split [string trim $::env(SRAM_LEFS)]] {
-  read_lef $lef
-}
-read_liberty $::env(STDCELL_LIB)
-foreach lib [split [string trim $::env(SRAM_LIBS)]] {
-  read_liberty $lib
-}
-foreach lib $model_libs {
-  read_lef [file rootname $lib].lef
-  read_liberty $lib
-}
-read_verilog $netlist
-link_design $top
-source syn/pgh.sdc
+# Read and constrain the design as every timing run does
+source syn/read_design.tcl
 
 # Check that every instance of a modelled unit links to its model
 if {$model_cell ne ""} {

@@ -384,11 +384,14 @@ proc slack {object} {
   expr {[timed $slack] ? $slack : "none"}
 }
 
-# Split the slack of each port bit in proportion to the delay on each side
-# The boundary time b = a * T / (T - s) follows from the arrival a and the slack s at the pin.
-# The loading unit's input budget is b and the driving unit's output budget T - b, so the two
-# add up to exactly one period. Between units, the buffers of repair_design count on both
-# sides: an input is timed at the first cells inside the unit, an output at its driver.
+# Give each side of a port bit half of its slack
+# The boundary time b = a + s / 2 takes the arrival a and the slack s at the pin. The loading
+# unit's input budget is b and the driving unit's output budget T - b, so the two add up to
+# exactly one period. Since both the arrival and the required time a + s grow by at least the
+# delay between two pins, so does b, and a path from an input to an output of the same unit has
+# at least its own delay between the two budgets. Between units, the buffers of repair_design
+# count on both sides: an input is timed at the first cells inside the unit, an output at its
+# driver.
 set budgets [dict create]
 set bit_times [dict create]
 set net_loads [dict create]
@@ -474,7 +477,7 @@ foreach entry $instances {
       incr untimed
       continue
     }
-    set boundary [expr {$arrival * $period / ($period - $slack)}]
+    set boundary [expr {$arrival + $slack / 2.0}]
     set delay [expr {$direction eq "input" ? $boundary : $period - $boundary}]
     puts $out [join [list $instance $module $pin $direction [format %.3f $arrival] [format %.3f $slack] \
       [format %.3f $boundary] [format %.3f $delay]] "\t"]
@@ -552,3 +555,67 @@ foreach key [lsort -dictionary [dict keys $budgets]] {
 }
 close $handle
 puts "budgets: [dict size $budgets] rows in $table"
+
+# Check that the rows compose at every boundary between two layout units
+# Each input bit of a layout unit is paired with each output bit of a layout unit that has the
+# same driver, and the two rows that a full-size build reads (the bit's row where its bus has
+# rows per bit, the bus row otherwise, half the period without a row) must add up to at least
+# one period. The ports of a model instance and of the top are not paired here.
+proc row_of {module pin direction} {
+  upvar budgets budgets period period
+  set index {}
+  set other {}
+  if {![regexp {^(.*)(?:_(\d+)_|\[(\d+)\])$} $pin -> bus index other]} {
+    set bus $pin
+  }
+  append index $other
+  foreach key [list [list $module "$bus\[$index\]" $direction] [list $module $bus $direction]] {
+    if {[dict exists $budgets $key]} {
+      return [dict get $budgets $key]
+    }
+  }
+  return [expr {$period / 2.0}]
+}
+set layout_units [expr {[info exists ::env(BUDGET_UNITS)] ? $::env(BUDGET_UNITS) : ""}]
+set driven [dict create]
+foreach key [dict keys $drivers] {
+  lassign $key instance port
+  set cell [lindex [lsearch -exact -inline -index 0 $instances $instance] 1]
+  set module [lindex [split $cell {$}] 0]
+  set driver [dict get $drivers $key]
+  if {$module ni $layout_units || [llength $driver] == 0 || [string match *_p_Port $driver]} {
+    continue
+  }
+  dict lappend driven [get_full_name $driver] [list $module $port [dict get $directions $cell $port]]
+}
+set pairs 0
+set short 0
+dict for {driver ends} $driven {
+  foreach end $ends {
+    lassign $end in_module in_port in_direction
+    if {$in_direction ne "input"} {
+      continue
+    }
+    foreach source $ends {
+      lassign $source out_module out_port out_direction
+      if {$out_direction ne "output"} {
+        continue
+      }
+      incr pairs
+      set sum [expr {[row_of $in_module $in_port input] + [row_of $out_module $out_port output]}]
+      if {$sum < $period - 0.0005} {
+        incr short
+        if {$short <= 20} {
+          puts "budgets: $out_module.$out_port to $in_module.$in_port: rows add up to [format %.3f $sum] ns"
+        }
+      }
+    }
+  }
+}
+puts "budgets: $pairs boundaries between layout units, $short with rows that add up to less than one period"
+if {$pairs == 0 && $layout_units ne ""} {
+  fail "no boundary between layout units found"
+}
+if {$short} {
+  fail "$short boundaries with rows that add up to less than one period"
+}

@@ -345,6 +345,71 @@ puts "budgets: drivers of [dict size $drivers] unit port bits found, $unplaced w
 repair_design -pre_placement -buffer_gain 4.0
 set sta_recovery_removal_checks_enabled 0
 
+# Name the unit instance that holds a cell, the deepest one where instances nest
+proc owner {cell} {
+  global instances
+  set best ""
+  foreach entry $instances {
+    set instance [lindex $entry 0]
+    if {($cell eq $instance || [string first "$instance/" $cell] == 0)
+        && [string length $instance] > [string length $best]} {
+      set best $instance
+    }
+  }
+  return $best
+}
+
+# List the loads of a driver outside a unit instance, each group with the pin that drives it
+# A buffer of repair_design inside the instance passes its own loads on.
+proc outside_loads {driver source} {
+  set groups {}
+  set loads {}
+  foreach load [get_pins -quiet -of_objects [get_nets -of_objects $driver] -filter "direction == input"] {
+    set cell [string map {\\ {}} [get_full_name [get_cells -of_objects $load]]]
+    if {[owner $cell] ne $source} {
+      lappend loads $load
+    } elseif {[regexp {(^|/)gain\d+$} $cell]} {
+      set buffered [get_pins -of_objects [get_cells -of_objects $load] -filter "direction == output"]
+      lappend groups {*}[outside_loads $buffered $source]
+    }
+  }
+  if {[llength $loads]} {
+    lappend groups $driver $loads
+  }
+  return $groups
+}
+
+# Charge every boundary between units with the wiring of its two pins
+# Each net that a unit port drives gets twice the pin reserve as wire delay to every load
+# outside the driving instance. A path then pays the reserve on both sides of each boundary
+# that it crosses, and a path through a unit keeps the reserve of its input and its output.
+set reserve $::env(BUDGET_PIN_RESERVE_NS)
+set charged_nets 0
+set charged_loads 0
+set charged [dict create]
+foreach key [dict keys $drivers] {
+  set driver [dict get $drivers $key]
+  if {[llength $driver] == 0 || [string match *_p_Port $driver]} {
+    continue
+  }
+  set name [get_full_name $driver]
+  if {[dict exists $charged $name]} {
+    continue
+  }
+  dict set charged $name 1
+  set source [owner [string map {\\ {}} [get_full_name [get_cells -of_objects $driver]]]]
+  set count 0
+  foreach {from loads} [outside_loads $driver $source] {
+    set_assigned_delay -net -max -from $from -to $loads [expr {2.0 * $reserve}]
+    incr count [llength $loads]
+  }
+  if {$count} {
+    incr charged_nets
+    incr charged_loads $count
+  }
+}
+puts "budgets: $charged_nets boundary nets charged with [format %.2f [expr {2.0 * $reserve}]] ns to $charged_loads loads"
+
 # Collect the loads of a net beyond the buffers of repair_design, each with the instance that
 # holds it, and an output port with none
 proc net_loads {net} {
@@ -384,15 +449,16 @@ proc slack {object} {
   expr {[timed $slack] ? $slack : "none"}
 }
 
-# Give each side of a port bit half of its slack
-# The boundary time b = a + s / 2 takes the arrival a and the slack s at the pin. The loading
-# unit's input budget is b and the driving unit's output budget T - b, so the two add up to
-# exactly one period. Since both the arrival and the required time a + s grow by at least the
-# delay between two pins, so does b, and a path from an input to an output of the same unit has
-# at least its own delay between the two budgets. Between units, the buffers of repair_design
-# count on both sides: an input is timed at the first cells inside the unit, an output at its
-# driver.
+# Give each side of a port bit its pin reserve and half of its slack
+# The boundary time b = a + r + s / 2 takes the arrival a at the driver and the slack s, with
+# the pin reserve r charged above. An input is timed at the first cells inside the unit, after
+# the charge and the buffers of repair_design, so it takes a - r there. The loading unit's input
+# budget is b and the driving unit's output budget T - b, so the two add up to at least one
+# period. Since both the arrival and the required time a + s grow by at least the delay between
+# two pins, so does b, and a path from an input to an output of the same unit keeps its own
+# delay and both reserves between the rows of its two bits.
 set budgets [dict create]
+set timed_bits [dict create]
 set bit_times [dict create]
 set net_loads [dict create]
 set bits 0
@@ -413,7 +479,8 @@ foreach entry $instances {
     foreach pin [get_pins -of_objects $leaf] {
       set name [get_property $pin lib_pin_name]
       if {$name ne "clk_i"} {
-        lappend pins $name [get_property $pin direction] [arrival $pin] [slack $pin]
+        lappend pins $name [get_property $pin direction] [arrival $pin] [slack $pin] \
+          [expr {[get_property $pin direction] eq "input" ? -$reserve : $reserve}]
       }
     }
   } else {
@@ -427,7 +494,7 @@ foreach entry $instances {
       }
       set driver [dict get $drivers "$instance $port"]
       if {[llength $driver] == 0} {
-        lappend pins $port $direction none none
+        lappend pins $port $direction none none 0.0
         continue
       }
       set from_port [string match *_p_Port $driver]
@@ -458,11 +525,12 @@ foreach entry $instances {
       set slacks [lsearch -all -inline -not -exact $slacks none]
       set arrival [expr {[llength $times] ? [tcl::mathfunc::max {*}$times] : "none"}]
       set slack [expr {[llength $slacks] ? [tcl::mathfunc::min {*}$slacks] : "none"}]
-      lappend pins $port $direction $arrival $slack
+      set offset [expr {$direction eq "output" ? $reserve : ($from_port ? 0.0 : -$reserve)}]
+      lappend pins $port $direction $arrival $slack $offset
     }
   }
 
-  foreach {pin direction arrival slack} $pins {
+  foreach {pin direction arrival slack offset} $pins {
     set index {}
     set other {}
     if {![regexp {^(.*)(?:_(\d+)_|\[(\d+)\])$} $pin -> bus index other]} {
@@ -477,7 +545,8 @@ foreach entry $instances {
       incr untimed
       continue
     }
-    set boundary [expr {$arrival + $slack / 2.0}]
+    dict set timed_bits "$instance $pin" 1
+    set boundary [expr {$arrival + $offset + $slack / 2.0}]
     set delay [expr {$direction eq "input" ? $boundary : $period - $boundary}]
     puts $out [join [list $instance $module $pin $direction [format %.3f $arrival] [format %.3f $slack] \
       [format %.3f $boundary] [format %.3f $delay]] "\t"]
@@ -494,12 +563,12 @@ foreach entry $instances {
 close $out
 puts "budgets: $bits port bits of [llength $instances] instances timed, $untimed without a timed path"
 
-# Give each bit of a bus its own row where the bus row cannot be met
+# Give each bit of a bus its own row where its bits differ
 # The bus row takes the largest share outside the unit of any bit, so a bit with a long path
-# inside the unit (a memory's event beside its flags) may have less time inside than its own
-# path takes. Such a bus gets a row per bit as well, which a build of the same width uses.
-# Each bit keeps the latest arrival, the earliest required time and the largest delay of its
-# instances, and a bit without a timed path takes the bus row.
+# inside the unit, or on a path through it, may have less time inside than its own path takes.
+# A build of the same width reads the row of each bit, and a build of another width the bus row.
+# Each bit keeps the largest delay of its instances, and a bit without a timed path takes the
+# bus row.
 set bit_rows [dict create]
 set split_buses 0
 dict for {key indices} $bit_times {
@@ -508,26 +577,20 @@ dict for {key indices} $bit_times {
   }
   lassign $key module bus direction
   set bus_delay [dict get $budgets $key]
-  set worst_need 0.0
-  dict for {index times} $indices {
-    foreach {arrival required delay} $times {
-      if {$direction eq "output"} {
-        set need [expr {$arrival - ($period - $bus_delay)}]
-      } else {
-        set need [expr {$bus_delay - $required}]
-      }
-      set worst_need [expr {max($worst_need, $need)}]
-    }
-  }
-  if {$worst_need <= 0.0} {
-    continue
-  }
-  incr split_buses
+  set delays [dict create]
   dict for {index times} $indices {
     set delay $bus_delay
     if {[llength $times]} {
       set delay [tcl::mathfunc::max {*}[lmap {arrival required bit_delay} $times {set bit_delay}]]
     }
+    dict set delays $index $delay
+  }
+  set values [dict values $delays]
+  if {[tcl::mathfunc::max {*}$values] - [tcl::mathfunc::min {*}$values] < 0.0005} {
+    continue
+  }
+  incr split_buses
+  dict for {index delay} $delays {
     dict set bit_rows [list $module "$bus\[$index\]" $direction] $delay
   }
 }
@@ -560,7 +623,8 @@ puts "budgets: [dict size $budgets] rows in $table"
 # Each input bit of a layout unit is paired with each output bit of a layout unit that has the
 # same driver, and the two rows that a full-size build reads (the bit's row where its bus has
 # rows per bit, the bus row otherwise, half the period without a row) must add up to at least
-# one period. The ports of a model instance and of the top are not paired here.
+# one period. An input bit without a timed path in its unit carries none across the boundary,
+# and the ports of a model instance and of the top are not paired here.
 proc row_of {module pin direction} {
   upvar budgets budgets period period
   set index {}
@@ -586,7 +650,11 @@ foreach key [dict keys $drivers] {
   if {$module ni $layout_units || [llength $driver] == 0 || [string match *_p_Port $driver]} {
     continue
   }
-  dict lappend driven [get_full_name $driver] [list $module $port [dict get $directions $cell $port]]
+  set direction [dict get $directions $cell $port]
+  if {$direction eq "input" && ![dict exists $timed_bits $key]} {
+    continue
+  }
+  dict lappend driven [get_full_name $driver] [list $module $port $direction]
 }
 set pairs 0
 set short 0

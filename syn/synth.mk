@@ -118,6 +118,7 @@ $(addprefix synth-cells-,$(SYNTH_CELL_UNITS)): synth-cells-%:
 # and the blocks kept inside them from the top with the engine models, then the engine's
 # blocks from the engine with its own ports at the budgets of the first pass
 BUDGET_TABLE := syn/pnr/budgets.tsv
+BUDGET_PIN_RESERVE_NS := 1.0
 BUDGET_MODULES_pgh_top := pgh_chan_port pgh_bch_syndrome pgh_bch_solver pgh_bch_chien pgh_bch_output
 BUDGET_NETLIST_pgh_top := $(SYNTH_BUILD)/pgh_top.sta.v
 BUDGET_NETLIST_pgh_ldpc := $(SYNTH_BUILD)/pgh_ldpc.v
@@ -131,7 +132,7 @@ budgets-pgh_top budgets-pgh_ldpc: budgets-%:
 	@echo "== budgets $*: port budgets into $(BUDGET_TABLE) (log in $(SYNTH_BUILD)/$*.budgets.log)"
 	@SYNTH_TOP=$* SYNTH_NETLIST=$(BUDGET_NETLIST_$*) BUDGET_TABLE=$(BUDGET_TABLE) \
 	  BUDGET_DETAIL=$(SYNTH_BUILD)/$*.budgets.tsv BUDGET_MODULES="$(BUDGET_MODULES_$*)" \
-	  BUDGET_UNITS="$(PNR_UNITS)" \
+	  BUDGET_UNITS="$(PNR_UNITS)" BUDGET_PIN_RESERVE_NS=$(BUDGET_PIN_RESERVE_NS) \
 	  SYNTH_MODEL_LIBS="$(if $(SYNTH_MODEL_$*),$(SYNTH_BUILD)/$(SYNTH_MODEL_$*).lib)" \
 	  STDCELL_LIB=$(SYNTH_STDCELL_LIB) SRAM_LIBS="$(SYNTH_SRAM_LIBS)" TECH_LEF=$(SYNTH_TECH_LEF) \
 	  STDCELL_LEF=$(SYNTH_STDCELL_LEF) SRAM_LEFS="$(SYNTH_SRAM_LEFS)" CLOCK_PERIOD_NS=$(CLOCK_PERIOD_NS) \

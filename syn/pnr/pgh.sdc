@@ -6,12 +6,12 @@ set_clock_uncertainty 0.1 [get_clocks clk]
 
 # Budget each port from the timing of the whole design
 # syn/pnr/budgets.tsv gives the maximum delay of every port that a timed path crosses in the
-# top-level run. It splits the slack of each boundary in proportion to the delay on each side,
-# and a unit's output budget and its neighbour's input budget add up to at least one period, so
-# a path that crosses a boundary meets the clock when both units meet their budgets. A port
-# without a row has no timed path there and keeps half the period. The minimum input delay
-# stands for the clock-to-output time of a neighbour's flop, and the minimum output delay for
-# the hold time of the flop that captures the output.
+# top-level run. Each side of a boundary gets a wiring reserve for its pin and half of the
+# slack that is left, and a unit's output budget and its neighbour's input budget add up to at
+# least one period, so a path that crosses a boundary meets the clock when both units meet
+# their budgets. A port without a row has no timed path there and keeps half the period. The
+# minimum input delay stands for the clock-to-output time of a neighbour's flop, and the minimum
+# output delay for the hold time of the flop that captures the output.
 set boundary_max [expr {$clk_period / 2.0}]
 set input_min 0.3
 set output_min 0.0

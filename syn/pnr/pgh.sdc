@@ -9,10 +9,12 @@ set_clock_uncertainty 0.1 [get_clocks clk]
 # top-level run. Each side of a boundary gets a wiring reserve for its pin and half of the
 # slack that is left, and a unit's output budget and its neighbour's input budget add up to at
 # least one period, so a path that crosses a boundary meets the clock when both units meet
-# their budgets. A port without a row has no timed path there and keeps half the period. The
-# minimum input delay stands for the clock-to-output time of a neighbour's flop, and the minimum
-# output delay for the hold time of the flop that captures the output.
-set boundary_max [expr {$clk_period / 2.0}]
+# their budgets. A data port without a row has no timed path in the top, so it gets the whole
+# period inside the unit. The top does not time the reset, and a reset input without a row keeps
+# half the period. The minimum input delay stands for the clock-to-output time of a neighbour's
+# flop, and the minimum output delay for the hold time of the flop that captures the output.
+set untimed_max 0.0
+set reset_max [expr {$clk_period / 2.0}]
 set input_min 0.3
 set output_min 0.0
 set inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]
@@ -86,12 +88,12 @@ foreach port [concat [all_inputs] [all_outputs]] {
 # Group the ports by their maximum delay
 # A bit takes its own row where the table has one for every bit of a bus of the same width,
 # and the row of its bus otherwise.
-proc budget_groups {ports direction} {
-  upvar budgets budgets boundary_max boundary_max bit_rows bit_rows widths widths
+proc budget_groups {ports direction default} {
+  upvar budgets budgets bit_rows bit_rows widths widths
   set groups [dict create]
   foreach port $ports {
     set name [bus_name $port]
-    set delay $boundary_max
+    set delay $default
     if {[dict exists $budgets "$name $direction"]} {
       set delay [dict get $budgets "$name $direction"]
     }
@@ -123,12 +125,12 @@ set input_reference {}
 if {[llength $clock_pins]} {
   set input_reference [list -reference_pin [lindex $clock_pins 0]]
 }
-dict for {delay ports} [budget_groups $data_inputs input] {
+dict for {delay ports} [budget_groups $data_inputs input $untimed_max] {
   set_input_delay -max $delay -clock clk {*}$input_reference $ports
 }
 set_input_delay -min $input_min -clock clk {*}$input_reference $data_inputs
 if {$reset_launched} {
-  dict for {delay ports} [budget_groups $reset input] {
+  dict for {delay ports} [budget_groups $reset input $reset_max] {
     set_input_delay -max $delay -clock clk {*}$input_reference $ports
   }
   set_input_delay -min $input_min -clock clk {*}$input_reference $reset
@@ -144,7 +146,7 @@ set output_reference {}
 if {[llength $clock_pins]} {
   set output_reference [list -reference_pin [lindex $clock_pins 0]]
 }
-dict for {delay ports} [budget_groups [all_outputs] output] {
+dict for {delay ports} [budget_groups [all_outputs] output $untimed_max] {
   set_output_delay -max $delay -clock clk {*}$output_reference $ports
 }
 set_output_delay -min $output_min -clock clk {*}$output_reference [all_outputs]

@@ -622,8 +622,8 @@ puts "budgets: [dict size $budgets] rows in $table"
 # Check that the rows compose at every boundary between two layout units
 # Each input bit of a layout unit is paired with each output bit of a layout unit that has the
 # same driver, and the two rows that a full-size build reads (the bit's row where its bus has
-# rows per bit, the bus row otherwise, half the period without a row) must add up to at least
-# one period. An input bit without a timed path in its unit carries none across the boundary,
+# rows per bit, the bus row otherwise, no delay without a row) must add up to at least one
+# period. An input bit without a timed path in its unit carries none across the boundary,
 # and the ports of a model instance and of the top are not paired here.
 proc row_of {module pin direction} {
   upvar budgets budgets period period
@@ -638,9 +638,12 @@ proc row_of {module pin direction} {
       return [dict get $budgets $key]
     }
   }
-  return [expr {$period / 2.0}]
+  return 0.0
 }
 set layout_units [expr {[info exists ::env(BUDGET_UNITS)] ? $::env(BUDGET_UNITS) : ""}]
+if {[llength $layout_units] == 0} {
+  fail "no layout units in BUDGET_UNITS"
+}
 set driven [dict create]
 foreach key [dict keys $drivers] {
   lassign $key instance port
@@ -681,7 +684,7 @@ dict for {driver ends} $driven {
   }
 }
 puts "budgets: $pairs boundaries between layout units, $short with rows that add up to less than one period"
-if {$pairs == 0 && $layout_units ne ""} {
+if {$pairs == 0} {
   fail "no boundary between layout units found"
 }
 if {$short} {

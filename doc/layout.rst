@@ -276,45 +276,53 @@ hand. Its first lines name the timing runs it was taken from.
 
 The budgets come from the timing of the whole design before placement, with ideal clocks
 and the buffers that ``make synth`` inserts. The first pass times ``pgh_top`` with every
-unit kept as a module and the four engines linked to the timing model of ``pgh_ldpc``. At
-each port bit of each unit it takes the latest arrival *a* of the paths that cross the pin
-and their worst slack *s*, and it places the boundary at
+unit kept as a module and the four engines linked to the timing model of ``pgh_ldpc``. The
+second pass times ``pgh_ldpc`` alone, with its own ports at the budgets of the first pass,
+and gives the rows of the engine's blocks in the same way.
+
+Before it times the design, each pass charges every net that leaves a unit with a wire
+delay of 2\ *r* to each of its loads outside the unit. The pin reserve *r* of 1.0 ns
+(``BUDGET_PIN_RESERVE_NS`` in ``syn/synth.mk``) stands for the wires and buffers that
+layout adds between a pin and the cells behind it, on each side of the boundary. A path
+therefore pays 2\ *r* for every boundary it crosses, and a path through a unit keeps the
+reserve of its input and of its output. At each port bit the pass takes the latest arrival
+*a* at the driving cell and the worst slack *s* with the charges, and places the boundary at
 
 .. math::
 
-   b = \frac{a \, T}{T - s}
+   b = a + r + \frac{s}{2}
 
-where *T* is the period of 15.625 ns. This divides the slack of the pin between the two
-sides in proportion to their delays. The loading unit gets *b* as its maximum input delay
-and the driving unit gets *T* - *b* as its maximum output delay, so the two add up to
-exactly one period. The second pass times ``pgh_ldpc`` alone, with its own ports at the
-budgets of the first pass, and gives the rows of the engine's blocks in the same way.
+where *T* below is the period of 15.625 ns. The loading unit gets *b* as its maximum input
+delay and the driving unit gets *T* - *b* as its maximum output delay. An input is timed at
+the first cells inside its unit, after the charge and the buffers between the units, so the
+two rows of every net add up to at least one period, and a path that crosses a boundary
+meets the clock when both units meet their budgets. The arrival and the required time
+*a* + *s* both grow along a path by at least its delay, and so does *b*. A path from an
+input to an output of the same unit therefore has at least its own delay and both reserves
+between the rows of its two bits. At the end of each pass, ``syn/budgets.tcl`` pairs every
+input bit of a layout unit with the output bits that drive it, and ``make budgets`` fails
+if two rows add up to less than one period.
 
 A bus takes the budget of its worst bit, and a module with several instances takes its
-worst instance, so that a run at reduced size is covered by the same rows. The buffers
-between two units count on both sides, because an input is timed at the first cells inside
-its unit and an output at the cell that drives it. At every net the output budget of the
-driver and the input budget of each load therefore add up to at least one period, and a
-path that crosses a boundary meets the clock when both units meet their budgets.
-
-The bits of one bus can differ widely. The event bus of a unit with memories
-(``ram_event_o``) carries both a flag straight from a flop and the SECDED result of a
-macro's read data, and the bus row leaves the slow bits less time than their own paths
-take. Where that happens the table also gives every bit of the bus its own row
+worst instance. Where the bits of a bus differ, the table also gives every bit its own row
 (``ram_event_o[17]``), taken the same way from the worst instance. A run whose bus has the
-full width uses the rows per bit, and a run at reduced size uses the bus row.
+full width uses the rows per bit, and a run at reduced size uses the bus row. The bus row
+gives the latest input and the earliest output of any of its bits, so in a reduced unit a
+path from an input to an output can be left less than its own delay, when the two bus rows
+come from different bits.
 
-A port without a row has no timed path in the top, for example a tied or unused bit or a
-path that ends only in a false path, and keeps half the period (7.8125 ns). The top's own
-ports keep the delays of ``syn/pgh.sdc``. The minimum delays are the same for every port.
-``syn/pnr/pgh.sdc`` stops with an error if the table is missing, if a row cannot be
-parsed or if a row names a port that the unit does not have.
+A data port without a row has no timed path in the top, for example a tied or unused bit
+or an input that only an assertion reads, and gets the whole period inside its unit (a
+maximum delay of 0 ns). The top does not time the reset before placement, so ``rst_ni``
+has no row and keeps half the period (7.8125 ns). The top's own ports keep the delays of
+``syn/pgh.sdc``. The minimum delays are the same for every port. ``syn/pnr/pgh.sdc``
+stops with an error if the table is missing, if a row cannot be parsed or if a row names a
+port that the unit does not have.
 
-Note that a budget follows the delays of the synthesized netlist. A port that goes
-straight to a flop gets little more than the flop's setup time inside its unit, and the
-wires and buffers that layout adds at that port must fit in the share of the slack that
-the port was given. A path from an input to an output of the same unit takes both rows,
-which come from different neighbours, and the two can leave it less than its own delay.
+A negative slack with the charges marks a path that cannot pay the reserve of every
+boundary it crosses within one clock. Each unit on it gets less than its own delay and
+reserve, and its layout will fail the budget by about half of that slack. ``make budgets``
+writes the slack of every bit to ``build/synth/<top>.budgets.tsv``.
 
 Every unit and block of ``PNR_UNITS`` has rows. The blocks of ``pgh_bch`` and ``pgh_chan``
 take theirs from the first pass, because the synthesis of the top keeps them as modules
@@ -326,10 +334,6 @@ flow. ``make pnr-signoff-<unit>`` loads the final layout of the unit with
 ``syn/pnr/pgh.sdc``, or the file given by ``PNR_SIGNOFF_SDC``, instead of the constraints
 it was routed with. It writes the figures to ``build/pnr/<unit>/signoff/pnr_report.txt``
 and checks them as ``make pnr`` does.
-
-The runs of this version of the design were routed with half the period (7.8125 ns)
-outside every port, before the table existed, and were then timed against the table with
-``make pnr-signoff-<unit>``. The results give both figures.
 
 The delays of every input, the reset ``rst_ni`` included, and of every output are counted
 from the clock pin of one of the unit's flops (``-reference_pin``) instead of the ideal
@@ -393,13 +397,18 @@ flip-flops than its register has bits, or a copy of an unknown register, fails t
 Results
 -------
 
-The table gives the figures of each unit that has been run, at 64 MHz. Slack is in ns,
-and the recovery and removal columns are the worst reset checks (none where the unit has
-no timed asynchronous reset). The run time is the time of the flow's stages on the given
-number of cores of a shared machine. The last column gives the version of
-``syn/pnr/pgh.sdc`` that the unit was run with, and version 5 is the current one. A row of
-an earlier version holds no figure of the current constraints. ``make pnr-signoff-<unit>``
-times a finished layout again against the current file.
+The table gives the figures of the current layout of each unit, at 64 MHz. Slack is in
+ns, and the recovery and removal columns give the worst reset checks (none where the unit
+has no timed asynchronous reset). The minutes are the elapsed times of the flow's stages as
+``syn/pnr/check.py`` adds them up, on the given number of cores of a shared machine.
+
+The last column gives the version of ``syn/pnr/pgh.sdc`` that the layout was routed with,
+and version 6 is the current one. A layout routed with version 4 has been timed again
+against version 6 with ``make pnr-signoff-<unit>``, and its row gives the figures of that
+timing (``4, timed against 6``). A row of version 2 or 3 holds no figure of the current
+constraints. ``pgh_cpl`` and ``pgh_safe`` were routed with the table of version 6
+while a data port without a row still kept half the period, and their rows give the timing
+of the finished layouts against the current file, which equals the figures of the run.
 
 .. list-table:: Constraint versions
    :header-rows: 1
@@ -409,11 +418,6 @@ times a finished layout again against the current file.
      - Reset delays counted from
      - Data input delays counted from
      - Output delays counted from
-   * - 1
-     - A third of the period
-     - The ideal clock edge
-     - The ideal clock edge
-     - The ideal clock edge
    * - 2
      - A third of the period
      - The clock pin of one of the unit's flops
@@ -429,8 +433,10 @@ times a finished layout again against the current file.
      - The clock pin of one of the unit's flops
      - The clock pin of one of the unit's flops
      - The clock pin of one of the unit's flops
-   * - 5
-     - From ``syn/pnr/budgets.tsv``, half the period for a port without a row
+   * - 6
+     - From ``syn/pnr/budgets.tsv``, with a pin reserve of 1.0 ns on each side of every
+       boundary and half of the remaining slack to each side. A data port without a row
+       gets 0 ns, and ``rst_ni`` gets half the period.
      - The clock pin of one of the unit's flops
      - The clock pin of one of the unit's flops
      - The clock pin of one of the unit's flops
@@ -457,35 +463,35 @@ times a finished layout again against the current file.
      - 0
      - 0.014
      - 4.3 %
-     - 7.818 / 9.267
-     - 0.607 / 0.188
+     - 3.892 / 4.668
+     - 0.631 / 0.197
      - none / none
      - 0
      - yes
      - 2 (6)
+     - 2
      - 1
-     - 1
-     - 3
+     - 6
    * - ``pgh_apb_split``
-     - 223
+     - 226
      - 0
      - 0.014
-     - 17.0 %
-     - 3.343 / 4.411
+     - 17.1 %
+     - 0.631 / 0.909
      - 0.579 / 0.356
      - none / none
      - 0
      - yes
      - 0 (0)
+     - 2
      - 1
-     - 1
-     - 3
+     - 6
    * - ``pgh_bch_arb``
      - 910
      - 0
      - 0.022
      - 64.7 %
-     - -0.801 / -0.383
+     - 1.429 / 1.837
      - 0.547 / 0.221
      - 6.544 / 0.335
      - 0
@@ -493,91 +499,91 @@ times a finished layout again against the current file.
      - 8 (24)
      - 2
      - 7
-     - 4
+     - 4, timed against 6
    * - ``pgh_ldpc_control``
-     - 2,778
+     - 2,750
      - 0
      - 0.115
-     - 42.8 %
-     - 3.296 / 4.392
-     - 0.347 / 0.177
-     - 4.455 / 0.336
+     - 42.4 %
+     - 1.057 / 1.787
+     - 0.558 / 0.183
+     - 1.461 / 0.392
      - 0
      - yes
      - 170 (510)
      - 2
-     - 8
-     - 3
+     - 6
+     - 6
    * - ``pgh_ldpc_hard``
-     - 3,391
+     - 3,664
      - 4
-     - 0.576
-     - 41.5 %
-     - 1.246 / 6.880
-     - 0.354 / 0.171
-     - 3.813 / 0.346
+     - 0.581
+     - 41.4 %
+     - 0.448 / 1.339
+     - 0.192 / 0.160
+     - 1.007 / 0.325
      - 0
      - yes
-     - 173 (519)
+     - 177 (531)
      - 2
-     - 21
-     - 2
+     - 8
+     - 6
    * - ``pgh_ldpc_queue``
-     - 3,636
+     - 3,579
      - 6
      - 0.868
-     - 42.1 %
-     - 0.125 / 6.369
-     - 0.016 / 0.038
-     - 6.784 / 0.447
+     - 41.9 %
+     - -0.777 / 0.187
+     - -0.035 / 0.072
+     - 4.244 / 0.464
      - 0
      - yes
-     - 56 (168)
+     - 57 (171)
      - 2
-     - 14
-     - 2
+     - 12
+     - 6
    * - ``pgh_ldpc_input``
-     - 4,905
+     - 4,928
      - 4
      - 0.854
-     - 41.8 %
-     - 0.464 / 4.747
-     - 0.448 / 0.164
-     - 4.207 / 0.329
+     - 41.7 %
+     - -0.399 / 1.273
+     - 0.226 / 0.173
+     - 0.868 / 0.316
      - 0
      - yes
      - 175 (525)
      - 2
-     - 14
-     - 3
+     - 16
+     - 6
    * - ``pgh_bch_syndrome``
-     - 5,176
+     - 5,045
      - 0
      - 0.192
-     - 45.8 %
-     - 2.731 / 4.481
-     - 0.515 / 0.155
-     - 2.731 / 0.412
+     - 44.6 %
+     - 0.966 / 1.748
+     - 0.480 / 0.145
+     - 0.966 / 0.387
      - 0
      - yes
      - 120 (360)
      - 2
-     - 11
-     - 3
+     - 8
+     - 6
    * - ``pgh_chan_port``
-     - 7,876
+     - 7,753
      - 3
-     - 0.799
-     - 43.2 %
-     - 0.454 / 4.340
-     - 0.551 / 0.167
-     - 0.994 / 0.360
+     - 0.805
+     - 42.7 %
+     - 0.222 / 1.175
+     - 0.456 / 0.153
+     - 0.699 / 0.413
      - 0
      - yes
-     - 249 (747)
+     - 250 (750)
      - 2
-     - 26
-     - 3
+     - 16
+     - 6
    * - ``pgh_ldpc_issue``
      - 9,086
      - 3
@@ -593,19 +599,19 @@ times a finished layout again against the current file.
      - 78
      - 3
    * - ``pgh_ldpc_app``
-     - 10,415
+     - 10,078
      - 10
-     - 1.744
-     - 43.0 %
-     - 0.456 / 6.603
-     - 0.337 / 0.074
-     - 1.282 / 0.426
+     - 1.743
+     - 42.6 %
+     - 0.076 / 0.358
+     - 0.143 / 0.099
+     - 1.044 / 0.475
      - 0
      - yes
-     - 336 (1008)
+     - 338 (1014)
      - 2
-     - 39
-     - 3
+     - 20
+     - 6
    * - ``pgh_ldpc_check``
      - 11,499
      - 2
@@ -635,19 +641,19 @@ times a finished layout again against the current file.
      - 105
      - 3
    * - ``pgh_ldpc_update``
-     - 11,990
+     - 11,631
      - 0
      - 0.412
-     - 51.3 %
-     - 4.196 / 7.908
-     - 0.536 / 0.150
-     - 4.196 / 0.441
+     - 50.0 %
+     - -0.195 / 0.409
+     - 0.328 / 0.144
+     - 1.959 / 0.391
      - 0
      - yes
      - 198 (594)
      - 2
-     - 40
-     - 3
+     - 25
+     - 6
    * - ``pgh_bch_solver``
      - 12,749
      - 0
@@ -663,39 +669,39 @@ times a finished layout again against the current file.
      - 105
      - 3
    * - ``pgh_bch_chien``
-     - 13,152
+     - 12,930
      - 0
      - 0.492
-     - 41.9 %
-     - 0.999 / 6.685
-     - 0.552 / 0.175
-     - 0.999 / 0.377
+     - 41.2 %
+     - 0.624 / 4.760
+     - 0.514 / 0.176
+     - 0.624 / 0.359
      - 0
      - yes
      - 378 (1134)
      - 2
-     - 36
-     - 3
+     - 27
+     - 6
    * - ``pgh_scrub``
-     - 22,377
+     - 20,616
      - 0
      - 0.786
-     - 43.6 %
-     - -3.867 / -1.538
-     - 0.317 / 0.160
-     - 0.143 / 0.315
+     - 41.4 %
+     - -1.003 / 0.442
+     - 0.363 / 0.162
+     - 0.529 / 0.359
      - 0
      - yes
      - 691 (2073)
      - 2
-     - 77
-     - 4
+     - 54
+     - 6
    * - ``pgh_llr``
      - 22,647
      - 8
      - 2.233
      - 32.3 %
-     - -7.958 / -3.267
+     - -1.328 / 1.317
      - 0.356 / 0.083
      - -0.373 / 0.314
      - 0
@@ -703,13 +709,13 @@ times a finished layout again against the current file.
      - 769 (2307)
      - 2
      - 114
-     - 4
+     - 4, timed against 6
    * - ``pgh_match``
      - 24,085
      - 0
      - 0.919
      - 40.1 %
-     - 0.520 / 4.711
+     - 0.395 / 2.363
      - 0.544 / 0.181
      - 0.520 / 0.371
      - 0
@@ -717,35 +723,35 @@ times a finished layout again against the current file.
      - 954 (2862)
      - 2
      - 93
-     - 4
+     - 4, timed against 6
    * - ``pgh_safe``
-     - 24,454
+     - 25,059
      - 0
      - 0.739
-     - 49.4 %
-     - 0.473 / 4.822
-     - 0.569 / 0.163
-     - 0.473 / 0.398
+     - 50.8 %
+     - -0.371 / 2.633
+     - 0.563 / 0.172
+     - 0.553 / 0.362
      - 0
      - yes
      - 43 (129)
      - 2
-     - 83
-     - 4
+     - 65
+     - 6
    * - ``pgh_cpl``
-     - 37,080
+     - 36,639
      - 5
      - 2.410
-     - 41.7 %
-     - -5.717 / -2.365
-     - 0.185 / 0.063
-     - 0.412 / 0.371
+     - 41.6 %
+     - -0.185 / 2.644
+     - 0.127 / 0.022
+     - 0.395 / 0.420
      - 0
      - yes
      - 1925 (5775)
      - 2
-     - 157
-     - 4
+     - 108
+     - 6
    * - ``pgh_regs``
      - 38,181
      - 0
@@ -761,243 +767,114 @@ times a finished layout again against the current file.
      - 148
      - 3
 
-The minutes are those that ``syn/pnr/check.py`` adds up from the stage logs. Every total
-negative slack is 0 where the worst slack of its corner is positive. Each TMR check found
-three copy flops for every protected bit in the synthesized and in the final netlist.
+Each TMR check found three copy flops for every protected bit in the synthesized and in the
+final netlist. The blocks with memories were laid out before the scrub sweep
+(``pgh_ram_sweep``) could start a read in the result cycle of the previous one.
 
-The rows of version 4 were run up to three at a time on two cores each, in their own
-copies of the tree, while a synthesis run and unit tests shared the machine. ``pgh_match``
-at 2 partitions, 2 channels and 2 engines and ``pgh_safe`` pass sign-off. The worst setup
-slack of both at the slow corner is the recovery check of the reset (0.520 and 0.473 ns).
-Their worst data paths run from the booking register of ``pgh_match`` to ``rank_o`` with
-0.531 ns, and from ``ram_event_i`` of ``pgh_safe`` into its state register with 0.639 ns.
+Every hold slack is positive except that of ``pgh_ldpc_queue`` at the slow corner (see
+Failing paths), but in most rows the slack at the fast corner is below the repair's hold
+margin of 0.2 ns. The thinnest are those of ``pgh_cpl`` (0.022 ns), ``pgh_ldpc_check``,
+``pgh_ldpc_queue``, ``pgh_llr`` and ``pgh_ldpc_app``.
 
-``pgh_scrub`` routes clean and misses setup at both corners, by -3.867 ns (total -685.695
-ns) at the slow corner and -1.538 ns (total -92.691 ns) at the fast one. Its worst paths run
-from ``patrol_config_i`` through the patrol address logic to the patrol counters
-(``counts_q``) and, with no flop between the ports, to ``patrol_address_o``.
+Laid out on version 6, ``pgh_rst_sync``, ``pgh_apb_split``, ``pgh_ldpc_control``,
+``pgh_ldpc_hard``, ``pgh_bch_syndrome``, ``pgh_chan_port``, ``pgh_bch_chien`` and
+``pgh_ldpc_app`` pass sign-off. ``pgh_match`` and ``pgh_bch_arb`` pass sign-off against
+version 6 too. The worst setup path of
+``pgh_match`` at the slow corner runs from the booking register to ``rank_o``, and that of
+``pgh_bch_arb`` runs from ``engine_data_i`` to ``bch_data_o`` with no flop between the
+ports.
 
-``pgh_llr`` at 4 buffers was first run with its core sized for 40 %, and global routing
-stopped with GRT-0116 after 9 minutes. It left 39 overflows (2 on Metal2, 11 on Metal3, 7 on
-Metal4 and 19 on Metal5) in 29 cells of the routing grid, nearly all in one channel between
-macros that the wires of ``config_i`` cross. With 5,090 pins on 5,946 positions the pins
-were not the limit. Run again with the core sized for 30 %, it routes clean and misses
-setup at both corners and reset recovery at the slow one. Its worst path runs from
-``config_i`` to ``can_bind_o`` with no flop between, with -7.958 ns (total -883.078 ns) at
-the slow corner and -3.267 ns (total -50.540 ns) at the fast one. Recovery misses by
--0.373 ns at the reset pins of the pointer copies of a load queue.
+``pgh_ladder`` has no row, because it has no finished layout of version 4 or later. Its run
+on version 4 was stopped in the antenna repair of detailed routing, after the repair that
+follows global routing had left -5.475 ns of setup slack at ``ram_event_o[16]``.
 
-``pgh_cpl`` at 2 partitions routes clean and misses setup at both corners, by -5.717 ns
-(total -12.949 ns) at the slow corner and -2.365 ns (total -4.629 ns) at the fast one. Its
-worst path runs from ``config_i`` to ``idle_o`` with no flop between. The paths from
-``open_i`` and ``finish_i`` to ``ram_event_o`` follow at -2.274 and -2.176 ns, then a path
-from a macro of the open-context memory through the SECDED decode to ``ram_event_o`` at
--0.678 ns. Its hold slack at the fast corner, 0.063 ns, is below the repair's hold margin
-of 0.2 ns.
+Failing paths
+~~~~~~~~~~~~~
 
-``pgh_bch_arb`` routes clean and misses setup at both corners, by -0.801 ns (total
--120.515 ns) at the slow corner and -0.383 ns (total -58.684 ns) at the fast one, on its
-paths from ``engine_valid_i`` and ``engine_data_i`` to the BCH side, which have no flop
-between the ports. ``pgh_ladder`` has no row of version 4. Its run was stopped during the
-antenna repair of detailed routing, after the repair that follows global routing had left
--5.475 ns of setup slack at ``ram_event_o[16]``.
+The failing runs pass every other figure, except the reset recovery of ``pgh_llr``. Most of
+their failing paths lie on paths that have negative slack in the budget run once every
+boundary pays its reserve (see Constraints), so the units cannot meet them as the RTL
+stands. The README's known issues list these paths with the register that would break each.
 
-Timed before placement on version 4, most of the other units fail too. The check takes the
-flow's netlist, buffers it as ``make synth`` does and times it at the slow corner with
-ideal clocks. The following units have paths from an input to an output with no flop
-between, which fail whatever their length (see Constraints): ``pgh_regs``, ``pgh_ladder``,
-``pgh_apb_split``, ``pgh_bch_arb``, ``pgh_bch_syndrome``, ``pgh_bch_output``,
-``pgh_chan_port``, ``pgh_ldpc_input``, ``pgh_ldpc_issue``, ``pgh_ldpc_check`` and
-``pgh_ldpc_control``. In ``pgh_ldpc_hard``, ``pgh_ldpc_queue``, ``pgh_ldpc_input``,
-``pgh_ldpc_issue`` and ``pgh_ldpc_check`` a path from a macro through the SECDED decode to
-``ram_event_o`` or to the read data misses the 7.7 ns left to it by up to 0.899 ns, and in
-``pgh_ldpc_app`` it keeps 0.135 ns before wiring. ``pgh_bch_solver``, ``pgh_bch_chien``,
-``pgh_ldpc_update`` and ``pgh_rst_sync`` pass this check with 5.601 ns or more.
+``pgh_safe`` misses setup at the slow corner, with a total of -10.611 ns. Its failing paths
+run from ``ram_event_i`` (``ram_event_i[1518]`` first) into its state register
+(``u_state``). These event bits come from the SECDED decoder of an engine memory, with no
+register between the decoder and the engine's port, and keep 0.025 ns in the budget run.
 
-``pgh_rst_sync`` and ``pgh_apb_split`` were run on version 3 one after the other on one
-core. ``pgh_apb_split`` has no flops, so its paths run from port to port. A first run of
-``pgh_bch_arb``, with the platform's core margin of 17.5 um, ended with six Metal3 spacing
-violations between its pins and the power ring and led to the 20 um margin.
+``pgh_scrub`` misses setup at the slow corner, with a total of -39.969 ns. Its worst paths
+run from the memory events (``ram_event_i[111]`` and ``ram_event_i[16]`` first) to the
+pass counters (``ram_passes_q``). The reduced unit reads 8 memories where the top has 103,
+so its event bus takes the bus row, which is the latest input of any of the 103 memories.
 
-The rows of version 2 (``pgh_ldpc_hard`` and ``pgh_ldpc_queue``) were measured two blocks at
-a time on two cores each while other work shared the machine. The blocks of version 3 were
-run up to three at a time on two cores each. ``pgh_ldpc_control``, ``pgh_ldpc_input`` and
-``pgh_bch_syndrome`` were first run on version 2 and run again on version 3, one after the
-other on two cores, and their rows come from those runs. The rows of the blocks with
-memories predate the change that lets the scrub sweep (``pgh_ram_sweep``) start a read in
-the result cycle of the previous one. The blocks of ``pgh_ldpc`` run at ``Lanes`` = 8 and
-place the macros of their full width.
+``pgh_cpl`` at 2 partitions misses setup at the slow corner on one endpoint, by -0.185 ns,
+on the path from ``config_i[727]`` to ``idle_o`` with no flop between the ports. The budget
+run gives this path 2.375 ns of slack with the charges, so the miss is one of layout, not of
+the budgets.
 
-The first run of ``pgh_chan_port``, with the output delays counted from the ideal clock
-edge, failed sign-off. Its two worst paths at the slow corner ran from the read data of a
-256 by 48 macro of the merge memory through the SECDED decode to ``ram_event_o[18]`` and
-``ram_event_o[17]``, with -0.318 and -0.133 ns of slack and a total of -0.450 ns. The
-macro's clock arrived 0.671 ns late and the macro took 5.343 ns from its clock to its
-data, while the required time at the port held no clock latency at all. The repair after
-global routing ran and did not close the path.
+``pgh_ldpc_input`` at 8 lanes misses setup at the slow corner on paths from ``load_llr_i``
+to the data inputs of its input memory. Its ``load_llr_i`` follows the lanes, so the reduced
+block takes the bus row, which is the latest arrival of any of the 128 lanes.
 
-Run again with the output delays counted from a flop's clock pin, ``pgh_chan_port`` passes
-sign-off. A report on its final layout, through the flow's ``run`` target, gives the path
-to ``ram_event_o[18]`` 0.622 ns of slack at the slow corner, with the macro's clock 0.669
-ns late and the reference flop's clock 0.628 ns late. The worst setup path at that corner
-now runs from the same macro through the decode and a chain of 50 buffers to a flop of
-``low_q``, which holds the corrected read of the merge memory, with 0.454 ns of slack. The
-repair after global routing inserted 56 buffers, 50 of them in that chain, and left the
-output path at -0.173 ns by its global routing estimate. On the final layout with extracted
-parasitics it has the slack above.
+``pgh_ldpc_queue`` misses setup at both corners on paths from the read data of a 64 by 32
+macro through the SECDED decode to ``ram_event_o`` and ``pop_control_o``, which have
+-0.745 ns of slack with the charges in the budget run. It also misses hold at the slow
+corner by -0.035 ns, from ``push_q_i`` to a data input of a macro, whose hold time is
+0.88 ns. The repair after global routing is skipped for this block (see Routing), and the
+repairs before it left this path.
 
-``pgh_ldpc_app`` ended with 10,415 cells, against 6,605 by the flow's synthesis of that
-run. Its antenna repair took four rounds, inserted 24, 15, 1 and 4 diodes and routed five
-times before no antenna violation was left. Its hold slack at the fast corner, 0.074 ns, is below the repair's hold margin of 0.2 ns.
+``pgh_ldpc_update`` at 8 lanes misses setup at the slow corner by -0.195 ns, on paths from
+``flush_i`` into its triplicated clean flags (``u_clean``). The flush comes from the
+engine's control, which raises it in the cycle of an uncorrectable memory read, and this
+path has -1.897 ns of slack with the charges in the budget run.
 
-Detailed routing of ``pgh_ldpc_update`` converged in five iterations (5,004, 1,626, 1,496,
-44 and 0 violations). The block ends with 11,990 cells against 8,775 by the flow's
-synthesis, and its hold slack at the fast corner, 0.150 ns, is below the repair's hold
-margin of 0.2 ns.
+``pgh_llr`` at 4 buffers was laid out again on version 6 at 30 % utilization, and global
+routing stopped with GRT-0116 and 145 overflows (17 on Metal2, 41 on Metal3, 33 on Metal4
+and 54 on Metal5) after the timing repair had brought the core to 32 %. Its row is that of
+its version 4 layout, which misses setup at the slow corner with a total of -62.896 ns on
+paths from ``config_i`` to ``can_claim_o`` with no flop between the ports. Its reset
+recovery fails by -0.373 ns at the pointer copies of a load queue
+(``g_engine[3].u_load.u_fifo.u_pointers``), whose reset keeps half the period outside the
+unit.
 
-``pgh_ldpc_check`` routes clean at both corners. Its hold slack at the fast corner,
-0.057 ns, is the smallest of any block and below the repair's hold margin of 0.2 ns.
+Reset and port delays
+~~~~~~~~~~~~~~~~~~~~~
 
-Detailed routing of ``pgh_ldpc_issue`` converged in eight iterations (5,830, 2,571, 2,257,
-196, 11, 1, 1 and 0 violations). The antenna check then found 2 violations, the repair
-inserted 5 diodes, and the router cleared the violations of the new diodes in three
-iterations (44, 15 and 0). The block has no ``Lanes`` parameter and runs as in the full
-engine. Its hold slack at the fast corner is 0.152 ns.
+The port delays are counted from the clock pin of one of the unit's flops (see Constraints)
+because the clock of a large unit arrives late. The rule rests on the following cases.
 
-Detailed routing of ``pgh_bch_output`` converged in eight iterations (7,005, 2,903,
-2,889, 443, 49, 1, 1 and 0 violations), and the router cleared the violations of the
-antenna repair's diode in five more (40, 50, 30, 1 and 0). Its setup slack at the slow
-corner, 1.100 ns, is the smallest of the BCH blocks. Detailed routing of
-``pgh_bch_solver`` converged in six iterations (7,388, 3,354, 3,150, 218, 22 and 0), and
-the antenna repair's diodes took three more (27, 2 and 0). Both ran on version 3, three
-blocks at a time on two cores each, and both took 105 minutes. Detailed routing of
-``pgh_bch_chien``, the largest block, converged in six iterations
-(8,204, 3,500, 3,356, 109, 1 and 0 violations), and the antenna repair's diodes took two
-more (8 and 0). It ran in 36 minutes on two cores, with less other work on the machine
-than the three before it.
+* Counted from the ideal clock edge, the reset of ``pgh_ladder`` and ``pgh_regs`` failed
+  removal after clock tree synthesis, by -0.899 and -0.776 ns at the reset pins of
+  triplicated registers, and the repair did not clear it. Their clocks arrive about 0.9 ns
+  late. Counted from the reference pin, every row of the table meets removal.
+* An output path of ``pgh_chan_port`` runs from a 256 by 48 macro of the merge memory
+  through the SECDED decode to ``ram_event_o[18]``. Counted from the ideal edge, it failed
+  by -0.318 ns with the macro's clock 0.671 ns late. Counted from a reference flop whose
+  clock is 0.628 ns late, it has 0.622 ns of slack.
+* A path from an input to an output with no flop between must see the same clock at both
+  ends. With the input counted from the ideal edge and the output from a reference flop
+  0.932 ns late, the hold repair of ``pgh_ladder`` put eight hold buffers (5.117 ns at the
+  slow corner) on the path from ``config_i`` to ``patrol_cost_o``, which then failed setup.
+  The data inputs are therefore counted from the reference pin as well.
 
-The first run of ``pgh_ldpc_queue`` stopped in the repair after global routing with
-GRT-0183, a heap underflow in the maze router, on a read data net of one of its macros.
-Resumed at that stage, it stopped at the same net. ``syn/pnr/config.mk`` therefore skips
-that repair for this block, and the run then ended clean. Its margins are the thinnest of
-the table, 0.125 ns of setup at the slow corner and 0.016 ns of hold.
+Routing
+~~~~~~~
 
-Reset removal in the larger units
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Global routing holds back half of the Metal2 tracks (see Flow settings) because of
+``pgh_safe``. With the platform's reserve of 5 % on every layer, its global routing
+reported no overflow but used 31.8 % of the Metal2 tracks and 30.1 % of Metal3, against
+2.9 % of Metal4 and 2.1 % of Metal5. Detailed routing then did not converge, and after three
+iterations it still had 11,121 violations, nearly all Metal2 spacing (5,659) and Metal2
+shorts (5,042). With half of Metal2 held back, global routing on the same placement uses
+61,169 Metal2 and 26,478 Metal4 track segments instead of 80,686 and 7,336, and detailed
+routing ends with no violation.
 
-After clock tree synthesis, the first runs of ``pgh_ladder`` and ``pgh_regs`` kept hold
-violations that the flow's repair did not clear. The stage log gives a worst hold slack of
--0.899 ns for ``pgh_ladder`` and -0.776 ns for ``pgh_regs``, both at the reset pin of a
-triplicated register, while the repair fixed every data pin. A timing report on the clock
-tree database of ``pgh_regs`` (``4_1_cts.odb`` with placement parasitics, fast corner,
-through the flow's ``run`` target) finds 60 violating removal checks and no other hold
-violation. The worst, -0.551 ns, is a flop whose reset pin hangs on the first buffer behind
-``rst_ni``. Its reset arrives at 0.398 ns, after 0.3 ns of minimum input delay and two
-cells, and its clock at 0.918 ns through four levels of the clock tree.
+The core margin is 20 um rather than the platform's 17.5 um. At 17.5 um, ``pgh_bch_arb``
+ended with six Metal3 spacing violations between its pins and the power ring.
 
-The minimum input delay was counted from the ideal clock edge, while the clock inside a
-unit of this size arrives about 0.9 ns late. The flop of ``pgh_rst_sync`` that drives the
-reset sees a similar clock latency, so the constraint made the reset earlier than it can
-be. ``pgh_safe`` met removal with 0.491 ns at 23,704 cells. The repair after global routing
-left -0.887 ns in ``pgh_ladder`` and -0.812 ns in ``pgh_regs``, at the same pins, with a
-worst setup slack of 0.098 and 0.148 ns. Both runs were cut off after three hours in the
-first iteration of detailed routing, ``pgh_ladder`` at 30% with 3,426 violations and
-``pgh_regs`` at 50% with 3,482.
+At 40 % utilization, global routing of ``pgh_llr`` stops with GRT-0116. Its 5,090 pins have
+5,946 positions, so the pins are not the cause of the overflows.
 
-The reset delays are now counted from the clock pin of one of the unit's flops (see
-Constraints). In the worst removal path of each of the ten blocks run with it, the
-reference flop's clock arrived 0.187 to 0.328 ns late at the fast corner, and the worst
-removal slack at that corner came to 0.311 to 0.447 ns. Read with the former constraint
-file, through the flow's ``run`` target on the same final layouts and parasitics, the same
-blocks have 0.069 to 0.231 ns of removal slack at the fast corner and 0.002 to 0.348 ns at
-the slow one. None of these blocks had the violations of the ladder and the register file,
-whose clocks arrive about 0.9 ns late.
-
-The second runs of ``pgh_ladder`` and ``pgh_regs``, with version 3 of the constraints,
-close removal. The figures below are the worst of both corners in the flow's stage reports
-(``4_cts_final.rpt`` and ``5_global_route.rpt``). The repair after clock tree synthesis
-started from a recovery slack of -8.671 ns in ``pgh_ladder`` and -12.427 ns in
-``pgh_regs``, at the reset pins of triplicated registers, and closed it by sizing up 478
-and 656 cells. It then inserted 4,735 and 1,250 hold buffers.
-
-.. list-table:: Reset and hold slack of the second runs of the ladder and the register file (ns)
-   :header-rows: 1
-
-   * - Unit and stage
-     - Removal
-     - Hold
-     - Recovery
-   * - ``pgh_ladder`` after clock tree synthesis
-     - 0.42
-     - 0.20
-     - 0.09
-   * - ``pgh_ladder`` after global routing
-     - 0.58
-     - 0.19
-     - 0.05
-   * - ``pgh_regs`` after clock tree synthesis
-     - 0.37
-     - 0.20
-     - 0.05
-   * - ``pgh_regs`` after global routing
-     - 0.35
-     - 0.18
-     - 0.10
-
-Detailed routing converged in five iterations for ``pgh_ladder`` (18,113, 5,694, 5,248, 253
-and 0 violations) and in six for ``pgh_regs`` (19,258, 7,319, 6,664, 233, 2 and 0). The
-first iteration took 20 and 19 minutes on two cores. The antenna repair inserted 7 and 14
-diodes. ``pgh_regs`` then passed sign-off (see Results), with 0.347 ns of removal slack at
-the fast corner and 0.485 ns of recovery slack at the slow one. ``pgh_ladder`` routed clean
-with 0.426 ns of removal slack at the fast corner and 0.827 ns of recovery slack at the slow
-one, and failed sign-off on setup at the slow corner, with -0.296 ns of worst and -0.758 ns
-of total slack.
-
-The four failing paths of ``pgh_ladder`` ran from ``config_i`` through a few gates to
-``patrol_refund_cost_o`` and ``patrol_cost_o``, with no flop between the ports. The worst
-held eight hold buffers, which added 5.117 ns at the slow corner to 1.219 ns of logic and
-port buffers. The hold repair put them there because the two ends of such a path were
-counted from different clocks. The minimum output delay followed the reference flop's
-clock, 0.932 ns late, while the minimum input delay was counted from the ideal clock edge,
-so the path had to be slower than the clock latency and the 0.2 ns hold margin. Version 4
-counts the data inputs from the reference pin too, and the ladder now registers both patrol
-prices.
-
-Routing of ``pgh_safe``
-~~~~~~~~~~~~~~~~~~~~~~~
-
-With the platform's global routing setting, detailed routing of ``pgh_safe`` did not
-converge. One run stopped after three iterations with 11,121 violations, nearly all Metal2
-spacing (5,659) and Metal2 shorts (5,042), while global routing reported no overflow. The
-candidates were checked in this order:
-
-* Pins. The unit has 2,061 ports on a die of 881.88 um, and the pin placer had 3,922 slots
-  at its minimum distance of two tracks. It placed 915 pins on Metal3 on the west edge,
-  which fills that edge, 726 and 361 on Metal2 on the north and south edges and 59 on the
-  east edge. A full edge is a local problem at the ring, not one of 11,000 violations on
-  Metal2, and the unit's pin count stays as it is.
-* Placement density. With a target of 0.60 and 39 % of the core in cells, 90 % of the
-  20 um bins held at most 72 % cells after detailed placement and the densest reached
-  100 %. The gcd design of the flow, run with this unit's core utilization (40 %),
-  placement density (0.60), core margin and timing margins, routes with no violation.
-* Power grid. ``syn/pnr/pdn.tcl`` is the platform's grid with the macro straps added, and
-  ``pgh_safe`` has no macro, so its grid is the stock one.
-* Global routing. Global routing put 31.8 % of the Metal2 tracks and 30.1 % of Metal3 to
-  use, but only 2.9 % of Metal4 and 2.1 % of Metal5. It counted 133,615 vias to pin
-  nodes, and each cell pin needs a Via1 with its Metal2 landing, which the 5 % reserve of
-  the platform does not cover.
-
-The evidence points at the last one. A repeat of the run with the platform's setting had
-9,272 violations at 60 % of the first detailed routing iteration when it was stopped.
-Holding back half of Metal2 (``syn/pnr/fastroute.tcl``) moved global routing on the same
-placement (equal cell count and wire length) from 80,686 to 61,169 Metal2 and from 7,336 to
-26,478 Metal4 track segments, with no overflow. At 60 % of the first detailed routing
-iteration this run (``make pnr-pgh_safe``) had 4,795 violations, about half as many as with
-the platform's setting. A complete repeat of it ended its six detailed routing iterations
-with 12,082, 5,458, 4,941, 211, 3 and 0 violations, against 11,121 after three iterations
-with the platform's setting. The first three took about 16 minutes each on three cores.
-Detailed routing of ``pgh_safe`` therefore converges with the Metal2 reserve, and the run
-ends with no violation and positive slack at both corners (see Results). Run again on
-version 3 of the constraints on two cores, detailed routing converged in eight iterations
-(10,656, 5,541, 5,067, 248, 3, 1, 1 and 0 violations), and the router cleared the
-violations of the antenna repair's diodes in four more (147, 20, 30 and 0).
+``syn/pnr/config.mk`` skips the repair after global routing for ``pgh_ldpc_queue``. That
+repair stops with GRT-0183, a heap underflow in the maze router, on a read data net of one
+of the block's macros, also when the run is resumed at that stage. The block meets timing
+without it.

@@ -207,6 +207,16 @@ foreach scope [concat [list ""] [dict keys $scope_module]] {
 }
 puts "budgets: nets grouped in [dict size $groups] scopes"
 
+# Split a port name into its bus and bit index, as Yosys (name_3_) or OpenROAD (name[3]) writes it
+proc pin_bit {pin} {
+  set index {}
+  set other {}
+  if {![regexp {^(.*)(?:_(\d+)_|\[(\d+)\])$} $pin -> bus index other]} {
+    set bus $pin
+  }
+  return [list $bus $index$other]
+}
+
 proc timed {value} {
   expr {[string is double -strict $value] && abs($value) < 1e10}
 }
@@ -531,12 +541,7 @@ foreach entry $instances {
   }
 
   foreach {pin direction arrival slack offset} $pins {
-    set index {}
-    set other {}
-    if {![regexp {^(.*)(?:_(\d+)_|\[(\d+)\])$} $pin -> bus index other]} {
-      set bus $pin
-    }
-    append index $other
+    lassign [pin_bit $pin] bus index
     set key [list $module $bus $direction]
     if {$arrival eq "none" || $slack eq "none" || $slack >= $period} {
       if {$index ne "" && ![dict exists $bit_times $key $index]} {
@@ -554,8 +559,8 @@ foreach entry $instances {
       dict set budgets $key $delay
     }
     if {$index ne ""} {
-      dict set bit_times $key $index [list $arrival [expr {$arrival + $slack}] $delay \
-        {*}[expr {[dict exists $bit_times $key $index] ? [dict get $bit_times $key $index] : {}}]]
+      dict set bit_times $key $index [concat \
+        [expr {[dict exists $bit_times $key $index] ? [dict get $bit_times $key $index] : {}}] $delay]
     }
     incr bits
   }
@@ -578,12 +583,8 @@ dict for {key indices} $bit_times {
   lassign $key module bus direction
   set bus_delay [dict get $budgets $key]
   set delays [dict create]
-  dict for {index times} $indices {
-    set delay $bus_delay
-    if {[llength $times]} {
-      set delay [tcl::mathfunc::max {*}[lmap {arrival required bit_delay} $times {set bit_delay}]]
-    }
-    dict set delays $index $delay
+  dict for {index bit_delays} $indices {
+    dict set delays $index [expr {[llength $bit_delays] ? [tcl::mathfunc::max {*}$bit_delays] : $bus_delay}]
   }
   set values [dict values $delays]
   if {[tcl::mathfunc::max {*}$values] - [tcl::mathfunc::min {*}$values] < 0.0005} {
@@ -626,13 +627,8 @@ puts "budgets: [dict size $budgets] rows in $table"
 # period. An input bit without a timed path in its unit carries none across the boundary,
 # and the ports of a model instance and of the top are not paired here.
 proc row_of {module pin direction} {
-  upvar budgets budgets period period
-  set index {}
-  set other {}
-  if {![regexp {^(.*)(?:_(\d+)_|\[(\d+)\])$} $pin -> bus index other]} {
-    set bus $pin
-  }
-  append index $other
+  upvar budgets budgets
+  lassign [pin_bit $pin] bus index
   foreach key [list [list $module "$bus\[$index\]" $direction] [list $module $bus $direction]] {
     if {[dict exists $budgets $key]} {
       return [dict get $budgets $key]

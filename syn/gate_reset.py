@@ -21,7 +21,7 @@ SAMPLED = {
         "apb_pready_o", "apb_pslverr_o", "axi_arvalid_o", "axi_rready_o", "config_o",
         "admit_enable_o", "descriptor_valid_o", "completion_ring_o", "completion_resume_o",
         "table_write_o", "table_loaded_o", "scrub_enable_o", "chan_timeout_o", "ram_event_o",
-        "tmr_mismatch_o", "quiesce_o", "irq_o"),
+        "tmr_mismatch_o", "quiesce_o", "apply_check_o", "irq_o"),
     "pgh_ladder": (
         "descriptor_ready_o", "patrol_ready_o", "patrol_request_o", "patrol_cost_o",
         "patrol_take_valid_o", "patrol_refund_valid_o", "patrol_result_valid_o", "claim_valid_o",

@@ -226,23 +226,31 @@ ISOLATION_TARGET_LINE := $(TOP_BUILD)/runs/isolation.log
 
 .PHONY: isolation isolation-target isolation-scenarios isolation-fixed
 
+# Print the target line of each run and fail once all are printed if any run missed
+#   $(call ISOLATION_JUDGE,<tests>)
+define ISOLATION_JUDGE
+	@missed=0; for test in $(1); do \
+	  line=$$(grep -h 'isolation target met by' $(TOP_BUILD)/runs/$$test.log | tail -n 1); \
+	  if [ -z "$$line" ]; then echo "$$test: no target line"; missed=1; continue; fi; \
+	  echo "$$line"; \
+	  grep -q 'isolation target met by [0-9]* partitions, missed by 0$$' <<< "$$line" \
+	    || { echo "$$test: isolation target missed"; missed=1; }; \
+	done; [ $$missed -eq 0 ]
+endef
+
 isolation: build-top $(TOP_VECTORS)/isolation.txt
 	$(call TOP_RUN,isolation)
 	@grep -h 'isolation target met' $(ISOLATION_TARGET_LINE) \
 	  || { echo "isolation: no target line"; exit 1; }
 
 isolation-target: isolation
-	@grep -q 'isolation target met by [0-9]*, missed by 0$$' $(ISOLATION_TARGET_LINE) \
-	  || { echo "isolation target missed"; exit 1; }
+	$(call ISOLATION_JUDGE,isolation)
 
 UNIT_TESTS += isolation
 
 isolation-scenarios: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_SCENARIOS)))
 	$(call TOP_RUN,$(ISOLATION_SCENARIOS))
-	@for test in $(ISOLATION_SCENARIOS); do \
-	  grep -q 'isolation target met by [0-9]*, missed by 0$$' $(TOP_BUILD)/runs/$$test.log \
-	    || { echo "$$test: isolation target missed"; exit 1; }; \
-	done
+	$(call ISOLATION_JUDGE,$(ISOLATION_SCENARIOS))
 
 isolation-fixed: build-top $(TOP_VECTORS)/isolation_fixed.txt
 	$(call TOP_RUN,$(ISOLATION_FIGURES))
@@ -286,11 +294,7 @@ $(TOP_VECTORS)/isolation_long%.txt: model/write_top_vectors.py model/pgh_model/*
 isolation-long: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_LONG)))
 	$(call TOP_RUN,$(ISOLATION_LONG),,+windows=$(ISOLATION_LONG_WINDOWS) \
 	  +judged_windows=$(ISOLATION_LONG_WINDOWS))
-	@for test in $(ISOLATION_LONG); do \
-	  grep -h 'isolation target met' $(TOP_BUILD)/runs/$$test.log; \
-	  grep -q 'isolation target met by [0-9]*, missed by 0$$' $(TOP_BUILD)/runs/$$test.log \
-	    || { echo "$$test: isolation target missed"; exit 1; }; \
-	done
+	$(call ISOLATION_JUDGE,$(ISOLATION_LONG))
 
 # Upset campaign on the TMR registers and RAM arrays listed from the elaborated top. Each run
 # ends its traffic once its trials are done. The two seeds of test-upset flip registers and

@@ -2488,17 +2488,17 @@ below.
      - Result
    * - ``make gate-reset-top-tied``
      - passed. The 12 control outputs (41 bits) of ``pgh_top`` are known in all 100
-       cycles after reset (1,200 samples). The Icarus compile peaked at 7.4 GB, and the
-       target took 2.6 minutes (152 CPU-seconds)
+       cycles after reset (1,200 samples). The Icarus compile peaked at 7.8 GB, and the
+       target took 2.1 minutes
    * - ``make gate-reset-top``
      - not run on these netlists or with the outputs above. An earlier run, on earlier
        netlists and with 11 outputs (25 bits) of ``pgh_top`` sampled, passed with an
        Icarus compile that peaked at 16.4 GB, which does not fit beside the other runs
        of the shared machine
    * - ``make gate-reset-units``
-     - passed. All 13 netlists leave reset with their 129 control outputs (6,778 bits)
-       known in all 100 cycles (12,900 samples). The Icarus compile peaked at 9.4 GB,
-       and the target took 4.6 minutes (273 CPU-seconds)
+     - passed. All 13 netlists leave reset with their 131 control outputs (6,780 bits)
+       known in all 100 cycles (13,100 samples). The Icarus compile peaked at 10.0 GB,
+       and the target took 3.3 minutes
    * - ``make gate-flops``
      - passed, 500 of 500 cycles
 

@@ -392,8 +392,8 @@ the fix or the reason for none, and the run that shows it.
        Only partitions with a ready buffer decide when the replenish happens.
      - ``test_matcher.py`` cases ``test_round_clock`` and
        ``test_credit_dropped_when_idle``, ``test-match`` slot runs,
-       ``model/simulate_isolation.py``. ``make isolation`` still misses the target,
-       see the README.
+       ``model/simulate_isolation.py``. ``make isolation`` meets the target, and
+       ``make isolation-long`` misses it, see the README.
    * - One replenish round (16,384 per unit of weight) is longer than the 100,000-cycle
        window, a light partition waits up to two rounds for its next decode, and a
        partition without credit that takes an idle engine runs into debt and is then
@@ -404,7 +404,7 @@ the fix or the reason for none, and the run that shows it.
        to zero, a buffer booked above 8,192 cycles waits for credit, and an engine
        running such a long decode keeps its spare input half empty.
      - ``test-match`` rules slot run against the model, ``model/simulate_isolation.py``
-       and ``make isolation``. The 95% target is still missed (91.4%), see the README.
+       and ``make isolation``. The 95% target is missed in longer runs, see the README.
    * - A finish word left uncorrectable in a reused completion slot is read by a sector
        lookup and counted as an uncorrectable error although no codeword uses it.
      - medium

@@ -96,22 +96,20 @@ still take an engine that no partition with a higher value requests, with three 
 
 The third limit lets a partition use engines that no other partition may use without
 paying for them later, and charges every other decode to the partition that takes it,
-because it could have gone to another. Free decodes charged only down to zero let
-partition 0 take its short hard steps without paying for them, so it took 102% to 110%
-of its share at the top level. The first limit keeps the soft decodes of a partition in
-trouble, which hold an engine for about 18,000 cycles each, inside its credit.
+because it could have gone to another. Charged only down to zero, partition 0 would
+take its short hard steps without paying for them. The first limit keeps the soft
+decodes of a partition in trouble, which hold an engine for about 18,000 cycles each,
+inside its credit.
 
 The exception for a lone partition is needed because the cap is below the booked cost
 of a soft decode. A partition of weight 4 holds at most 6,144 cycles of credit, and a
 soft decode at limit 60 books 19,584, so such a partition has credit for one long
-decode at a time. Without the exception it ran one soft decode at a time while the
-other three engines stood idle. In ``make isolation`` partition 0 then finished one
-page per 200,000 cycles after the other partitions had finished, and did not finish
-its pages within the run. Every long decode that a lone partition takes without
-credit is a free decode by the third limit, because no other backlogged partition may
-use its engines. Note that a partition that becomes backlogged while a lone partition
-holds every engine with long decodes waits for the first of them to end, up to about
-18,000 cycles.
+decode at a time. Without the exception such a partition runs one soft decode at a
+time while the other three engines stand idle. Every long decode that a lone partition
+takes without credit is a free decode by the third limit, because no other backlogged
+partition may use its engines. Note that a partition that becomes backlogged while a
+lone partition holds every engine with long decodes waits for the first of them to
+end, up to about 18,000 cycles.
 
 Note that the value counts half of the bookings and credit counts all of them, so a
 partition without credit can have a higher value than one with credit, and win an
@@ -340,7 +338,7 @@ where ``H`` is the hold time. A hard decode at the operating point takes
 software sizes quotas and reserves from these figures is in the interface
 specification (section Buffer quotas and reserves).
 
-.. list-table:: Buffer hold of a hard read, partitions of weight 4 and 8 (make isolation)
+.. list-table:: Buffer hold of a hard read, partitions of weight 4 and 8 (make isolation-trace)
    :header-rows: 1
    :widths: 55 20 25
 
@@ -351,10 +349,10 @@ specification (section Buffer quotas and reserves).
      - 1,600
      - sequencer
    * - Transfer of 1,184 beats and the verdict
-     - 1,190
+     - 1,189
      - ``pgh_chan``, ``pgh_ladder``
    * - Wait for an engine with a free input half
-     - 620 to 710
+     - 479 to 1,330
      - ``pgh_match``
    * - Engine load
      - 148
@@ -363,18 +361,18 @@ specification (section Buffer quotas and reserves).
      - 3,600
      -
 
-Partitions of weight 1 and 2 wait longer for an engine (a mean hold of 3,900 to 7,500
-cycles in the same run), because their few buffers are often ready while partitions
-with more credit are granted first. The wait is part of the hold, so the sizing uses
-the hold of partitions that are served at their share.
+The wait runs from the verdict to the first column, 479 cycles for partition 4 and 1,216
+and 1,330 for partitions 7 and 3. Partitions of weight 1 and 2 wait longer for an engine
+(2,205 to 6,952 cycles in the same run), because their few buffers are often ready
+while partitions with more credit are granted first. The wait is part of the hold, so
+the sizing uses the hold of partitions that are served at their share.
 
 A channel port takes a new command only when none of its requests is still sensing,
 which is from the first beat of the final transfer of the read it is receiving. The
 sequencer senses one page at a time, so a command taken earlier would start its sense
 no sooner and would only hold a place in the quota idle for up to one more sense time.
 The next sense still runs while the current page is transferred, so the channel keeps
-its rate. The figures of the table were measured before the buffer was bound at the
-first beat, when it was held from the issue.
+its rate.
 
 Keeping all four engines busy with hard decodes takes ``4 * H / C`` = 12 reads in
 flight, of which about 7 hold a buffer at a time. The rest covers rounding each
@@ -888,14 +886,13 @@ buffer unit tests run it in ``pgh_llr``, ``pgh_chan`` and ``pgh_ladder``.
 
 At the top level, ``make isolation`` runs the weighted scenario with quotas and
 reserves by the supply rule (quotas 3, 2, 2, 3, 5, 2, 2, 3, reserves 2, 1, 1, 2, 4, 1,
-1, 2) and judges all of its 10 windows. On the built rules it gave 91.5% (partition
-4, window 9) on an earlier design, against 97.4% or more in the system model, and the
-current design gave 97.0% in a run with the breakdown of the testbench (section
-Top-level breakdown). What the scenarios leave out is the retirement of contexts in
-descriptor order (section Top-level runs in the model). Every descriptor completes.
-After the other partitions have finished,
-partition 0 completes a page per about 75,000 cycles, and it completed one per 200,000
-cycles before the rule for a lone partition (section Credited and free decodes). ``make throughput`` gives 58.3 corrected
+1, 2) and judges all of its 10 windows. On the built rules it gives 98.3% (partition
+4, window 2), against 97.4% or more in the system model (section Top-level breakdown).
+What the scenarios leave out is the retirement of contexts in descriptor order (section
+Top-level runs in the model). Every descriptor that the testbench publishes completes.
+After the last descriptor of the other partitions has retired, partition 0 completes
+its remaining 13 pages in 119,500 cycles, with the rule for a lone partition (section
+Credited and free decodes). ``make throughput`` gives 58.3 corrected
 user bits per cycle overall for eight partitions and 58.6 for one.
 
 Top-level breakdown
@@ -937,15 +934,13 @@ waiting for the verdict. A credited cycle with a ready buffer counts as ready bu
 granted. A read is unfinished until the matcher grants it, and the oldest is the one
 queued first for its current step.
 
-The run of ``make isolation`` that printed the breakdown met the target, with a lowest
-share of 97.0% (partition 4, window 1), against the 91.5% given in the section Choice,
-which was measured before later changes to the ladder, the register file, the vectors
-and the testbench. Which change moved the figure was not determined. The eight
-sequencer models draw their beat gaps from the simulator's single random stream, so any
-change that alters the order of the draws also changes the traffic, and each run is one
-sample. Partition 4 received 99.8% in window 9 of this run.
+``make isolation`` meets the target, with a lowest share of 98.3% (partition 4, window
+2). Partition 4 receives 98.3% to 102.1% over the ten windows. The eight sequencer
+models draw their beat gaps from the simulator's single random stream, so any change
+that alters the order of the draws also changes the traffic, and each run is one
+sample.
 
-.. list-table:: Window 1 of make isolation (engines 99.6% busy, 2.5 buffers free on average)
+.. list-table:: Window 2 of make isolation (engines 99.6% busy, 2.8 buffers free on average)
    :header-rows: 1
    :widths: 12 10 10 14 14 12 14 14
 
@@ -959,89 +954,88 @@ sample. Partition 4 received 99.8% in window 9 of this run.
      - Held (reserve)
    * - 0
      - 4
-     - 86.6%
-     - -8,213
-     - 98.2%
-     - 910
-     - 2.71 (3)
-     - 2.59 (2)
+     - 79.5%
+     - -12,576
+     - 100.0%
+     - 277
+     - 2.90 (3)
+     - 2.71 (2)
    * - 1
      - 1
-     - 113.5%
-     - 2,063
-     - 94.4%
-     - 7,855
-     - 1.99 (2)
-     - 1.51 (1)
+     - 122.4%
+     - 3,434
+     - 89.7%
+     - 1,772
+     - 1.91 (2)
+     - 1.38 (1)
    * - 2
      - 2
-     - 104.2%
-     - 1,294
-     - 70.0%
-     - 7,121
-     - 1.96 (2)
-     - 1.16 (1)
+     - 107.9%
+     - 2,409
+     - 62.3%
+     - 4,861
+     - 1.91 (2)
+     - 1.09 (1)
    * - 3
      - 4
-     - 103.0%
-     - 1,818
-     - 74.1%
-     - 2,564
-     - 2.85 (3)
-     - 1.76 (2)
+     - 102.4%
+     - 1,447
+     - 70.9%
+     - 3,012
+     - 2.78 (3)
+     - 1.70 (2)
    * - 4
      - 8
-     - 97.0%
-     - -3,686
-     - 43.6%
-     - 15,668
-     - 3.99 (5)
+     - 98.3%
+     - -2,143
+     - 40.7%
+     - 19,122
+     - 4.04 (5)
      - 2.13 (4)
    * - 5
      - 1
-     - 112.5%
-     - 1,913
-     - 94.5%
-     - 4,747
-     - 1.97 (2)
-     - 1.44 (1)
+     - 118.0%
+     - 2,761
+     - 93.8%
+     - 3,261
+     - 1.98 (2)
+     - 1.38 (1)
    * - 6
      - 2
-     - 108.8%
-     - 2,685
-     - 66.9%
-     - 8,579
-     - 1.95 (2)
-     - 1.14 (1)
+     - 107.8%
+     - 2,382
+     - 71.8%
+     - 6,088
+     - 1.97 (2)
+     - 1.18 (1)
    * - 7
      - 4
-     - 103.5%
-     - 2,124
-     - 76.9%
-     - 3,184
-     - 2.90 (3)
-     - 1.75 (2)
+     - 103.7%
+     - 2,281
+     - 65.5%
+     - 6,291
+     - 2.72 (3)
+     - 1.63 (2)
 
-In window 1 partition 4 lacked 3,686 engine cycles and partition 0 lacked 8,213. The
-engines were busy in 99.6% of the cycles, so these cycles went to the six other partitions, which
-received 1,294 to 2,685 cycles each above their share (about 400 to 830 of them in
-place of partition 4). Partition 4 had a ready buffer in only 43.6% of the cycles,
-against 94% for the partitions of weight 1, whose buffers wait for an engine with full
-quotas. Whenever partition 4 had no buffer ready, a free engine went to whoever had one.
-Its supply was limited by the channels rather than by the matcher. Every channel had a
-request outstanding in 94% to 100% of the cycles and a first beat waiting for a buffer in
-9% to 20%, and partition 4 was given 15 of the about 44 reads of each channel (117 in
-all, against about 121 for its share). Its claims averaged 3.99 of its quota of 5 and
-its bound buffers 2.13 of its reserve of 4, so a read spent about 1,600 cycles from its
-issue to its binding, about one sense. Partition 4 had credit in 15,668 cycles, and in
-11,377 of them it had no ready buffer. Its oldest unfinished read was then transferring
-in 5,454 cycles, sensing in 1,940, queued while its channel held another partition's
-read in 1,667,
-blocked by its quota in 1,640 and not yet admitted in 613. The rank of a busy partition
-is at or below zero in most cycles, so the split describes only a small part of the
-window.
+In window 2 partition 4 lacked 2,143 engine cycles and partition 0 lacked 12,576. The
+engines were busy in 99.6% of the cycles, so these cycles went to the six other
+partitions, which received 1,447 to 3,434 cycles each above their share (about 210 to
+500 of them in place of partition 4). Partition 4 had a ready buffer in only 40.7% of
+the cycles, against 89.7% and 93.8% for the partitions of weight 1, whose claims stayed
+close to their quota of 2. Whenever partition 4 had no buffer ready, a free engine went
+to whoever had one. Every channel had a request outstanding in 96.0% to 99.6% of the
+cycles and a first beat waiting for a buffer in 12.8% to 22.2%, and partition 4 was
+given 14 to 16 of the 42 to 45 reads of each channel (119 in all, against about 121 for
+its share). Its claims averaged 4.04 of its quota of 5 and its bound buffers 2.13 of its
+reserve of 4, so a read spent about 1,600 cycles from its issue to its binding, about
+one sense. Partition 4 had credit in 19,122 cycles. In 11,494 of them it had no ready
+buffer, and in the other 7,628 its ready buffer was not granted. Without a ready buffer,
+its oldest unfinished read was transferring in 5,508 cycles, blocked by its quota in
+2,866, sensing in 2,502, queued while its channel held another partition's read in 329
+and not yet admitted in 242. The rank of a busy partition is at or below zero in most
+cycles, so the split describes only a small part of the window.
 
-.. list-table:: Window 17 of the weight change run, isolation_weight (engines 96.2% busy, 8.0 buffers free on average)
+.. list-table:: Window 17 of the weight change run, isolation_weight (engines 96.4% busy, 7.25 buffers free on average)
    :header-rows: 1
    :widths: 12 10 10 14 14 12 14 14
 
@@ -1055,93 +1049,90 @@ window.
      - Held (reserve)
    * - 0
      - 4
-     - 105.4%
-     - 3,212
+     - 101.0%
+     - 618
      - 100.0%
-     - 57
-     - 2.66 (3)
-     - 2.51 (2)
+     - 381
+     - 2.81 (3)
+     - 2.61 (2)
    * - 1
      - 1
-     - 253.3%
-     - 22,692
-     - 27.1%
+     - 209.4%
+     - 16,218
+     - 38.7%
      - 0
-     - 1.47 (2)
-     - 0.87 (1)
+     - 1.57 (2)
+     - 1.05 (1)
    * - 2
      - 2
-     - 160.8%
-     - 17,990
-     - 20.4%
+     - 145.4%
+     - 13,476
+     - 18.9%
      - 0
-     - 1.68 (2)
-     - 0.87 (1)
+     - 1.52 (2)
+     - 0.78 (1)
    * - 3
      - 4
-     - 76.0%
-     - -14,219
-     - 5.3%
-     - 38,969
-     - 1.39 (3)
-     - 0.66 (2)
+     - 82.7%
+     - -10,292
+     - 10.5%
+     - 39,257
+     - 1.59 (3)
+     - 0.77 (2)
    * - 4
      - 1
-     - 189.7%
-     - 13,270
-     - 12.2%
+     - 170.8%
+     - 10,504
+     - 30.0%
      - 0
-     - 1.01 (2)
-     - 0.51 (1)
+     - 1.22 (2)
+     - 0.71 (1)
    * - 5
      - 8
-     - 52.0%
-     - -56,792
-     - 9.5%
-     - 64,557
-     - 1.85 (5)
-     - 0.89 (4)
+     - 58.4%
+     - -49,383
+     - 12.1%
+     - 65,861
+     - 2.14 (5)
+     - 1.05 (4)
    * - 6
      - 2
-     - 164.9%
-     - 19,207
-     - 19.3%
+     - 149.9%
+     - 14,809
+     - 18.3%
      - 0
-     - 1.68 (2)
-     - 0.84 (1)
+     - 1.56 (2)
+     - 0.82 (1)
    * - 7
      - 4
-     - 90.9%
-     - -5,363
-     - 8.7%
-     - 36,537
-     - 1.68 (3)
-     - 0.81 (2)
+     - 106.8%
+     - 4,046
+     - 11.4%
+     - 25,657
+     - 1.98 (3)
+     - 0.95 (2)
 
-In the weight change run partition 5 reached 52.0% in window 17, after it had taken
-weight 8 from partition 4. It lacked 56,792 engine cycles, and with partitions 3 and 7
-short as well, partitions 1, 2, 4 and 6 received 13,270 to 22,692 cycles each above
-their share, and partition 0 3,212. Partition 5 had credit in 64,557 cycles and no ready
-buffer in 59,792 of them. Its oldest unfinished read was then queued while its channel
-held another partition's read in 30,767 cycles, sensing in 16,330, transferring in
-9,448 and blocked by its quota in 3,154. Neither its quota nor the pool held it back,
-because its claims averaged 1.85 of 5 and 8.0 buffers were free on average. The
-channels did. In this window 54 of the 60 reads of partition 5 went to channels 0, 2, 4
-and 6, which it shares with partitions 3, 4 and 7, and the ladder issues the reads of a
-channel from its partitions in round-robin order, whatever their weight. The even
-channels had a request outstanding in 92% to 100% of the cycles and the odd ones, which
-serve partitions 1, 2, 3 and 6, in 69% to 74%. Its share needs about 115 reads. The
-placement comes from the vectors, which deal descriptors to the channels in turn across
-the partitions that still have some. In the weight change run the partitions run out at
-different points, and while six or two partitions are left each keeps to four channels
-of one parity, and while four are left to two. The vectors of ``make isolation`` do not
-do this within its judged windows, where partition 4 reads 13 to 17 times on every
-channel. The system model gives the contexts of each partition to the channels in turn,
-so it spreads every partition over all of them.
-
-The weight change run was started directly on the build, once with the
-``+verilator+seed+1 +verilator+rand+reset+2`` arguments that ``make`` passes and once
-without them, and both runs printed the same tables.
+In the weight change run partition 5 reached 58.4% in window 17, after it had taken
+weight 8 from partition 4. It lacked 49,383 engine cycles, and with partition 3 short
+by 10,292 as well, partitions 1, 2, 4 and 6 received 10,504 to 16,218 cycles each above
+their share, partition 7 4,046 and partition 0 618. Partition 5 had credit in 65,861
+cycles and no ready buffer in 58,524 of them. Its oldest unfinished read was then
+queued while its channel held another partition's read in 31,322 cycles, sensing in
+13,121, transferring in 9,691 and blocked by its quota in 4,290. Neither its quota nor
+the pool held it back, because its claims averaged 2.14 of 5 and 7.25 buffers were
+free on average. The channels did. In this window 59 of the 69 reads of partition 5
+went to channels 0, 2, 4 and 6, which it shared with partitions 7 and 3 (62 and 32
+reads) and, on channels 2 and 6, with partition 4 (27 reads). The ladder issues the
+reads of a channel from its partitions in round-robin order, whatever their weight. The
+even channels had a request outstanding in 96.7% to 100% of the cycles and the odd
+ones, which served mainly partitions 1, 2, 3 and 6, in 67.5% to 76.5%. Its share needs
+about 118 reads. The placement comes from the vectors, which deal descriptors to the
+channels in turn across the partitions that still have some. In the weight change run
+the partitions run out at different points, and while six or two partitions are left
+each keeps to four channels of one parity, and while four are left to two. The vectors
+of ``make isolation`` do not do this within its judged windows, where partition 4
+reads 12 to 17 times on every channel. The system model gives the contexts of each
+partition to the channels in turn, so it spreads every partition over all of them.
 
 Top-level runs in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1172,8 +1163,8 @@ of every partition. The model then follows the rules below.
    * - Descriptors
      - In ring order, each on its own channel. The testbench publishes up to 16 past the
        last record it has read, 4 cycles after the record, and the block admits a
-       descriptor 17 cycles after it is published, as traced before the ladder took its
-       admission requests from a register, which adds a cycle
+       descriptor 17 cycles after it is published. This delay was not measured on this
+       design
    * - Reads and decodes
      - Every channel read of every descriptor in ladder order, each decode taking the
        engine cycles of its usage report (interface specification, section Engine
@@ -1215,12 +1206,12 @@ fails unless the lowest shares are within one point and every judged share withi
 No document gives the time from the last decode to retirement, the time from the last
 beat to the verdict or the time that the buffer unit takes to send the first column. The
 first covers the BCH decode, the sector and record writes and the testbench's poll. The
-model takes all three from the event traces below (``TRACED_RETIRE_CYCLES``,
-``VERDICT_DELAY`` and ``FIRST_COLUMN_DELAY``), and the testbench's publish and fetch
-times as well. The system scenarios of
-``model/pgh_model/schedule.py`` keep the 1,200 cycles of retirement that were assumed
-before the traces (``SCENARIO_RETIRE_CYCLES``), so that their figures in this chapter
-still compare with the rules tried on them.
+model takes all three as fixed times (``TRACED_RETIRE_CYCLES``, ``VERDICT_DELAY`` and
+``FIRST_COLUMN_DELAY``), and the testbench's publish and fetch times as well. The
+retirement time of 593 cycles is not the median of the trace of this design, which is
+606 cycles (section Event traces). The system scenarios of
+``model/pgh_model/schedule.py`` retire after 1,200 cycles (``SCENARIO_RETIRE_CYCLES``),
+so that their figures in this chapter compare with the rules tried on them.
 
 Event traces
 ^^^^^^^^^^^^
@@ -1285,10 +1276,10 @@ cycle 50,000 to 20,000 cycles before that end.
      - Model
    * - Channel issues that take the first partition after the previous one among those
        with a queued read that may claim
-     - 589 of 590
+     - 587 of 588
      - 592 of 593
    * - Retirement after the last decode, median (10% to 90%)
-     - 602 (550 to 675)
+     - 606 (550 to 806)
      - 593 (593 to 593)
    * - Next load command of an engine after its usage report, median
      - 19
@@ -1306,227 +1297,183 @@ already in the engine.
 
 .. list-table:: Mean cycles per read of partition 4 from verdict to decode start, top level against the model (make isolation-trace)
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 52 24 24
 
    * - Step
      - Top level
-     - Model, before
      - Model
    * - Verdict to the first slot with a free engine
-     - 213
-     - 216
+     - 200
      - 209
    * - To the granting slot
-     - 428
-     - 185
+     - 263
      - 407
    * - To the first column
      - 16
-     - 12
      - 16
    * - To the last column
      - 147
-     - 148
      - 147
    * - To the decode start
-     - 842
-     - 860
+     - 862
      - 877
 
-The model before took the events of a slot's own sample cycle into that slot, started
-the load 12 cycles after the slot and ended it 148 cycles later, and started a decode at
-the first slot after its load end or the report before it. The median decode start after
-a usage report was then 6 cycles against 1 at the top level, and the verdict came 25
-cycles after the last beat against 6. With the new load, verdict and decode start timing
-but the old sampling, partition 4 still waited 134 cycles from the first free slot to
-its grant. Sampling only the events of earlier cycles, as the matcher's registers do,
-brought this to 407 cycles, against 428 at the top level. Partitions 1, 2, 3 and 5 to 7
-follow within 49 to 359 cycles in the second step, and partition 0, with 10 soft
-decodes in the span, within 4,656. The ranks sampled by the slots agree as well.
-Partition 4 has credit in 10.1% of the slots at the top level and in 9.3% in the model,
-with mean ranks of -7,702 and -8,129 engine cycles. The largest difference is that of
-partition 6, with credit in 11.5% and 14.0% of the slots.
+Partition 4 waits 263 cycles at the top level and 407 in the model from the first slot
+with a free engine to its grant. In this step partitions 1, 2, 3 and 5 to 7 differ by
+28 to 659 cycles, and partition 0, whose 10 reads in the span wait about 27,000 cycles
+for their grant, by 190. The ranks sampled by the slots differ more. Partition 4 has
+credit in 17.7% of the slots at the top level and in 9.3% in the model, with mean ranks
+of -7,406 and -8,129 engine cycles. The largest difference is that of partition 1, with
+credit in 2.3% and 11.8% of the slots.
 
 .. list-table:: Mean cycles per descriptor of partition 4 by phase, top level against the model (make isolation-trace)
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 30 30
 
    * - Phase
      - Top level
-     - Model, before
      - Model
    * - Reads issued
-     - 202
-     - 193
+     - 198
      - 204
    * - Queued, from entry to issue
-     - 3,653
-     - 3,472
+     - 3,447
      - 3,554
    * - Issue to verdict
-     - 2,803
-     - 2,815
+     - 2,795
      - 2,794
    * - Verdict to load command
-     - 654
-     - 392
+     - 468
      - 629
    * - Load command to usage report
-     - 2,022
-     - 2,050
+     - 2,038
      - 2,055
    * - Usage report to retirement
-     - 4,430
-     - 5,448
+     - 4,609
      - 4,310
 
-The model before logged a load at its granting slot, 12 cycles before the command, so
-its verdict to load time is short by that much. Most of the time from the last decode to
-retirement is the wait for older descriptors, because records retire in descriptor
-order. Before, the model granted partition 4's
-reads sooner but held each of its descriptors about 1,000 cycles longer in this wait, so
-fewer of its 16 ring entries held a read, and the partition ran short of reads while it
-had credit.
+Most of the time from the last decode to retirement is the wait for older descriptors,
+because records retire in descriptor order.
 
 Breakdown
 ^^^^^^^^^
 
 The breakdown tables of ``make isolation`` and ``make isolation-model`` compare as
-follows. The top-level run gave 96.6% (partition 4, window 5).
+follows. The top-level run gives 98.3% (partition 4, window 2).
 
 .. list-table:: Mean breakdown of partition 4 per window of isolation (cycles unless said), top level against the model (make isolation-model)
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 46 27 27
 
    * - Item
      - Top level
-     - Model, before
      - Model
    * - Share
-     - 99.5%
-     - 95.7%
+     - 100.1%
      - 100.4%
    * - Cycles with a ready buffer
-     - 55,738
-     - 35,924
+     - 40,981
      - 53,965
    * - Backlogged with credit
-     - 10,211
-     - 15,809
+     - 16,174
      - 9,180
    * - Starved (credit, no ready buffer)
-     - 6,449
-     - 11,678
+     - 10,422
      - 6,352
    * - Of these, no descriptor admitted
-     - 346
-     - 605
+     - 194
      - 0
    * - Queued, blocked by quota
-     - 2,053
-     - 646
+     - 2,165
      - 232
    * - Queued behind another partition's read
-     - 490
-     - 1,439
+     - 265
      - 151
    * - Issued, behind the channel's earlier read
-     - 6
-     - 20
+     - 11
      - 10
    * - Sensing
-     - 929
-     - 4,315
+     - 2,231
      - 2,278
    * - Transferring
-     - 2,610
-     - 4,549
+     - 5,519
      - 3,682
    * - Waiting for the verdict
-     - 11
-     - 104
+     - 30
      - 0
    * - Ready but not granted
-     - 3,761
-     - 3,996
+     - 5,752
      - 2,648
    * - Reads claimed, buffers held (mean)
-     - 4.3, 2.4
-     - 3.9, 2.0
+     - 4.1, 2.2
      - 4.3, 2.4
    * - Reads issued
-     - 119.4
-     - 114.4
+     - 120.0
      - 119.8
 
 The breakdown counts only cycles in which the partition has credit, so a supply that
-runs short shows in every queue state at once. Partition 4 now has a ready buffer, claims
-and holds buffers, and issues reads as at the top level, and is starved for as many
-cycles, though more of them fall on reads in the channel than in the queue. The
-partitions of weight 1 and 2 held credit with a ready buffer that was not granted for
-9,721 to 12,804 cycles per window, against 9,887 to 11,855 at the top level.
+runs short shows in every queue state at once. In the model partition 4 claims and holds
+about as many buffers and issues as many reads as at the top level, but it has a ready
+buffer in 53,965 cycles per window against 40,981, and credit in 9,180 against 16,174,
+of which it is starved in 6,352 against 10,422. At the top level more of the starved
+cycles fall on reads blocked by the quota (2,165 against 232) and on transfers (5,519
+against 3,682). The partitions of weight 1 and 2 held credit with a ready buffer that
+was not granted for 9,721 to 12,804 cycles per window in the model, against 1,917 to
+4,223 at the top level.
 
 .. list-table:: Judged shares of both runs, top level against the model (make isolation-model)
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
    * - Run
      - Top level
-     - Model, before
      - Model
    * - ``isolation``, lowest share
-     - 96.6% (partition 4, window 5)
-     - 92.3% (partition 4, window 5)
+     - 98.3% (partition 4, window 2)
      - 97.9% (partition 4, window 7)
    * - ``isolation``, largest window difference
      -
-     - 9.2 points
-     - 8.0 points
+     - 8.3 points (partition 5, window 1)
    * - ``isolation``, mean window difference
      -
-     - 2.98 points
-     - 1.81 points
+     - 2.26 points
    * - ``isolation``, judged shares within two points
      -
-     - 29 of 70
-     - 45 of 70
+     - 39 of 70
    * - ``isolation_weight``, lowest share
-     - 59.9% (partition 5, window 16)
-     - 89.6% (partition 4, window 0)
+     - 58.4% (partition 5, window 17)
      - 71.7% (partition 5, window 26)
    * - ``isolation_weight``, windows judged
      - 13 of 30
-     - 1 of 30
      - 11 of 30
    * - ``isolation_weight``, largest window difference
      -
-     - 12.5 points
-     - 42.4 points
+     - 38.5 points (partition 1, window 23)
 
-The model now follows the top level closely in windows 0 to 3 of ``isolation``, where no
-judged share differs by more than 2.9 points and the mean difference is 0.7 to 1.1
-points per window. From window 4 on the two runs drift apart, with differences of 3.0
-to 8.0 points and a mean of 2.2 to 3.1 per window.
+In ``isolation`` the largest difference of a window is 6.2, 8.3, 3.1, 3.6, 6.9, 6.8, 2.8,
+4.5, 6.4 and 7.8 points in windows 0 to 9, and the mean difference is 1.2 to 3.0 points
+per window.
 
-In ``isolation_weight`` both runs judge window 0 and windows 17 to 26, after the weights
-have changed. In those ten windows the model gives partition 5, now at weight 8, 71.7%
-to 85.4% of its share against 62.5% to 72.2% at the top level, and partition 3 81.7% to
-91.9% against 92.7% to 107.2%. The shares of these windows differ by 11.9 points on
-average, so the model does not predict the weight change run. The top-level run of
-``isolation_weight`` was started directly on the build with the arguments that ``make``
-passes and took 310 CPU-seconds.
+In ``isolation_weight`` both runs judge window 0 and windows 17 to 25, after the weights
+have changed. The top level also judges windows 14 to 16, and the model window 26. In
+windows 17 to 25 the model gives partition 5, now at weight 8, 74.2% to 85.4% of its
+share against 58.4% to 68.4% at the top level, and partition 3 81.7% to 91.9% against
+82.7% to 102.9%. The shares of these windows differ by 11.5 points on average, so the
+model does not predict the weight change run. The top-level run of ``isolation_weight``
+(``make isolation-scenarios``) took 222 CPU-seconds.
 
-Neither criterion is met. The lowest share of ``isolation`` is 1.3 points above the top
-level, against one point, and single shares differ by up to 8.0 points, against two. The
-model is also not stable against its retirement time. Over 550 to 675 cycles in steps of
-25 its lowest share of ``isolation`` is 97.2%, 94.5%, 85.8%, 90.2%, 99.0% and 86.1%
-(``python3 model/simulate_isolation.py --vectors build/top/vectors/isolation.txt
---retire-cycles 550,575,600,625,650,675``). Times of 585, 590, 593 and 596 cycles all give
-97.9%, and 599 cycles gives 85.8%. The top level spreads its retirement times over 550 to
-675 cycles, most of them near 550 and many near 650, which the fixed time of the model
-does not. A model of that time from the BCH decode, the writes and the testbench's poll
-is the next step, because the fixed steps of the traces (verdict, load command, columns
-and decode start) now agree to the cycle.
+In ``isolation`` the lowest share of the model is within one point of the top level (0.4
+points below), but single shares differ by up to 8.3 points, against two, so ``make
+isolation-model`` fails. The model is also not stable against its retirement time. Over
+550 to 675 cycles in steps of 25 its lowest share of ``isolation`` is 97.2%, 94.5%,
+85.8%, 90.2%, 99.0% and 86.1% (``python3 model/simulate_isolation.py --vectors
+build/top/vectors/isolation.txt --tables build/top/isolation --retire-cycles
+550,575,600,625,650,675``). Times of 585, 590, 593 and 596 cycles all give 97.9%, and 599
+cycles gives 85.8%. At the top level the retirement times of the 149 descriptors that
+no older one held back run from 546 to 39,884 cycles, 59 of them from 546 to 574 and 48
+from 600 to 649, which the fixed time of the model does not follow. The load command,
+the columns and the decode start agree to the cycle in the traces, and the retirement
+time does not.
 
 
 Measured matching quality

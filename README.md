@@ -71,15 +71,15 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 | The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in sector data in every budget window from the first completion to the end of streaming on every channel (verification chapter, section Throughput judging; lowest judged window, then the records of each window from the first completion, and after start-up and overall, in parentheses) | at least 47 in every window | 59.7 in window 0 (cycles 8,082 to 64,929), and window 1 not judged because channel 3 took its last host read at cycle 64,929 (records 45.0 and 61.1, not judged; 50.0 and 47.0) | `make scrub-playback` |
 | Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 9,573 engine cycles by the usage reports and 9,325 table words at the ports at most, both partition 7, from the last `.ci/run` | `make scrub-playback` |
 | Refresh queue after partition 7's pass over its 24 codewords (damaged die, planted BCH errors, erased tails) | the model's queue | 3 of 3 entries in the model's order, with reasons 7, 2 and 3 merged from 2, 2 and 4 requests | `make scrub-playback` |
-| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 98.3% (partition 4, window 2, met in the last `.ci/run`; the design before the registered admission gave 96.6%, earlier runs 95.1% and 97.0% and an earlier design 91.5%, and the sequencer models share one random stream, so the figure is one sample) | `make isolation` |
-| The same over 40 judged windows on each of two vector seeds | at least 95% | missed on the design as it lands: seed 1 91.5% (partition 4, window 23), seed 2 94.2% (partition 4, window 27), every other partition at 98.8% or more, 40 of 40 windows judged in each, every other check passed (13,540 and 13,547, 232 and 234 CPU-seconds). The design before the lone partition rule gave 96.8% and 86.9% | `make isolation-long` |
-| The same in the system model of the scheduler, seeds 1 to 5 | at least 95% | 98.3% (partition 3, seed 4) with the rules built, and 97.4% or more in each of the five scenarios (equal weights 98.5%, engine mask 98.4%, idle and back 97.4%, weight change 98.6%). Driven from the vectors of the top-level runs instead, with the retirement time traced at the top level, it gives 92.3% (partition 4, window 5) against 96.6% for `isolation`, with single windows up to 9.2 points apart, and 89.6% in the one window it judges of `isolation_weight`, against 59.9%. It misses the one-point and two-point agreement with the top level (`make isolation-model`) | `python3 model/simulate_isolation.py` |
+| Lowest weighted engine-cycle share of a backlogged partition per 100,000-cycle window, partition 0 in soft decode, weights 1, 2, 4, 8, 1, 2, 4 on partitions 1 to 7, quotas and reserves by the supply rule | at least 95% | 98.3% (partition 4, window 2), every other judged partition at 98.9% or more, 10 of 10 windows judged, 6,257 checks passed and 0 failed, 144 CPU-seconds. The figure is one sample of the traffic (known issues, One random stream for the sequencer models) | `make isolation` |
+| The same over 40 judged windows on each of two vector seeds | at least 95% | missed: seed 1 90.6% (partition 4, window 22), seed 2 93.1% (partition 4, window 1), every other judged partition at 98.4% or more, 40 of 40 windows judged on each seed, every other check passed (13,505 and 13,463), 264 and 263 CPU-seconds | `make isolation-long` |
+| The same in the system model of the scheduler, seeds 1 to 5 | at least 95% | 98.3% (partition 3, seed 4) with the rules built, and 97.4% or more in each of the five scenarios (equal weights 98.5%, engine mask 98.4%, idle and back 97.4%, weight change 98.6%). Driven from the vectors of the top-level runs instead (`make isolation-model`), it gives 97.9% (partition 4, window 7) against 98.3% for `isolation`, with single shares up to 8.3 points apart, and 71.7% (partition 5, window 26) against 58.4% for `isolation_weight`. It meets the one-point agreement of the lowest share on `isolation` alone and misses the two-point agreement of every share on both runs | `python3 model/simulate_isolation.py` |
 | Maximum-size matchings, 100,000 random request matrices (p = 1/2) | at least 98% | 99.990% | `make test-match` |
 | Decision slots at maximum size in the top-level runs `throughput8`, `random1`, `mix1` and `isolation_mask` (slots with a request) | at least 98% | 100% (1,310 of 1,310, of which 22 have two possible pairs and the rest one), and every one of the 54,509 slots accepts exactly the model's engines | `make match-top` |
 | Random single iteration, N = 4 and N = 8 | 0.684 and 0.656 within 1% | 0.6831 and 0.6555 | `make model-test` |
 | Line and branch coverage of the RTL over every simulation of `make test`, after the listed exclusions | at least 90% each | 98.9% of 1,673 lines and 99.7% of 1,076 branches, and every bin of the 15 test-plan cover points hit, from the last `.ci/run`, in which every top-level run passed. That run left 21 points unreached (`build/coverage/uncovered.txt`): the size and mask functions of the ladder package, the RAM arrays and the top level, which run only at elaboration, and the branch of the register unit's check that two enabled partitions share a context, which the apply and enable rules keep from happening. The matcher's rank for a partition credited at or above its cap is reached by the rules run of `make test-match` | `make coverage-report` |
 | Formal property sets | every task proven | 8 of 8 sets proven (k-induction, depths in the formal chapter) | `make formal` |
-| Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (922 bindings, 922 loads and 884 records checked in `isolation` alone) | `make test` |
+| Top-level invariants inside the block | no violation | 0 violations in every top-level run of the last `.ci/run` (919 reservations, 919 loads and 881 records checked in `isolation` alone) | `make test` |
 | Top-level limit cases: eight and nine BCH errors at the ends of the BCH word, decodes that end at iteration limits 1, 6 and 63 or in their extension, every ladder step to the raw step, the erased threshold, a sector across 4 KiB, twenty refresh requests for a queue of 16 | every record, sector, channel read, `ENGINE_CYCLES`, refresh entry, drop count and interrupt bit equal to the model | `bchlimit` 117, `ldpclimit` 135, `ladderlimit` 141 and `refreshfull` 228 checks passed, 0 failed, in a `make test-top` of 15,244 checks | `make test-top-limits` |
 | Top-level channel limit cases: a disabled timeout, a timeout raised and lowered under a running count, reads that wait for a buffer more than three times as long as the timeout, `CHANNEL_FAULT` to its limit of 65,535 with `irq_o`, a timeout and a dropped beat in one cycle at the limit, a merge-plane error alone and under a framing fault | every record, sector and counter equal to the model or the interface specification's rule | `chanzero` 190, `chanrewrite` 119, `chanwait` 791, `chansaturate` 91 and `chanmemerr` 114 checks passed, 0 failed, 104 CPU-seconds in all, on a build with coverage | `make test-top-channel` |
 | Register flips under traffic, own counter at exactly 1 and every other at 0 | every flip | 200 of 200, plus 2 in the first cycle after reset | `make test-upset` |
@@ -104,7 +104,10 @@ The throughput runs use pages at the operating point's bit error rate, where the
 model's mean iteration count is 3.78. They count 16,384 data bits per sector completed
 as OK. The overall figure runs from the first doorbell to the last completion, and the
 judged figure starts at the first completion. Every run uses a fixed seed and a random
-initial state drawn from it, so each figure repeats exactly.
+initial state drawn from it, so each figure repeats exactly. The top-level
+figures come from make's default testbench build, which carries the coverage
+instrumentation, as CI runs it. A build with `COVERAGE=0` runs other traffic and gives
+other figures (known issues, One random stream for the sequencer models).
 
 ## Using the repository
 
@@ -165,10 +168,11 @@ and the design review.
 
 | Item | Reason |
 |---|---|
-| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit, grants at most one long decode per partition and slot, and offers long decodes without credit to a partition that shares no engine with another backlogged partition. On the design as it lands `make isolation` meets the target (96.6%, partition 4, window 5, with partition 4 starved for 9,858 cycles per window), `make isolation-long` misses it on both vector seeds (91.5% and 94.2%, partition 4), and of the other scenarios the idle and return run (86.2%, partition 1) and the weight change run (62.4%, partition 5) miss it. `make isolation-target` stays out of `make test`. The system model gives 97.4% or more in all five of its own scenarios. Driven from the vectors of the `isolation` run (`make isolation-model`), with the verdict, load command, first column, load length and decode start timed as the event traces of `make isolation-trace` show them, and with each slot sampling only the events of earlier cycles, it gives 97.9% (partition 4, window 7) against 96.6% (partition 4, window 5) at the top level, where it gave 92.3% before. Partition 4 now waits 407 cycles from the first slot with a free engine to its grant, against 428 at the top level and 134 before the sampling rule. In windows 0 to 3 no judged share differs by more than 2.9 points, but later windows differ by up to 8.0 points, so the model still misses one point of the lowest share and two points of every share. On `isolation_weight` it judges 11 windows instead of one, with a lowest share of 71.7% (partition 5, window 26) against 59.9% (partition 5, window 16) at the top level, and after the weight change its shares differ from those of the top level by 11.9 points on average. The model is not stable against its retirement time, which it takes as the traced median of 593 cycles while the top level spreads it over 550 to 675. Its lowest share moves between 85.8% and 99.0% over retirement times of 550 to 675 cycles (engine scheduling chapter, section Top-level runs in the model). A model of the retirement from the BCH decode, the writes and the testbench's poll was not built. Rules tried earlier are listed in the engine scheduling chapter; issue of reads by owed share on each channel, named by the review of the isolation rules, was not tried |
-| Other isolation scenarios | `make isolation-scenarios` on the design as it lands: with equal weights the lowest share is 98.8% (partition 5, window 8) and with partition 0 on engines 0 and 1 it is 97.1% (partition 4, window 8), so these two meet the target. While partition 4 drains, stays idle and returns, partition 1 (weight 1) gets 86.2% in window 25 and the others 96.7% or more, where the design before the lone partition rule gave 97.7%. After partitions 4 and 5 swap weights, partition 5 at weight 8 gets 62.4% (window 15), partition 7 79.2% and partition 3 84.1%. Every run passed all its other checks (6,107, 6,348, 10,988 and 10,778), in 119 to 193 CPU-seconds |
-| Channel placement in the weight change vectors | `model/write_top_vectors.py` deals the descriptors of partitions 1 to 7 to the channels in turn across the partitions that still have some. With the swapped counts of `isolation_weight`, six, four or two partitions are left for long stretches, so each keeps to four or two channels, and the ladder issues the reads of a channel round-robin whatever the weight. In window 17 partition 5 (weight 8) had 54 of its 60 reads on channels 0, 2, 4 and 6, which had a request outstanding in 92% to 100% of the cycles against 69% to 74% for the odd channels, and it received 52.0% of its share. The scenario therefore measures this placement as much as the scheduler. The vectors were not changed (engine scheduling chapter, section Top-level breakdown) |
-| One random stream for the sequencer models | every `pgh_nand_channel` and the AXI memory model seed `$urandom` with their own values, but Verilator keeps one random state per simulation, so the last seed wins and all of them draw their gaps and stalls from one stream in evaluation order. Any change of the testbench or the design that moves the order or number of draws changes the traffic, and a top-level isolation figure is one sample. `make isolation` gave 97.0% (partition 4, window 1) on the design of this README after it had given 91.5% on an earlier one, and which change moved it was not found |
+| Isolation target (95% of the weighted share per 100,000-cycle window) | missed after a second attempt. The buffer unit counts a read in its quota from its issue and binds its buffer at the first beat of its data (a soft read at its centre transfer), and the matcher charges free grants where another backlogged partition may use the engine, caps credit at six rounds, leaves capped partitions out of the round, adds 32 engine cycles to every partition's round credit, grants at most one long decode per partition and slot, and offers long decodes without credit to a partition that shares no engine with another backlogged partition. `make isolation` meets the target (98.3%, partition 4, window 2, with partition 4 starved for 10,422 cycles per window on average). `make isolation-long` misses it on both vector seeds (90.6% and 93.1%, partition 4), and of the other scenarios the idle and return run (76.8%, partition 4) and the weight change run (58.4%, partition 5) miss it. `make isolation-target` stays out of `make test`. The system model gives 97.4% or more in all five of its own scenarios. Driven from the vectors of the `isolation` run (`make isolation-model`), with the verdict, load command, first column, load length and decode start timed as the event traces of `make isolation-trace` show them, and with each slot sampling only the events of earlier cycles, it gives 97.9% (partition 4, window 7) against 98.3% (partition 4, window 2) at the top level. Single judged shares differ by up to 8.3 points (partition 5, window 1), so the model meets the one-point agreement of the lowest share but misses two points of every share. Partition 4 waits 407 cycles from the first slot with a free engine to its grant in the model, against 263 at the top level. On `isolation_weight` the model judges 11 windows where the top level judges 13, with a lowest share of 71.7% (partition 5, window 26) against 58.4% (partition 5, window 17), and in the ten windows that both judge its shares differ from those of the top level by 10.6 points on average. The model takes the retirement time as 593 cycles, while the top level spreads it over 550 to 806 cycles (10% to 90%, median 606). Over retirement times of 550 to 675 cycles the model's lowest share of `isolation` moves between 85.8% and 99.0% (engine scheduling chapter, section Top-level runs in the model). A model of the retirement from the BCH decode, the writes and the testbench's poll was not built. Rules tried earlier are listed in the engine scheduling chapter, and issue of reads by owed share on each channel, named by the review of the isolation rules, was not tried |
+| Other isolation scenarios | `make isolation-scenarios`: with equal weights the lowest share is 99.5% (partition 7, window 2) and with partition 0 on engines 0 and 1 it is 98.5% (partition 4, window 8), so these two meet the target. While partition 4 drains, stays idle and returns, it gets 76.8% after its return (window 20), partition 1 87.2% and partition 5 89.9%, and the others 96.2% or more. After partitions 4 and 5 swap weights, partition 5 at weight 8 gets 58.4% (window 17), partition 1 68.8% and partition 3 82.7%, and the others 97.6% or more. Every run passed all its other checks (6,247, 6,348, 10,925 and 10,757), in 135 to 222 CPU-seconds |
+| Fixed quotas run | `make isolation-fixed`, the isolation run with every quota 4 and every reserve 2, gives a lowest share of 51.8% (partition 4, window 0) but fails, because partitions 1 to 7 are judged in only 7 of its 10 windows, where the testbench requires all 10 (5,725 checks passed, 7 failed, 139 CPU-seconds). The run is outside `make test` and CI |
+| Channel placement in the weight change vectors | `model/write_top_vectors.py` deals the descriptors of partitions 1 to 7 to the channels in turn across the partitions that still have some. With the swapped counts of `isolation_weight`, six, four or two partitions are left for long stretches, so each keeps to four or two channels, and the ladder issues the reads of a channel round-robin whatever the weight. In window 17 partition 5 (weight 8) had 59 of its 69 reads on channels 0, 2, 4 and 6, which had a request outstanding in 96.7% to 100% of the cycles against 67.5% to 76.5% for the odd channels, and it received 58.4% of its share. The scenario therefore measures this placement as much as the scheduler. The vectors were not changed (engine scheduling chapter, section Top-level breakdown) |
+| One random stream for the sequencer models | every `pgh_nand_channel` and the AXI memory model seed `$urandom` with their own values, but Verilator keeps one random state per simulation, so the last seed wins and all of them draw their gaps and stalls from one stream in evaluation order. Any change of the testbench or the design that moves the order or number of draws changes the traffic, and a top-level isolation figure is one sample. A build without the coverage instrumentation (`COVERAGE=0`) runs other traffic and gives other figures: `make isolation` 96.7% (partition 4, window 0), `make isolation-long` 95.8% and 88.4% (partition 4 on both seeds), and of `make isolation-scenarios` 99.2% with equal weights, 95.2% with the engine mask, 89.2% (partition 4) in the idle and return run and 33.0% (partition 1) in the weight change run |
 | Upset campaign | `make test-upset` and `make test-upset-doubles` run in `make test`. The upset traffic keeps each partition on one channel for four rounds, so that queue links are read, and after the first two rounds seven reads in eight come from a slow die whose pages fail the hard step and converge at the soft step, so reads wait for the engines with their buffers bound and the pool fills. The first two rounds read good dies only, so that their hard decodes reach both BCH decoders together and fill both slots of each sector buffer while the trials on the sector buffers wait for a read. `make upset-full` and `make upset-doubles-full` ran to the end on the design as it lands (2,273 and 746 CPU-seconds), and both passed |
 | Code table reload after a table fault | `TABLE_DATA` and `TABLE_CONTROL.commit` now get `PSLVERR` while `STATUS.engines_idle` is clear (interface specification, section Code table reload), and an engine's table fault clears at the first table word of the reload. `test-regs` and the `tablereload` case of `make test-top` check the rule. The double-bit trial on the code table of engine 1 (`make test-upset-doubles`, seed 2) waited for `engines_idle`, reloaded the table without `PSLVERR`, and later codewords decoded normally. The fault clears at the first word, so a reload of part of the table also clears it, and words left faulty are found again only when read |
 | Scrub playback length | `make scrub-playback` streams on every channel only in budget window 0, so the window that follows, with the carried patrol balance, is judged only in a longer run. In records, window 0 gave 45.0, because records leave in order within a partition and the last partition delivers its first record only after about 35,000 cycles, while the engines already decode at full load (verification chapter, section Throughput judging). Patrol took 6.5% of the window's engine cycles, where eight budgets allow 25%. With 64 reads per channel (`make scrub-playback SCRUB_PER_CHANNEL=64`, after removing `build/top/vectors/scrub.txt`) windows 0 to 2 give 59.9, 56.5 and 60.4 in sector data (45.9, 60.0 and 53.0 in records), patrol takes 10.7% of window 1, and every scrubbed RAM finishes its passes within 131,072 cycles (3,889 checks) |
@@ -189,7 +193,7 @@ and the design review.
 | CI time | the last `.ci/run` ran on six cores beside layout runs (the commits after it change only `syn/`, `doc/` and the README) and took 65.5 minutes. Neither an idle eight-core run nor a two-core run was measured on this design, so the 30-minute and 100-minute targets are not shown to hold. The unit tests of the completion, buffer, scrub and matcher units also build and run a testbench at the reduced size, which each of their mutants builds too. The mutant stage deletes each mutant's build once it has its outcome, because the copies of all builds (about 13 GB) filled the disk of a CI machine. Every top-level test runs on one build, whose Verilator run peaks at 1.2 GB without coverage and at 1.4 GB with it (`make build-top`) |
 | Layout | missed, with the best figure of each unit in the layout chapter, section Results. The RTL now breaks the eight path families that the budget run had shown with a register each: the buffer unit registers its claim limits and waiting raise and holds claims in the cycle after an apply check, the ladder registers its admission requests and admits one cycle later, the safety and scrub units register the memory events at their inputs and count each one cycle later, the APB split registers its window selects, the quiesce gate of the channel commands moved from `pgh_top` into the ladder, and the engine's control registers an uncorrectable read and its enable. The engine's input also registers its load data, the Q message queue's pop goes to a flop in the check block, and the completion unit's idle uses a registered term. With every boundary charged 2 x 1.0 ns, no port bit of the top or the engine has negative slack (worst 0.022 ns, from `can_bind_o` of the buffer unit to the channel ports' bind grants), and `make synth` keeps 1.914 ns in the top and 2.812 ns in the engine. `pgh_llr` now routes, with its macros placed as one block in the middle of the core (`syn/pnr/llr_macros.tcl`), where the macro placer had left them in columns at the edges and global routing stopped with 167 overflows behind them. Against the current budgets, `pgh_ldpc_update` (routed with them, 1.654 ns where its former layout missed by 0.195 ns on `flush_i`), `pgh_match`, `pgh_bch_output` and `pgh_bch_solver` pass. `pgh_scrub` at 2 partitions misses setup by 0.466 ns from `patrol_config_i` to `patrol_address_o` with no flop between the ports, which a registered patrol position would break. `pgh_regs` at 2 partitions, routed on the former table, misses setup by 0.693 ns from `apb_paddr_i` to `completion_resume_o` with no flop between the ports and reset recovery by 0.337 ns, where the reset passes about 40 buffers in series. Version 7 leaves 1.145 ns less outside `completion_resume_o` than the table it was routed with, and between two tables whose RTL differed only inside the safety unit the budgets of a port moved by up to 1.169 ns. The units of unchanged RTL below have rows up to 1.423 ns tighter than in their tables. `pgh_llr`'s layout of the RTL before the registered claim limit misses hold by 0.123 ns into its macros after a clock estimate 0.25 ns too late, and its repair now keeps 0.5 ns of hold margin, which has not been laid out. Not laid out on the current RTL and budgets: `pgh_llr`, `pgh_safe`, `pgh_cpl` and `pgh_ladder` (whose runs were stopped in detailed routing to free cores), `pgh_apb_split` and the engine's `pgh_ldpc_control`, `_queue`, `_input` and `_check`. The first run of `pgh_ldpc_input` on the current RTL stopped in global routing with 60 overflows at 40% utilization once it registered its load data, and its core is now sized for 30%, which has not been laid out to the end. Laid out on the current RTL but an earlier table, and not timed again: `pgh_rst_sync`, `pgh_bch_arb`, `pgh_ldpc_hard`, `pgh_bch_syndrome`, `pgh_chan_port`, `pgh_ldpc_issue`, `pgh_ldpc_app` and `pgh_bch_chien`. The logic of `pgh_chan`, `pgh_bch` and `pgh_ldpc` outside their blocks is in no run. KLayout DRC and LVS were not run |
 | Admission time in the system model | the system model admits a descriptor 17 cycles after the testbench publishes it (`FETCH_CYCLES`), as traced on the design before the ladder took its admission requests from a register. The register adds a cycle, and the delay was not traced again, so `make isolation-model` rests on the former figure |
-| Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.5% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
+| Weight sets far from the isolation runs | the round bonus of 32 engine cycles per round owes a partition of weight 5 among seven of weight 1 only 94.6% of its weighted share, and the system model gives it 88.7% (`python3 model/simulate_isolation.py heavy --seeds 3`). A partition masked to one engine loses it to partition 0's soft decodes of 18,280 cycles and gets 71.0% (`narrow`). Both miss the target. Long decodes that avoid the engines of narrower masks gave 99% in the model but change how the matcher picks buffers, and no bonus value tried (0, 8, 16, 32) passes every scenario, so neither is fixed |
 | Quiesce after a code table fault | with no engine load ending, every buffer stays held, issued reads wait at their first beat and `STATUS.idle` stays clear. The interface specification (section Buffer binding) tells you to reload the table before you wait for idle. Reads are not stopped while the table is unloaded. The `tablequiesce` case of `make test-top` faults the table under traffic, quiesces, reloads and then waits for idle. It passed with 591 checks, and 2 of the 9 reads that had ended at the fault were recorded with status memory error |
 | Channel faults | a missing, early or extra last, a timeout, a wrong or stale tag and stray beats end only the reads outstanding or presented on their channel, and later reads on it complete (`chanfault`, seven faulty channels). The channel request rule of every top-level run follows tags and faults, and `erased`, whose short and long hard transfers are framing faults, expects every read ended by a fault to fail. Both passed on the design as it lands (518 and 226 checks). A sequencer that keeps sensing an accepted request after `STATUS.idle` and a reset is not covered by a test: its tag restarts at 0 and its stale data could match a new read, so the interface specification (section Reset and quiesce) requires you to reset the sequencer of a channel that has had a fault together with the block |
 | Top-level error checks | `fetcherror` holds the AXI writes until the error state and requires the contexts admitted before the error to retire in it in order; it passed on the design as it lands (316 checks). `ENGINE_CYCLES` is compared exactly with the model's count of every decode (interface specification, section Engine shares). The committed table never stalls the read stream, so the stall part of that rule is checked only by the model tests on small tables. The refresh queue is compared with the model as a set, because its order depends on timing |

@@ -295,7 +295,7 @@ cases that the specification left open, each now settled in it.
        and the records written, and read engine cycles from ``ENGINE_CYCLES``.
      - ``make isolation`` (breakdown table of the testbench).
    * - The round bonus of 32 engine cycles moves every share toward the light
-       partitions. A partition of weight 5 among seven of weight 1 is owed only 94.5%
+       partitions. A partition of weight 5 among seven of weight 1 is owed only 94.6%
        of ``w / W`` by the rule itself, below the target before any scheduling loss.
      - medium
      - None built. No bonus value tried (0, 8, 16 and 32) passes every scenario of the

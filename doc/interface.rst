@@ -790,7 +790,7 @@ per round move every share slightly toward the light partitions. With the weight
 2, 4, 8, 1, 2, 4 a partition of weight 1 is owed 4.2% of the engines instead of 3.8%,
 and one of weight 8 is owed 30.1% instead of 30.8%. Note that one heavy partition among
 many light ones loses most, for example a partition of weight 5 among seven of weight 1
-is owed 39.4% instead of 41.7%. That is 94.5% of its weighted share, below the
+is owed 39.4% instead of 41.7%. That is 94.6% of its weighted share, below the
 isolation target of 95%, which is judged against the weights alone (engine scheduling
 chapter, section Isolation measurement). The target is therefore not met for such
 weight sets.

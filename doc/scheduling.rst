@@ -892,7 +892,7 @@ What the scenarios leave out is the retirement of contexts in descriptor order (
 Top-level runs in the model). Every descriptor that the testbench publishes completes.
 After the last descriptor of the other partitions has retired, partition 0 completes
 its remaining 13 pages in 119,500 cycles, with the rule for a lone partition (section
-Credited and free decodes). ``make throughput`` gives 58.3 corrected
+Credited and free decodes). ``make throughput`` gives 58.4 corrected
 user bits per cycle overall for eight partitions and 58.6 for one.
 
 Top-level breakdown
@@ -1121,11 +1121,11 @@ queued while its channel held another partition's read in 31,322 cycles, sensing
 13,121, transferring in 9,691 and blocked by its quota in 4,290. Neither its quota nor
 the pool held it back, because its claims averaged 2.14 of 5 and 7.25 buffers were
 free on average. The channels did. In this window 59 of the 69 reads of partition 5
-went to channels 0, 2, 4 and 6, which it shared with partitions 7 and 3 (62 and 32
-reads) and, on channels 2 and 6, with partition 4 (27 reads). The ladder issues the
+went to channels 0, 2, 4 and 6, which it shared with partitions 7, 3, 4 and 1 (62, 32,
+27 and 17 reads, those of partition 4 on channels 2 and 6 alone). The ladder issues the
 reads of a channel from its partitions in round-robin order, whatever their weight. The
 even channels had a request outstanding in 96.7% to 100% of the cycles and the odd
-ones, which served mainly partitions 1, 2, 3 and 6, in 67.5% to 76.5%. Its share needs
+ones, which served mainly partitions 2 and 6 (35 and 36 reads), in 67.5% to 76.5%. Its share needs
 about 118 reads. The placement comes from the vectors, which deal descriptors to the
 channels in turn across the partitions that still have some. In the weight change run
 the partitions run out at different points, and while six or two partitions are left

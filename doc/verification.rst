@@ -1174,7 +1174,7 @@ rule above, and ``throughput8`` is judged in records.
      - Make target
    * - ``throughput8``, whole run
      - 62.1
-     - 63.5
+     - 63.1
      - ``make throughput``
    * - ``scrub``, window 0
      - 45.0

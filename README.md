@@ -67,7 +67,7 @@ SystemVerilog for IHP SG13G2 at one 64 MHz clock.
 |---|---|---|---|
 | Corrected user bits per cycle, eight partitions, all channels streaming (after start-up, judged; overall in parentheses) | at least 47 | 63.5 (58.4) | `make throughput` |
 | The same, one partition | at least 47 | 63.7 (58.6) | `make throughput` |
-| The same two runs in sector data from the first completion to the end of streaming, the rule of `make scrub-playback`, for comparison | none, not judged | 63.5 with eight partitions and 63.0 with one | `make throughput` |
+| The same two runs in sector data from the first completion to the end of streaming, the rule of `make scrub-playback`, for comparison | none, not judged | 63.1 with eight partitions and 63.0 with one | `make throughput` |
 | The same, partitions 0 to 6 streaming on every channel, patrol at 8,192 engine cycles per window in all eight partitions, SRAM scrubbing on, judged in sector data in every budget window from the first completion to the end of streaming on every channel (verification chapter, section Throughput judging; lowest judged window, then the records of each window from the first completion, and after start-up and overall, in parentheses) | at least 47 in every window | 59.7 in window 0 (cycles 8,082 to 64,929), and window 1 not judged because channel 3 took its last host read at cycle 64,929 (records 45.0 and 61.1, not judged; 50.0 and 47.0) | `make scrub-playback` |
 | Patrol engine cycles of one partition in one 65,536-cycle budget window, budget 8,192, from the usage reports and from the table words of the patrol reads at the channel ports | at most two budgets plus one step | 9,573 engine cycles by the usage reports and 9,325 table words at the ports at most, both partition 7, from the last `.ci/run` | `make scrub-playback` |
 | Refresh queue after partition 7's pass over its 24 codewords (damaged die, planted BCH errors, erased tails) | the model's queue | 3 of 3 entries in the model's order, with reasons 7, 2 and 3 merged from 2, 2 and 4 requests | `make scrub-playback` |

@@ -182,7 +182,7 @@ and the design review.
 | Unit tests on the macro models | `make test-macros` runs the unit tests of `pgh_ldpc`, `pgh_bch`, `pgh_chan`, `pgh_cpl`, `pgh_llr` and `pgh_ladder` on the SRAM macro models with their memory error cases flipping bits in the macro models, and every one passes. It takes 13.9 CPU-minutes from an empty build folder without the compiler cache (1.9 in the simulations), so it is not part of `make test`. `tb_pgh_ram` of `test-common` still flips stored bits through `u_array.words_q`, so it fails on the macros and is run only on the plain arrays |
 | Plain control flops left | the partition settings (shadow and active, LUTs included), control FIFO entries, the load, sector and WLAST last flags (voted top bits of their FIFOs), input poison flags, scrub interrupt registers, the APB PREADY and PSLVERR flags, both stages of the reset synchronizer (TMR source 15), the even input beat of each BCH decoder and the matcher's usage cost and committed cost sums are triplicated and counted (`test-regs`, `test-common`, `test-scrub`, `test-bch`, `test-match`). Every register still held once is listed with its reason in the interface specification, section Safety, checked against a flop list of the elaborated top level. The reset synchronizer's flops are in the upset campaign's list, from which its runs draw at random, so a run may not flip them. Their flips are checked in `test-common` |
 | Synthesis timing | Both netlists of the design as it lands meet 64 MHz. An earlier run of the rest of the top, before the matcher change below, kept only 0.078 ns on the matcher's path from a deficit copy to its rank snapshot, and an earlier matcher missed by 0.047 ns in the top while it met timing alone. The matcher now charges both usage sums in one step, takes the booking off every deficit the credit rule may pick before it picks one, and prices the buffer of every channel and engine before the accept. A Yosys equivalence proof of the old and new matcher at 2 and 3 channels with 2 engines found them equal, `make match-top` gives the same 54,509 slots as before, and `make synth-pgh_match` keeps 3.705 ns between registers. On the design as it lands, `make synth` keeps 1.914 ns in the top with the engine models and 2.812 ns in the engine alone with its port budgets. The safety and scrub units register the memory events at their inputs, so the events of every unit reach a flop right behind the unit boundary. The settings triplication keeps `pgh_regs` at about 121,700 cells, most of them in the eight partition register blocks, and whether their LUTs could be held in a SECDED RAM was not examined. Yosys took 15 CPU-minutes for the rest of the top at 3.3 GB (63 minutes of wall time on a loaded machine) |
-| Gate-level checks | The reset check samples every output of each unit netlist except data outputs, each excluded by name with its reason in `syn/gate_reset.py`, and fails on an output that is in neither list or in both. On the netlists of the design as it lands, started from X in Icarus, all 13 unit netlists leave reset with their 131 sampled outputs (6,780 bits) known in all 100 cycles, 13,100 samples passed and 0 failed, with Icarus at 10.0 GB for 3.3 minutes (`make gate-reset-units`). The top with every engine output tied low passes 1,200 samples of 1,200, at 7.8 GB (`make gate-reset-top-tied`). Verilator 5.052 simulates the SG13G2 flop cells wrongly, so the Verilator runs use plain flop models, which pass 500 of 500 cycles (`make gate-flops`). No `gate-top` target was run on the netlists of the design as it lands, whose ladder, engine and four size parameters have changed since the netlists on which the top-level `smoke` test passed 63 checks of 63 with the netlist of each of these units in place of its RTL (`make gate-top-<unit>`, Verilator peak in parentheses): `pgh_cpl` (2.0 GB), `pgh_scrub` (1.7 GB), `pgh_rst_sync`, `pgh_apb_split`, `pgh_bch_arb` and `pgh_safe` (1.3 GB each), `pgh_bch` and `pgh_chan` (1.8 GB each), `pgh_match` (2.8 GB), `pgh_llr` (3.5 GB), `pgh_ladder` (3.5 GB) and `pgh_regs` (4.2 GB). Gate-level builds leave out the region tracker of the top-level testbench, which reads the ladder's internal admission handshake. `make gate-reset-top`, `make gate-top-pgh_ldpc` and `make gate-top-rest` were not run, because none fits in the memory of this machine. The first needs about 18 GB with nothing else running, the second was stopped at 14.3 GB while still verilating, and the third at 7.5 GB |
+| Gate-level checks | The reset check samples every output of each unit netlist except data outputs, each excluded by name with its reason in `syn/gate_reset.py`, and fails on an output that is in neither list or in both. On the netlists of the design as it lands, started from X in Icarus, all 13 unit netlists leave reset with their 131 sampled outputs (6,780 bits) known in all 100 cycles, 13,100 samples passed and 0 failed, with Icarus at 10.0 GB for 3.3 minutes (`make gate-reset-units`). The top with every engine output tied low passes 1,200 samples of 1,200, at 7.8 GB (`make gate-reset-top-tied`). Verilator 5.052 simulates the SG13G2 flop cells wrongly, so the Verilator runs use plain flop models, which pass 500 of 500 cycles (`make gate-flops`). No `gate-top` target was run on the netlists of the design as it lands, whose ladder, engine and four size parameters have changed since the netlists on which the top-level `smoke` test passed 63 checks of 63 with the netlist of each of these units in place of its RTL (`make gate-top-<unit>`, Verilator peak in parentheses): `pgh_cpl` (2.0 GB), `pgh_scrub` (1.7 GB), `pgh_rst_sync`, `pgh_apb_split`, `pgh_bch_arb` and `pgh_safe` (1.3 GB each), `pgh_bch` and `pgh_chan` (1.8 GB each), `pgh_match` (2.8 GB), `pgh_llr` (3.5 GB), `pgh_ladder` (3.5 GB) and `pgh_regs` (4.2 GB). Gate-level builds leave out the region tracker of the top-level testbench, which reads the ladder's internal admission handshake. `make gate-reset-top`, `make gate-top-pgh_ldpc` and `make gate-top-rest` were not run, because none fits in the memory of this machine beside other runs. An earlier run of the first, on earlier netlists, peaked at 16.4 GB in its Icarus compile, the second was stopped at 14.3 GB while still verilating, and the third at 7.5 GB |
 | Ladder context counts | the iteration and corrected counts (21 of the 38 bits of each of the 128 triplicated context entries) stay in flip-flops. A SECDED RAM of 128 words would save about 0.2 mm2 before its read multiplexer, wrapper and sweep are added, so the move is not done |
 | Invariant checker | a checker bound into every top-level build watches the buffer reservations, verdicts and releases, the load commands and the completion records, and fails a run on a load of an unrequested or masked pair, a quota exceeded, a buffer released twice or never, or a record out of descriptor order. `make test-invariant-checker` drives the checker alone with legal reads and one deliberate test fault per case, and every rule fires on its faults. It does not check that the engine's free input slot was still free at the grant, because the matcher samples it up to 12 cycles before the command. |
 | TMR copies through a flat front end | each copy is a kept `pgh_tmr_copy` module, and `opt_dff -sat` and `abc -dff` leave the copies apart only when synthesis reads the design with its hierarchy kept (`read_slang --keep-hierarchy`). A flat read leaves only the `keep` attributes, which those two passes ignore |

@@ -227,14 +227,14 @@ ISOLATION_TARGET_LINE := $(TOP_BUILD)/runs/isolation.log
 .PHONY: isolation isolation-target isolation-scenarios isolation-fixed
 
 # Print the target line of each run and fail once all are printed if any run missed
-#   $(call ISOLATION_JUDGE,<tests>)
-define ISOLATION_JUDGE
-	@missed=0; for test in $(1); do \
-	  line=$$(grep -h 'isolation target met by' $(TOP_BUILD)/runs/$$test.log | tail -n 1); \
+#   $(call TARGET_JUDGE,<target name>,<what the line counts>,<tests>)
+define TARGET_JUDGE
+	@missed=0; for test in $(3); do \
+	  line=$$(grep -h '$(1) target met by' $(TOP_BUILD)/runs/$$test.log | tail -n 1); \
 	  if [ -z "$$line" ]; then echo "$$test: no target line"; missed=1; continue; fi; \
 	  echo "$$line"; \
-	  grep -q 'isolation target met by [0-9]* partitions, missed by 0$$' <<< "$$line" \
-	    || { echo "$$test: isolation target missed"; missed=1; }; \
+	  grep -q '$(1) target met by [0-9]* $(2), missed by 0$$' <<< "$$line" \
+	    || { echo "$$test: $(1) target missed"; missed=1; }; \
 	done; [ $$missed -eq 0 ]
 endef
 
@@ -244,13 +244,13 @@ isolation: build-top $(TOP_VECTORS)/isolation.txt
 	  || { echo "isolation: no target line"; exit 1; }
 
 isolation-target: isolation
-	$(call ISOLATION_JUDGE,isolation)
+	$(call TARGET_JUDGE,isolation,partitions,isolation)
 
 UNIT_TESTS += isolation
 
 isolation-scenarios: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_SCENARIOS)))
 	$(call TOP_RUN,$(ISOLATION_SCENARIOS))
-	$(call ISOLATION_JUDGE,$(ISOLATION_SCENARIOS))
+	$(call TARGET_JUDGE,isolation,partitions,$(ISOLATION_SCENARIOS))
 
 isolation-fixed: build-top $(TOP_VECTORS)/isolation_fixed.txt
 	$(call TOP_RUN,$(ISOLATION_FIGURES))
@@ -294,7 +294,7 @@ $(TOP_VECTORS)/isolation_long%.txt: model/write_top_vectors.py model/pgh_model/*
 isolation-long: build-top $(addprefix $(TOP_VECTORS)/,$(addsuffix .txt,$(ISOLATION_LONG)))
 	$(call TOP_RUN,$(ISOLATION_LONG),,+windows=$(ISOLATION_LONG_WINDOWS) \
 	  +judged_windows=$(ISOLATION_LONG_WINDOWS))
-	$(call ISOLATION_JUDGE,$(ISOLATION_LONG))
+	$(call TARGET_JUDGE,isolation,partitions,$(ISOLATION_LONG))
 
 # Upset campaign on the TMR registers and RAM arrays listed from the elaborated top. Each run
 # ends its traffic once its trials are done. The two seeds of test-upset flip registers and
@@ -386,7 +386,6 @@ scrub-playback: build-top $(TOP_VECTORS)/scrub.txt
 	  || { echo "scrub-playback: no target line"; exit 1; }
 
 scrub-playback-target: scrub-playback
-	@grep -q 'throughput target met by [0-9]* windows, missed by 0$$' $(TOP_BUILD)/runs/scrub.log \
-	  || { echo "scrub-playback throughput target missed"; exit 1; }
+	$(call TARGET_JUDGE,throughput,windows,scrub)
 
 UNIT_TESTS += scrub-playback
